@@ -1,0 +1,86 @@
+# Arberth-ME build, lint, test and flow entry points
+
+VERILATOR ?= /usr/local/bin/verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+BUILD ?= build
+VENV ?= .venv
+TOP ?= ame_top
+JOBS ?= auto
+FLOW_HOME ?= /opt/orfs/flow
+BUILDS ?= $(wildcard rtl/ame_default.f rtl/ame_reduced.f)
+MACRO_MODELS := $(sort $(wildcard rtl/fakeram/fakeram7_*.sv))
+MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
+
+export TMPDIR := /tmp
+
+.PHONY: venv lint test elab mutants synth pnr model formal clean
+
+venv: $(VENV)/.installed
+
+$(VENV)/.installed: dv/requirements.txt
+	$(PYTHON) -m venv $(VENV)
+	$(VENV)/bin/pip install --upgrade pip
+	$(VENV)/bin/pip install -r dv/requirements.txt
+	touch $@
+
+# Each build list is linted as simulated and with the macro branch of the
+# RAM wrapper.
+lint:
+	@test -n "$(BUILDS)" || { echo "lint: no build list in rtl/"; exit 1; }
+	@set -e; for list in $(BUILDS); do \
+	  echo "lint $$list"; \
+	  $(VERILATOR) --lint-only -Wall -Irtl -f $$list --top-module $(TOP); \
+	  $(VERILATOR) --lint-only -Wall -Irtl -DAME_SYNTH_MACROS -f $$list $(MACRO_MODELS) \
+	    --top-module $(TOP); \
+	  $(SLANG) -Werror -Irtl -f $$list --top $(TOP); \
+	  $(SLANG) -Werror -Irtl -DAME_SYNTH_MACROS -DSYNTHESIS -f $$list $(MACRO_MODELS) --top $(TOP); \
+	done
+
+test: venv
+	$(VENV)/bin/pytest -n $(JOBS) -p no:cacheprovider dv
+
+# Elaboration fails on any latch, logic loop, undriven or multiply driven net
+elab:
+	@test -n "$(BUILDS)" || { echo "elab: no build list in rtl/"; exit 1; }
+	@mkdir -p $(BUILD)/elab
+	@set -e; for list in $(BUILDS); do \
+	  name=$$(basename $$list .f); \
+	  echo "elab $$list"; \
+	  $(YOSYS) -q -l $(BUILD)/elab/$$name.log -p \
+	    "read_slang -DSYNTHESIS -Irtl -f $$list --top $(TOP) --keep-hierarchy; \
+	     hierarchy -check -top $(TOP); proc; \
+	     select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; \
+	     check -assert; write_json $(BUILD)/elab/$$name.json"; \
+	  $(PYTHON) syn/elab_check.py $(BUILD)/elab/$$name.json; \
+	  echo "elab $$list with macros"; \
+	  $(YOSYS) -q -l $(BUILD)/elab/$$name-macros.log -p \
+	    "read_slang -DSYNTHESIS -DAME_SYNTH_MACROS -Irtl -f $$list $(MACRO_MODELS) \
+	       $(addprefix --blackboxed-module ,$(MACRO_NAMES)) --top $(TOP) --keep-hierarchy; \
+	     hierarchy -check -top $(TOP); proc; \
+	     select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; \
+	     check -assert; write_json $(BUILD)/elab/$$name-macros.json"; \
+	  $(PYTHON) syn/elab_check.py $(BUILD)/elab/$$name-macros.json; \
+	done
+
+mutants: venv
+	bash dv/mutants/run.sh
+
+synth:
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(CURDIR)/$(BUILD)/orfs synth
+	$(PYTHON) syn/storage_report.py
+
+pnr:
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(CURDIR)/$(BUILD)/orfs
+
+model:
+	@echo "model: no target yet"; exit 1
+
+formal:
+	@echo "formal: no target yet"; exit 1
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,141 @@
+"""Build and run a cocotb testbench on Verilator with the project's flags."""
+
+import hashlib
+import os
+import sys
+from pathlib import Path
+
+from cocotb_tools.runner import get_results, get_runner
+
+ROOT = Path(__file__).resolve().parents[2]
+RTL = Path(os.environ.get("AME_RTL", ROOT / "rtl")).resolve()
+BUILD = Path(os.environ.get("AME_BUILD", ROOT / "build")).resolve()
+VERILATOR = Path(os.environ.get("VERILATOR", "/usr/local/bin/verilator"))
+SEED = int(os.environ.get("AME_SEED", "20240611"))
+MAX_CYCLES = 200_000
+
+BUILD_ARGS = [
+    "--assert",
+    "--x-initial",
+    "unique",
+    "--x-assign",
+    "unique",
+    "-O3",
+]
+
+
+def rtl(*names):
+    """Paths of RTL files given by module name, for example rtl("ame_fifo")."""
+    return [RTL / f"{name}.sv" for name in names]
+
+
+def file_list(name):
+    """Source files of a shipped build list such as rtl/ame_default.f."""
+    path = RTL / name
+    sources = []
+    for line in path.read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if line.startswith("rtl/"):
+            sources.append(RTL / line[len("rtl/"):])
+        elif line and not line.startswith(("+", "-")):
+            sources.append(ROOT / line)
+    return sources
+
+
+def macro_models():
+    return sorted((RTL / "fakeram").glob("fakeram7_*.sv"))
+
+
+def _build_name(toplevel, parameters, defines, sources):
+    key = repr((toplevel, sorted(parameters.items()), sorted(defines.items()),
+                [str(s) for s in sources]))
+    return f"{toplevel}_{hashlib.sha1(key.encode()).hexdigest()[:10]}"
+
+
+def run(test_module, toplevel, sources, *, parameters=None, defines=None,
+        name=None, max_cycles=MAX_CYCLES, seed=SEED, testcase=None,
+        extra_env=None, expect_tests=None):
+    """Build toplevel from sources and run the cocotb tests in test_module.
+
+    The test module is looked up next to the calling pytest file. Raises
+    AssertionError when the build or a test fails, the simulator stops
+    early, or the results file is missing or holds no test.
+    """
+    parameters = dict(parameters or {})
+    defines = dict(defines or {})
+    sources = [Path(s) for s in sources]
+    if "AME_SYNTH_MACROS" in defines:
+        sources += [m for m in macro_models() if m not in sources]
+    for source in sources:
+        if not source.is_file():
+            raise AssertionError(f"missing source {source}")
+    if not VERILATOR.is_file():
+        raise AssertionError(f"missing verilator at {VERILATOR}")
+
+    # The runner finds Verilator on PATH. Its makefiles call python3 with the
+    # runner's PYTHONPATH, so python3 must be the interpreter running us.
+    path = [str(Path(sys.executable).parent), str(VERILATOR.parent)]
+    if not os.environ["PATH"].startswith(os.pathsep.join(path)):
+        os.environ["PATH"] = os.pathsep.join(path + [os.environ["PATH"]])
+    caller_dir = Path(sys._getframe(1).f_code.co_filename).resolve().parent
+    for path in (caller_dir, ROOT / "dv"):
+        if str(path) not in sys.path:
+            sys.path.insert(0, str(path))
+
+    name = name or _build_name(toplevel, parameters, defines, sources)
+    build_dir = BUILD / "sim" / name
+    build_dir.mkdir(parents=True, exist_ok=True)
+
+    runner = get_runner("verilator")
+    try:
+        runner.build(
+            sources=sources,
+            includes=[RTL],
+            defines=defines,
+            parameters=parameters,
+            build_args=BUILD_ARGS,
+            hdl_toplevel=toplevel,
+            build_dir=build_dir,
+            always=True,
+            log_file=build_dir / "build.log",
+        )
+    except (SystemExit, Exception) as error:
+        raise AssertionError(
+            f"build of {toplevel} failed, see {build_dir / 'build.log'}") from error
+
+    results = build_dir / "results.xml"
+    env = {
+        "COCOTB_RANDOM_SEED": str(seed),
+        "RANDOM_SEED": str(seed),
+        "AME_SEED": str(seed),
+        "AME_MAX_CYCLES": str(min(max_cycles, int(os.environ.get("AME_MAX_CYCLES", max_cycles)))),
+    }
+    env.update(extra_env or {})
+    try:
+        runner.test(
+            test_module=test_module,
+            hdl_toplevel=toplevel,
+            testcase=testcase,
+            seed=seed,
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+            extra_env=env,
+            build_dir=build_dir,
+            test_dir=build_dir,
+            results_xml=str(results),
+            log_file=build_dir / "sim.log",
+        )
+    except (SystemExit, Exception) as error:
+        raise AssertionError(
+            f"simulation of {toplevel} failed ({error}), "
+            f"see {build_dir / 'sim.log'}") from error
+
+    if not results.is_file():
+        raise AssertionError(f"no results file from {toplevel} at {results}")
+    tests, failed = get_results(results)
+    if tests == 0:
+        raise AssertionError(f"no test ran in {test_module}")
+    if expect_tests is not None and tests != expect_tests:
+        raise AssertionError(f"{tests} tests ran in {test_module}, expected {expect_tests}")
+    if failed:
+        raise AssertionError(f"{failed} of {tests} tests failed, see {build_dir / 'sim.log'}")
+    return results

@@ -1,0 +1,69 @@
+#!/usr/bin/env bash
+# Draw mutants from the RTL units and append them to dv/mutants/mutants.tsv
+#
+# Usage: dv/mutants/draw.sh COUNT [SEED]
+# Half of the lines come from control logic (if, case and assign lines on
+# valid, ready and state signals), the rest from any other code line.
+set -euo pipefail
+
+cd "$(dirname "$0")/../.."
+count=${1:?usage: draw.sh COUNT [SEED]}
+seed=${2:-1}
+table=dv/mutants/mutants.tsv
+
+[ -f "$table" ] || printf 'id\tfile\tline\told\tnew\ttest\n' > "$table"
+
+# Units only: the package, the macro models and the assertion macros are skipped
+mapfile -t units < <(ls rtl/ame_*.sv | grep -v -e '_pkg\.sv$')
+[ "${#units[@]}" -gt 0 ] || { echo "draw: no RTL units" >&2; exit 1; }
+
+candidates() {
+  grep -n -H -E '(==|!=| < | > |&&|\|\||[^&]&[^&]|[^|]\|[^|]|!|~|1'"'"'b[01]|'"'"'\(1\)|'"'"'d1)' "${units[@]}" |
+    grep -v -E ':[0-9]+:\s*(//|`AME_|`include|localparam|parameter|import)' |
+    grep -v -P '\t' || true
+}
+
+control=$(candidates | grep -E ':[0-9]+:\s*(if|end else if|case|assign)\b.*(_valid|_ready|state)' || true)
+other=$(candidates | grep -v -F -x -f <(printf '%s\n' "$control") || true)
+
+random_source() { yes "arberth-me-mutants-$seed"; }
+half=$(( (count + 1) / 2 ))
+picks=$( { printf '%s\n' "$control" | grep . | shuf -n "$half" --random-source=<(random_source) || true;
+           printf '%s\n' "$other" | grep . | shuf -n "$((count - half))" --random-source=<(random_source) || true; } )
+[ -n "$picks" ] || { echo "draw: no candidate lines" >&2; exit 1; }
+
+next_id=$(awk -F'\t' 'NR > 1 && $1 + 0 > max { max = $1 + 0 } END { print max + 1 }' "$table")
+
+printf '%s\n' "$picks" | python3 -c '
+import re, sys
+from pathlib import Path
+
+# Fixed operator list, tried in order; the first that applies is used
+OPERATORS = [
+    (r" == ", " != "), (r" != ", " == "), (r" < ", " <= "), (r" > ", " >= "),
+    (r" && ", " || "), (r" \|\| ", " && "), (r" & ", " | "), (r" \| ", " & "),
+    (r"\x27\(1\)", "\x27(0)"), (r"\x27d1\b", "\x27d0"),
+    (r"1\x27b1", "1\x27b0"), (r"1\x27b0", "1\x27b1"),
+    (r"!(?!=)", ""), (r"~", ""),
+]
+
+def unit_test(path):
+    # The unit folder of the same name, or the longest one that prefixes it
+    unit = Path(path).stem.removeprefix("ame_")
+    folders = [f for f in Path("dv/unit").glob("*") if f.is_dir() and unit.startswith(f.name)]
+    if not folders:
+        return "dv/top"
+    return str(max(folders, key=lambda f: (f.name == unit, len(f.name))))
+
+next_id = int(sys.argv[1])
+table = open(sys.argv[2], "a")
+for pick in sys.stdin.read().splitlines():
+    path, line, text = pick.split(":", 2)
+    for pattern, replacement in OPERATORS:
+        new, hits = re.subn(pattern, replacement, text, count=1)
+        if hits and new != text:
+            table.write(f"{next_id}\t{path}\t{line}\t{text}\t{new}\t{unit_test(path)}\n")
+            print(f"{next_id} {path}:{line}: {text.strip()}  ->  {new.strip()}")
+            next_id += 1
+            break
+' "$next_id" "$table"

@@ -1,0 +1,31 @@
+// Simulation model of the ASAP7 fakeram7_2048x39 macro
+
+module fakeram7_2048x39 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [10:0] addr_in,
+    input  logic [38:0] wd_in,
+    output logic [38:0] rd_out
+);
+
+  logic [38:0] mem_q[2048];
+
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem_q[addr_in] <= wd_in;
+    end
+  end
+
+  // The macro only promises read data in the cycle after a read, so we
+  // show old data on a write and invert the output while idle. A wrapper
+  // that relies on the output holding will then fail in simulation.
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      rd_out <= mem_q[addr_in];
+    end else begin
+      rd_out <= ~rd_out;
+    end
+  end
+
+endmodule
