@@ -1,0 +1,373 @@
+"""Reference model of the book engine: requests in, outcome records out."""
+
+from collections import deque
+from dataclasses import dataclass, field
+
+# Message and event codes
+MSG_NEW_ORDER, MSG_CANCEL, MSG_REPLACE, MSG_MASS_CANCEL = 1, 2, 3, 4
+EV_TICK, EV_PORT_UP, EV_PORT_DOWN, EV_PORT_DEAD, EV_SLOW_CONSUMER, EV_JOURNAL_STALL = range(1, 7)
+CMD_INSTR_STATE, CMD_SET_TICK, CMD_SET_BANDS, CMD_SET_LIMITS = 0x10, 0x11, 0x12, 0x13
+CMD_SET_REF_PRICE, CMD_RECENTER, CMD_KILL_INSTR = 0x14, 0x15, 0x16
+CMD_KILL_SESSION, CMD_UNKILL_SESSION, CMD_RESUME_ALL = 0x17, 0x18, 0x19
+SESSION_EVENTS = {EV_PORT_UP, EV_PORT_DOWN, EV_PORT_DEAD, EV_SLOW_CONSUMER, CMD_KILL_SESSION,
+                  CMD_UNKILL_SESSION}
+INSTR_COMMANDS = {CMD_INSTR_STATE, CMD_SET_TICK, CMD_SET_BANDS, CMD_SET_LIMITS,
+                  CMD_SET_REF_PRICE, CMD_RECENTER, CMD_KILL_INSTR}
+STATE_CLOSE, STATE_PREOPEN, STATE_OPEN, STATE_HALT, STATE_RESUME = range(5)
+
+BUY, SELL = 0, 1
+CLOSED, PREOPEN, CONTINUOUS, HALTED, VOLATILITY = range(5)
+
+RSN_NONE = 0
+RSN_SEQ_GAP, RSN_THROTTLED = 4, 5
+RSN_NOT_SUPPORTED = 9
+RSN_INSTR_STATE, RSN_TICK, RSN_STATIC_BAND, RSN_MAX_QTY, RSN_WINDOW = 16, 17, 18, 19, 20
+RSN_DUPLICATE_ID, RSN_UNKNOWN_ORDER = 21, 22
+RSN_RECENTER_REFUSED, RSN_BAD_COMMAND = 26, 27
+RSN_USER_CANCEL = 32
+RSN_MAP_FULL, RSN_LEVEL_FULL, RSN_LEVEL_TOTAL, RSN_STORE_FULL = 36, 37, 38, 39
+RSN_MASS_CANCEL, RSN_DISCONNECT, RSN_SESSION_KILL = 41, 42, 43
+RSN_BAND_BREACH = 45
+
+OC_INPUT, OC_ACCEPTED, OC_REJECTED, OC_FILL, OC_CANCELLED = 0, 1, 2, 3, 4
+OC_MASS_DONE, OC_SESSION, OC_STATE, OC_LEVEL = 6, 7, 8, 11
+
+WINDOW = 512
+QTY_MAX = (1 << 32) - 1
+
+# Fields that carry meaning in each outcome kind; the rest are not compared
+COMPARED = {
+    OC_INPUT: ("item",),
+    OC_ACCEPTED: ("session", "instrument", "side", "clordid", "handle_valid", "handle",
+                  "price", "quantity"),
+    OC_REJECTED: ("reason", "session", "instrument", "side", "clordid", "handle_valid",
+                  "price", "quantity"),
+    OC_FILL: ("session", "instrument", "side", "clordid", "handle_valid", "handle", "price",
+              "quantity", "leaves", "passive_session", "passive_handle", "passive_leaves",
+              "md_valid", "md_side", "md_price", "md_qty"),
+    OC_CANCELLED: ("reason", "session", "instrument", "side", "clordid", "handle_valid",
+                   "handle", "price", "quantity", "leaves", "md_valid", "md_side", "md_price",
+                   "md_qty"),
+    OC_LEVEL: ("session", "instrument", "side", "handle", "price", "quantity", "md_valid",
+               "md_side", "md_price", "md_qty"),
+    OC_MASS_DONE: ("reason", "session", "quantity"),
+    OC_SESSION: ("session", "item"),
+    OC_STATE: ("instrument", "quantity", "price"),
+}
+COMMAND_REJECT = ("reason", "session", "instrument")
+
+
+@dataclass
+class Instrument:
+    state: int = CLOSED
+    halted_from: int = CLOSED
+    base: int = 0
+    tick_shift: int = 0
+    static_band: int = 0
+    dynamic_band: int = 0
+    max_qty: int = 0
+    iceberg_shift: int = 0
+    ref_price: int = 0
+    last_price: int = 0
+
+
+@dataclass
+class Order:
+    handle: int
+    session: int
+    clordid: int
+    instrument: int
+    side: int
+    price: int
+    qty: int
+
+
+@dataclass
+class Level:
+    orders: deque = field(default_factory=deque)
+    total: int = 0
+
+
+def s32(value):
+    value &= 0xFFFFFFFF
+    return value - (1 << 32) if value & 0x80000000 else value
+
+
+class BookModel:
+    def __init__(self, store_cap=16384, map_cap=None, level_cap=4096):
+        self.store_cap = store_cap
+        self.map_cap = map_cap
+        self.level_cap = level_cap
+        self.instruments = [Instrument() for _ in range(64)]
+        self.halt = False
+        self.orders = {}
+        self.map = {}
+        self.levels = {}
+        self.prices = {}
+        self.bump = 0
+        self.free = deque()
+        self.fills = 0
+
+    # Handles: bump first, then freed handles in the order they were freed
+    def free_head(self):
+        if self.bump < self.store_cap:
+            return self.bump
+        return self.free[0] if self.free else None
+
+    def alloc(self):
+        if self.bump < self.store_cap:
+            self.bump += 1
+            return self.bump - 1
+        return self.free.popleft()
+
+    def best(self, instrument, side):
+        prices = self.prices.get((instrument, side))
+        if not prices:
+            return None
+        return max(prices) if side == BUY else min(prices)
+
+    def level_qty(self, key):
+        return self.levels[key].total if key in self.levels else 0
+
+    def remove_order(self, order):
+        key = (order.instrument, order.side, order.price)
+        level = self.levels[key]
+        level.orders.remove(order.handle)
+        level.total -= order.qty
+        if not level.orders:
+            del self.levels[key]
+            self.prices[key[:2]].discard(key[2])
+        del self.orders[order.handle]
+        del self.map[(order.session, order.clordid)]
+        self.free.append(order.handle)
+
+    def process(self, req):
+        """Outcomes of one book request, as a list of dicts of compared fields."""
+        out = [dict(kind=OC_INPUT, item=req.item_key())]
+        if req.is_event:
+            self.event(req, out)
+        elif req.verdict != RSN_NONE:
+            out.append(self.order_reject(req.msg, req.port, req.verdict))
+        elif req.msg.msg_type == MSG_NEW_ORDER:
+            self.new_order(req.msg, req.port, out)
+        elif req.msg.msg_type == MSG_CANCEL:
+            self.cancel(req.msg, req.port, out)
+        elif req.msg.msg_type == MSG_MASS_CANCEL:
+            msg = req.msg
+            self.mass_cancel(req.port, RSN_MASS_CANCEL, out,
+                             msg.instrument if msg.mc_instr_filter else None,
+                             msg.side if msg.mc_side_filter else None)
+        else:
+            out.append(self.order_reject(req.msg, req.port, RSN_NOT_SUPPORTED))
+        for record in out:
+            record["last"] = 0
+        out[-1]["last"] = 1
+        return out
+
+    @staticmethod
+    def order_reject(msg, port, reason):
+        return dict(kind=OC_REJECTED, reason=reason, session=port, instrument=msg.instrument & 63,
+                    side=msg.side, clordid=msg.clordid, handle_valid=0, price=s32(msg.price),
+                    quantity=msg.quantity)
+
+    def entry_reason(self, msg, port):
+        rec = self.instruments[msg.instrument]
+        price = s32(msg.price)
+        if rec.state not in (CONTINUOUS, PREOPEN) or self.halt:
+            return RSN_INSTR_STATE
+        if price & ((1 << rec.tick_shift) - 1):
+            return RSN_TICK
+        if rec.static_band and abs(price - rec.ref_price) > rec.static_band:
+            return RSN_STATIC_BAND
+        if rec.max_qty and msg.quantity > rec.max_qty:
+            return RSN_MAX_QTY
+        if not rec.base <= price <= rec.base + WINDOW - 1:
+            return RSN_WINDOW
+        if (port, msg.clordid) in self.map:
+            return RSN_DUPLICATE_ID
+        return RSN_NONE
+
+    def new_order(self, msg, port, out):
+        reason = self.entry_reason(msg, port)
+        if reason != RSN_NONE:
+            out.append(self.order_reject(msg, port, reason))
+            return
+        rec = self.instruments[msg.instrument]
+        price = s32(msg.price)
+        handle = self.free_head()
+        base = dict(session=port, instrument=msg.instrument, side=msg.side, clordid=msg.clordid,
+                    handle_valid=int(handle is not None),
+                    handle=handle if handle is not None else 0, price=price)
+        out.append(dict(base, kind=OC_ACCEPTED, quantity=msg.quantity))
+        remaining = msg.quantity
+        reference = rec.last_price
+        last_fill = None
+        breach = False
+        other = SELL if msg.side == BUY else BUY
+
+        # Match while the best opposite level crosses
+        while rec.state == CONTINUOUS and remaining:
+            best = self.best(msg.instrument, other)
+            if best is None or (best > price if msg.side == BUY else best < price):
+                break
+            if rec.dynamic_band and abs(best - reference) > rec.dynamic_band:
+                breach = True
+                break
+            key = (msg.instrument, other, best)
+            passive = self.orders[self.levels[key].orders[0]]
+            fill = min(remaining, passive.qty)
+            remaining -= fill
+            passive_after = passive.qty - fill
+            if passive_after == 0:
+                self.remove_order(passive)
+            else:
+                passive.qty = passive_after
+                self.levels[key].total -= fill
+            self.fills += 1
+            last_fill = best
+            out.append(dict(base, kind=OC_FILL, price=best, quantity=fill, leaves=remaining,
+                            passive_session=passive.session, passive_handle=passive.handle,
+                            passive_leaves=passive_after, md_valid=1, md_side=other,
+                            md_price=best, md_qty=self.level_qty(key)))
+
+        # Rest the remainder, or cancel it with the first resource that fails
+        if remaining:
+            key = (msg.instrument, msg.side, price)
+            if breach:
+                reason = RSN_BAND_BREACH
+            elif handle is None:
+                reason = RSN_STORE_FULL
+            elif self.map_cap is not None and len(self.map) >= self.map_cap:
+                reason = RSN_MAP_FULL
+            elif key in self.levels and self.levels[key].total + remaining > QTY_MAX:
+                reason = RSN_LEVEL_TOTAL
+            elif key not in self.levels and len(self.levels) >= self.level_cap:
+                reason = RSN_LEVEL_FULL
+            else:
+                reason = RSN_NONE
+            if reason != RSN_NONE:
+                out.append(dict(base, kind=OC_CANCELLED, reason=reason, quantity=remaining,
+                                leaves=0, md_valid=0, md_side=0, md_price=0, md_qty=0))
+            else:
+                got = self.alloc()
+                assert got == handle
+                self.orders[handle] = Order(handle, port, msg.clordid, msg.instrument, msg.side,
+                                            price, remaining)
+                self.map[(port, msg.clordid)] = handle
+                level = self.levels.setdefault(key, Level())
+                self.prices.setdefault(key[:2], set()).add(price)
+                level.orders.append(handle)
+                level.total += remaining
+                out.append(dict(kind=OC_LEVEL, session=port, instrument=msg.instrument,
+                                side=msg.side, handle=handle, price=price, quantity=remaining,
+                                md_valid=1, md_side=msg.side, md_price=price,
+                                md_qty=level.total))
+        if last_fill is not None:
+            rec.last_price = last_fill
+
+    def cancel_record(self, order, reason, clordid):
+        self.remove_order(order)
+        key = (order.instrument, order.side, order.price)
+        return dict(kind=OC_CANCELLED, reason=reason, session=order.session,
+                    instrument=order.instrument, side=order.side, clordid=clordid,
+                    handle_valid=1, handle=order.handle, price=order.price, quantity=order.qty,
+                    leaves=0, md_valid=1, md_side=order.side, md_price=order.price,
+                    md_qty=self.level_qty(key))
+
+    def cancel(self, msg, port, out):
+        handle = self.map.get((port, msg.orig))
+        if handle is None:
+            out.append(self.order_reject(msg, port, RSN_UNKNOWN_ORDER))
+            return
+        out.append(self.cancel_record(self.orders[handle], RSN_USER_CANCEL, msg.orig))
+
+    def mass_cancel(self, session, reason, out, instrument=None, side=None):
+        count = 0
+        for handle in sorted(self.orders):
+            order = self.orders[handle]
+            if order.session != session:
+                continue
+            if instrument is not None and order.instrument != instrument:
+                continue
+            if side is not None and order.side != side:
+                continue
+            out.append(self.cancel_record(order, reason, 0))
+            count += 1
+        out.append(dict(kind=OC_MASS_DONE, reason=reason, session=session, quantity=count))
+
+    def event(self, req, out):
+        code = req.code
+        if code in SESSION_EVENTS:
+            if req.mass_cancel:
+                self.mass_cancel(req.port, req.cancel_reason, out)
+            out.append(dict(kind=OC_SESSION, session=req.port, item=req.item_key()))
+        elif code in INSTR_COMMANDS:
+            self.command(req, out)
+        elif code == EV_JOURNAL_STALL:
+            self.halt = True
+        elif code == CMD_RESUME_ALL:
+            self.halt = False
+
+    def command(self, req, out):
+        code, instrument, arg = req.code, req.instrument, req.arg
+        reject = dict(kind=OC_REJECTED, reason=RSN_BAD_COMMAND, session=0,
+                      instrument=instrument & 63, compare=COMMAND_REJECT)
+        if instrument >= 64:
+            out.append(reject)
+            return
+        rec = self.instruments[instrument]
+        new = Instrument(**vars(rec))
+        ok = True
+        if code == CMD_INSTR_STATE:
+            action = arg & 7
+            if action == STATE_CLOSE:
+                new.state = CLOSED
+            elif action == STATE_PREOPEN:
+                ok = rec.state == CLOSED
+                new.state = PREOPEN
+            elif action == STATE_OPEN:
+                ok = rec.state in (CLOSED, PREOPEN)
+                new.state = CONTINUOUS
+            elif action == STATE_HALT:
+                ok = rec.state in (PREOPEN, CONTINUOUS, VOLATILITY)
+                new.state = HALTED
+                new.halted_from = rec.state
+            elif action == STATE_RESUME:
+                ok = rec.state == HALTED
+                new.state = rec.halted_from
+            else:
+                ok = False
+        elif code == CMD_SET_TICK:
+            new.tick_shift = arg & 31
+        elif code == CMD_SET_BANDS:
+            new.static_band = arg & 0xFFFFFFFF
+            new.dynamic_band = (arg >> 32) & 0xFFFFFFFF
+        elif code == CMD_SET_LIMITS:
+            new.max_qty = arg & 0xFFFFFFFF
+            new.iceberg_shift = (arg >> 32) & 31
+        elif code == CMD_SET_REF_PRICE:
+            new.ref_price = new.last_price = s32(arg)
+        elif code == CMD_RECENTER:
+            new.base = s32(arg)
+            ok = (arg & 63) == 0 and rec.state in (HALTED, PREOPEN, CLOSED)
+            if ok and not self.recenter_allowed(instrument, rec.base, new.base):
+                out.append(dict(reject, reason=RSN_RECENTER_REFUSED))
+                return
+        else:
+            ok = False
+        if not ok:
+            out.append(reject)
+            return
+        self.instruments[instrument] = new
+        out.append(dict(kind=OC_STATE, instrument=instrument, quantity=new.state,
+                        price=new.ref_price))
+
+    def recenter_allowed(self, instrument, old_base, new_base):
+        # Refused when a 64-tick block holding a level leaves the window
+        old_block, new_block = old_base >> 6, new_base >> 6
+        for side in (BUY, SELL):
+            for price in self.prices.get((instrument, side), ()):
+                block = price >> 6
+                if old_block <= block < old_block + 8 and not new_block <= block < new_block + 8:
+                    return False
+        return True

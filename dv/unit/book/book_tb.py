@@ -1,0 +1,360 @@
+"""Book engine tests: directed cases and random streams checked against the book model."""
+
+import os
+
+import cocotb
+
+from book_env import BookEnv
+from book_model import (
+    BUY, CMD_INSTR_STATE, CMD_KILL_INSTR, CMD_KILL_SESSION, CMD_RECENTER, CMD_RESUME_ALL,
+    CMD_SET_BANDS, CMD_SET_LIMITS, CMD_SET_REF_PRICE, CMD_SET_TICK, CMD_UNKILL_SESSION,
+    EV_JOURNAL_STALL, EV_PORT_DEAD, EV_PORT_DOWN, EV_PORT_UP, EV_SLOW_CONSUMER, EV_TICK,
+    MSG_REPLACE, OC_FILL, RSN_DISCONNECT, RSN_SESSION_KILL,
+    RSN_THROTTLED, RSN_SEQ_GAP, RSN_NOT_SUPPORTED, SELL, STATE_CLOSE, STATE_HALT, STATE_OPEN,
+    STATE_PREOPEN, STATE_RESUME,
+)
+
+
+async def setup(dut, salt, instruments=(), state=STATE_OPEN):
+    env = BookEnv(dut, salt)
+    await env.start()
+    reqs = [env.stream.event(CMD_INSTR_STATE, instrument=i, arg=STATE_PREOPEN)
+            for i in instruments]
+    if state == STATE_OPEN:
+        reqs += [env.stream.event(CMD_INSTR_STATE, instrument=i, arg=STATE_OPEN)
+                 for i in instruments]
+    await env.run(reqs)
+    return env
+
+
+def summary(values):
+    if not values:
+        return "none"
+    return f"min {min(values)} mean {sum(values) / len(values):.1f} max {max(values)}"
+
+
+@cocotb.test()
+async def test_limit_basics(dut):
+    env = await setup(dut, "basics", instruments=(1, 2))
+    s = env.stream
+    await env.run([
+        s.new(0, 1, BUY, 100, 10),
+        s.new(1, 1, BUY, 101, 5),
+        s.new(2, 1, SELL, 105, 7),
+        s.new(3, 2, SELL, 100, 9),
+        s.new(3, 1, SELL, 100, 20),
+        s.new(4, 1, BUY, 105, 3),
+        s.new(4, 1, BUY, 106, 9),
+        s.new(5, 1, SELL, 99, 1),
+    ])
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_sweep(dut):
+    env = await setup(dut, "sweep", instruments=(3,))
+    s = env.stream
+    reqs = []
+    for price in (200, 201, 202, 203):
+        for port in (1, 2, 3):
+            reqs.append(s.new(port, 3, SELL, price, 4))
+    await env.run(reqs)
+    accepted, outs = await env.run([s.new(0, 3, BUY, 203, 40), s.new(5, 3, BUY, 210, 8),
+                                    s.new(6, 3, SELL, 150, 100)])
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_cancel_positions(dut):
+    env = await setup(dut, "cancel", instruments=(4,))
+    s = env.stream
+    orders = [s.new(port, 4, BUY, 300, 10 + port) for port in range(5)]
+    await env.run(orders)
+    ids = [(o.port, o.msg.clordid) for o in orders]
+    await env.run([
+        s.cancel(*ids[2]),           # middle
+        s.cancel(*ids[0]),           # head
+        s.cancel(*ids[4]),           # tail
+        s.cancel(1, ids[3][1]),      # another session's id
+        s.cancel(*ids[2]),           # already gone
+    ])
+    lone = s.new(6, 4, SELL, 320, 4)
+    await env.run([lone, s.cancel(lone.port, lone.msg.clordid)])
+    # Price-time order of what is left, then cancel of an order filled by the previous message
+    await env.run([s.new(7, 4, SELL, 300, 12), s.cancel(*ids[1]), s.cancel(*ids[3]),
+                   s.new(7, 4, SELL, 300, 100), s.cancel(*ids[3])])
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_mass_cancel(dut):
+    env = await setup(dut, "mass", instruments=(5, 6))
+    s = env.stream
+    reqs = []
+    for port in (1, 2):
+        for instrument in (5, 6):
+            for side, price in ((BUY, 100), (SELL, 110), (BUY, 99), (SELL, 111)):
+                reqs.append(s.new(port, instrument, side, price, 3 + port))
+    await env.run(reqs)
+    await env.run([
+        s.mass(1, instrument=5, side=SELL),
+        s.mass(1, instrument=6),
+        s.mass(1, side=BUY),
+        s.mass(1),
+        s.mass(1),
+        s.new(3, 5, BUY, 100, 2),
+        s.event(EV_PORT_DOWN, port=2, mass_cancel=1, cancel_reason=RSN_DISCONNECT),
+        s.event(EV_PORT_UP, port=2),
+    ])
+    reqs = [s.new(port, 5, BUY, 90 + port, 1) for port in (2, 3, 2, 4)]
+    reqs += [s.event(CMD_KILL_SESSION, port=2, mass_cancel=1, cancel_reason=RSN_SESSION_KILL),
+             s.event(CMD_UNKILL_SESSION, port=2),
+             s.event(EV_SLOW_CONSUMER, port=3, mass_cancel=1, cancel_reason=RSN_DISCONNECT),
+             s.event(EV_PORT_DEAD, port=4)]
+    await env.run(reqs, out_prob=0.5)
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_states_and_rejects(dut):
+    env = await setup(dut, "states", instruments=())
+    s = env.stream
+    e = s.event
+    await env.run([
+        s.new(0, 9, BUY, 100, 5),                              # closed
+        e(CMD_INSTR_STATE, instrument=9, arg=STATE_OPEN),       # closed to continuous
+        e(CMD_INSTR_STATE, instrument=9, arg=STATE_PREOPEN),    # not from continuous
+        e(CMD_INSTR_STATE, instrument=9, arg=STATE_RESUME),     # not halted
+        e(CMD_INSTR_STATE, instrument=9, arg=5),                # no such action
+        e(CMD_INSTR_STATE, instrument=64, arg=STATE_CLOSE),     # no such instrument
+        e(CMD_KILL_INSTR, instrument=9),
+        e(CMD_INSTR_STATE, instrument=9, arg=STATE_CLOSE),
+        e(CMD_INSTR_STATE, instrument=9, arg=STATE_PREOPEN),
+        s.new(0, 9, BUY, 100, 5),
+        s.new(1, 9, SELL, 95, 3),                               # rests crossed in preopen
+        e(CMD_INSTR_STATE, instrument=9, arg=STATE_HALT),
+        s.new(0, 9, BUY, 100, 5),
+        e(CMD_INSTR_STATE, instrument=9, arg=STATE_RESUME),     # back to preopen
+        e(CMD_INSTR_STATE, instrument=9, arg=STATE_OPEN),
+        s.new(2, 9, SELL, 100, 4),                              # matches the bid
+        e(CMD_INSTR_STATE, instrument=9, arg=STATE_HALT),
+        e(CMD_INSTR_STATE, instrument=9, arg=STATE_OPEN),       # not from halted
+        e(CMD_INSTR_STATE, instrument=9, arg=STATE_RESUME),     # back to continuous
+        e(CMD_SET_TICK, instrument=9, arg=2),
+        s.new(0, 9, BUY, 101, 1),
+        s.new(0, 9, BUY, 104, 1),
+        e(CMD_SET_REF_PRICE, instrument=9, arg=200),
+        e(CMD_SET_BANDS, instrument=9, arg=10),
+        s.new(0, 9, BUY, 212, 1),
+        s.new(0, 9, BUY, 188, 1),
+        s.new(0, 9, BUY, 192, 1),
+        e(CMD_SET_LIMITS, instrument=9, arg=(3 << 32) | 50),
+        s.new(0, 9, BUY, 200, 51),
+        s.new(0, 9, BUY, 200, 50),
+        e(CMD_SET_BANDS, instrument=9, arg=0),
+        s.new(0, 9, BUY, 512, 1),                               # outside the window
+        s.new(0, 9, BUY, -4, 1),
+        s.new(0, 9, BUY, 508, 1, clordid=77),
+        s.new(0, 9, SELL, 400, 1, clordid=77),                  # duplicate id
+        s.new(1, 9, SELL, 400, 1, clordid=77),                  # same id, other session
+        s.new(0, 9, BUY, 200, 5, verdict=RSN_THROTTLED),
+        s.cancel(0, 77, verdict=RSN_SEQ_GAP),
+        s.new(0, 9, BUY, 200, 5, verdict=RSN_NOT_SUPPORTED, ord_type=1),
+        e(EV_TICK),
+        e(EV_JOURNAL_STALL),
+        s.new(0, 9, BUY, 100, 1),                               # global halt
+        s.cancel(0, 77),                                        # cancels still work
+        e(CMD_RESUME_ALL),
+        s.new(0, 9, BUY, 100, 1),
+    ])
+    replace = s.new(0, 9, BUY, 100, 1)
+    replace.msg.msg_type = MSG_REPLACE
+    await env.run([replace])
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_recenter_edges(dut):
+    env = await setup(dut, "recenter", instruments=())
+    s = env.stream
+    e = s.event
+    await env.run([
+        e(CMD_RECENTER, instrument=7, arg=1024),
+        e(CMD_RECENTER, instrument=7, arg=1000),                # not a multiple of 64
+        e(CMD_INSTR_STATE, instrument=7, arg=STATE_OPEN),
+        e(CMD_RECENTER, instrument=7, arg=960),                 # not while continuous
+        s.new(0, 7, BUY, 1024, 2),
+        s.new(0, 7, SELL, 1535, 2),
+        s.new(0, 7, BUY, 1023, 2),
+        s.new(0, 7, SELL, 1536, 2),
+        e(CMD_INSTR_STATE, instrument=7, arg=STATE_HALT),
+        e(CMD_RECENTER, instrument=7, arg=1088),                # bid block would leave
+        e(CMD_RECENTER, instrument=7, arg=960),                 # ask block would leave
+        s.cancel(0, s.clordid - 2),
+        e(CMD_RECENTER, instrument=7, arg=960),
+        e(CMD_RECENTER & 0xff, instrument=7, arg=(1 << 32) - 512),
+        e(CMD_RECENTER, instrument=7, arg=960),
+        e(CMD_INSTR_STATE, instrument=7, arg=STATE_RESUME),
+        # Window 960..1471 wraps the slots at 1024
+        s.new(1, 7, SELL, 1000, 3),
+        s.new(1, 7, SELL, 1030, 3),
+        s.new(1, 7, SELL, 1471, 3),
+        s.new(2, 7, BUY, 960, 3),
+        s.new(2, 7, BUY, 1020, 3),
+        s.new(2, 7, BUY, 1023, 3),
+        s.new(3, 7, BUY, 1100, 7),
+        s.new(3, 7, SELL, 900, 7),
+        s.new(3, 7, BUY, 1472, 1),
+        s.new(3, 7, BUY, 959, 1),
+        s.new(3, 7, BUY, 1471, 5),
+    ])
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_dynamic_band(dut):
+    env = await setup(dut, "band", instruments=(8,))
+    s = env.stream
+    e = s.event
+    await env.run([
+        e(CMD_SET_REF_PRICE, instrument=8, arg=500),
+        e(CMD_SET_BANDS, instrument=8, arg=5 << 32),
+        s.new(1, 8, SELL, 504, 2),
+        s.new(1, 8, SELL, 508, 2),
+        s.new(1, 8, SELL, 510, 2),
+        s.new(2, 8, BUY, 512, 10),       # 504 fills, 508 is 8 from 500
+        s.new(2, 8, BUY, 512, 10),       # reference now 504, 508 fills, 510 is 6 away
+        s.new(2, 8, BUY, 510, 1),
+        s.new(1, 8, BUY, 490, 2),
+        s.new(2, 8, SELL, 400, 5),       # 490 is 20 from 510
+    ])
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_resource_full(dut):
+    env = await setup(dut, "full", instruments=tuple(range(64)))
+    s = env.stream
+    caps = env.model
+    # Level total: the failed rest leaves no map entry behind
+    await env.run([
+        s.new(0, 0, BUY, 10, 0xFFFFFFF0),
+        s.new(1, 0, BUY, 10, 0x20, clordid=5),
+        s.new(1, 0, BUY, 11, 0x20, clordid=5),
+        s.new(2, 0, SELL, 10, 0x30),
+    ])
+    # Levels: one per (instrument, side, price) until the pool is full
+    reqs = []
+    count = len(caps.levels)
+    while count <= caps.level_cap:
+        instrument = count % 64
+        side = (count // 64) % 2
+        price = 20 + count // 128 if side == BUY else 480 - count // 128
+        reqs.append(s.new(count % 8, instrument, side, price, 1))
+        count += 1
+    reqs.append(s.new(3, 1, BUY, 20, 2))
+    await env.run(reqs)
+    # Handles (or map entries) until the first of them runs out, at existing levels
+    limit = caps.store_cap if caps.map_cap is None else min(caps.store_cap, caps.map_cap)
+    reqs = []
+    while len(caps.orders) + len(reqs) < limit + 1:
+        index = len(reqs)
+        reqs.append(s.new(index % 8, index % 64, BUY, 20, 1))
+    # Fills still stand when the remainder cannot rest
+    reqs += [s.new(4, 0, SELL, 10, 3), s.new(5, 3, BUY, 478, 5)]
+    await env.run(reqs)
+    # Back to back: cancel on one instrument, rest on another with the handle it freed
+    victim = next(o for o in caps.orders.values() if o.instrument == 5)
+    await env.run([s.cancel(victim.session, victim.clordid), s.new(6, 9, BUY, 20, 1),
+                   s.new(6, 9, BUY, 20, 1)])
+    env.assert_clean()
+    dut._log.info("resting orders %d, levels %d", len(caps.orders), len(caps.levels))
+
+
+@cocotb.test()
+async def test_random(dut):
+    instruments = (10, 11, 12, 13)
+    env = await setup(dut, "random", instruments=instruments)
+    s = env.stream
+    rng = env.rng
+    live = []
+    for _ in range(int(os.environ.get("BOOK_RANDOM_ROUNDS", "6"))):
+        reqs = []
+        if len(env.model.orders) > env.model.store_cap // 2:
+            reqs = [s.mass(port) for port in range(8)]
+            live = []
+        for _ in range(250):
+            roll = rng.random()
+            instrument = rng.choice(instruments)
+            if roll < 0.62:
+                side = rng.choice((BUY, SELL))
+                price = 250 + rng.randint(-5, 5)
+                req = s.new(rng.randrange(8), instrument, side, price, rng.randint(1, 12))
+                live.append((req.port, req.msg.clordid))
+            elif roll < 0.85 and live:
+                port, clordid = live.pop(rng.randrange(len(live)))
+                req = s.cancel(port, clordid if rng.random() < 0.9 else clordid + 1)
+            elif roll < 0.88:
+                req = s.mass(rng.randrange(8),
+                             instrument=instrument if rng.random() < 0.5 else None,
+                             side=rng.choice((BUY, SELL)) if rng.random() < 0.5 else None)
+            elif roll < 0.91:
+                req = s.event(CMD_INSTR_STATE, instrument=instrument,
+                              arg=rng.choice((STATE_HALT, STATE_RESUME, STATE_RESUME,
+                                              STATE_OPEN, STATE_OPEN, STATE_PREOPEN,
+                                              STATE_CLOSE)))
+            elif roll < 0.93:
+                req = s.event(CMD_SET_BANDS, instrument=instrument,
+                              arg=rng.choice((0, 20, 4 << 32, 0)))
+            elif roll < 0.95:
+                req = s.event(rng.choice((EV_PORT_DOWN, CMD_KILL_SESSION)),
+                              port=rng.randrange(8), mass_cancel=1,
+                              cancel_reason=RSN_DISCONNECT)
+            else:
+                req = s.new(rng.randrange(8), instrument, BUY, 250, 1,
+                            verdict=RSN_THROTTLED)
+            reqs.append(req)
+        await env.run(reqs, in_prob=0.7, out_prob=0.6)
+    env.assert_clean()
+    dut._log.info("random: %d requests, %d fills", s.gseq, env.model.fills)
+
+
+@cocotb.test()
+async def test_throughput(dut):
+    env = await setup(dut, "speed", instruments=(20, 21, 22, 23))
+    s = env.stream
+    clear = [s.mass(port) for port in range(8)]
+
+    # Resting limit orders on alternating instruments and sides
+    reqs = [s.new(i % 8, 20 + i % 2, i % 2, 100 + 100 * (i % 2) + i // 2 % 2, 5)
+            for i in range(16)]
+    accepted, _ = await env.run(reqs)
+    rest = [b - a for a, b in zip(accepted, accepted[1:])]
+    await env.run(clear)
+    clear = [s.mass(port) for port in range(8)]
+
+    # One fill each, back to back on one instrument
+    await env.run([s.new(1, 20, BUY, 150, 3) for _ in range(12)])
+    accepted, _ = await env.run([s.new(2, 20, SELL, 150, 3) for _ in range(12)])
+    one_fill = [b - a for a, b in zip(accepted, accepted[1:])]
+    await env.run(clear)
+
+    # Sweep: six levels of four orders
+    await env.run([s.new(p % 8, 22, SELL, 300 + p // 4, 2) for p in range(24)])
+    sweep = s.new(0, 22, BUY, 400, 48)
+    accepted, outs = await env.run([sweep])
+    env.assert_clean()
+
+    # The model says which level each fill took
+    fills = [cycle for cycle, kind, _ in outs if kind == OC_FILL]
+    assert len(fills) == 24, f"{len(fills)} fills in the sweep"
+    same, move = [], []
+    for index in range(1, len(fills)):
+        (move if index % 4 == 0 else same).append(fills[index] - fills[index - 1])
+    dut._log.info("cycles per resting limit order: %s", summary(rest))
+    dut._log.info("cycles per limit order with one fill (one instrument): %s",
+                  summary(one_fill))
+    dut._log.info("cycles between fills in one level: %s", summary(same))
+    dut._log.info("cycles between fills across a level move: %s", summary(move))
+    dut._log.info("cycles from request accept to first fill outcome: %d",
+                  fills[0] - accepted[0])

@@ -1,0 +1,193 @@
+// Instrument table, trading-state machine and global halt flag.
+//
+// The 64 instrument records are kept in flops so that the match engine can read any record
+// combinationally one cycle after naming it and every field resets without an init pass. A
+// command is evaluated in the cycle after cmd_valid_i and its result is held until the next
+// command; the match engine commits it (cmd_commit_i) once any level-index check has passed.
+
+`include "ame_assert.svh"
+
+module ame_trading_ctrl
+  import ame_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic       read_valid_i,
+    input  instr_t     read_instr_i,
+    output instr_rec_t read_rec_o,
+    output logic       halt_o,
+
+    input  logic                cmd_valid_i,
+    input  event_code_e         cmd_code_i,
+    input  logic         [ 7:0] cmd_instr_i,
+    input  logic         [63:0] cmd_arg_i,
+    output logic                cmd_done_o,
+    output reason_e             cmd_reason_o,
+    output logic                cmd_recenter_o,
+    output instr_state_e        cmd_state_o,
+    output price_t              cmd_ref_price_o,
+    output price_t              cmd_base_o,
+    output price_t              cmd_old_base_o,
+    input  logic                cmd_commit_i,
+
+    input logic halt_set_i,
+    input logic halt_clear_i,
+
+    input logic   last_valid_i,
+    input instr_t last_instr_i,
+    input price_t last_price_i
+);
+
+  localparam instr_rec_t ResetRec = '{
+      state: INSTR_CLOSED,
+      halted_from: INSTR_CLOSED,
+      base: '0,
+      tick_shift: '0,
+      static_band: '0,
+      dynamic_band: '0,
+      max_qty: '0,
+      iceberg_shift: '0,
+      ref_price: '0,
+      last_price: '0
+  };
+
+  instr_rec_t         table_q      [NumInstr];
+  instr_t             read_instr_q;
+  logic               halt_q;
+
+  logic               cmd_done_q;
+  event_code_e        cmd_code_q;
+  logic        [ 7:0] cmd_instr_q;
+  logic        [63:0] cmd_arg_q;
+  instr_rec_t         cmd_old_q;
+
+  instr_rec_t         cmd_new;
+  logic               cmd_ok;
+  logic               cmd_recenter;
+
+  // Read port
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_instr_q <= '0;
+    end else if (read_valid_i) begin
+      read_instr_q <= read_instr_i;
+    end
+  end
+
+  assign read_rec_o = table_q[read_instr_q];
+  assign halt_o     = halt_q;
+
+  // Command capture
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_done_q  <= 1'b0;
+      cmd_code_q  <= EV_NONE;
+      cmd_instr_q <= '0;
+      cmd_arg_q   <= '0;
+      cmd_old_q   <= ResetRec;
+    end else begin
+      cmd_done_q <= cmd_valid_i;
+      if (cmd_valid_i) begin
+        cmd_code_q  <= cmd_code_i;
+        cmd_instr_q <= cmd_instr_i;
+        cmd_arg_q   <= cmd_arg_i;
+        cmd_old_q   <= table_q[cmd_instr_i[InstrW-1:0]];
+      end
+    end
+  end
+
+  // Command evaluation
+  always_comb begin
+    cmd_new      = cmd_old_q;
+    cmd_ok       = 1'b1;
+    cmd_recenter = 1'b0;
+
+    unique case (cmd_code_q)
+      CMD_INSTR_STATE: begin
+        unique case (cmd_arg_q[2:0])
+          STATE_CMD_CLOSE: cmd_new.state = INSTR_CLOSED;
+          STATE_CMD_PREOPEN: begin
+            cmd_ok        = cmd_old_q.state == INSTR_CLOSED;
+            cmd_new.state = INSTR_PREOPEN;
+          end
+          STATE_CMD_OPEN: begin
+            cmd_ok = cmd_old_q.state == INSTR_CLOSED || cmd_old_q.state == INSTR_PREOPEN;
+            cmd_new.state = INSTR_CONTINUOUS;
+          end
+          STATE_CMD_HALT: begin
+            cmd_ok = cmd_old_q.state == INSTR_PREOPEN || cmd_old_q.state == INSTR_CONTINUOUS ||
+                cmd_old_q.state == INSTR_VOLATILITY;
+            cmd_new.state = INSTR_HALTED;
+            cmd_new.halted_from = cmd_old_q.state;
+          end
+          STATE_CMD_RESUME: begin
+            cmd_ok        = cmd_old_q.state == INSTR_HALTED;
+            cmd_new.state = cmd_old_q.halted_from;
+          end
+          default:         cmd_ok = 1'b0;
+        endcase
+      end
+      CMD_SET_TICK: cmd_new.tick_shift = cmd_arg_q[4:0];
+      CMD_SET_BANDS: begin
+        cmd_new.static_band  = cmd_arg_q[31:0];
+        cmd_new.dynamic_band = cmd_arg_q[63:32];
+      end
+      CMD_SET_LIMITS: begin
+        cmd_new.max_qty       = cmd_arg_q[31:0];
+        cmd_new.iceberg_shift = cmd_arg_q[36:32];
+      end
+      CMD_SET_REF_PRICE: begin
+        cmd_new.ref_price  = price_t'(cmd_arg_q[31:0]);
+        cmd_new.last_price = price_t'(cmd_arg_q[31:0]);
+      end
+      CMD_RECENTER: begin
+        cmd_ok = cmd_arg_q[5:0] == '0 && (cmd_old_q.state == INSTR_HALTED ||
+            cmd_old_q.state == INSTR_PREOPEN || cmd_old_q.state == INSTR_CLOSED);
+        cmd_recenter = 1'b1;
+        cmd_new.base = price_t'(cmd_arg_q[31:0]);
+      end
+      default:      cmd_ok = 1'b0;
+    endcase
+
+    if (cmd_instr_q[7:InstrW] != '0) begin
+      cmd_ok = 1'b0;
+    end
+  end
+
+  assign cmd_done_o      = cmd_done_q;
+  assign cmd_reason_o    = cmd_ok ? RSN_NONE : RSN_BAD_COMMAND;
+  assign cmd_recenter_o  = cmd_ok && cmd_recenter;
+  assign cmd_state_o     = cmd_new.state;
+  assign cmd_ref_price_o = cmd_new.ref_price;
+  assign cmd_base_o      = cmd_new.base;
+  assign cmd_old_base_o  = cmd_old_q.base;
+
+  // Table and halt flag
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < NumInstr; i++) begin
+        table_q[i] <= ResetRec;
+      end
+      halt_q <= 1'b0;
+    end else begin
+      if (cmd_commit_i) begin
+        table_q[cmd_instr_q[InstrW-1:0]] <= cmd_new;
+      end else if (last_valid_i) begin
+        table_q[last_instr_i].last_price <= last_price_i;
+      end
+
+      if (halt_set_i) begin
+        halt_q <= 1'b1;
+      end else if (halt_clear_i) begin
+        halt_q <= 1'b0;
+      end
+    end
+  end
+
+  // Handshake rules
+  `AME_ASSERT(CommitNeedsGoodCommand, cmd_commit_i |-> cmd_ok, clk_i, rst_ni)
+  `AME_ASSERT(CommitNotWithLastPrice, !(cmd_commit_i && last_valid_i), clk_i, rst_ni)
+  `AME_ASSERT(CommandNotDuringCommit, !(cmd_commit_i && cmd_valid_i), clk_i, rst_ni)
+
+endmodule
