@@ -3,8 +3,9 @@
 // APB4 register file with the command queue that feeds the sequencer. We
 // decode the address in the setup phase and register the read data and the
 // error flag, so prdata_o and pslverr_o come from flops and a write in the
-// access phase only has to check the registered flag. Every access completes
-// in its first access cycle.
+// access phase only has to check the registered flag. An access completes in
+// its first access cycle, unless its setup phase fell in reset, when it takes
+// one wait state to decode again.
 module ame_regs
   import ame_pkg::*;
 #(
@@ -116,6 +117,9 @@ module ame_regs
   // Bus
   logic                         setup;
   logic                         access;
+  logic                         capture;
+  logic                         captured_q;
+  logic                         complete;
   logic                         write_ok;
   logic         [         31:0] prdata_q;
   logic                         pslverr_q;
@@ -140,7 +144,20 @@ module ame_regs
 
   assign setup    = psel_i && !penable_i;
   assign access   = psel_i && penable_i;
-  assign write_ok = access && pwrite_i && !pslverr_q;
+  assign capture  = psel_i && !captured_q;
+  assign complete = access && captured_q;
+  assign write_ok = complete && pwrite_i && !pslverr_q;
+
+  // Decode state of the transfer in flight. It is clear in reset, so a
+  // transfer whose setup phase fell in reset decodes again in its first
+  // access cycle out of reset, with pready low.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      captured_q <= 1'b0;
+    end else begin
+      captured_q <= capture || (captured_q && !complete);
+    end
+  end
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_port_status
     assign port_enabled[p] = port_state_i[p] == PORT_JOINING || port_state_i[p] == PORT_LIVE;
@@ -216,20 +233,21 @@ module ame_regs
   // The queue can only drain between setup and access, so a push that found
   // room in setup still has it.
   assign cmd_write   = pwrite_i && paddr_i == AddrCmd;
-  assign cmd_code_ok = pwdata_i[7:0] >= 8'(CMD_INSTR_STATE) && pwdata_i[7:0] <= 8'(CMD_RESUME_ALL);
+  assign cmd_code_ok = pwdata_i[7:0] >= 8'(CMD_INSTR_STATE) && pwdata_i[7:0] <= 8'(CMD_RESUME_ALL) &&
+      pwdata_i[23:16] < 8'(NumPorts);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prdata_q  <= '0;
       pslverr_q <= 1'b0;
-    end else if (setup) begin
+    end else if (capture) begin
       prdata_q <= pwrite_i ? '0 : decode_data;
       pslverr_q <= !decode_hit || (pwrite_i && decode_read_only) ||
           (cmd_write && (!cmd_push_ready || !cmd_code_ok));
     end
   end
 
-  assign pready_o  = 1'b1;
+  assign pready_o  = captured_q;
   assign prdata_o  = prdata_q;
   assign pslverr_o = pslverr_q;
 
@@ -357,7 +375,7 @@ module ame_regs
       if (released_carry_q) begin
         released_hi_q <= released_hi_q + 32'd1;
       end
-      if (access && !pwrite_i && paddr_i == AddrReleasedLo) begin
+      if (complete && !pwrite_i && paddr_i == AddrReleasedLo) begin
         released_hi_shadow_q <= released_hi_q;
       end
 
@@ -381,8 +399,9 @@ module ame_regs
   `AME_ASSERT_KNOWN(PenableKnown_A, psel_i ? penable_i : 1'b0, clk_i, rst_ni)
   `AME_ASSERT_KNOWN(SetupKnown_A, psel_i ? {pwrite_i, paddr_i} : '0, clk_i, rst_ni)
   `AME_ASSERT(PenableNeedsPsel_A, penable_i |-> psel_i, clk_i, rst_ni)
-  `AME_ASSERT(AccessAfterSetup_A, access |-> $past(setup), clk_i, rst_ni)
+  `AME_ASSERT(AccessAfterSetup_A, access |-> $past(psel_i), clk_i, rst_ni)
   `AME_ASSERT(SetupThenAccess_A, setup |=> access, clk_i, rst_ni)
+  `AME_ASSERT(AccessWaitsOnce_A, access && !pready_o |=> access && pready_o, clk_i, rst_ni)
   `AME_ASSERT(AccessStable_A, access |-> $stable(paddr_i) && $stable(pwrite_i)
                               && (!pwrite_i || $stable(pwdata_i)), clk_i, rst_ni)
 

@@ -182,6 +182,43 @@ async def first_cycle_after_reset(dut):
 
 
 @cocotb.test()
+async def transfer_across_reset(dut):
+    """A write whose setup phase falls in reset waits one cycle and then lands."""
+    drive_idle(dut)
+    for name in ("psel_i", "penable_i", "pwrite_i", "paddr_i", "pwdata_i", "pstrb_i",
+                 "pprot_i"):
+        getattr(dut, name).value = 0
+    dut.rst_ni.value = 0
+    await ame_tb.start(dut, reset=None)
+    await RisingEdge(dut.clk_i)
+
+    # Setup while still in reset, access in the first cycle out of it
+    dut.psel_i.value = 1
+    dut.pwrite_i.value = 1
+    dut.paddr_i.value = STALL_BOUND
+    dut.pwdata_i.value = 0x0BADF00D
+    await RisingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    dut.penable_i.value = 1
+    await FallingEdge(dut.clk_i)
+    assert int(dut.pready_o.value) == 0, "decoded in reset but completed"
+    waited = 0
+    while True:
+        await RisingEdge(dut.clk_i)
+        await FallingEdge(dut.clk_i)
+        waited += 1
+        if int(dut.pready_o.value):
+            break
+        assert waited < 2, "more than one wait state"
+    assert int(dut.pslverr_o.value) == 0
+    await RisingEdge(dut.clk_i)
+    dut.psel_i.value = 0
+    dut.penable_i.value = 0
+    await RisingEdge(dut.clk_i)
+    assert int(dut.stall_bound_o.value) == 0x0BADF00D
+
+
+@cocotb.test()
 async def reset_values(dut):
     """Every register reads its reset value and the outputs match."""
     bench = await setup(dut)
@@ -335,7 +372,7 @@ async def command_queue(dut):
         await bench.write(CMD_ARG_LO, arg & 0xFFFFFFFF)
         await bench.write(CMD_ARG_HI, arg >> 32)
         code = CMD_CODES[index % len(CMD_CODES)]
-        session, instrument = rng.getrandbits(8), rng.getrandbits(8)
+        session, instrument = rng.randrange(8), rng.getrandbits(8)
         full = index == 8
         await bench.write(CMD, code | instrument << 8 | session << 16 | rng.getrandbits(8) << 24,
                           error=full)
@@ -355,6 +392,11 @@ async def command_queue(dut):
     # Codes outside the command range are refused
     for code in (0x00, 0x01, 0x02, 0x06, 0x0F, 0x1A, 0x20, 0x7F, 0xFF):
         await bench.write(CMD, code | 0x0305 << 8, error=True)
+
+    # So are sessions beyond the last port
+    for session in (8, 11, 0x80, 0xFF):
+        await bench.write(CMD, 0x17 | 0x05 << 8 | session << 16, error=True)
+    assert await bench.read(CMD_LEVEL) == 0
 
     # Strobes are ignored on CMD as well
     control["ready"] = 0.0
@@ -380,7 +422,7 @@ async def command_queue(dut):
             await bench.write(CMD_ARG_LO, arg & 0xFFFFFFFF)
             await bench.write(CMD_ARG_HI, arg >> 32)
         code = rng.choice(CMD_CODES + [CMD_RESUME_ALL] * 3)
-        session, instrument = rng.getrandbits(8), rng.getrandbits(8)
+        session, instrument = rng.randrange(8), rng.getrandbits(8)
         word = code | instrument << 8 | session << 16
 
         # The level can only fall while the consumer runs, so a full queue is
