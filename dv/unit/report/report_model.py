@@ -1,0 +1,168 @@
+"""Outcome records and the expected report, market data and journal streams."""
+
+from dataclasses import dataclass, field, replace
+
+from model.codes import MASK32, WIRE_NO_HANDLE, Ev, Md, Oc, Rsn, Rtype
+from model.layouts import EventMsg, MdMsg, Report, to_beats
+
+# outcome_t fields, most significant first, as declared in ame_pkg
+OUTCOME_FIELDS = (
+    ("kind", 4), ("reason", 8), ("last", 1), ("session", 3), ("instrument", 6), ("side", 1),
+    ("clordid", 32), ("handle_valid", 1), ("handle", 14), ("price", 32), ("quantity", 32),
+    ("leaves", 32), ("passive_session", 3), ("passive_handle", 14), ("passive_leaves", 32),
+    ("md_valid", 1), ("md_side", 1), ("md_price", 32), ("md_qty", 32),
+    ("gseq", 64), ("is_event", 1), ("port", 3), ("payload", 256),
+)
+OUTCOME_WIDTH = sum(width for _, width in OUTCOME_FIELDS)
+JNL_DATA_WIDTH = 6 * 64
+
+
+@dataclass
+class Outcome:
+    kind: int = Oc.INPUT
+    reason: int = 0
+    last: int = 0
+    session: int = 0
+    instrument: int = 0
+    side: int = 0
+    clordid: int = 0
+    handle_valid: int = 0
+    handle: int = 0
+    price: int = 0  # raw 32 bits
+    quantity: int = 0
+    leaves: int = 0
+    passive_session: int = 0
+    passive_handle: int = 0
+    passive_leaves: int = 0
+    md_valid: int = 0
+    md_side: int = 0
+    md_price: int = 0
+    md_qty: int = 0
+    gseq: int = 0
+    is_event: int = 0
+    port: int = 0
+    payload: int = 0
+
+    def pack(self):
+        word = 0
+        for name, width in OUTCOME_FIELDS:
+            value = getattr(self, name)
+            if value < 0 or value >> width:
+                raise ValueError(f"outcome {name} = {value} does not fit {width} bits")
+            word = (word << width) | value
+        return word
+
+    @property
+    def event_code(self):
+        return EventMsg.unpack(self.payload).code
+
+
+@dataclass
+class Expected:
+    reports: list = field(default_factory=list)  # per outcome with reports: {port: (Report, reopen)}
+    journal: list = field(default_factory=list)  # beat lists
+    md: list = field(default_factory=list)  # MdMsg
+    fills: int = 0
+
+
+def _record(o, rtype):
+    return Report(rtype=rtype, reason=o.reason, instrument=o.instrument, side=o.side,
+                  session=o.session, clordid=o.clordid,
+                  handle=o.handle if o.handle_valid else WIRE_NO_HANDLE,
+                  price=o.price, quantity=o.quantity, leaves=o.leaves)
+
+
+def _md(mtype, instrument, side, price, quantity):
+    return MdMsg(mtype=mtype, instrument=instrument, side=side, price=price, quantity=quantity)
+
+
+OWNER_TYPES = {
+    Oc.ACCEPTED: Rtype.ACCEPTED,
+    Oc.REJECTED: Rtype.REJECTED,
+    Oc.CANCELLED: Rtype.CANCELLED,
+    Oc.MASS_DONE: Rtype.MASS_DONE,
+}
+
+
+def expected_streams(outcomes):
+    """Everything ame_report must produce for a list of outcomes, in order."""
+    exp = Expected()
+    match = 1
+    jseq = 1
+    mseq = 1
+    item_is_event = False
+
+    for o in outcomes:
+        reports = {}
+        journal = None
+        md = []
+
+        if o.kind == Oc.INPUT:
+            item_is_event = bool(o.is_event)
+            header = Report(rtype=Rtype.JNL_INPUT_EVENT if o.is_event else Rtype.JNL_INPUT_MSG,
+                            session=o.port)
+            journal = [header.beats()[0], o.gseq] + to_beats(o.payload, 4)
+        elif o.kind in OWNER_TYPES:
+            rec = _record(o, OWNER_TYPES[o.kind])
+            if not (o.kind == Oc.REJECTED and item_is_event):
+                reports[o.session] = (rec, False)
+            journal = rec
+        elif o.kind == Oc.SESSION:
+            rec = _record(o, Rtype.SESSION)
+            rec.reason = Rsn.NONE
+            rec.quantity = o.event_code
+            reports[o.session] = (rec, bool(o.is_event) and o.event_code == Ev.PORT_UP)
+            journal = rec
+        elif o.kind == Oc.FILL:
+            if o.passive_session == o.session:
+                rec = _record(o, Rtype.FILL_SELF)
+                rec.reason = Rsn.NONE
+                rec.aggressor = 1
+                rec.handle = o.passive_handle
+                rec.other_session = o.session
+                rec.match_or_leaves2 = o.passive_leaves
+                reports[o.session] = (rec, False)
+            else:
+                agg = _record(o, Rtype.FILL)
+                agg.reason = Rsn.NONE
+                agg.aggressor = 1
+                agg.match_or_leaves2 = match
+                pas = Report(rtype=Rtype.FILL, reason=Rsn.NONE, instrument=o.instrument,
+                             side=1 - o.side, aggressor=0, session=o.passive_session, clordid=0,
+                             handle=o.passive_handle, price=o.price, quantity=o.quantity,
+                             leaves=o.passive_leaves, match_or_leaves2=match)
+                reports[o.session] = (agg, False)
+                reports[o.passive_session] = (pas, False)
+            match = (match + 1) & MASK32
+            exp.fills += 1
+            journal = Report(rtype=Rtype.JNL_TRADE, reason=Rsn.NONE, instrument=o.instrument,
+                             side=o.side, aggressor=1, session=o.session, clordid=o.clordid,
+                             handle=o.passive_handle, other_session=o.passive_session,
+                             price=o.price, quantity=o.quantity, leaves=o.leaves,
+                             match_or_leaves2=o.passive_leaves)
+            md.append(_md(Md.TRADE, o.instrument, o.side, o.price, o.quantity))
+        elif o.kind == Oc.STATE:
+            journal = _record(o, Rtype.JNL_STATE)
+            md.append(_md(Md.STATE, o.instrument, 0, o.price, o.quantity))
+        elif o.kind == Oc.LEVEL:
+            pass
+        else:
+            raise ValueError(f"outcome kind {o.kind} is not generated")
+
+        if o.md_valid:
+            md.append(_md(Md.LEVEL, o.instrument, o.md_side, o.md_price, o.md_qty))
+
+        if reports:
+            exp.reports.append(reports)
+        if journal is not None:
+            if isinstance(journal, Report):
+                journal = replace(journal, seq=jseq).beats()
+            else:
+                journal[0] |= jseq
+            exp.journal.append(journal)
+            jseq = (jseq + 1) & MASK32
+        for msg in md:
+            msg.seq = mseq
+            mseq = (mseq + 1) & MASK32
+            exp.md.append(msg)
+    return exp

@@ -1,0 +1,297 @@
+"""ame_report against the outcome model under random outcome streams and backpressure."""
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly
+
+import ame_tb
+from model.codes import Ev, Oc, Rsn
+from model.layouts import EventMsg, MdMsg, Report
+from report_model import JNL_DATA_WIDTH, Outcome, expected_streams
+
+NUM_PORTS = 8
+SESSION_CODES = (Ev.PORT_UP, Ev.PORT_DOWN, Ev.PORT_DEAD, Ev.SLOW_CONSUMER, Ev.CMD_KILL_SESSION,
+                 Ev.CMD_UNKILL_SESSION)
+COMMAND_CODES = (Ev.CMD_INSTR_STATE, Ev.CMD_SET_TICK, Ev.CMD_SET_BANDS, Ev.CMD_SET_LIMITS,
+                 Ev.CMD_SET_REF_PRICE, Ev.CMD_RECENTER)
+REPORT_KINDS = (Oc.ACCEPTED, Oc.REJECTED, Oc.CANCELLED, Oc.MASS_DONE, Oc.SESSION, Oc.FILL)
+
+
+class Stream:
+    """Random outcome stream shaped like the book engine's: items of one OC_INPUT and more."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.gseq = 0
+        self.outcomes = []
+
+    def field(self, bits):
+        return self.rng.getrandbits(bits)
+
+    def outcome(self, kind, **fields):
+        r = self.rng
+        base = dict(
+            reason=r.choice([0, 6, 17, 21, 32, 41, 42]), session=r.randrange(NUM_PORTS),
+            instrument=self.field(6), side=self.field(1), clordid=self.field(32),
+            handle_valid=self.field(1), handle=self.field(14), price=self.field(32),
+            quantity=self.field(32), leaves=self.field(32), passive_session=r.randrange(NUM_PORTS),
+            passive_handle=self.field(14), passive_leaves=self.field(32),
+            md_valid=int(r.random() < 0.5), md_side=self.field(1), md_price=self.field(32),
+            md_qty=self.field(32), gseq=self.field(64), is_event=self.field(1),
+            port=r.randrange(NUM_PORTS), payload=self.field(256))
+        base.update(fields)
+        return Outcome(kind=kind, **base)
+
+    def fill(self, session, passive):
+        return self.outcome(Oc.FILL, session=session, passive_session=passive)
+
+    def item(self):
+        r = self.rng
+        self.gseq += 1
+        body = []
+        if r.random() < 0.6:
+            port = r.randrange(NUM_PORTS)
+            head = self.outcome(Oc.INPUT, is_event=0, port=port, gseq=self.gseq)
+            shape = r.randrange(5)
+            if shape == 0:
+                body.append(self.outcome(Oc.REJECTED, session=port, md_valid=0))
+            elif shape == 1:
+                body.append(self.outcome(Oc.ACCEPTED, session=port, md_valid=0))
+                for _ in range(r.randrange(4)):
+                    body.append(self.fill(port, r.choice([port, r.randrange(NUM_PORTS)])))
+                if r.random() < 0.5:
+                    body.append(self.outcome(Oc.LEVEL, session=port, md_valid=1))
+                else:
+                    body.append(self.outcome(Oc.CANCELLED, session=port))
+            elif shape == 2:
+                body.append(self.outcome(Oc.CANCELLED, session=port, reason=Rsn.USER_CANCEL))
+            elif shape == 3:
+                for _ in range(r.randrange(4)):
+                    body.append(self.outcome(Oc.CANCELLED, session=port, clordid=0,
+                                             reason=Rsn.MASS_CANCEL))
+                body.append(self.outcome(Oc.MASS_DONE, session=port, md_valid=0))
+            else:
+                body.append(self.outcome(Oc.REJECTED, session=port, md_valid=0,
+                                         reason=Rsn.UNKNOWN_ORDER))
+        else:
+            code = r.choice(SESSION_CODES + COMMAND_CODES + (Ev.TICK, Ev.JOURNAL_STALL))
+            session = r.randrange(NUM_PORTS)
+            event = EventMsg(timestamp=self.field(64), code=code, session=session,
+                             instrument=self.field(6), arg=self.field(64))
+            payload = event.pack()
+            head = self.outcome(Oc.INPUT, is_event=1, port=session, gseq=self.gseq,
+                                payload=payload)
+            if code in SESSION_CODES:
+                for _ in range(r.randrange(3)):
+                    body.append(self.outcome(Oc.CANCELLED, session=session, clordid=0,
+                                             reason=Rsn.DISCONNECT))
+                body.append(self.outcome(Oc.SESSION, session=session, reason=Rsn.NONE,
+                                         md_valid=0, is_event=1, port=session,
+                                         gseq=self.gseq, payload=payload))
+            elif code in COMMAND_CODES:
+                if r.random() < 0.5:
+                    body.append(self.outcome(Oc.STATE, session=0, md_valid=0))
+                else:
+                    body.append(self.outcome(Oc.REJECTED, session=0, md_valid=0,
+                                             reason=Rsn.BAD_COMMAND))
+        head.md_valid = 0
+        item = [head] + body
+        item[-1].last = 1
+        self.outcomes.extend(item)
+
+    def extend(self, items):
+        for _ in range(items):
+            self.item()
+        return self.outcomes
+
+
+class Harness:
+    def __init__(self, dut):
+        self.dut = dut
+
+    async def reset(self):
+        dut = self.dut
+        dut.in_valid_i.value = 0
+        dut.in_i.value = 0
+        dut.jnl_ready_i.value = 0
+        dut.md_ready_i.value = 0
+        await ame_tb.start(dut)
+
+    async def run(self, outcomes, rng, in_rate, jnl_rate, md_rate, idle_after=40):
+        """Drive outcomes, collect every output, and return what was seen."""
+        dut = self.dut
+        index = 0
+        cycle = 0
+        idle = 0
+        seen = {"reports": [], "journal": [], "md": [], "accept_cycles": [], "report_cycles": []}
+        valid = False
+        while idle < idle_after:
+            await FallingEdge(dut.clk_i)
+            if not valid and index < len(outcomes) and rng.random() < in_rate:
+                valid = True
+                dut.in_i.value = outcomes[index].pack()
+            dut.in_valid_i.value = int(valid)
+            dut.jnl_ready_i.value = int(rng.random() < jnl_rate)
+            dut.md_ready_i.value = int(rng.random() < md_rate)
+            await ReadOnly()
+            cycle += 1
+            busy = False
+
+            if valid and int(dut.in_ready_o.value):
+                seen["accept_cycles"].append(cycle)
+                index += 1
+                valid = False
+                busy = True
+
+            reports = {}
+            for port in range(NUM_PORTS):
+                if int(dut.rpt_valid_o[port].value):
+                    rpt = int(dut.rpt_o[port].value)
+                    reports[port] = (rpt, bool(int(dut.rpt_reopen_o[port].value)))
+                else:
+                    assert not int(dut.rpt_reopen_o[port].value), f"reopen without report on {port}"
+            if reports:
+                seen["reports"].append(reports)
+                seen["report_cycles"].append(cycle)
+                busy = True
+
+            if int(dut.jnl_valid_o.value) and int(dut.jnl_ready_i.value):
+                rec = int(dut.jnl_o.value)
+                beats_m1 = rec >> JNL_DATA_WIDTH
+                seen["journal"].append([(rec >> (64 * i)) & ((1 << 64) - 1)
+                                        for i in range(beats_m1 + 1)])
+                busy = True
+            if int(dut.md_valid_o.value) and int(dut.md_ready_i.value):
+                seen["md"].append(MdMsg.unpack(int(dut.md_o.value)))
+                busy = True
+
+            pending = index < len(outcomes) or int(dut.jnl_valid_o.value) or int(dut.md_valid_o.value)
+            idle = 0 if (busy or pending) else idle + 1
+        return seen
+
+
+def compare(outcomes, seen):
+    exp = expected_streams(outcomes)
+    assert len(seen["accept_cycles"]) == len(outcomes), "not every outcome was taken"
+
+    # Reports, grouped by the cycle they leave in
+    assert len(seen["reports"]) == len(exp.reports), (
+        f"{len(seen['reports'])} report cycles, expected {len(exp.reports)}")
+    for n, (got, want) in enumerate(zip(seen["reports"], exp.reports)):
+        assert sorted(got) == sorted(want), f"report group {n}: ports {sorted(got)} expected {sorted(want)}"
+        for port, (rpt, reopen) in want.items():
+            got_rpt, got_reopen = got[port]
+            diff = Report.unpack(got_rpt).diff(Report.unpack(rpt.pack()))
+            assert not diff, f"report group {n} port {port}: {diff}"
+            assert got_reopen == reopen, f"report group {n} port {port}: reopen {got_reopen}"
+
+    # Journal
+    assert len(seen["journal"]) == len(exp.journal), (
+        f"{len(seen['journal'])} journal records, expected {len(exp.journal)}")
+    for n, (got, want) in enumerate(zip(seen["journal"], exp.journal)):
+        assert len(got) == len(want), f"journal record {n}: {len(got)} beats, expected {len(want)}"
+        if got != want:
+            lines = [f"beat {i}: {g:#018x} expected {w:#018x}"
+                     for i, (g, w) in enumerate(zip(got, want)) if g != w]
+            raise AssertionError(f"journal record {n} ({Report.unpack(want[0])}): " + "; ".join(lines))
+
+    # Market data
+    assert len(seen["md"]) == len(exp.md), f"{len(seen['md'])} md messages, expected {len(exp.md)}"
+    for n, (got, want) in enumerate(zip(seen["md"], exp.md)):
+        diff = got.diff(MdMsg.unpack(want.pack()))
+        assert not diff, f"md message {n}: {diff}"
+    return exp
+
+
+@cocotb.test()
+async def random_streams(dut):
+    """Every outcome kind, fills between two sessions and self-fills, under random backpressure."""
+    harness = Harness(dut)
+    rng = ame_tb.rng("report-random")
+    await harness.reset()
+    stream = Stream(rng)
+    for phase in range(12):
+        stream.extend(40)
+    outcomes = stream.outcomes
+    rates = [(1.0, 1.0, 1.0), (0.7, 0.5, 0.5), (1.0, 0.2, 1.0), (1.0, 1.0, 0.2), (0.3, 0.9, 0.9)]
+    # Rates are changed per run by splitting the stream
+    seen_all = {"reports": [], "journal": [], "md": [], "accept_cycles": [], "report_cycles": []}
+    chunk = len(outcomes) // len(rates) + 1
+    for n, (in_rate, jnl_rate, md_rate) in enumerate(rates):
+        part = outcomes[n * chunk:(n + 1) * chunk]
+        seen = await harness.run(part, rng, in_rate, jnl_rate, md_rate)
+        for key in seen_all:
+            seen_all[key].extend(seen[key])
+    exp = compare(outcomes, seen_all)
+    kinds = {o.kind for o in outcomes}
+    assert set(REPORT_KINDS + (Oc.INPUT, Oc.STATE, Oc.LEVEL)) <= kinds
+    self_fills = sum(1 for o in outcomes if o.kind == Oc.FILL and o.session == o.passive_session)
+    assert self_fills > 10 and exp.fills - self_fills > 10
+    dut._log.info("%d outcomes, %d report groups, %d journal records, %d md messages, %d fills",
+                  len(outcomes), len(exp.reports), len(exp.journal), len(exp.md), exp.fills)
+
+
+@cocotb.test()
+async def directed_kinds(dut):
+    """One outcome of each kind with fixed fields, including the port-up reopen."""
+    harness = Harness(dut)
+    rng = ame_tb.rng("report-directed")
+    await harness.reset()
+    up = EventMsg(timestamp=77, code=Ev.PORT_UP, session=5, arg=0x1234).pack()
+    cmd = EventMsg(timestamp=78, code=Ev.CMD_RECENTER, session=0, instrument=3, arg=65).pack()
+    outcomes = [
+        Outcome(kind=Oc.INPUT, is_event=1, port=5, gseq=1, payload=up),
+        Outcome(kind=Oc.SESSION, session=5, is_event=1, port=5, gseq=1, payload=up, last=1),
+        Outcome(kind=Oc.INPUT, is_event=0, port=5, gseq=2, payload=(1 << 255) | 0xABCDEF),
+        Outcome(kind=Oc.ACCEPTED, session=5, instrument=9, side=1, clordid=0xC0FFEE, handle_valid=1,
+                handle=0x3FFF, price=0xFFFFFFF6, quantity=100),
+        Outcome(kind=Oc.FILL, session=5, instrument=9, side=1, clordid=0xC0FFEE, handle_valid=0,
+                handle=12, price=0xFFFFFFF6, quantity=40, leaves=60, passive_session=2,
+                passive_handle=7, passive_leaves=0, md_valid=1, md_side=0, md_price=0xFFFFFFF6,
+                md_qty=0),
+        Outcome(kind=Oc.FILL, session=5, instrument=9, side=1, clordid=0xC0FFEE, handle_valid=1,
+                handle=12, price=0xFFFFFFF5, quantity=60, leaves=0, passive_session=5,
+                passive_handle=8, passive_leaves=5, md_valid=1, md_side=0, md_price=0xFFFFFFF5,
+                md_qty=5, last=1),
+        Outcome(kind=Oc.INPUT, is_event=1, port=0, gseq=3, payload=cmd),
+        Outcome(kind=Oc.REJECTED, session=0, instrument=3, reason=Rsn.RECENTER_REFUSED, last=1),
+        Outcome(kind=Oc.INPUT, is_event=1, port=0, gseq=4, payload=cmd),
+        Outcome(kind=Oc.STATE, session=0, instrument=3, quantity=2, price=500, last=1),
+        Outcome(kind=Oc.INPUT, is_event=0, port=5, gseq=5, payload=3),
+        Outcome(kind=Oc.ACCEPTED, session=5, instrument=1, handle_valid=1, handle=20, price=10,
+                quantity=3, leaves=3),
+        Outcome(kind=Oc.LEVEL, session=5, instrument=1, handle_valid=1, handle=20, price=10,
+                quantity=3, md_valid=1, md_side=0, md_price=10, md_qty=3, last=1),
+    ]
+    seen = await harness.run(outcomes, rng, 1.0, 1.0, 1.0)
+    exp = compare(outcomes, seen)
+    assert [sorted(g) for g in exp.reports] == [[5], [5], [2, 5], [5], [5]]
+    assert exp.reports[0][5][1], "port-up report must carry reopen"
+    assert exp.reports[2][5][0].match_or_leaves2 == 1 and exp.reports[2][2][0].match_or_leaves2 == 1
+    assert [m.mtype for m in exp.md] == [2, 1, 2, 1, 3, 1]
+
+
+@cocotb.test()
+async def throughput_and_latency(dut):
+    """With the outputs always ready, one outcome per cycle, and reports two cycles after input."""
+    harness = Harness(dut)
+    rng = ame_tb.rng("report-rate")
+    await harness.reset()
+    stream = Stream(rng)
+    singles = [stream.outcome(Oc.ACCEPTED if n % 2 else Oc.CANCELLED, md_valid=int(n % 3 == 0))
+               for n in range(200)]
+    seen = await harness.run(singles, rng, 1.0, 1.0, 1.0)
+    accepts = seen["accept_cycles"]
+    assert accepts[-1] - accepts[0] == len(accepts) - 1, "input stalled with single-message outcomes"
+    assert [c - a for a, c in zip(accepts, seen["report_cycles"])] == [2] * len(accepts)
+
+    # A fill with a level update needs two md messages, so fills go at one per two cycles
+    fills = [stream.fill(1, 2) for _ in range(100)]
+    for fill in fills:
+        fill.md_valid = 1
+    seen_fills = await harness.run(fills, rng, 1.0, 1.0, 1.0)
+    accepts = seen_fills["accept_cycles"]
+    assert accepts[-1] - accepts[0] <= 2 * len(accepts), "fills slower than one per two cycles"
+
+    for key in seen:
+        seen[key].extend(seen_fills[key])
+    compare(singles + fills, seen)
