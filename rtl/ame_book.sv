@@ -37,6 +37,14 @@ module ame_book
   logic                free_avail;
   handle_t             free_head;
 
+  logic                next_req_valid;
+  logic                next_req_ready;
+  level_key_t          next_req;
+  logic                next_rsp_valid;
+  logic                next_rsp_found;
+  level_id_t           next_rsp_level;
+  level_rec_t          next_rsp_rec;
+
   logic                lx_init_done;
   logic                lx_req_valid;
   logic                lx_req_ready;
@@ -99,6 +107,13 @@ module ame_book
       .store_rsp_i       (store_rsp),
       .free_avail_i      (free_avail),
       .free_head_i       (free_head),
+      .next_req_valid_o  (next_req_valid),
+      .next_req_ready_i  (next_req_ready),
+      .next_req_o        (next_req),
+      .next_rsp_valid_i  (next_rsp_valid),
+      .next_rsp_found_i  (next_rsp_found),
+      .next_rsp_level_i  (next_rsp_level),
+      .next_rsp_rec_i    (next_rsp_rec),
       .lx_req_valid_o    (lx_req_valid),
       .lx_req_ready_i    (lx_req_ready),
       .lx_req_o          (lx_req),
@@ -159,17 +174,24 @@ module ame_book
   ame_level_index u_level_index (
       .clk_i,
       .rst_ni,
-      .init_done_o(lx_init_done),
-      .req_valid_i(lx_req_valid),
-      .req_ready_o(lx_req_ready),
-      .req_i      (lx_req),
-      .rsp_valid_o(lx_rsp_valid),
-      .rsp_o      (lx_rsp),
-      .tob_instr_i(tob_instr),
-      .tob_side_i (tob_side),
-      .tob_valid_o(tob_valid),
-      .tob_slot_o (tob_slot),
-      .tob_level_o(tob_level)
+      .init_done_o     (lx_init_done),
+      .req_valid_i     (lx_req_valid),
+      .req_ready_o     (lx_req_ready),
+      .req_i           (lx_req),
+      .rsp_valid_o     (lx_rsp_valid),
+      .rsp_o           (lx_rsp),
+      .next_valid_i    (next_req_valid),
+      .next_ready_o    (next_req_ready),
+      .next_key_i      (next_req),
+      .next_rsp_valid_o(next_rsp_valid),
+      .next_rsp_found_o(next_rsp_found),
+      .next_rsp_level_o(next_rsp_level),
+      .next_rsp_rec_o  (next_rsp_rec),
+      .tob_instr_i     (tob_instr),
+      .tob_side_i      (tob_side),
+      .tob_valid_o     (tob_valid),
+      .tob_slot_o      (tob_slot),
+      .tob_level_o     (tob_level)
   );
 
   ame_trading_ctrl u_trading_ctrl (

@@ -3,9 +3,10 @@
 // Requests run down a three-stage pipeline (RAM issue, RAM data, decide) and answer in order
 // three cycles after acceptance. FIND, READ and WRITE go back to back. CREATE, REMOVE and
 // RECENTER modify state, so we accept nothing behind them until their writes have issued, which
-// keeps every RAM access in request order and needs no forwarding. A REMOVE that takes away the
-// best level scans the summary, reads one leaf word and looks the new best slot up in the
-// directory before it answers.
+// keeps every RAM access in request order and needs no forwarding. A next-level request on its
+// own port runs the same search as a REMOVE of the best level (the best slot strictly worse than a
+// given one) and answers with the level record. We keep its last two answers, so a REMOVE of the
+// best level that was asked about earlier takes the new best from there and skips the search.
 
 `include "ame_assert.svh"
 
@@ -14,19 +15,26 @@ module ame_level_index
 #(
     parameter int unsigned DirKickSteps = 2
 ) (
-    input  logic      clk_i,
-    input  logic      rst_ni,
-    output logic      init_done_o,
-    input  logic      req_valid_i,
-    output logic      req_ready_o,
-    input  lx_req_t   req_i,
-    output logic      rsp_valid_o,
-    output lx_rsp_t   rsp_o,
-    input  instr_t    tob_instr_i,
-    input  side_e     tob_side_i,
-    output logic      tob_valid_o,
-    output slot_t     tob_slot_o,
-    output level_id_t tob_level_o
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    output logic       init_done_o,
+    input  logic       req_valid_i,
+    output logic       req_ready_o,
+    input  lx_req_t    req_i,
+    output logic       rsp_valid_o,
+    output lx_rsp_t    rsp_o,
+    input  logic       next_valid_i,
+    output logic       next_ready_o,
+    input  level_key_t next_key_i,
+    output logic       next_rsp_valid_o,
+    output logic       next_rsp_found_o,
+    output level_id_t  next_rsp_level_o,
+    output level_rec_t next_rsp_rec_o,
+    input  instr_t     tob_instr_i,
+    input  side_e      tob_side_i,
+    output logic       tob_valid_o,
+    output slot_t      tob_slot_o,
+    output level_id_t  tob_level_o
 );
 
   localparam int unsigned NumPairs = 2 * NumInstr;
@@ -48,15 +56,28 @@ module ame_level_index
     level_id_t level;
   } tob_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     RC_IDLE,
     RC_SCAN,
     RC_READ,
     RC_WAIT,
     RC_ENCODE,
     RC_FIND,
-    RC_DIR
+    RC_DIR,
+    RC_RECORD
   } recompute_state_e;
+
+  // Answer of a next-level search, kept for a later REMOVE of the slot it was asked about
+  typedef struct packed {
+    logic      valid;
+    pair_t     pair;
+    slot_t     slot;
+    logic      found;
+    slot_t     best_slot;
+    level_id_t best_level;
+  } answer_t;
+
+  localparam int unsigned NumAnswers = 2;
 
   function automatic pair_t pair_of(instr_t instrument, side_e side);
     return {instrument, side};
@@ -72,19 +93,21 @@ module ame_level_index
   endfunction
 
   // State
-  summary_t                    summary_q        [NumPairs];
-  tob_t                        tob_q            [NumPairs];
-  word_t                       start_q          [NumInstr];
+  summary_t                    summary_q        [  NumPairs];
+  tob_t                        tob_q            [  NumPairs];
+  word_t                       start_q          [  NumInstr];
 
   logic                        leaf_init_busy_q;
   leaf_addr_t                  leaf_init_addr_q;
 
   logic                        s1_valid_q;
+  logic                        s1_next_q;
   lx_req_t                     s1_req_q;
   logic                        s1_avail_q;
   level_id_t                   s1_alloc_q;
 
   logic                        s2_valid_q;
+  logic                        s2_next_q;
   lx_req_t                     s2_req_q;
   logic                        s2_avail_q;
   level_id_t                   s2_alloc_q;
@@ -97,12 +120,23 @@ module ame_level_index
   price_t                      s2_delta_q;
 
   recompute_state_e            rc_state_q;
+  logic                        rc_next_q;
   pair_t                       rc_pair_q;
+  slot_t                       rc_from_q;
   word_t                       rc_start_q;
-  word_t                       rc_changed_q;
+  word_t                       rc_bound_q;
   word_t                       rc_word_index_q;
   leaf_word_t                  rc_word_q;
   slot_t                       rc_slot_q;
+  level_id_t                   rc_level_q;
+
+  answer_t                     answer_q         [NumAnswers];
+  logic                        answer_ptr_q;
+
+  logic                        next_rsp_valid_q;
+  logic                        next_rsp_found_q;
+  level_id_t                   next_rsp_level_q;
+  level_rec_t                  next_rsp_rec_q;
 
   logic                        rsp_valid_q;
   lx_rsp_t                     rsp_q;
@@ -184,7 +218,10 @@ module ame_level_index
   );
 
   // Acceptance
+  // A next-level request goes ahead of the main port, because the sweep waits on its answer while
+  // the main port mostly carries write-backs.
   logic accept;
+  logic next_accept;
   logic modify_pending;
   logic block;
 
@@ -196,20 +233,26 @@ module ame_level_index
       s1_req_q.op
   )) || (s2_valid_q && modifies(
       s2_req_q.op
-  ));
+  )) || s1_next_q || s2_next_q;
   assign block = modify_pending || rc_state_q != RC_IDLE || dir_busy;
   assign init_done_o = dir_init_done && !leaf_init_busy_q;
-  assign req_ready_o = init_done_o && !block;
+  assign req_ready_o = init_done_o && !block && !next_valid_i;
   assign accept = req_valid_i && req_ready_o;
+  assign next_ready_o = init_done_o && !block;
+  assign next_accept = next_valid_i && next_ready_o;
 
   // Stage 1: RAM data
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
+      s1_next_q  <= 1'b0;
+      s2_next_q  <= 1'b0;
     end else begin
       s1_valid_q <= accept;
       s2_valid_q <= s1_valid_q;
+      s1_next_q  <= next_accept;
+      s2_next_q  <= s1_next_q;
     end
   end
 
@@ -218,6 +261,10 @@ module ame_level_index
       s1_req_q   <= req_i;
       s1_avail_q <= pool_avail;
       s1_alloc_q <= pool_alloc_level;
+    end else if (next_accept) begin
+      s1_req_q     <= '0;
+      s1_req_q.op  <= LX_FIND;
+      s1_req_q.key <= next_key_i;
     end
   end
 
@@ -229,7 +276,7 @@ module ame_level_index
   assign s1_delta = (s1_req_q.new_base >>> BitW) - (s1_req_q.old_base >>> BitW);
 
   always_ff @(posedge clk_i) begin
-    if (s1_valid_q) begin
+    if (s1_valid_q || s1_next_q) begin
       s2_req_q <= s1_req_q;
       s2_avail_q <= s1_avail_q;
       s2_alloc_q <= s1_alloc_q;
@@ -311,17 +358,29 @@ module ame_level_index
     recenter_ok = (s2_summary_q & leave_mask) == '0;
   end
 
-  // Top-of-book recompute
+  // Best-level search
+  // A search looks for the best slot strictly worse than rc_from_q, first in the masked word of
+  // that slot itself and then in the worse words that the summary marks. The best level was the
+  // best slot, so after its removal the same search gives the new best.
   summary_t       rc_summary;
   summary_t       rc_rotated;
+  summary_t       rc_worse_words;
+  word_t          rc_bound_rel;
   logic           rc_found;
   word_t          rc_best_rel;
   word_t          rc_best_word;
   logic     [5:0] rc_bit;
 
   always_comb begin
-    rc_summary = summary_q[rc_pair_q];
-    rc_rotated = summary_t'({rc_summary, rc_summary} >> rc_start_q);
+    rc_summary   = summary_q[rc_pair_q];
+    rc_rotated   = summary_t'({rc_summary, rc_summary} >> rc_start_q);
+    rc_bound_rel = rc_bound_q - rc_start_q;
+    if (rc_pair_q[0] == SIDE_BUY) begin
+      rc_worse_words = summary_t'((9'd1 << rc_bound_rel) - 9'd1);
+    end else begin
+      rc_worse_words = ~summary_t'((9'd2 << rc_bound_rel) - 9'd1);
+    end
+    rc_rotated = rc_rotated & rc_worse_words;
     rc_found = |rc_rotated;
 
     // Bids take the highest offset, asks the lowest
@@ -357,29 +416,65 @@ module ame_level_index
     end
   end
 
+  // Search start
+  leaf_word_t                  own_worse;
+  logic       [NumAnswers-1:0] answer_hit;
+  logic                        used_found;
+  slot_t                       used_slot;
+  level_id_t                   used_level;
+  logic                        remove_known;
+  logic                        search_start;
+
+  always_comb begin
+    if (s2_req_q.key.side == SIDE_BUY) begin
+      own_worse = s2_leaf_q & (s2_bit - leaf_word_t'(1));
+    end else begin
+      own_worse = s2_leaf_q & ~((s2_bit << 1) - leaf_word_t'(1));
+    end
+    used_found = 1'b0;
+    used_slot  = '0;
+    used_level = '0;
+    for (int i = 0; i < NumAnswers; i++) begin
+      answer_hit[i] = answer_q[i].valid && answer_q[i].pair == s2_pair &&
+          answer_q[i].slot == s2_req_q.key.slot;
+      if (answer_hit[i]) begin
+        used_found = answer_q[i].found;
+        used_slot  = answer_q[i].best_slot;
+        used_level = answer_q[i].best_level;
+      end
+    end
+  end
+
+  assign remove_known = remove_top && |answer_hit;
+  assign search_start = (remove_top && !remove_known) || s2_next_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rc_state_q <= RC_IDLE;
     end else begin
       unique case (rc_state_q)
-        RC_IDLE:   if (remove_top) rc_state_q <= RC_SCAN;
+        RC_IDLE:   if (search_start) rc_state_q <= |own_worse ? RC_ENCODE : RC_SCAN;
         RC_SCAN:   rc_state_q <= rc_found ? RC_READ : RC_IDLE;
-        RC_READ:   rc_state_q <= rc_word_index_q == rc_changed_q ? RC_ENCODE : RC_WAIT;
+        RC_READ:   rc_state_q <= RC_WAIT;
         RC_WAIT:   rc_state_q <= RC_ENCODE;
         RC_ENCODE: rc_state_q <= RC_FIND;
         RC_FIND:   rc_state_q <= RC_DIR;
-        RC_DIR:    if (dir_rsp_valid) rc_state_q <= RC_IDLE;
+        RC_DIR:    if (dir_rsp_valid) rc_state_q <= rc_next_q ? RC_RECORD : RC_IDLE;
+        RC_RECORD: rc_state_q <= RC_IDLE;
         default:   rc_state_q <= RC_IDLE;
       endcase
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (remove_top) begin
-      rc_pair_q    <= s2_pair;
-      rc_start_q   <= s2_start_q;
-      rc_changed_q <= s2_word;
-      rc_word_q    <= removed_word;
+    if (search_start) begin
+      rc_next_q       <= s2_next_q;
+      rc_pair_q       <= s2_pair;
+      rc_from_q       <= s2_req_q.key.slot;
+      rc_start_q      <= s2_start_q;
+      rc_bound_q      <= s2_word;
+      rc_word_index_q <= s2_word;
+      rc_word_q       <= own_worse;
     end
     if (rc_state_q == RC_SCAN) begin
       rc_word_index_q <= rc_best_word;
@@ -389,6 +484,56 @@ module ame_level_index
     end
     if (rc_state_q == RC_ENCODE) begin
       rc_slot_q <= {rc_word_index_q, rc_bit};
+    end
+    if (rc_state_q == RC_DIR) begin
+      rc_level_q <= dir_rsp_level;
+    end
+  end
+
+  // Kept answers
+  // Any change that could move an answer drops it: a new level on the pair, the removal of the
+  // slot it names or was asked about, and a recenter of the instrument.
+  logic next_done;
+  logic next_found;
+
+  assign next_done = rc_next_q && ((rc_state_q == RC_SCAN && !rc_found) || rc_state_q == RC_RECORD);
+  assign next_found = rc_state_q == RC_RECORD;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < NumAnswers; i++) begin
+        answer_q[i] <= '0;
+      end
+      answer_ptr_q <= 1'b0;
+    end else begin
+      for (int i = 0; i < NumAnswers; i++) begin
+        if (create_done && answer_q[i].pair == s2_pair) begin
+          answer_q[i].valid <= 1'b0;
+        end
+        if (s2_remove && answer_q[i].pair == s2_pair && (answer_q[i].slot == s2_req_q.key.slot ||
+            (answer_q[i].found && answer_q[i].best_slot == s2_req_q.key.slot))) begin
+          answer_q[i].valid <= 1'b0;
+        end
+        if (s2_recenter && answer_q[i].pair[PairW-1:1] == s2_req_q.key.instrument) begin
+          answer_q[i].valid <= 1'b0;
+        end
+      end
+      if (next_done) begin
+        for (int i = 0; i < NumAnswers; i++) begin
+          if (answer_q[i].pair == rc_pair_q && answer_q[i].slot == rc_from_q) begin
+            answer_q[i].valid <= 1'b0;
+          end
+        end
+        answer_q[answer_ptr_q] <= '{
+            valid: 1'b1,
+            pair: rc_pair_q,
+            slot: rc_from_q,
+            found: next_found,
+            best_slot: rc_slot_q,
+            best_level: rc_level_q
+        };
+        answer_ptr_q <= !answer_ptr_q;
+      end
     end
   end
 
@@ -412,10 +557,13 @@ module ame_level_index
       if (s2_remove) begin
         summary_q[s2_pair][s2_word] <= |removed_word;
       end
-      if (rc_state_q == RC_SCAN && !rc_found) begin
+      if (remove_known) begin
+        tob_q[s2_pair] <= '{valid: used_found, slot: used_slot, level: used_level};
+      end
+      if (rc_state_q == RC_SCAN && !rc_found && !rc_next_q) begin
         tob_q[rc_pair_q] <= '0;
       end
-      if (rc_state_q == RC_DIR && dir_rsp_valid) begin
+      if (rc_state_q == RC_DIR && dir_rsp_valid && !rc_next_q) begin
         tob_q[rc_pair_q] <= '{valid: 1'b1, slot: rc_slot_q, level: dir_rsp_level};
       end
       if (s2_recenter && recenter_ok) begin
@@ -451,8 +599,14 @@ module ame_level_index
   end
 
   // Level pool
+  // A next-level search reads the record in the cycle the directory answers, from the registered
+  // bucket words through the tag compare.
+  logic pool_next_read;
+
+  assign pool_next_read = rc_state_q == RC_DIR && dir_rsp_valid && rc_next_q;
+
   always_comb begin
-    pool_read = accept && req_i.op == LX_READ;
+    pool_read = (accept && req_i.op == LX_READ) || pool_next_read;
     pool_write = accept && req_i.op == LX_WRITE;
     pool_link_read = accept && req_i.op == LX_CREATE;
     pool_alloc = create_done;
@@ -462,6 +616,8 @@ module ame_level_index
     if (pool_alloc || pool_free) begin
       pool_level = s2_req_q.level;
       pool_wrec  = create_rec;
+    end else if (pool_next_read) begin
+      pool_level = dir_rsp_level;
     end
   end
 
@@ -493,11 +649,14 @@ module ame_level_index
       leaf_we = 1'b1;
       leaf_addr = leaf_addr_of(s2_req_q.key);
       leaf_wdata = s2_remove ? removed_word : created_word;
-    end else if (rc_state_q == RC_READ && rc_word_index_q != rc_changed_q) begin
+    end else if (rc_state_q == RC_READ) begin
       leaf_req  = 1'b1;
       leaf_addr = {rc_pair_q, rc_word_index_q};
     end else if (accept && (req_i.op == LX_CREATE || req_i.op == LX_REMOVE)) begin
       leaf_req = 1'b1;
+    end else if (next_accept) begin
+      leaf_req  = 1'b1;
+      leaf_addr = leaf_addr_of(next_key_i);
     end
   end
 
@@ -506,8 +665,9 @@ module ame_level_index
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
     end else begin
-      rsp_valid_q <= (s2_valid_q && !remove_top) || (rc_state_q == RC_SCAN && !rc_found)
-                  || (rc_state_q == RC_DIR && dir_rsp_valid);
+      rsp_valid_q <= (s2_valid_q && !(remove_top && !remove_known)) ||
+          (rc_state_q == RC_SCAN && !rc_found && !rc_next_q) ||
+          (rc_state_q == RC_DIR && dir_rsp_valid && !rc_next_q);
     end
   end
 
@@ -537,6 +697,27 @@ module ame_level_index
   assign rsp_valid_o = rsp_valid_q;
   assign rsp_o = rsp_q;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_rsp_valid_q <= 1'b0;
+    end else begin
+      next_rsp_valid_q <= next_done;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (next_done) begin
+      next_rsp_found_q <= next_found;
+      next_rsp_level_q <= rc_level_q;
+      next_rsp_rec_q   <= pool_rrec;
+    end
+  end
+
+  assign next_rsp_valid_o = next_rsp_valid_q;
+  assign next_rsp_found_o = next_rsp_found_q;
+  assign next_rsp_level_o = next_rsp_level_q;
+  assign next_rsp_rec_o   = next_rsp_rec_q;
+
   // Checks
   logic       [2:0] outstanding_q;
   logic             leaf_written_q;
@@ -562,9 +743,16 @@ module ame_level_index
   `AME_ASSERT(NoReqBeforeInit_A, req_ready_o |-> init_done_o, clk_i, rst_ni)
   `AME_ASSERT(RspHasReq_A, rsp_valid_q |-> outstanding_q != '0, clk_i, rst_ni)
   `AME_ASSERT(OutstandingBound_A, outstanding_q <= 3'd3, clk_i, rst_ni)
-  `AME_ASSERT(OneRspSource_A, $onehot0({s2_valid_q && !remove_top,
-                                        rc_state_q == RC_SCAN && !rc_found,
-                                        rc_state_q == RC_DIR && dir_rsp_valid}), clk_i, rst_ni)
+  `AME_ASSERT(OneRspSource_A, $onehot0({s2_valid_q && !(remove_top && !remove_known),
+                                        rc_state_q == RC_SCAN && !rc_found && !rc_next_q,
+                                        rc_state_q == RC_DIR && dir_rsp_valid && !rc_next_q}),
+              clk_i, rst_ni)
+  `AME_ASSERT_HANDSHAKE(NextHandshake_A, next_valid_i, next_ready_o, next_key_i, clk_i, rst_ni)
+  `AME_ASSERT(OneAccept_A, !(accept && next_accept), clk_i, rst_ni)
+  `AME_ASSERT(SearchAlone_A, search_start |-> rc_state_q == RC_IDLE && !s1_valid_q, clk_i, rst_ni)
+  `AME_ASSERT(KnownBestAfter_A, remove_known |-> !used_found || used_slot != s2_req_q.key.slot,
+              clk_i, rst_ni)
+  `AME_ASSERT(OneAnswerHit_A, $onehot0(answer_hit), clk_i, rst_ni)
   `AME_ASSERT(DirAnswersInStage_A,
               s2_valid_q && (s2_req_q.op == LX_FIND || s2_req_q.op == LX_REMOVE) |-> dir_rsp_valid,
               clk_i, rst_ni)

@@ -1,12 +1,10 @@
 // Matching engine: runs one book request at a time against the order map, order store, level
 // index and trading controller, and writes the request's outcomes in order.
 //
-// A new limit order goes through the entry checks while its map lookup and own-level find are in
-// flight, then matches the head order of the best opposite level until it no longer crosses, and
-// rests the remainder. Inside a level we keep a working copy of the level record and prefetch the
-// next order while the current fill is written back; the level is written or removed once, when
-// we leave it. Cancels and mass cancels share one unlink sequence. Every request ends with exactly
-// one MAP_KICK.
+// A new limit order goes through the entry checks while its map lookup, own-level find and the
+// read of the best opposite level are in flight. The sweep engine then matches it and we rest the
+// remainder. Cancels and mass cancels run in the unlink engine. Both share our channels to the
+// structure units, and every request ends with exactly one MAP_KICK.
 
 `include "ame_assert.svh"
 
@@ -37,6 +35,14 @@ module ame_match
     input  store_rsp_t store_rsp_i,
     input  logic       free_avail_i,
     input  handle_t    free_head_i,
+
+    output logic       next_req_valid_o,
+    input  logic       next_req_ready_i,
+    output level_key_t next_req_o,
+    input  logic       next_rsp_valid_i,
+    input  logic       next_rsp_found_i,
+    input  level_id_t  next_rsp_level_i,
+    input  level_rec_t next_rsp_rec_i,
 
     output logic      lx_req_valid_o,
     input  logic      lx_req_ready_i,
@@ -72,9 +78,7 @@ module ame_match
     output price_t              tc_last_price_o
 );
 
-  localparam handle_t LastHandle = handle_t'(NumOrders - 1);
-
-  typedef enum logic [5:0] {
+  typedef enum logic [4:0] {
     S_IDLE,
     S_START,
     S_REJECT,
@@ -84,32 +88,23 @@ module ame_match
     S_CHECK3,
     S_CHECK4,
     S_ACCEPT,
-    S_M_TOB,
-    S_M_CROSS,
-    S_M_LEVEL,
-    S_M_ORDER,
-    S_M_EMIT,
+    S_SWEEP,
     S_REST,
     S_REST_MAP,
     S_REST_BODY,
     S_REST_LINK,
     S_CANCEL_REM,
-    S_CXL_KEY,
-    S_CXL_ORDER,
-    S_CXL_LEVEL,
     S_UNLINK,
-    S_UNLINK_A,
-    S_UNLINK_B,
-    S_UNLINK_C,
-    S_MASS_FIND,
-    S_MASS_WAIT,
-    S_MASS_DONE,
     S_SESSION,
     S_CMD_WAIT,
     S_CMD_RECENTER,
     S_CMD_RECENTER_WAIT,
     S_CMD_COMMIT
   } state_e;
+
+  // Capture slots: own level and rest on 0, the best opposite level on 1
+  localparam int unsigned OwnSlot = 0;
+  localparam int unsigned TopSlot = 1;
 
   // Request and instrument
   state_e state_q, state_d;
@@ -128,32 +123,17 @@ module ame_match
   logic filled_q, filled_d;
   price_t last_fill_q, last_fill_d;
 
-  // Opposite level being matched, or the level of an order being cancelled
+  // Best opposite level at the start of the message, and whether its read has gone out
   logic tob_valid_q, tob_valid_d;
   level_id_t level_q, level_d;
-  level_rec_t level_rec_q, level_rec_d;
   price_t level_price_q, level_price_d;
-
-  // Passive order or order being cancelled
-  handle_t order_q, order_d;
-  store_rsp_t order_rsp_q, order_rsp_d;
-  qty_t fill_q, fill_d;
-  logic passive_done_q, passive_done_d;
-  logic level_gone_q, level_gone_d;
-  logic middle_q, middle_d;
+  logic top_read_q, top_read_d;
 
   // Aggressor's own level
   logic own_found_q, own_found_d;
   level_id_t own_level_q, own_level_d;
   level_rec_t own_rec_q, own_rec_d;
   qty_t own_display_q, own_display_d;
-
-  // Mass cancel
-  logic mass_q, mass_d;
-  session_t mass_session_q, mass_session_d;
-  reason_e mass_reason_q, mass_reason_d;
-  handle_t mass_bound_q, mass_bound_d;
-  qty_t mass_count_q, mass_count_d;
 
   // Output register
   logic out_valid_q, out_valid_d;
@@ -184,23 +164,84 @@ module ame_match
   logic       [33:0] band_high;
   lx_req_t           rest_lx_req;
   logic       [32:0] own_total;
-  state_e            unlink_next;
   logic              instr_command;
+  logic              tc_read_valid;
+  instr_t            tc_read_instr;
 
-  // Channels to the structure units
-  logic map_push, map_capture, map_ready, map_got;
+  // Channels to the structure units, driven by us or by the engine that is running
+  logic map_push, map_ready;
+  logic     [0:0] map_got;
+  logic     [0:0] map_capture;
   // The map is never waited on as a whole, only for the response kept
   // verilator lint_off UNUSEDSIGNAL
-  logic     map_idle;
+  logic           map_idle;
+  logic     [0:0] map_pending;
   // verilator lint_on UNUSEDSIGNAL
-  map_req_t map_push_req;
-  map_rsp_t map_rsp;
-  logic store_push, store_capture, store_ready, store_idle, store_got;
+  map_req_t       map_push_req;
+  map_rsp_t       map_rsp      [1];
+  logic store_push, store_ready, store_idle;
+  logic [1:0] store_capture, store_got;
+  // Only the prefetch slot is checked before reuse
+  // verilator lint_off UNUSEDSIGNAL
+  logic [1:0] store_pending;
+  // verilator lint_on UNUSEDSIGNAL
   store_req_t store_push_req;
-  store_rsp_t store_rsp;
-  logic lx_push, lx_capture, lx_ready, lx_idle, lx_got;
+  store_rsp_t store_rsp[2];
+  logic lx_push, lx_ready, lx_idle;
+  logic [1:0] lx_capture, lx_got;
+  // Own-level and top reads are never started with one still pending
+  // verilator lint_off UNUSEDSIGNAL
+  logic [1:0] lx_pending;
+  // verilator lint_on UNUSEDSIGNAL
   lx_req_t lx_push_req;
-  lx_rsp_t lx_rsp;
+  lx_rsp_t lx_rsp[2];
+  logic next_push, next_ready, next_idle;
+  logic [0:0] next_got;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [0:0] next_pending;
+  // verilator lint_on UNUSEDSIGNAL
+  level_key_t next_push_key;
+
+  typedef struct packed {
+    logic       found;
+    level_id_t  level;
+    level_rec_t rec;
+  } next_rsp_t;
+
+  next_rsp_t next_rsp_in;
+  next_rsp_t next_rsp[1];
+
+  // Our own requests
+  logic ctrl_emit, ctrl_map_push, ctrl_store_push, ctrl_lx_push;
+  logic [0:0] ctrl_map_capture;
+  logic [1:0] ctrl_lx_capture;
+  map_req_t ctrl_map_req;
+  store_req_t ctrl_store_req;
+  lx_req_t ctrl_lx_req;
+
+  // Sweep engine
+  logic sweep_start, sweep_busy, sweep_done, sweep_rest, sweep_breach, sweep_filled;
+  qty_t   sweep_remaining;
+  price_t sweep_last_fill;
+  logic sweep_emit, sweep_map_push, sweep_store_push, sweep_lx_push;
+  logic [1:0] sweep_store_capture;
+  outcome_t sweep_oc;
+  map_req_t sweep_map_req;
+  store_req_t sweep_store_req;
+  lx_req_t sweep_lx_req;
+
+  // Unlink engine
+  logic unlink_cancel, unlink_mass, unlink_busy, unlink_done, unlink_unknown, unlink_session;
+  session_t unlink_session_id;
+  reason_e  unlink_reason;
+  logic unlink_emit, unlink_map_push, unlink_store_push, unlink_lx_push;
+  logic unlink_store_capture, unlink_lx_capture;
+  outcome_t unlink_oc;
+  map_req_t unlink_map_req;
+  store_req_t unlink_store_req;
+  lx_req_t unlink_lx_req;
+  logic unlink_tc_read_valid;
+  instr_t unlink_tc_read_instr;
 
   ame_match_chan #(
       .req_t(map_req_t),
@@ -208,58 +249,87 @@ module ame_match
   ) u_map_chan (
       .clk_i,
       .rst_ni,
-      .push_i         (map_push),
-      .push_req_i     (map_push_req),
-      .push_capture_i (map_capture),
-      .push_ready_o   (map_ready),
-      .idle_o         (map_idle),
-      .capture_valid_o(map_got),
-      .capture_o      (map_rsp),
-      .req_valid_o    (map_req_valid_o),
-      .req_ready_i    (map_req_ready_i),
-      .req_o          (map_req_o),
-      .rsp_valid_i    (map_rsp_valid_i),
-      .rsp_i          (map_rsp_i)
+      .push_i           (map_push),
+      .push_req_i       (map_push_req),
+      .push_capture_i   (map_capture),
+      .push_ready_o     (map_ready),
+      .idle_o           (map_idle),
+      .capture_pending_o(map_pending),
+      .capture_valid_o  (map_got),
+      .capture_o        (map_rsp),
+      .req_valid_o      (map_req_valid_o),
+      .req_ready_i      (map_req_ready_i),
+      .req_o            (map_req_o),
+      .rsp_valid_i      (map_rsp_valid_i),
+      .rsp_i            (map_rsp_i)
   );
 
   ame_match_chan #(
-      .req_t(store_req_t),
-      .rsp_t(store_rsp_t)
+      .req_t   (store_req_t),
+      .rsp_t   (store_rsp_t),
+      .Captures(2)
   ) u_store_chan (
       .clk_i,
       .rst_ni,
-      .push_i         (store_push),
-      .push_req_i     (store_push_req),
-      .push_capture_i (store_capture),
-      .push_ready_o   (store_ready),
-      .idle_o         (store_idle),
-      .capture_valid_o(store_got),
-      .capture_o      (store_rsp),
-      .req_valid_o    (store_req_valid_o),
-      .req_ready_i    (store_req_ready_i),
-      .req_o          (store_req_o),
-      .rsp_valid_i    (store_rsp_valid_i),
-      .rsp_i          (store_rsp_i)
+      .push_i           (store_push),
+      .push_req_i       (store_push_req),
+      .push_capture_i   (store_capture),
+      .push_ready_o     (store_ready),
+      .idle_o           (store_idle),
+      .capture_pending_o(store_pending),
+      .capture_valid_o  (store_got),
+      .capture_o        (store_rsp),
+      .req_valid_o      (store_req_valid_o),
+      .req_ready_i      (store_req_ready_i),
+      .req_o            (store_req_o),
+      .rsp_valid_i      (store_rsp_valid_i),
+      .rsp_i            (store_rsp_i)
   );
 
   ame_match_chan #(
-      .req_t(lx_req_t),
-      .rsp_t(lx_rsp_t)
+      .req_t   (lx_req_t),
+      .rsp_t   (lx_rsp_t),
+      .Captures(2)
   ) u_lx_chan (
       .clk_i,
       .rst_ni,
-      .push_i         (lx_push),
-      .push_req_i     (lx_push_req),
-      .push_capture_i (lx_capture),
-      .push_ready_o   (lx_ready),
-      .idle_o         (lx_idle),
-      .capture_valid_o(lx_got),
-      .capture_o      (lx_rsp),
-      .req_valid_o    (lx_req_valid_o),
-      .req_ready_i    (lx_req_ready_i),
-      .req_o          (lx_req_o),
-      .rsp_valid_i    (lx_rsp_valid_i),
-      .rsp_i          (lx_rsp_i)
+      .push_i           (lx_push),
+      .push_req_i       (lx_push_req),
+      .push_capture_i   (lx_capture),
+      .push_ready_o     (lx_ready),
+      .idle_o           (lx_idle),
+      .capture_pending_o(lx_pending),
+      .capture_valid_o  (lx_got),
+      .capture_o        (lx_rsp),
+      .req_valid_o      (lx_req_valid_o),
+      .req_ready_i      (lx_req_ready_i),
+      .req_o            (lx_req_o),
+      .rsp_valid_i      (lx_rsp_valid_i),
+      .rsp_i            (lx_rsp_i)
+  );
+
+  assign next_rsp_in = '{found: next_rsp_found_i, level: next_rsp_level_i, rec: next_rsp_rec_i};
+
+  ame_match_chan #(
+      .req_t(level_key_t),
+      .rsp_t(next_rsp_t),
+      .Depth(4)
+  ) u_next_chan (
+      .clk_i,
+      .rst_ni,
+      .push_i           (next_push),
+      .push_req_i       (next_push_key),
+      .push_capture_i   (next_push),
+      .push_ready_o     (next_ready),
+      .idle_o           (next_idle),
+      .capture_pending_o(next_pending),
+      .capture_valid_o  (next_got),
+      .capture_o        (next_rsp),
+      .req_valid_o      (next_req_valid_o),
+      .req_ready_i      (next_req_ready_i),
+      .req_o            (next_req_o),
+      .rsp_valid_i      (next_rsp_valid_i),
+      .rsp_i            (next_rsp_in)
   );
 
   ame_match_entry u_entry (
@@ -279,6 +349,109 @@ module ame_match
       .band_high_o  (band_high)
   );
 
+  ame_match_sweep u_sweep (
+      .clk_i,
+      .rst_ni,
+      .start_i        (sweep_start),
+      .remaining_i    (remaining_q),
+      .price_i        (msg.price),
+      .is_buy_i       (is_buy),
+      .base_i         (irec_q.base),
+      .level_i        (level_q),
+      .level_price_i  (level_price_q),
+      .dynamic_on_i   (irec_q.dynamic_band != '0),
+      .band_low_i     (band_low),
+      .band_high_i    (band_high),
+      .fill_oc_i      (order_oc),
+      .busy_o         (sweep_busy),
+      .done_o         (sweep_done),
+      .done_rest_o    (sweep_rest),
+      .done_breach_o  (sweep_breach),
+      .remaining_o    (sweep_remaining),
+      .filled_o       (sweep_filled),
+      .last_fill_o    (sweep_last_fill),
+      .out_free_i     (out_free),
+      .emit_o         (sweep_emit),
+      .emit_oc_o      (sweep_oc),
+      .map_ready_i    (map_ready),
+      .map_push_o     (sweep_map_push),
+      .map_req_o      (sweep_map_req),
+      .store_ready_i  (store_ready),
+      .store_got_i    (store_got),
+      .store_pending_i(store_pending[1]),
+      .store_rsp_i    (store_rsp),
+      .store_push_o   (sweep_store_push),
+      .store_capture_o(sweep_store_capture),
+      .store_req_o    (sweep_store_req),
+      .lx_ready_i     (lx_ready),
+      .lx_got_i       (lx_got[TopSlot]),
+      .lx_rec_i       (lx_rsp[TopSlot].rec),
+      .lx_push_o      (sweep_lx_push),
+      .lx_req_o       (sweep_lx_req),
+      .next_ready_i   (next_ready),
+      .next_idle_i    (next_idle),
+      .next_got_i     (next_got[0]),
+      .next_found_i   (next_rsp[0].found),
+      .next_level_i   (next_rsp[0].level),
+      .next_rec_i     (next_rsp[0].rec),
+      .next_push_o    (next_push),
+      .next_key_o     (next_push_key)
+  );
+
+  ame_match_unlink u_unlink (
+      .clk_i,
+      .rst_ni,
+      .cancel_i       (unlink_cancel),
+      .mass_i         (unlink_mass),
+      .mass_session_i (unlink_session_id),
+      .mass_reason_i  (unlink_reason),
+      .is_event_i     (req_q.item.is_event),
+      .msg_i          (msg),
+      .busy_o         (unlink_busy),
+      .done_o         (unlink_done),
+      .done_unknown_o (unlink_unknown),
+      .done_session_o (unlink_session),
+      .out_free_i     (out_free),
+      .emit_o         (unlink_emit),
+      .emit_oc_o      (unlink_oc),
+      .tc_read_valid_o(unlink_tc_read_valid),
+      .tc_read_instr_o(unlink_tc_read_instr),
+      .tc_base_i      (tc_read_rec_i.base),
+      .map_ready_i    (map_ready),
+      .map_got_i      (map_got[0]),
+      .map_rsp_i      (map_rsp[0]),
+      .map_push_o     (unlink_map_push),
+      .map_req_o      (unlink_map_req),
+      .store_ready_i  (store_ready),
+      .store_got_i    (store_got[0]),
+      .store_rsp_i    (store_rsp[0]),
+      .store_push_o   (unlink_store_push),
+      .store_capture_o(unlink_store_capture),
+      .store_req_o    (unlink_store_req),
+      .lx_ready_i     (lx_ready),
+      .lx_got_i       (lx_got[OwnSlot]),
+      .lx_rec_i       (lx_rsp[OwnSlot].rec),
+      .lx_push_o      (unlink_lx_push),
+      .lx_capture_o   (unlink_lx_capture),
+      .lx_req_o       (unlink_lx_req)
+  );
+
+  // Channel and output sharing
+  assign map_push = ctrl_map_push || sweep_map_push || unlink_map_push;
+  assign map_capture = ctrl_map_capture;
+  assign map_push_req = sweep_map_push ? sweep_map_req : unlink_map_push ? unlink_map_req :
+      ctrl_map_req;
+  assign store_push = ctrl_store_push || sweep_store_push || unlink_store_push;
+  assign store_capture = sweep_store_capture | {1'b0, unlink_store_capture};
+  assign store_push_req = sweep_store_push ? sweep_store_req : unlink_store_push ?
+      unlink_store_req : ctrl_store_req;
+  assign lx_push = ctrl_lx_push || sweep_lx_push || unlink_lx_push;
+  assign lx_capture = ctrl_lx_capture | {1'b0, unlink_lx_capture};
+  assign lx_push_req = sweep_lx_push ? sweep_lx_req : unlink_lx_push ? unlink_lx_req : ctrl_lx_req;
+  assign emit = ctrl_emit || sweep_emit || unlink_emit;
+  assign tc_read_valid_o = tc_read_valid || unlink_tc_read_valid;
+  assign tc_read_instr_o = unlink_tc_read_valid ? unlink_tc_read_instr : tc_read_instr;
+
   // Request fields
   assign msg = order_msg_t'(req_q.item.payload);
   assign in_msg = order_msg_t'(in_i.item.payload);
@@ -295,24 +468,13 @@ module ame_match
       CMD_SET_TICK, CMD_SET_BANDS, CMD_SET_LIMITS, CMD_SET_REF_PRICE, CMD_RECENTER,
       CMD_KILL_INSTR});
 
-  // After an unlink, a mass cancel moves on unless the last handle was just done
-  always_comb begin
-    if (!mass_q) begin
-      unlink_next = S_KICK;
-    end else if (order_q == LastHandle) begin
-      unlink_next = S_MASS_DONE;
-    end else begin
-      unlink_next = S_MASS_FIND;
-    end
-  end
-
   assign tob_instr_o = instr;
-  assign tob_side_o  = is_buy ? SIDE_SELL : SIDE_BUY;
+  assign tob_side_o = is_buy ? SIDE_SELL : SIDE_BUY;
 
-  assign out_free    = !out_valid_q || out_ready_i;
+  assign out_free = !out_valid_q || out_ready_i;
   assign out_valid_o = out_valid_q;
-  assign out_o       = out_q;
-  assign in_ready_o  = init_done_i && (state_q == S_IDLE || (state_q == S_KICK && map_ready));
+  assign out_o = out_q;
+  assign in_ready_o = init_done_i && (state_q == S_IDLE || (state_q == S_KICK && map_ready));
 
   // Price of a slot in a window, without a carry chain behind the subtract
   function automatic price_t level_price(price_t base, slot_t slot);
@@ -337,7 +499,7 @@ module ame_match
     rest_lx_req.rec.tail        = handle_q;
   end
 
-  assign own_total = {1'b0, lx_rsp.rec.total_qty} + {1'b0, remaining_q};
+  assign own_total = {1'b0, lx_rsp[OwnSlot].rec.total_qty} + {1'b0, remaining_q};
 
   // Order outcome template
   always_comb begin
@@ -354,76 +516,69 @@ module ame_match
 
   // Control
   always_comb begin
-    state_d         = state_q;
-    req_d           = req_q;
-    irec_d          = irec_q;
-    reason_d        = reason_q;
-    match_d         = match_q;
-    breach_d        = breach_q;
-    remaining_d     = remaining_q;
-    handle_valid_d  = handle_valid_q;
-    handle_d        = handle_q;
-    filled_d        = filled_q;
-    last_fill_d     = last_fill_q;
-    tob_valid_d     = tob_valid_q;
-    level_d         = level_q;
-    level_rec_d     = level_rec_q;
-    level_price_d   = level_price_q;
-    order_d         = order_q;
-    order_rsp_d     = order_rsp_q;
-    fill_d          = fill_q;
-    passive_done_d  = passive_done_q;
-    level_gone_d    = level_gone_q;
-    middle_d        = middle_q;
-    own_found_d     = own_found_q;
-    own_level_d     = own_level_q;
-    own_rec_d       = own_rec_q;
-    own_display_d   = own_display_q;
-    mass_d          = mass_q;
-    mass_session_d  = mass_session_q;
-    mass_reason_d   = mass_reason_q;
-    mass_bound_d    = mass_bound_q;
-    mass_count_d    = mass_count_q;
+    state_d           = state_q;
+    req_d             = req_q;
+    irec_d            = irec_q;
+    reason_d          = reason_q;
+    match_d           = match_q;
+    breach_d          = breach_q;
+    remaining_d       = remaining_q;
+    handle_valid_d    = handle_valid_q;
+    handle_d          = handle_q;
+    filled_d          = filled_q;
+    last_fill_d       = last_fill_q;
+    tob_valid_d       = tob_valid_q;
+    level_d           = level_q;
+    level_price_d     = level_price_q;
+    top_read_d        = top_read_q;
+    own_found_d       = own_found_q;
+    own_level_d       = own_level_q;
+    own_rec_d         = own_rec_q;
+    own_display_d     = own_display_q;
 
-    emit            = 1'b0;
-    emit_oc         = order_oc;
+    ctrl_emit         = 1'b0;
+    emit_oc           = order_oc;
 
-    map_push        = 1'b0;
-    map_capture     = 1'b0;
-    map_push_req    = '{op: MAP_KICK, key: order_key, handle: handle_q};
-    store_push      = 1'b0;
-    store_capture   = 1'b0;
-    store_push_req  = '0;
-    lx_push         = 1'b0;
-    lx_capture      = 1'b0;
-    lx_push_req     = '0;
+    ctrl_map_push     = 1'b0;
+    ctrl_map_capture  = 1'b0;
+    ctrl_map_req      = '{op: MAP_KICK, key: order_key, handle: handle_q};
+    ctrl_store_push   = 1'b0;
+    ctrl_store_req    = '0;
+    ctrl_lx_push      = 1'b0;
+    ctrl_lx_capture   = '0;
+    ctrl_lx_req       = '0;
 
-    entry_step      = 1'b0;
-    tc_read_valid_o = 1'b0;
-    tc_read_instr_o = instr;
-    tc_cmd_valid_o  = 1'b0;
-    tc_cmd_commit_o = 1'b0;
-    tc_halt_set_o   = 1'b0;
-    tc_halt_clear_o = 1'b0;
-    tc_last_valid_o = 1'b0;
+    sweep_start       = 1'b0;
+    unlink_cancel     = 1'b0;
+    unlink_mass       = 1'b0;
+    unlink_session_id = session;
+    unlink_reason     = req_q.item.is_event ? req_q.cancel_reason : RSN_MASS_CANCEL;
+
+    entry_step        = 1'b0;
+    tc_read_valid     = 1'b0;
+    tc_read_instr     = instr;
+    tc_cmd_valid_o    = 1'b0;
+    tc_cmd_commit_o   = 1'b0;
+    tc_halt_set_o     = 1'b0;
+    tc_halt_clear_o   = 1'b0;
+    tc_last_valid_o   = 1'b0;
 
     unique case (state_q)
       S_IDLE, S_KICK: begin
         if (state_q == S_KICK) begin
           if (map_ready) begin
-            map_push        = 1'b1;
+            ctrl_map_push   = 1'b1;
             tc_last_valid_o = filled_q;
             state_d         = S_IDLE;
           end
         end
         if (in_ready_o && in_valid_i) begin
           req_d = in_i;
-          tc_read_valid_o = 1'b1;
-          tc_read_instr_o = in_i.item.is_event ? instr_t'(in_event.instrument) :
+          tc_read_valid = 1'b1;
+          tc_read_instr = in_i.item.is_event ? instr_t'(in_event.instrument) :
               instr_t'(in_msg.instrument);
           filled_d = 1'b0;
           handle_valid_d = 1'b0;
-          mass_d = 1'b0;
           state_d = S_START;
         end
       end
@@ -438,64 +593,60 @@ module ame_match
         irec_d          = tc_read_rec_i;
         tob_valid_d     = tob_valid_i;
         level_d         = tob_level_i;
-        mass_count_d    = '0;
-        mass_bound_d    = '0;
+        top_read_d      = 1'b0;
 
         if (!req_q.item.is_event) begin
           if (req_q.verdict != RSN_NONE) begin
-            emit     = out_free;
-            reason_d = req_q.verdict;
-            state_d  = out_free ? S_REJECT : S_START;
+            ctrl_emit = out_free;
+            reason_d  = req_q.verdict;
+            state_d   = out_free ? S_REJECT : S_START;
           end else if (msg.msg_type == MSG_NEW_ORDER) begin
             if (out_free && map_ready && lx_idle) begin
-              emit            = 1'b1;
-              map_push        = 1'b1;
-              map_capture     = 1'b1;
-              map_push_req    = '{op: MAP_LOOKUP, key: order_key, handle: '0};
-              lx_push         = 1'b1;
-              lx_capture      = 1'b1;
-              lx_push_req.op  = LX_FIND;
-              lx_push_req.key = own_key;
-              level_price_d   = level_price(tc_read_rec_i.base, tob_slot_i);
-              state_d         = S_CHECK1;
+              ctrl_emit        = 1'b1;
+              ctrl_map_push    = 1'b1;
+              ctrl_map_capture = 1'b1;
+              ctrl_map_req     = '{op: MAP_LOOKUP, key: order_key, handle: '0};
+              ctrl_lx_push     = 1'b1;
+              ctrl_lx_capture  = 2'(1 << OwnSlot);
+              ctrl_lx_req.op   = LX_FIND;
+              ctrl_lx_req.key  = own_key;
+              level_price_d    = level_price(tc_read_rec_i.base, tob_slot_i);
+              state_d          = S_CHECK1;
             end
           end else if (msg.msg_type == MSG_CANCEL) begin
             if (out_free && map_ready) begin
-              emit = 1'b1;
-              map_push = 1'b1;
-              map_capture = 1'b1;
-              map_push_req = '{
+              ctrl_emit = 1'b1;
+              ctrl_map_push = 1'b1;
+              ctrl_map_capture = 1'b1;
+              ctrl_map_req = '{
                   op: MAP_DELETE_KEY,
                   key: '{session: session, clordid: msg.orig_or_display},
                   handle: '0
               };
-              state_d = S_CXL_KEY;
+              unlink_cancel = 1'b1;
+              state_d = S_UNLINK;
             end
           end else if (msg.msg_type == MSG_MASS_CANCEL) begin
-            emit           = out_free;
-            mass_d         = 1'b1;
-            mass_session_d = session;
-            mass_reason_d  = RSN_MASS_CANCEL;
-            state_d        = out_free ? S_MASS_FIND : S_START;
+            ctrl_emit   = out_free;
+            unlink_mass = out_free;
+            state_d     = out_free ? S_UNLINK : S_START;
           end else begin
-            emit     = out_free;
-            reason_d = RSN_NOT_SUPPORTED;
-            state_d  = out_free ? S_REJECT : S_START;
+            ctrl_emit = out_free;
+            reason_d  = RSN_NOT_SUPPORTED;
+            state_d   = out_free ? S_REJECT : S_START;
           end
         end else if (session_event) begin
-          emit           = out_free;
-          mass_d         = req_q.mass_cancel;
-          mass_session_d = session;
-          mass_reason_d  = req_q.cancel_reason;
+          ctrl_emit   = out_free;
+          unlink_mass = out_free && req_q.mass_cancel;
           if (out_free) begin
-            state_d = req_q.mass_cancel ? S_MASS_FIND : S_SESSION;
+            state_d = req_q.mass_cancel ? S_UNLINK : S_SESSION;
           end
         end else if (instr_command) begin
-          emit           = out_free;
+          ctrl_emit      = out_free;
           tc_cmd_valid_o = out_free;
           state_d        = out_free ? S_CMD_WAIT : S_START;
         end else begin
-          emit            = out_free;
+          ctrl_emit       = out_free;
           emit_oc.last    = 1'b1;
           tc_halt_set_o   = out_free && event_msg.code == EV_JOURNAL_STALL;
           tc_halt_clear_o = out_free && event_msg.code == CMD_RESUME_ALL;
@@ -504,7 +655,7 @@ module ame_match
       end
 
       S_REJECT: begin
-        emit           = out_free;
+        ctrl_emit      = out_free;
         emit_oc.kind   = OC_REJECTED;
         emit_oc.reason = reason_q;
         emit_oc.last   = 1'b1;
@@ -531,38 +682,31 @@ module ame_match
         state_d  = S_CHECK3;
       end
 
-      // Own level found, lookup back; a crossing order reads its first opposite level meanwhile
       S_CHECK3: begin
-        if (lx_got) begin
-          own_found_d = lx_rsp.ok;
-          own_level_d = lx_rsp.level;
+        if (lx_got[OwnSlot]) begin
+          own_found_d = lx_rsp[OwnSlot].ok;
+          own_level_d = lx_rsp[OwnSlot].level;
           state_d     = S_CHECK4;
         end
       end
 
       S_CHECK4: begin
-        if (map_got && lx_ready) begin
+        if (map_got[0]) begin
           if (reason_q != RSN_NONE) begin
             state_d = S_REJECT;
-          end else if (map_rsp.status == MAP_OK) begin
+          end else if (map_rsp[0].status == MAP_OK) begin
             reason_d = RSN_DUPLICATE_ID;
             state_d  = S_REJECT;
           end else begin
             state_d = S_ACCEPT;
-            if (match_q && !breach_q) begin
-              lx_push           = 1'b1;
-              lx_capture        = 1'b1;
-              lx_push_req.op    = LX_READ;
-              lx_push_req.level = level_q;
-            end
           end
         end
       end
 
       // The handle promised here is the free-list head, which is what the rest will allocate
       S_ACCEPT: begin
-        if (out_free && store_idle && map_ready && lx_ready) begin
-          emit                 = 1'b1;
+        if (out_free && store_idle && map_ready && lx_ready && (top_read_q || !match_q)) begin
+          ctrl_emit            = 1'b1;
           emit_oc.kind         = OC_ACCEPTED;
           emit_oc.handle_valid = free_avail_i;
           emit_oc.handle       = free_head_i;
@@ -573,151 +717,37 @@ module ame_match
             reason_d = RSN_BAND_BREACH;
             state_d  = S_CANCEL_REM;
           end else if (match_q) begin
-            state_d = S_M_LEVEL;
+            sweep_start = 1'b1;
+            state_d     = S_SWEEP;
           end else if (!free_avail_i) begin
             reason_d = RSN_STORE_FULL;
             state_d  = S_CANCEL_REM;
           end else begin
-            map_push             = 1'b1;
-            map_capture          = 1'b1;
-            map_push_req         = '{op: MAP_INSERT, key: order_key, handle: free_head_i};
-            lx_push              = 1'b1;
-            lx_capture           = 1'b1;
-            lx_push_req          = rest_lx_req;
-            lx_push_req.rec.head = free_head_i;
-            lx_push_req.rec.tail = free_head_i;
+            ctrl_map_push        = 1'b1;
+            ctrl_map_capture     = 1'b1;
+            ctrl_map_req         = '{op: MAP_INSERT, key: order_key, handle: free_head_i};
+            ctrl_lx_push         = 1'b1;
+            ctrl_lx_capture      = 2'(1 << OwnSlot);
+            ctrl_lx_req          = rest_lx_req;
+            ctrl_lx_req.rec.head = free_head_i;
+            ctrl_lx_req.rec.tail = free_head_i;
             state_d              = S_REST_MAP;
           end
         end
       end
 
-      // Next opposite level, once the last removal has updated the top of book
-      S_M_TOB: begin
-        if (lx_idle) begin
-          tob_valid_d   = tob_valid_i;
-          level_d       = tob_level_i;
-          level_price_d = level_price(irec_q.base, tob_slot_i);
-          state_d       = S_M_CROSS;
-        end
-      end
-
-      S_M_CROSS: begin
-        if (!tob_valid_q || (is_buy ? level_price_q > msg.price : level_price_q < msg.price)) begin
-          state_d = S_REST;
-        end else if (irec_q.dynamic_band != '0 && ($signed(
-                {{2{level_price_q[31]}}, level_price_q}
-            ) < $signed(
-                band_low
-            ) || $signed(
-                {{2{level_price_q[31]}}, level_price_q}
-            ) > $signed(
-                band_high
-            ))) begin
-          reason_d = RSN_BAND_BREACH;
-          state_d  = S_CANCEL_REM;
-        end else if (lx_ready) begin
-          lx_push           = 1'b1;
-          lx_capture        = 1'b1;
-          lx_push_req.op    = LX_READ;
-          lx_push_req.level = level_q;
-          state_d           = S_M_LEVEL;
-        end
-      end
-
-      S_M_LEVEL: begin
-        if (lx_got && store_ready) begin
-          level_rec_d           = lx_rsp.rec;
-          store_push            = 1'b1;
-          store_capture         = 1'b1;
-          store_push_req.op     = STORE_READ;
-          store_push_req.handle = lx_rsp.rec.head;
-          state_d               = S_M_ORDER;
-        end
-      end
-
-      // Fill size and every quantity after it, selected by one compare
-      S_M_ORDER: begin
-        if (store_got && store_ready) begin
-          order_d        = store_rsp.handle;
-          order_rsp_d    = store_rsp;
-          passive_done_d = store_rsp.body.display_qty <= remaining_q;
-          level_gone_d   = passive_done_d && store_rsp.handle == level_rec_q.tail;
-          if (passive_done_d) begin
-            fill_d                       = store_rsp.body.display_qty;
-            remaining_d                  = remaining_q - store_rsp.body.display_qty;
-            order_rsp_d.body.display_qty = '0;
-            level_rec_d.display_qty      = level_rec_q.display_qty - store_rsp.body.display_qty;
-            level_rec_d.total_qty        = level_rec_q.total_qty - store_rsp.body.display_qty;
-            level_rec_d.head             = store_rsp.next;
+      S_SWEEP: begin
+        if (sweep_done) begin
+          remaining_d = sweep_remaining;
+          filled_d    = sweep_filled;
+          last_fill_d = sweep_last_fill;
+          if (sweep_rest) begin
+            state_d = S_REST;
+          end else if (sweep_breach) begin
+            reason_d = RSN_BAND_BREACH;
+            state_d  = S_CANCEL_REM;
           end else begin
-            fill_d                       = remaining_q;
-            remaining_d                  = '0;
-            order_rsp_d.body.display_qty = store_rsp.body.display_qty - remaining_q;
-            level_rec_d.display_qty      = level_rec_q.display_qty - remaining_q;
-            level_rec_d.total_qty        = level_rec_q.total_qty - remaining_q;
-          end
-          if (store_rsp.handle != level_rec_q.tail && store_rsp.body.display_qty < remaining_q)
-              begin
-            store_push            = 1'b1;
-            store_capture         = 1'b1;
-            store_push_req.op     = STORE_READ;
-            store_push_req.handle = store_rsp.next;
-          end
-          state_d = S_M_EMIT;
-        end
-      end
-
-      S_M_EMIT: begin
-        if (out_free && map_ready && store_ready && lx_ready) begin
-          emit                    = 1'b1;
-          emit_oc.kind            = OC_FILL;
-          emit_oc.price           = level_price_q;
-          emit_oc.quantity        = fill_q;
-          emit_oc.leaves          = remaining_q;
-          emit_oc.last            = remaining_q == '0;
-          emit_oc.passive_session = order_rsp_q.body.session;
-          emit_oc.passive_handle  = order_q;
-          emit_oc.passive_leaves  = order_rsp_q.body.display_qty;
-          emit_oc.md_valid        = 1'b1;
-          emit_oc.md_side         = tob_side_o;
-          emit_oc.md_price        = level_price_q;
-          emit_oc.md_qty          = level_gone_q ? '0 : level_rec_q.display_qty;
-          filled_d                = 1'b1;
-          last_fill_d             = level_price_q;
-
-          if (passive_done_q) begin
-            map_push               = 1'b1;
-            map_push_req           = '{op: MAP_DELETE_HANDLE, key: '0, handle: order_q};
-            store_push             = 1'b1;
-            store_push_req.op      = STORE_FREE;
-            store_push_req.handle  = order_q;
-            store_push_req.session = order_rsp_q.body.session;
-          end else begin
-            store_push             = 1'b1;
-            store_push_req.op      = STORE_WRITE;
-            store_push_req.handle  = order_q;
-            store_push_req.we_body = 1'b1;
-            store_push_req.body    = order_rsp_q.body;
-          end
-
-          if (level_gone_q) begin
-            lx_push           = 1'b1;
-            lx_push_req.op    = LX_REMOVE;
-            lx_push_req.key   = level_rec_q.key;
-            lx_push_req.level = level_q;
-          end else if (remaining_q == '0) begin
-            lx_push           = 1'b1;
-            lx_push_req.op    = LX_WRITE;
-            lx_push_req.level = level_q;
-            lx_push_req.rec   = level_rec_q;
-          end
-
-          if (remaining_q == '0) begin
             state_d = S_KICK;
-          end else if (level_gone_q) begin
-            state_d = S_M_TOB;
-          end else begin
-            state_d = S_M_ORDER;
           end
         end
       end
@@ -728,56 +758,56 @@ module ame_match
           reason_d = RSN_STORE_FULL;
           state_d  = S_CANCEL_REM;
         end else if (map_ready && lx_ready) begin
-          map_push     = 1'b1;
-          map_capture  = 1'b1;
-          map_push_req = '{op: MAP_INSERT, key: order_key, handle: handle_q};
-          lx_push      = 1'b1;
-          lx_capture   = 1'b1;
-          lx_push_req  = rest_lx_req;
-          state_d      = S_REST_MAP;
+          ctrl_map_push    = 1'b1;
+          ctrl_map_capture = 1'b1;
+          ctrl_map_req     = '{op: MAP_INSERT, key: order_key, handle: handle_q};
+          ctrl_lx_push     = 1'b1;
+          ctrl_lx_capture  = 2'(1 << OwnSlot);
+          ctrl_lx_req      = rest_lx_req;
+          state_d          = S_REST_MAP;
         end
       end
 
       // Whichever step failed, the other one is taken back so nothing of the order stays
       S_REST_MAP: begin
-        own_rec_d     = lx_rsp.rec;
-        own_display_d = lx_rsp.rec.display_qty + remaining_q;
+        own_rec_d     = lx_rsp[OwnSlot].rec;
+        own_display_d = lx_rsp[OwnSlot].rec.display_qty + remaining_q;
         if (!own_found_q) begin
-          own_level_d   = lx_rsp.level;
+          own_level_d   = lx_rsp[OwnSlot].level;
           own_display_d = remaining_q;
         end
-        if (map_got && lx_got && map_ready && lx_ready && store_ready) begin
-          if (map_rsp.status != MAP_OK) begin
-            lx_push           = !own_found_q && lx_rsp.ok;
-            lx_push_req.op    = LX_REMOVE;
-            lx_push_req.key   = own_key;
-            lx_push_req.level = lx_rsp.level;
+        if (map_got[0] && lx_got[OwnSlot] && map_ready && lx_ready && store_ready) begin
+          if (map_rsp[0].status != MAP_OK) begin
+            ctrl_lx_push      = !own_found_q && lx_rsp[OwnSlot].ok;
+            ctrl_lx_req.op    = LX_REMOVE;
+            ctrl_lx_req.key   = own_key;
+            ctrl_lx_req.level = lx_rsp[OwnSlot].level;
             reason_d          = RSN_MAP_FULL;
             state_d           = S_CANCEL_REM;
-          end else if (!own_found_q && (lx_rsp.full || !lx_rsp.ok)) begin
-            map_push     = 1'b1;
-            map_push_req = '{op: MAP_DELETE_KEY, key: order_key, handle: '0};
-            reason_d     = RSN_LEVEL_FULL;
-            state_d      = S_CANCEL_REM;
+          end else if (!own_found_q && (lx_rsp[OwnSlot].full || !lx_rsp[OwnSlot].ok)) begin
+            ctrl_map_push = 1'b1;
+            ctrl_map_req  = '{op: MAP_DELETE_KEY, key: order_key, handle: '0};
+            reason_d      = RSN_LEVEL_FULL;
+            state_d       = S_CANCEL_REM;
           end else if (own_found_q && own_total[32]) begin
-            map_push     = 1'b1;
-            map_push_req = '{op: MAP_DELETE_KEY, key: order_key, handle: '0};
-            reason_d     = RSN_LEVEL_TOTAL;
-            state_d      = S_CANCEL_REM;
+            ctrl_map_push = 1'b1;
+            ctrl_map_req  = '{op: MAP_DELETE_KEY, key: order_key, handle: '0};
+            reason_d      = RSN_LEVEL_TOTAL;
+            state_d       = S_CANCEL_REM;
           end else begin
             if (own_found_q) begin
-              lx_push                     = 1'b1;
-              lx_push_req.op              = LX_WRITE;
-              lx_push_req.level           = own_level_q;
-              lx_push_req.rec             = lx_rsp.rec;
-              lx_push_req.rec.tail        = handle_q;
-              lx_push_req.rec.total_qty   = own_total[31:0];
-              lx_push_req.rec.display_qty = own_display_d;
+              ctrl_lx_push                = 1'b1;
+              ctrl_lx_req.op              = LX_WRITE;
+              ctrl_lx_req.level           = own_level_q;
+              ctrl_lx_req.rec             = lx_rsp[OwnSlot].rec;
+              ctrl_lx_req.rec.tail        = handle_q;
+              ctrl_lx_req.rec.total_qty   = own_total[31:0];
+              ctrl_lx_req.rec.display_qty = own_display_d;
             end
-            store_push             = 1'b1;
-            store_push_req.op      = STORE_ALLOC;
-            store_push_req.session = session;
-            map_push               = 1'b1;
+            ctrl_store_push        = 1'b1;
+            ctrl_store_req.op      = STORE_ALLOC;
+            ctrl_store_req.session = session;
+            ctrl_map_push          = 1'b1;
             tc_last_valid_o        = filled_q;
             state_d                = S_REST_BODY;
           end
@@ -787,18 +817,18 @@ module ame_match
       // Allocation goes ahead of these writes, because the free list runs through the new link
       S_REST_BODY: begin
         if (store_ready && (own_found_q || out_free)) begin
-          store_push                      = 1'b1;
-          store_push_req.op               = STORE_WRITE;
-          store_push_req.handle           = handle_q;
-          store_push_req.we_prev          = own_found_q;
-          store_push_req.we_body          = 1'b1;
-          store_push_req.prev             = own_rec_q.tail;
-          store_push_req.body.kind        = KIND_PLAIN;
-          store_push_req.body.display_qty = remaining_q;
-          store_push_req.body.session     = session;
-          store_push_req.body.level       = own_level_q;
+          ctrl_store_push                 = 1'b1;
+          ctrl_store_req.op               = STORE_WRITE;
+          ctrl_store_req.handle           = handle_q;
+          ctrl_store_req.we_prev          = own_found_q;
+          ctrl_store_req.we_body          = 1'b1;
+          ctrl_store_req.prev             = own_rec_q.tail;
+          ctrl_store_req.body.kind        = KIND_PLAIN;
+          ctrl_store_req.body.display_qty = remaining_q;
+          ctrl_store_req.body.session     = session;
+          ctrl_store_req.body.level       = own_level_q;
           state_d                         = own_found_q ? S_REST_LINK : S_IDLE;
-          emit                            = !own_found_q;
+          ctrl_emit                       = !own_found_q;
         end
         emit_oc.kind     = OC_LEVEL;
         emit_oc.quantity = remaining_q;
@@ -820,18 +850,18 @@ module ame_match
         emit_oc.md_qty   = own_display_q;
         emit_oc.last     = 1'b1;
         if (store_ready && out_free) begin
-          emit                   = 1'b1;
-          store_push             = 1'b1;
-          store_push_req.op      = STORE_WRITE;
-          store_push_req.handle  = own_rec_q.tail;
-          store_push_req.we_next = 1'b1;
-          store_push_req.next    = handle_q;
+          ctrl_emit              = 1'b1;
+          ctrl_store_push        = 1'b1;
+          ctrl_store_req.op      = STORE_WRITE;
+          ctrl_store_req.handle  = own_rec_q.tail;
+          ctrl_store_req.we_next = 1'b1;
+          ctrl_store_req.next    = handle_q;
           state_d                = S_IDLE;
         end
       end
 
       S_CANCEL_REM: begin
-        emit             = out_free;
+        ctrl_emit        = out_free;
         emit_oc.kind     = OC_CANCELLED;
         emit_oc.reason   = reason_q;
         emit_oc.quantity = remaining_q;
@@ -840,186 +870,19 @@ module ame_match
         state_d          = out_free ? S_KICK : S_CANCEL_REM;
       end
 
-      // Cancel by client order id
-      S_CXL_KEY: begin
-        if (map_got) begin
-          if (map_rsp.status != MAP_OK) begin
+      S_UNLINK: begin
+        if (unlink_done) begin
+          if (unlink_unknown) begin
             reason_d = RSN_UNKNOWN_ORDER;
             state_d  = S_REJECT;
-          end else if (store_ready) begin
-            order_d               = map_rsp.handle;
-            store_push            = 1'b1;
-            store_capture         = 1'b1;
-            store_push_req.op     = STORE_READ;
-            store_push_req.handle = map_rsp.handle;
-            state_d               = S_CXL_ORDER;
-          end
-        end
-      end
-
-      S_CXL_ORDER: begin
-        if (store_got && lx_ready) begin
-          order_rsp_d       = store_rsp;
-          lx_push           = 1'b1;
-          lx_capture        = 1'b1;
-          lx_push_req.op    = LX_READ;
-          lx_push_req.level = store_rsp.body.level;
-          level_d           = store_rsp.body.level;
-          state_d           = S_CXL_LEVEL;
-        end
-      end
-
-      // Mass cancel skips orders outside its filters and moves its bound past them
-      S_CXL_LEVEL: begin
-        if (lx_got) begin
-          level_rec_d     = lx_rsp.rec;
-          tc_read_valid_o = 1'b1;
-          tc_read_instr_o = lx_rsp.rec.key.instrument;
-          state_d         = S_UNLINK;
-          if (mass_q && !req_q.item.is_event && ((msg.mc_instr_filter &&
-              lx_rsp.rec.key.instrument != instr) || (msg.mc_side_filter &&
-              lx_rsp.rec.key.side != msg.side))) begin
-            mass_bound_d = order_q + 1'b1;
-            state_d      = order_q == LastHandle ? S_MASS_DONE : S_MASS_FIND;
-          end
-        end
-      end
-
-      S_UNLINK: begin
-        level_price_d           = level_price(tc_read_rec_i.base, level_rec_q.key.slot);
-        level_gone_d            = order_q == level_rec_q.head && order_q == level_rec_q.tail;
-        middle_d                = order_q != level_rec_q.head && order_q != level_rec_q.tail;
-        level_rec_d.display_qty = level_rec_q.display_qty - order_rsp_q.body.display_qty;
-        level_rec_d.total_qty   = level_rec_q.total_qty - order_rsp_q.body.display_qty;
-        if (order_q == level_rec_q.head) begin
-          level_rec_d.head = order_rsp_q.next;
-        end
-        if (order_q == level_rec_q.tail) begin
-          level_rec_d.tail = order_rsp_q.prev;
-        end
-        state_d = S_UNLINK_A;
-      end
-
-      // Middle orders need both neighbour links rewritten before the handle is freed
-      S_UNLINK_A: begin
-        emit_oc              = '0;
-        emit_oc.kind         = OC_CANCELLED;
-        emit_oc.reason       = mass_q ? mass_reason_q : RSN_USER_CANCEL;
-        emit_oc.last         = !mass_q;
-        emit_oc.session      = order_rsp_q.body.session;
-        emit_oc.instrument   = level_rec_q.key.instrument;
-        emit_oc.side         = level_rec_q.key.side;
-        emit_oc.clordid      = mass_q ? '0 : msg.orig_or_display;
-        emit_oc.handle_valid = 1'b1;
-        emit_oc.handle       = order_q;
-        emit_oc.price        = level_price_q;
-        emit_oc.quantity     = order_rsp_q.body.display_qty;
-        emit_oc.md_valid     = 1'b1;
-        emit_oc.md_side      = level_rec_q.key.side;
-        emit_oc.md_price     = level_price_q;
-        emit_oc.md_qty       = level_gone_q ? '0 : level_rec_q.display_qty;
-        if (out_free && map_ready && store_ready && lx_ready) begin
-          emit    = 1'b1;
-          lx_push = 1'b1;
-          if (level_gone_q) begin
-            lx_push_req.op    = LX_REMOVE;
-            lx_push_req.key   = level_rec_q.key;
-            lx_push_req.level = level_q;
           end else begin
-            lx_push_req.op    = LX_WRITE;
-            lx_push_req.level = level_q;
-            lx_push_req.rec   = level_rec_q;
+            state_d = unlink_session ? S_SESSION : S_KICK;
           end
-          if (mass_q) begin
-            map_push     = 1'b1;
-            map_push_req = '{op: MAP_DELETE_HANDLE, key: '0, handle: order_q};
-            mass_count_d = mass_count_q + 1'b1;
-            mass_bound_d = order_q + 1'b1;
-          end
-          store_push = 1'b1;
-          if (middle_q) begin
-            store_push_req.op      = STORE_WRITE;
-            store_push_req.handle  = order_rsp_q.prev;
-            store_push_req.we_next = 1'b1;
-            store_push_req.next    = order_rsp_q.next;
-            state_d                = S_UNLINK_B;
-          end else begin
-            store_push_req.op      = STORE_FREE;
-            store_push_req.handle  = order_q;
-            store_push_req.session = order_rsp_q.body.session;
-            state_d                = unlink_next;
-          end
-        end
-      end
-
-      S_UNLINK_B: begin
-        if (store_ready) begin
-          store_push             = 1'b1;
-          store_push_req.op      = STORE_WRITE;
-          store_push_req.handle  = order_rsp_q.next;
-          store_push_req.we_prev = 1'b1;
-          store_push_req.prev    = order_rsp_q.prev;
-          state_d                = S_UNLINK_C;
-        end
-      end
-
-      S_UNLINK_C: begin
-        if (store_ready) begin
-          store_push             = 1'b1;
-          store_push_req.op      = STORE_FREE;
-          store_push_req.handle  = order_q;
-          store_push_req.session = order_rsp_q.body.session;
-          state_d                = unlink_next;
-        end
-      end
-
-      // Mass cancel walks the session's orders in handle order
-      S_MASS_FIND: begin
-        if (store_ready) begin
-          store_push             = 1'b1;
-          store_capture          = 1'b1;
-          store_push_req.op      = STORE_OWN_FIND;
-          store_push_req.session = mass_session_q;
-          store_push_req.handle  = mass_bound_q;
-          state_d                = S_MASS_WAIT;
-        end
-      end
-
-      S_MASS_WAIT: begin
-        if (store_got) begin
-          if (!store_rsp.found || store_rsp.handle < mass_bound_q) begin
-            state_d = S_MASS_DONE;
-          end else if (store_ready) begin
-            order_d               = store_rsp.handle;
-            store_push            = 1'b1;
-            store_capture         = 1'b1;
-            store_push_req.op     = STORE_READ;
-            store_push_req.handle = store_rsp.handle;
-            state_d               = S_CXL_ORDER;
-          end
-        end
-      end
-
-      S_MASS_DONE: begin
-        emit             = out_free;
-        emit_oc          = '0;
-        emit_oc.kind     = OC_MASS_DONE;
-        emit_oc.reason   = mass_reason_q;
-        emit_oc.session  = mass_session_q;
-        emit_oc.quantity = mass_count_q;
-        emit_oc.last     = !req_q.item.is_event;
-        if (!req_q.item.is_event) begin
-          emit_oc.clordid    = msg.clordid;
-          emit_oc.instrument = instr;
-          emit_oc.side       = msg.side;
-        end
-        if (out_free) begin
-          state_d = req_q.item.is_event ? S_SESSION : S_KICK;
         end
       end
 
       S_SESSION: begin
-        emit            = out_free;
+        ctrl_emit       = out_free;
         emit_oc         = '0;
         emit_oc.kind    = OC_SESSION;
         emit_oc.session = session;
@@ -1044,19 +907,19 @@ module ame_match
 
       S_CMD_RECENTER: begin
         if (lx_ready) begin
-          lx_push                    = 1'b1;
-          lx_capture                 = 1'b1;
-          lx_push_req.op             = LX_RECENTER;
-          lx_push_req.key.instrument = instr_t'(event_msg.instrument);
-          lx_push_req.old_base       = tc_cmd_old_base_i;
-          lx_push_req.new_base       = tc_cmd_base_i;
+          ctrl_lx_push               = 1'b1;
+          ctrl_lx_capture            = 2'(1 << OwnSlot);
+          ctrl_lx_req.op             = LX_RECENTER;
+          ctrl_lx_req.key.instrument = instr_t'(event_msg.instrument);
+          ctrl_lx_req.old_base       = tc_cmd_old_base_i;
+          ctrl_lx_req.new_base       = tc_cmd_base_i;
           state_d                    = S_CMD_RECENTER_WAIT;
         end
       end
 
       S_CMD_RECENTER_WAIT: begin
-        if (lx_got) begin
-          if (lx_rsp.ok) begin
+        if (lx_got[OwnSlot]) begin
+          if (lx_rsp[OwnSlot].ok) begin
             state_d = S_CMD_COMMIT;
           end else begin
             reason_d = RSN_RECENTER_REFUSED;
@@ -1066,7 +929,7 @@ module ame_match
       end
 
       S_CMD_COMMIT: begin
-        emit               = out_free;
+        ctrl_emit          = out_free;
         emit_oc            = '0;
         emit_oc.kind       = OC_STATE;
         emit_oc.instrument = instr_t'(event_msg.instrument);
@@ -1079,6 +942,23 @@ module ame_match
 
       default: state_d = S_IDLE;
     endcase
+
+    // Best opposite level: its read goes out while the entry checks run
+    if (state_q inside {S_CHECK1, S_CHECK2, S_CHECK3, S_CHECK4} && tob_valid_q && !top_read_q &&
+        lx_ready) begin
+      ctrl_lx_push      = 1'b1;
+      ctrl_lx_capture   = 2'(1 << TopSlot);
+      ctrl_lx_req       = '0;
+      ctrl_lx_req.op    = LX_READ;
+      ctrl_lx_req.level = level_q;
+      top_read_d        = 1'b1;
+    end
+
+    if (sweep_emit) begin
+      emit_oc = sweep_oc;
+    end else if (unlink_emit) begin
+      emit_oc = unlink_oc;
+    end
   end
 
   assign tc_cmd_code_o   = event_msg.code;
@@ -1105,12 +985,12 @@ module ame_match
       state_q     <= S_IDLE;
       out_valid_q <= 1'b0;
       filled_q    <= 1'b0;
-      mass_q      <= 1'b0;
+      top_read_q  <= 1'b0;
     end else begin
       state_q     <= state_d;
       out_valid_q <= out_valid_d;
       filled_q    <= filled_d;
-      mass_q      <= mass_d;
+      top_read_q  <= top_read_d;
     end
   end
 
@@ -1126,29 +1006,24 @@ module ame_match
     last_fill_q    <= last_fill_d;
     tob_valid_q    <= tob_valid_d;
     level_q        <= level_d;
-    level_rec_q    <= level_rec_d;
     level_price_q  <= level_price_d;
-    order_q        <= order_d;
-    order_rsp_q    <= order_rsp_d;
-    fill_q         <= fill_d;
-    passive_done_q <= passive_done_d;
-    level_gone_q   <= level_gone_d;
-    middle_q       <= middle_d;
     own_found_q    <= own_found_d;
     own_level_q    <= own_level_d;
     own_rec_q      <= own_rec_d;
     own_display_q  <= own_display_d;
-    mass_session_q <= mass_session_d;
-    mass_reason_q  <= mass_reason_d;
-    mass_bound_q   <= mass_bound_d;
-    mass_count_q   <= mass_count_d;
     out_q          <= out_d;
   end
 
   `AME_ASSERT_HANDSHAKE(OutHeld, out_valid_o, out_ready_i, out_o, clk_i, rst_ni)
-  `AME_ASSERT(
-      OwnFindHonoursBound,
-      (state_q == S_MASS_WAIT && store_got && store_rsp.found) |-> store_rsp.handle >= mass_bound_q,
-      clk_i, rst_ni)
+  `AME_ASSERT(OneEmitter, $onehot0({ctrl_emit, sweep_emit, unlink_emit}), clk_i, rst_ni)
+  `AME_ASSERT(OneMapPusher, $onehot0({ctrl_map_push, sweep_map_push, unlink_map_push}), clk_i,
+              rst_ni)
+  `AME_ASSERT(OneStorePusher, $onehot0({ctrl_store_push, sweep_store_push, unlink_store_push}),
+              clk_i, rst_ni)
+  `AME_ASSERT(OneLxPusher, $onehot0({ctrl_lx_push, sweep_lx_push, unlink_lx_push}), clk_i, rst_ni)
+  `AME_ASSERT(EnginesApart, !(sweep_busy && unlink_busy), clk_i, rst_ni)
+  `AME_ASSERT(SweepOnlyInSweep, sweep_busy |-> state_q == S_SWEEP, clk_i, rst_ni)
+  `AME_ASSERT(UnlinkOnlyInUnlink, unlink_busy |-> state_q == S_UNLINK, clk_i, rst_ni)
+  `AME_ASSERT(SweepStartsOnTopRead, sweep_start |-> top_read_q, clk_i, rst_ni)
 
 endmodule

@@ -1,26 +1,30 @@
 // Request register and response tracker for one book structure unit.
 //
-// The match engine loads one request at a time into the register below, marking whether its
-// response is wanted. Responses come back in request order, so a small queue of those marks tells
-// which response to keep, and idle_o says that every issued request has been answered.
+// The match engine loads one request at a time into the register below and may name a capture
+// slot for its response. Responses come back in request order, so a small queue of slot marks
+// tells which response to keep and where. A kept response is shown in the cycle it arrives and
+// held after that, so the next request for the same slot may go out in that cycle. idle_o says
+// that every issued request has been answered.
 
 `include "ame_assert.svh"
 
 module ame_match_chan #(
-    parameter type         req_t = logic,
-    parameter type         rsp_t = logic,
-    parameter int unsigned Depth = 8
+    parameter type         req_t    = logic,
+    parameter type         rsp_t    = logic,
+    parameter int unsigned Depth    = 8,
+    parameter int unsigned Captures = 1
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic push_i,
-    input  req_t push_req_i,
-    input  logic push_capture_i,
-    output logic push_ready_o,
-    output logic idle_o,
-    output logic capture_valid_o,
-    output rsp_t capture_o,
+    input  logic                push_i,
+    input  req_t                push_req_i,
+    input  logic [Captures-1:0] push_capture_i,
+    output logic                push_ready_o,
+    output logic                idle_o,
+    output logic [Captures-1:0] capture_pending_o,
+    output logic [Captures-1:0] capture_valid_o,
+    output rsp_t                capture_o        [Captures],
 
     output logic req_valid_o,
     input  logic req_ready_i,
@@ -31,32 +35,36 @@ module ame_match_chan #(
 
   localparam int unsigned PtrW = $clog2(Depth);
 
+  typedef logic [Captures-1:0] mark_t;
+
   logic             valid_q;
   req_t             req_q;
-  logic             capture_q;
-  logic [Depth-1:0] marks_q;
-  logic [ PtrW-1:0] write_ptr_q;
-  logic [ PtrW-1:0] read_ptr_q;
-  logic [   PtrW:0] count_q;
-  rsp_t             capture_rsp_q;
-  logic             capture_valid_q;
-  logic             capture_pending_q;
+  mark_t            capture_q;
+  mark_t            marks_q           [   Depth];
+  logic  [PtrW-1:0] write_ptr_q;
+  logic  [PtrW-1:0] read_ptr_q;
+  logic  [  PtrW:0] count_q;
+  rsp_t             capture_rsp_q     [Captures];
+  mark_t            capture_valid_q;
+  mark_t            capture_pending_q;
+  mark_t            arriving;
   logic             fire;
+  logic             push;
 
-  assign fire            = valid_q && req_ready_i;
-  assign push_ready_o    = (!valid_q || req_ready_i) && count_q < (PtrW + 1)'(Depth - 1);
-  assign idle_o          = !valid_q && count_q == '0;
-  assign req_valid_o     = valid_q;
-  assign req_o           = req_q;
-  assign capture_o       = capture_rsp_q;
-  assign capture_valid_o = capture_valid_q;
+  assign fire         = valid_q && req_ready_i;
+  assign push         = push_i && push_ready_o;
+  assign push_ready_o = (!valid_q || req_ready_i) && count_q < (PtrW + 1)'(Depth - 1);
+  assign idle_o       = !valid_q && count_q == '0;
+  assign req_valid_o  = valid_q;
+  assign req_o        = req_q;
+  assign arriving     = rsp_valid_i ? marks_q[read_ptr_q] : '0;
 
   // Request register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q   <= 1'b0;
-      capture_q <= 1'b0;
-    end else if (push_i && push_ready_o) begin
+      capture_q <= '0;
+    end else if (push) begin
       valid_q   <= 1'b1;
       capture_q <= push_capture_i;
     end else if (fire) begin
@@ -65,7 +73,7 @@ module ame_match_chan #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (push_i && push_ready_o) begin
+    if (push) begin
       req_q <= push_req_i;
     end
   end
@@ -73,7 +81,9 @@ module ame_match_chan #(
   // Outstanding responses
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      marks_q     <= '0;
+      for (int i = 0; i < Depth; i++) begin
+        marks_q[i] <= '0;
+      end
       write_ptr_q <= '0;
       read_ptr_q  <= '0;
       count_q     <= '0;
@@ -89,29 +99,38 @@ module ame_match_chan #(
     end
   end
 
-  // Wanted response
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      capture_valid_q   <= 1'b0;
-      capture_pending_q <= 1'b0;
-    end else if (push_i && push_ready_o && push_capture_i) begin
-      capture_valid_q   <= 1'b0;
-      capture_pending_q <= 1'b1;
-    end else if (rsp_valid_i && marks_q[read_ptr_q]) begin
-      capture_valid_q   <= 1'b1;
-      capture_pending_q <= 1'b0;
+  // Kept responses
+  for (genvar c = 0; c < Captures; c++) begin : g_capture
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        capture_valid_q[c]   <= 1'b0;
+        capture_pending_q[c] <= 1'b0;
+      end else if (push && push_capture_i[c]) begin
+        capture_valid_q[c]   <= 1'b0;
+        capture_pending_q[c] <= 1'b1;
+      end else if (arriving[c]) begin
+        capture_valid_q[c]   <= 1'b1;
+        capture_pending_q[c] <= 1'b0;
+      end
     end
+
+    always_ff @(posedge clk_i) begin
+      if (arriving[c]) begin
+        capture_rsp_q[c] <= rsp_i;
+      end
+    end
+
+    assign capture_valid_o[c] = capture_valid_q[c] || arriving[c];
+    assign capture_o[c]       = capture_valid_q[c] ? capture_rsp_q[c] : rsp_i;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (rsp_valid_i && marks_q[read_ptr_q]) begin
-      capture_rsp_q <= rsp_i;
-    end
-  end
+  assign capture_pending_o = capture_pending_q;
 
   `AME_ASSERT_HANDSHAKE(ReqHeld, req_valid_o, req_ready_i, req_o, clk_i, rst_ni)
   `AME_ASSERT(NoStrayResponse, rsp_valid_i |-> count_q != '0, clk_i, rst_ni)
-  `AME_ASSERT(OneCaptureInFlight, (push_i && push_capture_i) |-> !capture_pending_q, clk_i, rst_ni)
+  `AME_ASSERT(OneCaptureInFlight,
+              push_i |-> (push_capture_i & capture_pending_q & ~arriving) == '0, clk_i, rst_ni)
+  `AME_ASSERT(OneSlotPerRequest, $onehot0(push_capture_i), clk_i, rst_ni)
   `AME_ASSERT(PushAccepted, push_i |-> push_ready_o, clk_i, rst_ni)
 
 endmodule

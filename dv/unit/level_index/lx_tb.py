@@ -11,6 +11,7 @@ from lx_model import (BUY, NUM_INSTR, NUM_LEVELS, OP_CREATE, OP_FIND, OP_NAMES, 
                       key_of, rec_pack, split_key)
 
 INIT_BOUND = 1100
+OP_NEXT = 6  # next-level request, on its own port
 M32 = (1 << 32) - 1
 
 
@@ -36,6 +37,9 @@ class Harness:
         self.rng = rng
         self.model = LevelIndex()
         self.expected = deque()
+        self.next_expected = deque()
+        self.next_accept_cycles = deque()
+        self.next_answered = 0
         self.base = [0] * NUM_INSTR
         self.cycle = 0
         self.accepted = 0
@@ -49,6 +53,8 @@ class Harness:
         dut = self.dut
         dut.req_valid_i.value = 0
         dut.req_i.value = 0
+        dut.next_valid_i.value = 0
+        dut.next_key_i.value = 0
         dut.tob_instr_i.value = 0
         dut.tob_side_i.value = 0
         await ame_tb.start(dut)
@@ -65,12 +71,13 @@ class Harness:
     def issue(self, op, key=0, level=0, rec=0, new_base=0, old_base=0):
         instrument, side, slot = split_key(key)
         latency = 3
-        if op == OP_REMOVE and self.model.top(instrument, side)[1] == slot:
+        if (op == OP_REMOVE and self.model.top(instrument, side)[1] == slot
+                and not self.model.answer_known(instrument, side, slot)):
             latency = None
         answer = self.model.apply(op, key, level, rec, new_base, old_base)
         if latency is None:
             valid, best, _ = self.model.top(instrument, side)
-            latency = 4 if not valid else 9 if best >> 6 == slot >> 6 else 10
+            latency = 4 if not valid else 7 if best >> 6 == slot >> 6 else 10
         pairs = []
         if op in (OP_CREATE, OP_REMOVE):
             pairs = [(instrument, side)]
@@ -83,6 +90,33 @@ class Harness:
         self.results.setdefault((op, answer[0], answer[1]), 0)
         self.results[(op, answer[0], answer[1])] += 1
         return pack_req(op, key, level, rec, new_base, old_base), answer
+
+    def issue_next(self, key):
+        """Next-level request on its own port, applied to the model in issue order."""
+        instrument, side, slot = split_key(key)
+        answer = self.model.next_level(key)
+        best = self.model.next_after(instrument, side, slot)
+        latency = 4 if best is None else 8 if best >> 6 == slot >> 6 else 11
+        self.next_expected.append((key, answer, latency))
+        self.results.setdefault((OP_NEXT, answer[0], 0), 0)
+        self.results[(OP_NEXT, answer[0], 0)] += 1
+        return ("next", key)
+
+    async def check_next_response(self):
+        dut = self.dut
+        if not int(dut.next_rsp_valid_o.value):
+            return
+        assert self.next_expected, f"next-level answer without a request at cycle {self.cycle}"
+        key, answer, expect_latency = self.next_expected.popleft()
+        latency = self.cycle - self.next_accept_cycles.popleft()
+        assert latency == expect_latency, (
+            f"NEXT key {key:#06x} answered after {latency} cycles, expected {expect_latency}")
+        got = (int(dut.next_rsp_found_o.value), int(dut.next_rsp_level_o.value),
+               int(dut.next_rsp_rec_o.value))
+        for name, want, have in zip(("found", "level", "rec"), answer, got):
+            assert want is None or want == have, (
+                f"NEXT key {key:#06x}: {name} {have:#x} expected {want:#x} at cycle {self.cycle}")
+        self.next_answered += 1
 
     async def check_tob(self, instrument, side, expect):
         dut = self.dut
@@ -127,6 +161,7 @@ class Harness:
         while True:
             await FallingEdge(dut.clk_i)
             self.cycle += 1
+            await self.check_next_response()
             await self.check_response()
             if taken:
                 driven = None
@@ -139,20 +174,30 @@ class Harness:
                         driven = next(source)
                     except StopIteration:
                         exhausted = True
+            dut.req_valid_i.value = 0
+            dut.next_valid_i.value = 0
             if driven is None:
-                dut.req_valid_i.value = 0
-                if exhausted and not self.expected:
+                if exhausted and not self.expected and not self.next_expected:
                     break
                 if exhausted:
                     idle += 1
                     assert idle < drain_bound, "answers missing after the last request"
+                taken = False
+            elif isinstance(driven, tuple):
+                dut.next_valid_i.value = 1
+                dut.next_key_i.value = driven[1]
+                await Timer(1, unit="ps")
+                taken = bool(int(dut.next_ready_o.value))
+                if taken:
+                    self.next_accept_cycles.append(self.cycle)
             else:
                 dut.req_valid_i.value = 1
                 dut.req_i.value = driven
-            taken = driven is not None and bool(int(dut.req_ready_o.value))
-            if taken:
-                self.accept_cycles.append(self.cycle)
+                taken = bool(int(dut.req_ready_o.value))
+                if taken:
+                    self.accept_cycles.append(self.cycle)
         dut.req_valid_i.value = 0
+        dut.next_valid_i.value = 0
 
     async def sweep_tob(self):
         for instrument in range(NUM_INSTR):
@@ -204,8 +249,11 @@ def random_stream(h, count, instruments, weights, max_live=NUM_LEVELS):
     r = h.rng
     ops = [OP_FIND, OP_CREATE, OP_REMOVE, OP_READ, OP_WRITE, OP_RECENTER]
     for _ in range(count):
-        op = r.choices(ops, weights)[0]
         live = h.live()
+        if live and r.random() < 0.15:
+            key = r.choice(live)[0]
+            yield h.issue_next(h.top_key(key) if r.random() < 0.6 else key)
+        op = r.choices(ops, weights)[0]
         if op in (OP_REMOVE, OP_READ, OP_WRITE) and not live:
             op = OP_CREATE
         if op == OP_CREATE and len(live) >= max_live:
@@ -251,6 +299,7 @@ async def random_mix(dut):
     dut._log.info("worst latency in cycles %s", h.latency)
     assert all(h.latency[name] <= 3 for name in ("FIND", "CREATE", "READ", "WRITE", "RECENTER"))
     assert h.latency["REMOVE"] <= 10
+    assert h.results.get((OP_NEXT, 1, 0), 0) > 100 and h.results.get((OP_NEXT, 0, 0), 0) > 20
     assert h.results.get((OP_REMOVE, 1, 0), 0) > 500
     assert h.results.get((OP_RECENTER, 1, 0), 0) > 20
     assert h.results.get((OP_RECENTER, 0, 0), 0) > 20
@@ -270,9 +319,15 @@ async def wrap_around(dut):
             for side in (BUY, SELL):
                 for slot in dict.fromkeys(slots):
                     yield h.create(key_of(instrument, side, slot))
+            # Half the removals follow a next-level request about the same slot, as in a sweep
             for side in (BUY, SELL):
                 while h.model.pair_slots(instrument, side):
                     valid, slot, _ = h.model.top(instrument, side)
+                    if r.random() < 0.5:
+                        yield h.issue_next(key_of(instrument, side, slot))
+                        best = h.model.next_after(instrument, side, slot)
+                        if best is not None and r.random() < 0.5:
+                            yield h.issue_next(key_of(instrument, side, best))
                     yield h.remove(key_of(instrument, side, slot))
 
     await h.run(stream())

@@ -21,6 +21,13 @@ module ame_level_index
   input  lx_req_t   req_i,
   output logic      rsp_valid_o,
   output lx_rsp_t   rsp_o,
+  input  logic       next_valid_i,
+  output logic       next_ready_o,
+  input  level_key_t next_key_i,
+  output logic       next_rsp_valid_o,
+  output logic       next_rsp_found_o,
+  output level_id_t  next_rsp_level_o,
+  output level_rec_t next_rsp_rec_o,
   input  instr_t    tob_instr_i,
   input  side_e     tob_side_i,
   output logic      tob_valid_o,
@@ -38,9 +45,19 @@ module ame_level_index
   lx_rsp_t     pipe_rsp[Latency];
   logic [7:0]  init_count;
   logic [15:0] lfsr;
+  localparam int unsigned NextLatency = 6;
+  logic        next_pipe_valid[NextLatency];
+  logic        next_pipe_found[NextLatency];
+  level_id_t   next_pipe_level[NextLatency];
+  level_rec_t  next_pipe_rec[NextLatency];
 
   assign init_done_o = init_count == 8'hff;
   assign req_ready_o = init_done_o && (lfsr[7:0] & StallMask[7:0]) != 8'hff;
+  assign next_ready_o = init_done_o && !req_valid_i && lfsr[9:8] != 2'b11;
+  assign next_rsp_valid_o = next_pipe_valid[NextLatency-1];
+  assign next_rsp_found_o = next_pipe_found[NextLatency-1];
+  assign next_rsp_level_o = next_pipe_level[NextLatency-1];
+  assign next_rsp_rec_o   = next_pipe_rec[NextLatency-1];
   assign rsp_valid_o = pipe_valid[Latency-1];
   assign rsp_o       = pipe_rsp[Latency-1];
 
@@ -135,6 +152,57 @@ module ame_level_index
     endcase
     return rsp;
   endfunction
+
+  // Best slot strictly worse than the given one
+  task automatic next_after(input level_key_t key, output logic found, output level_id_t level,
+                            output level_rec_t rec);
+    int row;
+    int from;
+    int best;
+    level_key_t best_key;
+    row = int'(key.instrument) * 2 + int'(key.side);
+    from = (int'(key.slot) - int'(start_word[key.instrument]) * 64 + WindowTicks) % WindowTicks;
+    best = -1;
+    for (int offset = 0; offset < WindowTicks; offset++) begin
+      int slot;
+      slot = (int'(start_word[key.instrument]) * 64 + offset) % WindowTicks;
+      if (leaf[row][slot]) begin
+        if (key.side == SIDE_SELL && offset > from && best < 0) best = slot;
+        if (key.side == SIDE_BUY && offset < from) best = slot;
+      end
+    end
+    found = best >= 0;
+    level = '0;
+    rec = '0;
+    if (found) begin
+      best_key = '{instrument: key.instrument, side: key.side, slot: slot_t'(best)};
+      level = directory[best_key];
+      rec = pool[level];
+    end
+  endtask
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < NextLatency; i++) next_pipe_valid[i] <= 1'b0;
+    end else begin
+      for (int i = NextLatency - 1; i > 0; i--) begin
+        next_pipe_valid[i] <= next_pipe_valid[i-1];
+        next_pipe_found[i] <= next_pipe_found[i-1];
+        next_pipe_level[i] <= next_pipe_level[i-1];
+        next_pipe_rec[i] <= next_pipe_rec[i-1];
+      end
+      next_pipe_valid[0] <= next_valid_i && next_ready_o;
+      if (next_valid_i && next_ready_o) begin
+        logic found;
+        level_id_t level;
+        level_rec_t rec;
+        next_after(next_key_i, found, level, rec);
+        next_pipe_found[0] <= found;
+        next_pipe_level[0] <= level;
+        next_pipe_rec[0] <= rec;
+      end
+    end
+  end
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

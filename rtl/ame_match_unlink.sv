@@ -1,0 +1,375 @@
+// Cancel and mass cancel: takes resting orders out of their levels and reports each one.
+//
+// A cancel starts from the handle its map delete returns, a mass cancel walks the session's
+// ownership bits in handle order. Either way we read the order and its level, unlink the order,
+// write the level back or remove it, and free the handle. A middle order needs both neighbour
+// links rewritten before the handle is freed.
+
+`include "ame_assert.svh"
+
+module ame_match_unlink
+  import ame_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic       cancel_i,
+    input  logic       mass_i,
+    input  session_t   mass_session_i,
+    input  reason_e    mass_reason_i,
+    input  logic       is_event_i,
+    // Only a few fields of the message are read
+    // verilator lint_off UNUSEDSIGNAL
+    input  order_msg_t msg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic       busy_o,
+    output logic       done_o,
+    output logic       done_unknown_o,
+    output logic       done_session_o,
+
+    input  logic     out_free_i,
+    output logic     emit_o,
+    output outcome_t emit_oc_o,
+
+    output logic   tc_read_valid_o,
+    output instr_t tc_read_instr_o,
+    input  price_t tc_base_i,
+
+    input  logic     map_ready_i,
+    input  logic     map_got_i,
+    input  map_rsp_t map_rsp_i,
+    output logic     map_push_o,
+    output map_req_t map_req_o,
+
+    input  logic       store_ready_i,
+    input  logic       store_got_i,
+    input  store_rsp_t store_rsp_i,
+    output logic       store_push_o,
+    output logic       store_capture_o,
+    output store_req_t store_req_o,
+
+    input  logic    lx_ready_i,
+    input  logic    lx_got_i,
+    input  level_rec_t lx_rec_i,
+    output logic    lx_push_o,
+    output logic    lx_capture_o,
+    output lx_req_t lx_req_o
+);
+
+  localparam handle_t LastHandle = handle_t'(NumOrders - 1);
+
+  typedef enum logic [3:0] {
+    UL_IDLE,
+    UL_KEY,
+    UL_ORDER,
+    UL_LEVEL,
+    UL_UNLINK,
+    UL_UNLINK_A,
+    UL_UNLINK_B,
+    UL_UNLINK_C,
+    UL_MASS_FIND,
+    UL_MASS_WAIT,
+    UL_MASS_DONE
+  } unlink_state_e;
+
+  unlink_state_e state_q, state_d;
+  logic mass_q, mass_d;
+  session_t mass_session_q, mass_session_d;
+  reason_e mass_reason_q, mass_reason_d;
+  handle_t mass_bound_q, mass_bound_d;
+  qty_t mass_count_q, mass_count_d;
+  handle_t order_q, order_d;
+  store_rsp_t order_rsp_q, order_rsp_d;
+  level_id_t level_q, level_d;
+  level_rec_t level_rec_q, level_rec_d;
+  price_t level_price_q, level_price_d;
+  logic level_gone_q, level_gone_d;
+  logic middle_q, middle_d;
+
+  unlink_state_e unlink_next;
+  instr_t        instr;
+
+  // Price of a slot in a window, without a carry chain behind the subtract
+  function automatic price_t level_price(price_t base, slot_t slot);
+    logic [31-SlotW:0] upper;
+    upper = base[31:SlotW];
+    if (slot < base[SlotW-1:0]) begin
+      upper = upper + 1'b1;
+    end
+    return price_t'({upper, slot});
+  endfunction
+
+  assign busy_o = state_q != UL_IDLE;
+  assign instr  = instr_t'(msg_i.instrument);
+
+  // After an unlink, a mass cancel moves on unless the last handle was just done
+  always_comb begin
+    if (!mass_q) begin
+      unlink_next = UL_IDLE;
+    end else if (order_q == LastHandle) begin
+      unlink_next = UL_MASS_DONE;
+    end else begin
+      unlink_next = UL_MASS_FIND;
+    end
+  end
+
+  always_comb begin
+    state_d         = state_q;
+    mass_d          = mass_q;
+    mass_session_d  = mass_session_q;
+    mass_reason_d   = mass_reason_q;
+    mass_bound_d    = mass_bound_q;
+    mass_count_d    = mass_count_q;
+    order_d         = order_q;
+    order_rsp_d     = order_rsp_q;
+    level_d         = level_q;
+    level_rec_d     = level_rec_q;
+    level_price_d   = level_price_q;
+    level_gone_d    = level_gone_q;
+    middle_d        = middle_q;
+
+    done_o          = 1'b0;
+    done_unknown_o  = 1'b0;
+    done_session_o  = 1'b0;
+    emit_o          = 1'b0;
+    emit_oc_o       = '0;
+    tc_read_valid_o = 1'b0;
+    tc_read_instr_o = level_rec_q.key.instrument;
+    map_push_o      = 1'b0;
+    map_req_o       = '{op: MAP_DELETE_HANDLE, key: '0, handle: order_q};
+    store_push_o    = 1'b0;
+    store_capture_o = 1'b0;
+    store_req_o     = '0;
+    lx_push_o       = 1'b0;
+    lx_capture_o    = 1'b0;
+    lx_req_o        = '0;
+
+    unique case (state_q)
+      UL_IDLE: begin
+        mass_d         = mass_i;
+        mass_session_d = mass_session_i;
+        mass_reason_d  = mass_reason_i;
+        mass_bound_d   = '0;
+        mass_count_d   = '0;
+        if (cancel_i) begin
+          state_d = UL_KEY;
+        end else if (mass_i) begin
+          state_d = UL_MASS_FIND;
+        end
+      end
+
+      // Cancel by client order id, whose map delete is already on its way
+      UL_KEY: begin
+        if (map_got_i) begin
+          if (map_rsp_i.status != MAP_OK) begin
+            done_o         = 1'b1;
+            done_unknown_o = 1'b1;
+            state_d        = UL_IDLE;
+          end else if (store_ready_i) begin
+            order_d            = map_rsp_i.handle;
+            store_push_o       = 1'b1;
+            store_capture_o    = 1'b1;
+            store_req_o.op     = STORE_READ;
+            store_req_o.handle = map_rsp_i.handle;
+            state_d            = UL_ORDER;
+          end
+        end
+      end
+
+      UL_ORDER: begin
+        if (store_got_i && lx_ready_i) begin
+          order_rsp_d    = store_rsp_i;
+          lx_push_o      = 1'b1;
+          lx_capture_o   = 1'b1;
+          lx_req_o.op    = LX_READ;
+          lx_req_o.level = store_rsp_i.body.level;
+          level_d        = store_rsp_i.body.level;
+          state_d        = UL_LEVEL;
+        end
+      end
+
+      // Mass cancel skips orders outside its filters and moves its bound past them
+      UL_LEVEL: begin
+        if (lx_got_i) begin
+          level_rec_d     = lx_rec_i;
+          tc_read_valid_o = 1'b1;
+          tc_read_instr_o = lx_rec_i.key.instrument;
+          state_d         = UL_UNLINK;
+          if (mass_q && !is_event_i && ((msg_i.mc_instr_filter &&
+              lx_rec_i.key.instrument != instr) || (msg_i.mc_side_filter &&
+              lx_rec_i.key.side != msg_i.side))) begin
+            mass_bound_d = order_q + 1'b1;
+            state_d      = order_q == LastHandle ? UL_MASS_DONE : UL_MASS_FIND;
+          end
+        end
+      end
+
+      UL_UNLINK: begin
+        level_price_d           = level_price(tc_base_i, level_rec_q.key.slot);
+        level_gone_d            = order_q == level_rec_q.head && order_q == level_rec_q.tail;
+        middle_d                = order_q != level_rec_q.head && order_q != level_rec_q.tail;
+        level_rec_d.display_qty = level_rec_q.display_qty - order_rsp_q.body.display_qty;
+        level_rec_d.total_qty   = level_rec_q.total_qty - order_rsp_q.body.display_qty;
+        if (order_q == level_rec_q.head) begin
+          level_rec_d.head = order_rsp_q.next;
+        end
+        if (order_q == level_rec_q.tail) begin
+          level_rec_d.tail = order_rsp_q.prev;
+        end
+        state_d = UL_UNLINK_A;
+      end
+
+      UL_UNLINK_A: begin
+        emit_oc_o.kind         = OC_CANCELLED;
+        emit_oc_o.reason       = mass_q ? mass_reason_q : RSN_USER_CANCEL;
+        emit_oc_o.last         = !mass_q;
+        emit_oc_o.session      = order_rsp_q.body.session;
+        emit_oc_o.instrument   = level_rec_q.key.instrument;
+        emit_oc_o.side         = level_rec_q.key.side;
+        emit_oc_o.clordid      = mass_q ? '0 : msg_i.orig_or_display;
+        emit_oc_o.handle_valid = 1'b1;
+        emit_oc_o.handle       = order_q;
+        emit_oc_o.price        = level_price_q;
+        emit_oc_o.quantity     = order_rsp_q.body.display_qty;
+        emit_oc_o.md_valid     = 1'b1;
+        emit_oc_o.md_side      = level_rec_q.key.side;
+        emit_oc_o.md_price     = level_price_q;
+        emit_oc_o.md_qty       = level_gone_q ? '0 : level_rec_q.display_qty;
+        if (out_free_i && map_ready_i && store_ready_i && lx_ready_i) begin
+          emit_o    = 1'b1;
+          lx_push_o = 1'b1;
+          if (level_gone_q) begin
+            lx_req_o.op    = LX_REMOVE;
+            lx_req_o.key   = level_rec_q.key;
+            lx_req_o.level = level_q;
+          end else begin
+            lx_req_o.op    = LX_WRITE;
+            lx_req_o.level = level_q;
+            lx_req_o.rec   = level_rec_q;
+          end
+          if (mass_q) begin
+            map_push_o   = 1'b1;
+            mass_count_d = mass_count_q + 1'b1;
+            mass_bound_d = order_q + 1'b1;
+          end
+          store_push_o = 1'b1;
+          if (middle_q) begin
+            store_req_o.op      = STORE_WRITE;
+            store_req_o.handle  = order_rsp_q.prev;
+            store_req_o.we_next = 1'b1;
+            store_req_o.next    = order_rsp_q.next;
+            state_d             = UL_UNLINK_B;
+          end else begin
+            store_req_o.op      = STORE_FREE;
+            store_req_o.handle  = order_q;
+            store_req_o.session = order_rsp_q.body.session;
+            state_d             = unlink_next;
+            done_o              = unlink_next == UL_IDLE;
+          end
+        end
+      end
+
+      UL_UNLINK_B: begin
+        if (store_ready_i) begin
+          store_push_o        = 1'b1;
+          store_req_o.op      = STORE_WRITE;
+          store_req_o.handle  = order_rsp_q.next;
+          store_req_o.we_prev = 1'b1;
+          store_req_o.prev    = order_rsp_q.prev;
+          state_d             = UL_UNLINK_C;
+        end
+      end
+
+      UL_UNLINK_C: begin
+        if (store_ready_i) begin
+          store_push_o        = 1'b1;
+          store_req_o.op      = STORE_FREE;
+          store_req_o.handle  = order_q;
+          store_req_o.session = order_rsp_q.body.session;
+          state_d             = unlink_next;
+          done_o              = unlink_next == UL_IDLE;
+        end
+      end
+
+      // Mass cancel walks the session's orders in handle order
+      UL_MASS_FIND: begin
+        if (store_ready_i) begin
+          store_push_o        = 1'b1;
+          store_capture_o     = 1'b1;
+          store_req_o.op      = STORE_OWN_FIND;
+          store_req_o.session = mass_session_q;
+          store_req_o.handle  = mass_bound_q;
+          state_d             = UL_MASS_WAIT;
+        end
+      end
+
+      UL_MASS_WAIT: begin
+        if (store_got_i) begin
+          if (!store_rsp_i.found || store_rsp_i.handle < mass_bound_q) begin
+            state_d = UL_MASS_DONE;
+          end else if (store_ready_i) begin
+            order_d            = store_rsp_i.handle;
+            store_push_o       = 1'b1;
+            store_capture_o    = 1'b1;
+            store_req_o.op     = STORE_READ;
+            store_req_o.handle = store_rsp_i.handle;
+            state_d            = UL_ORDER;
+          end
+        end
+      end
+
+      UL_MASS_DONE: begin
+        emit_o             = out_free_i;
+        emit_oc_o.kind     = OC_MASS_DONE;
+        emit_oc_o.reason   = mass_reason_q;
+        emit_oc_o.session  = mass_session_q;
+        emit_oc_o.quantity = mass_count_q;
+        emit_oc_o.last     = !is_event_i;
+        if (!is_event_i) begin
+          emit_oc_o.clordid    = msg_i.clordid;
+          emit_oc_o.instrument = instr;
+          emit_oc_o.side       = msg_i.side;
+        end
+        if (out_free_i) begin
+          done_o         = 1'b1;
+          done_session_o = is_event_i;
+          state_d        = UL_IDLE;
+        end
+      end
+
+      default: state_d = UL_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= UL_IDLE;
+      mass_q  <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      mass_q  <= mass_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    mass_session_q <= mass_session_d;
+    mass_reason_q  <= mass_reason_d;
+    mass_bound_q   <= mass_bound_d;
+    mass_count_q   <= mass_count_d;
+    order_q        <= order_d;
+    order_rsp_q    <= order_rsp_d;
+    level_q        <= level_d;
+    level_rec_q    <= level_rec_d;
+    level_price_q  <= level_price_d;
+    level_gone_q   <= level_gone_d;
+    middle_q       <= middle_d;
+  end
+
+  `AME_ASSERT(StartWhenIdle, (cancel_i || mass_i) |-> state_q == UL_IDLE, clk_i, rst_ni)
+  `AME_ASSERT(OneStart, !(cancel_i && mass_i), clk_i, rst_ni)
+  `AME_ASSERT(
+      OwnFindHonoursBound,
+      (state_q == UL_MASS_WAIT && store_got_i && store_rsp_i.found) |-> store_rsp_i.handle >= mass_bound_q,
+      clk_i, rst_ni)
+
+endmodule
