@@ -1,0 +1,579 @@
+"""ame_sequencer with eight modelled ingress ports, checked against seq_reference."""
+
+from collections import deque
+
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+
+import ame_tb
+import seq_reference
+
+NUM_PORTS = 8
+MASK64 = (1 << 64) - 1
+MASK256 = (1 << 256) - 1
+
+PORT_DOWN, PORT_JOINING, PORT_LIVE, PORT_LEAVING, PORT_DEAD = range(5)
+EV_TICK, EV_PORT_UP, EV_PORT_DOWN, EV_PORT_DEAD, EV_SLOW_CONSUMER, EV_JOURNAL_STALL = range(1, 7)
+CMD_INSTR_STATE, CMD_KILL_SESSION = 0x10, 0x17
+
+
+class Released:
+    def __init__(self, value):
+        self.payload = value & MASK256
+        self.port = (value >> 256) & 7
+        self.is_event = (value >> 259) & 1
+        self.gseq = value >> 260
+        self.timestamp = self.payload & MASK64
+        self.code = (self.payload >> 64) & 0xFF
+        self.session = (self.payload >> 72) & 0xFF
+        self.instrument = (self.payload >> 80) & 0xFF
+        self.arg = (self.payload >> 128) & MASK64
+        self.tag = (self.payload >> 128) & 0xFFFFFFFF
+
+    def __repr__(self):
+        kind = f"event {self.code:#x}" if self.is_event else f"port {self.port}"
+        return f"<gseq {self.gseq} {kind} ts {self.timestamp}>"
+
+
+class PortModel:
+    """An ingress port as the sequencer sees it.
+
+    Arrivals move stream items into the buffer and the watermark together, a
+    pop shows the next head in the following cycle, and a flush empties it.
+    """
+
+    def __init__(self, index):
+        self.index = index
+        self.stream = deque()
+        self.buffer = deque()
+        self.watermark = 0
+        self.flushed = 0
+        self.dropped = 0
+        self.state = PORT_DOWN
+        self.join_ts = 0
+        self.rate = 0.5
+        self.lead = 0
+        self.auto_heartbeat = False
+
+    def arrive(self, now, rng):
+        if self.state not in (PORT_JOINING, PORT_LIVE):
+            return
+        if self.auto_heartbeat and not self.stream:
+            ts = now - 3
+            if ts > self.join_ts and ts >= self.watermark:
+                self.watermark = ts
+            return
+        if not self.stream:
+            return
+        ts, kind, tag = self.stream[0]
+        if now + self.lead < ts or rng.random() >= self.rate:
+            return
+        self.stream.popleft()
+        if ts <= self.join_ts or ts < self.watermark:
+            self.dropped += 1
+            return
+        self.watermark = ts
+        if kind == "data":
+            self.buffer.append((ts, tag))
+
+
+def order_message(ts, tag):
+    # tag goes in clordid (beat 2 [31:0]), a data message type in beat 1
+    return (ts & MASK64) | (1 << 96) | (tag << 128)
+
+
+class Harness:
+    def __init__(self, dut, salt):
+        self.dut = dut
+        self.rng = ame_tb.rng(salt)
+        self.ports = [PortModel(p) for p in range(NUM_PORTS)]
+        self.time = 10_000
+        self.time_steps = (1, 2, 3)
+        self.released = []
+        self.out_ready_rate = 1.0
+        self.hold = 0
+        self.init_done = 1
+        self.enable_write = None
+        self.commands = deque()
+        self.command_driven = None
+        self.commands_taken = []
+        self.slow_pulse = 0
+        self.stall_pulse = 0
+        self.cycles = 0
+        self.tick_interval = 0
+        self.silence_bound = 0
+        self.time_log = []
+
+    def drive_defaults(self):
+        dut = self.dut
+        dut.init_done_i.value = self.init_done
+        dut.time_i.value = self.time
+        dut.silence_bound_i.value = 0
+        dut.tick_interval_i.value = 0
+        dut.port_enable_write_i.value = 0
+        dut.port_enable_data_i.value = 0
+        dut.cmd_valid_i.value = 0
+        dut.cmd_i.value = 0
+        dut.journal_stall_i.value = 0
+        dut.hold_i.value = 0
+        dut.out_ready_i.value = 1
+        for p in range(NUM_PORTS):
+            dut.head_valid_i[p].value = 0
+            dut.head_i[p].value = 0
+            dut.watermark_i[p].value = 0
+            dut.session_cfg_i[p].value = 0x1000 + p
+            dut.slow_consumer_i[p].value = 0
+
+    async def start(self):
+        self.drive_defaults()
+        await ame_tb.start(self.dut)
+
+    def write_enable(self, mask):
+        self.enable_write = mask
+
+    async def cycle(self):
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        self.cycles += 1
+        self.time += self.rng.choice(self.time_steps)
+        self.time_log.append(self.time)
+        dut.time_i.value = self.time
+        dut.init_done_i.value = self.init_done
+        dut.hold_i.value = self.hold
+        dut.tick_interval_i.value = self.tick_interval
+        dut.silence_bound_i.value = self.silence_bound
+        dut.out_ready_i.value = int(self.rng.random() < self.out_ready_rate)
+
+        if self.enable_write is not None:
+            dut.port_enable_write_i.value = 1
+            dut.port_enable_data_i.value = self.enable_write
+            self.enable_write = None
+        else:
+            dut.port_enable_write_i.value = 0
+
+        slow = self.slow_pulse
+        self.slow_pulse = 0
+        for p in range(NUM_PORTS):
+            dut.slow_consumer_i[p].value = (slow >> p) & 1
+        dut.journal_stall_i.value = self.stall_pulse
+        self.stall_pulse = 0
+
+        if self.command_driven is None and self.commands:
+            self.command_driven = self.commands.popleft()
+        if self.command_driven is not None:
+            code, session, instrument, arg = self.command_driven
+            dut.cmd_valid_i.value = 1
+            dut.cmd_i.value = (code << 80) | (session << 72) | (instrument << 64) | arg
+        else:
+            dut.cmd_valid_i.value = 0
+
+        # Ingress side
+        for port in self.ports:
+            port.arrive(self.time, self.rng)
+            head_valid = bool(port.buffer)
+            dut.head_valid_i[port.index].value = int(head_valid)
+            if head_valid:
+                ts, tag = port.buffer[0]
+                dut.head_i[port.index].value = order_message(ts, tag)
+            dut.watermark_i[port.index].value = port.watermark
+
+        await ReadOnly()
+
+        # Outputs that act at the coming edge
+        if int(dut.out_valid_o.value) and int(dut.out_ready_i.value):
+            self.released.append(Released(int(dut.out_o.value)))
+        if self.command_driven is not None and int(dut.cmd_ready_o.value):
+            self.commands_taken.append(self.command_driven)
+            self.command_driven = None
+        for port in self.ports:
+            p = port.index
+            if int(dut.pop_o[p].value):
+                assert port.buffer, f"pop of empty port {p}"
+                port.buffer.popleft()
+            if int(dut.flush_o[p].value):
+                port.flushed += len(port.buffer)
+                port.buffer.clear()
+            state = int(dut.port_state_o[p].value)
+            if state == PORT_JOINING and port.state != PORT_JOINING:
+                port.join_ts = int(dut.join_ts_o[p].value)
+                port.watermark = port.join_ts
+            port.state = state
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.cycle()
+
+    async def run_until(self, condition, limit, what):
+        for _ in range(limit):
+            await self.cycle()
+            if condition():
+                return
+        raise AssertionError(f"timed out waiting for {what}")
+
+    async def enable_all(self, mask=0xFF):
+        """Enable ports, which heartbeat until every port-up event is out."""
+        for port in self.ports:
+            port.auto_heartbeat = True
+        self.write_enable(mask)
+        await self.run_until(
+            lambda: all(self.ports[p].state == PORT_LIVE for p in range(NUM_PORTS)
+                        if (mask >> p) & 1), 400, "ports live")
+        await self.run(10)
+        for port in self.ports:
+            port.auto_heartbeat = False
+
+    def check_common(self):
+        """gseq runs from 1 without gaps and released stamps never go back."""
+        previous_ts = 0
+        for index, item in enumerate(self.released):
+            assert item.gseq == index + 1, f"gseq {item.gseq} at position {index}"
+            assert item.timestamp >= previous_ts, f"{item} after stamp {previous_ts}"
+            previous_ts = item.timestamp
+
+    def port_releases(self):
+        return [(r.port, r.tag) for r in self.released if not r.is_event]
+
+    def events(self, code=None):
+        return [r for r in self.released if r.is_event and (code is None or r.code == code)]
+
+
+def make_streams(rng, start, span, heartbeat_only=(), grain=10, data_rate=0.7):
+    """Random per-port streams with many equal stamps across ports."""
+    streams = []
+    tag = 1
+    for p in range(NUM_PORTS):
+        stream = []
+        ts = start
+        for _ in range(rng.randint(10, 40)):
+            ts += grain * rng.choice([0, 0, 1, 1, 2, 3])
+            if ts > start + span:
+                break
+            if p in heartbeat_only or rng.random() > data_rate:
+                stream.append((ts, "hb", 0))
+            else:
+                stream.append((ts, "data", tag))
+                tag += 1
+        streams.append(stream)
+    return streams
+
+
+def expected_order(streams):
+    data = [[(ts, tag) for ts, kind, tag in stream if kind == "data"] for stream in streams]
+    return [(entry[1], entry[2]) for entry in seq_reference.merge(data)]
+
+
+async def run_streams(h, streams, end_ts):
+    """Load streams after a final heartbeat, run until every message is out."""
+    for port, stream in zip(h.ports, streams):
+        port.stream.extend(stream)
+        port.stream.append((end_ts, "hb", 0))
+    total = sum(1 for s in streams for e in s if e[1] == "data")
+    await h.run_until(lambda: len(h.port_releases()) >= total, 60_000, "all releases")
+    await h.run(50)
+
+
+@cocotb.test()
+async def random_order_two_timings(dut):
+    """Random streams, two arrival timings, both equal to the reference merge."""
+    rng = ame_tb.rng("streams")
+    h = Harness(dut, "timing-a")
+    await h.start()
+    await h.enable_all()
+    start = h.time + 200
+    streams = make_streams(rng, start, 1500, heartbeat_only=(3, 6))
+    for port in h.ports:
+        port.rate = h.rng.choice([0.05, 0.3, 0.9])
+        port.lead = h.rng.choice([0, 50, 400])
+    h.out_ready_rate = 0.7
+    await run_streams(h, streams, start + 5000)
+    expected = expected_order(streams)
+    first = h.port_releases()
+    assert first == expected, f"order differs from the reference at {first_difference(first, expected)}"
+    h.check_common()
+    assert len(h.events(EV_PORT_UP)) == NUM_PORTS
+
+    # Same streams, other timing, after a reset
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    await ClockCycles(dut.clk_i, 3)
+    h2 = Harness(dut, "timing-b")
+    h2.time = h.time + 10
+    h2.drive_defaults()
+    dut.rst_ni.value = 1
+    await h2.enable_all()
+    shift = h2.time + 200 - start
+    shifted = [[(ts + shift, kind, tag) for ts, kind, tag in s] for s in streams]
+    for port in h2.ports:
+        port.rate = h2.rng.choice([0.1, 0.5, 1.0])
+        port.lead = h2.rng.choice([0, 10, 1000])
+    h2.out_ready_rate = 0.4
+    await run_streams(h2, shifted, start + shift + 5000)
+    second = h2.port_releases()
+    assert second == first, f"timings differ at {first_difference(second, first)}"
+    h2.check_common()
+
+
+def first_difference(got, expected):
+    for index, (a, b) in enumerate(zip(got, expected)):
+        if a != b:
+            return f"position {index}: got {a}, expected {b}"
+    return f"lengths {len(got)} and {len(expected)}"
+
+
+@cocotb.test()
+async def equal_stamps_rotate(dut):
+    """Every port sends the same stamps, so ranks alone decide."""
+    h = Harness(dut, "equal")
+    await h.start()
+    await h.enable_all()
+    start = h.time + 100
+    streams = []
+    tag = 1
+    for p in range(NUM_PORTS):
+        stream = []
+        for k in range(12):
+            stream.append((start + 10 * (k // 4), "data", tag))
+            tag += 1
+        streams.append(stream)
+    for port in h.ports:
+        port.rate = 1.0
+        port.lead = 10_000
+    await run_streams(h, streams, start + 1000)
+    assert h.port_releases() == expected_order(streams)
+    h.check_common()
+
+
+@cocotb.test()
+async def throughput(dut):
+    """With heads waiting on every port there is a release every four cycles."""
+    h = Harness(dut, "rate")
+    await h.start()
+    await h.enable_all()
+    start = h.time + 100
+    streams = [[(start + k, "data", 100 * p + k) for k in range(30)] for p in range(NUM_PORTS)]
+    for port, stream in zip(h.ports, streams):
+        port.stream.extend(stream)
+        port.stream.append((start + 10_000, "hb", 0))
+        port.rate = 1.0
+        port.lead = 100_000
+    await h.run(80)
+    h.time += 1000
+    # Let every head and watermark settle, then count releases in a window
+    before = len(h.released)
+    await h.run(200)
+    count = len(h.released) - before
+    assert count >= 200 // 4 - 1, f"{count} releases in 200 cycles"
+    await h.run_until(lambda: len(h.port_releases()) == 240, 5000, "all releases")
+    assert h.port_releases() == expected_order(streams)
+    h.check_common()
+
+
+@cocotb.test()
+async def death_releases_tied_port(dut):
+    """A silent port ranked ahead blocks a tie until it dies, then the tie goes."""
+    h = Harness(dut, "death")
+    await h.start()
+    h.silence_bound = 300
+    await h.enable_all(0b11)
+    t = h.time + 50
+    # Port 0 (rank 0) heartbeats at t and falls silent, port 1 holds a message at t
+    h.ports[0].stream.append((t, "hb", 0))
+    h.ports[1].stream.extend([(t, "data", 77), (t + 250, "hb", 0)])
+    for port in h.ports[:2]:
+        port.rate = 1.0
+        port.lead = 1000
+    await h.run(40)
+    assert not h.port_releases(), "released past a lower-ranked port with an equal watermark"
+    await h.run_until(lambda: h.ports[0].state == PORT_DEAD, 2000, "port 0 death")
+    assert h.time > t + 300
+    await h.run_until(lambda: h.port_releases() == [(1, 77)], 200, "tied message")
+    h.silence_bound = 0
+    assert h.ports[1].state == PORT_LIVE
+    # The death event waits for port 1 to pass its stamp
+    h.ports[1].auto_heartbeat = True
+    await h.run_until(lambda: len(h.events(EV_PORT_DEAD)) == 1, 200, "death event")
+    dead = h.events(EV_PORT_DEAD)[0]
+    assert dead.session == 0 and dead.timestamp > t
+    h.check_common()
+
+    # A dead port stays dead and joins again on an enable write
+    await h.run(20)
+    assert h.ports[0].state == PORT_DEAD
+    h.ports[0].auto_heartbeat = True
+    h.write_enable(0b11)
+    await h.run_until(lambda: h.ports[0].state == PORT_LIVE, 400, "rejoin")
+    await h.run(10)
+    h.ports[0].auto_heartbeat = False
+    h.ports[1].auto_heartbeat = False
+    ups = h.events(EV_PORT_UP)
+    assert len(ups) == 3 and ups[-1].session == 0
+    assert h.ports[0].join_ts == ups[-1].timestamp
+    base = max(port.watermark for port in h.ports[:2]) + 10
+    h.ports[0].stream.extend([(base + 5, "data", 91), (base + 20, "hb", 0)])
+    h.ports[1].stream.extend([(base + 5, "data", 92), (base + 20, "hb", 0)])
+    await h.run_until(lambda: len(h.port_releases()) == 3, 2000, "after rejoin")
+    # Port 0 kept rank 0 while port 1 went last with its release
+    assert h.port_releases()[1:] == [(0, 91), (1, 92)]
+    h.check_common()
+
+
+@cocotb.test()
+async def port_leave(dut):
+    """A leaving port drains its buffered heads in order, then goes down."""
+    h = Harness(dut, "leave")
+    await h.start()
+    await h.enable_all(0b111)
+    t = h.time + 100
+    h.ports[0].stream.extend([(t + 10 * k, "data", k + 1) for k in range(5)])
+    h.ports[1].stream.extend([(t + 10 * k + 5, "data", k + 11) for k in range(5)])
+    h.ports[2].stream.append((t, "hb", 0))
+    for port in h.ports[:3]:
+        port.rate = 1.0
+        port.lead = 10_000
+    await h.run(10)
+    assert not h.port_releases()
+    # Port 2 leaves with an empty buffer, so it no longer blocks anything
+    h.write_enable(0b011)
+    await h.run_until(lambda: h.ports[2].state == PORT_DOWN, 2000, "port 2 down")
+    downs = h.events(EV_PORT_DOWN)
+    assert len(downs) == 1 and downs[0].session == 2
+    h.ports[0].stream.append((t + 1000, "hb", 0))
+    h.ports[1].stream.append((t + 1000, "hb", 0))
+    await h.run_until(lambda: len(h.port_releases()) == 10, 2000, "releases")
+    order = [tag for _, tag in h.port_releases()]
+    assert order == [1, 11, 2, 12, 3, 13, 4, 14, 5, 15]
+
+    # Port 1 leaves with messages buffered: stamps below the leave go out, the
+    # rest are flushed when the down event is released
+    mark = h.ports[1].watermark
+    h.ports[1].stream.extend([(mark + 10, "data", 21), (mark + 50_000, "data", 22)])
+    h.ports[0].stream.extend([(mark + 100_000, "hb", 0)])
+    for port in h.ports[:2]:
+        port.lead = 1_000_000
+    await h.run(20)
+    h.time = max(h.time, mark + 100)
+    await h.run(5)
+    h.write_enable(0b001)
+    await h.run_until(lambda: h.ports[1].state == PORT_DOWN, 3000, "port 1 down")
+    assert [tag for _, tag in h.port_releases()][-1] == 21
+    assert h.ports[1].flushed == 1
+    h.check_common()
+
+
+@cocotb.test()
+async def timer_ticks(dut):
+    """Ticks at every multiple, a jump gives one tick at the largest multiple."""
+    h = Harness(dut, "ticks")
+    await h.start()
+    h.time_steps = (1,)
+    await h.run(5)
+    interval = 250
+    set_at = len(h.time_log)
+    h.tick_interval = interval
+    await h.run(3000)
+    h.time += 10 * interval + 7
+    await h.run(1500)
+    h.tick_interval = 0
+    await h.run(300)
+    ticks = [r.timestamp for r in h.events(EV_TICK)]
+    # The interval reaches the design in the cycle after it is set here
+    expected = seq_reference.tick_stamps(interval, h.time_log[set_at], h.time_log[set_at + 1:])
+    assert ticks == expected[:len(ticks)], f"ticks {ticks[:8]} expected {expected[:8]}"
+    assert len(expected) - len(ticks) <= 1, f"{len(ticks)} ticks, expected {len(expected)}"
+    assert len(ticks) > 15
+    h.check_common()
+
+
+@cocotb.test()
+async def ticks_interleave_with_ports(dut):
+    """Ticks and messages come out in stamp order, ticks first on a tie."""
+    h = Harness(dut, "tick-order")
+    await h.start()
+    h.time_steps = (1,)
+    await h.enable_all(0b1)
+    h.tick_interval = 100
+    start = (h.time // 100 + 3) * 100
+    stream = [(start + 50 * k, "data", k + 1) for k in range(20)]
+    h.ports[0].stream.extend(stream)
+    h.ports[0].stream.append((start + 5000, "hb", 0))
+    h.ports[0].rate = 1.0
+    h.ports[0].lead = 100_000
+    await h.run_until(lambda: len(h.port_releases()) == 20, 6000, "releases")
+    items = [r for r in h.released if r.timestamp >= start]
+    for a, b in zip(items, items[1:]):
+        assert (a.timestamp, not a.is_event) <= (b.timestamp, not b.is_event), f"{a} before {b}"
+    assert any(r.is_event and r.code == EV_TICK and r.timestamp == start for r in items)
+    h.check_common()
+
+
+@cocotb.test()
+async def commands_and_requests(dut):
+    """Commands, slow-consumer and journal-stall requests become events."""
+    h = Harness(dut, "commands")
+    await h.start()
+    commands = [(CMD_INSTR_STATE + (k % 3), k % 8, k, 0x1234_0000 + k) for k in range(6)]
+    h.slow_pulse = 0b1010_0000
+    h.stall_pulse = 1
+    await h.run(1)
+    h.commands.extend(commands)
+    await h.run(200)
+    events = h.events()
+    assert [e.code for e in events[:3]] == [EV_SLOW_CONSUMER, EV_SLOW_CONSUMER, EV_JOURNAL_STALL]
+    assert [e.session for e in events[:2]] == [5, 7]
+    cmds = [(e.code, e.session, e.instrument, e.arg) for e in events[3:]]
+    assert cmds == h.commands_taken and len(cmds) == 6
+    h.check_common()
+
+    # Hold stops port releases only, init_done low stops everything
+    await h.enable_all(0b1)
+    h.hold = 1
+    t = h.time + 20
+    h.ports[0].stream.extend([(t, "data", 5), (t + 1000, "hb", 0)])
+    h.ports[0].rate = 1.0
+    h.ports[0].lead = 10_000
+    h.commands.append((CMD_KILL_SESSION, 0, 0, 0))
+    await h.run(300)
+    assert not h.port_releases()
+    assert h.events()[-1].code == CMD_KILL_SESSION
+    h.init_done = 0
+    h.hold = 0
+    h.commands.append((CMD_KILL_SESSION, 1, 0, 0))
+    count = len(h.released)
+    await h.run(100)
+    assert len(h.released) == count
+    h.init_done = 1
+    await h.run(100)
+    assert h.port_releases() == [(0, 5)]
+    assert h.events()[-1].code == CMD_KILL_SESSION and h.events()[-1].session == 1
+    h.check_common()
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Reset during traffic, then a clean start with gseq from 1."""
+    rng = ame_tb.rng("reset-streams")
+    h = Harness(dut, "reset")
+    await h.start()
+    await h.enable_all()
+    streams = make_streams(rng, h.time + 100, 800)
+    for port, stream in zip(h.ports, streams):
+        port.stream.extend(stream)
+        port.rate = 0.5
+    await h.run(150)
+    assert h.released
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    await ClockCycles(dut.clk_i, 2)
+    h2 = Harness(dut, "reset-after")
+    h2.time = h.time + 5
+    h2.drive_defaults()
+    dut.rst_ni.value = 1
+    await h2.run(5)
+    for p in range(NUM_PORTS):
+        assert int(dut.port_state_o[p].value) == PORT_DOWN
+    assert not int(dut.out_valid_o.value)
+    await h2.enable_all()
+    streams = make_streams(rng, h2.time + 100, 800)
+    await run_streams(h2, streams, h2.time + 3000)
+    assert h2.port_releases() == expected_order(streams)
+    h2.check_common()

@@ -1,0 +1,543 @@
+`include "ame_assert.svh"
+
+// Fair merge of the eight ports and the internal event queue. Every source
+// offers a key (timestamp, class, rank): a port with a head offers the head,
+// a live port without one offers its watermark, and an empty event queue
+// offers its time mark. The smallest key is released when it belongs to a real
+// head. We snapshot the keys, compare all pairs in 32-bit halves and pick the
+// winner in three registered stages, and a release voids the stages behind it,
+// so each decision is made on data taken after the previous release landed.
+module ame_sequencer
+  import ame_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_done_i,
+    input ts_t  time_i,
+    input ts_t  silence_bound_i,
+    input ts_t  tick_interval_i,
+
+    // Ingress ports
+    input  logic        head_valid_i[NumPorts],
+    input  order_msg_t  head_i      [NumPorts],
+    output logic        pop_o       [NumPorts],
+    input  ts_t         watermark_i [NumPorts],
+    output port_state_e port_state_o[NumPorts],
+    output ts_t         join_ts_o   [NumPorts],
+    output logic        flush_o     [NumPorts],
+
+    // Configuration and requests
+    input  logic               port_enable_write_i,
+    input  logic         [7:0] port_enable_data_i,
+    input  session_cfg_t       session_cfg_i      [NumPorts],
+    input  logic               cmd_valid_i,
+    output logic               cmd_ready_o,
+    input  command_t           cmd_i,
+    input  logic               slow_consumer_i    [NumPorts],
+    input  logic               journal_stall_i,
+    input  logic               hold_i,
+
+    // Sequenced output
+    output logic      out_valid_o,
+    input  logic      out_ready_i,
+    output seq_item_t out_o,
+    output logic      released_o
+);
+
+  localparam int unsigned NumSrc = NumPorts + 1;
+  localparam int unsigned EventSrc = NumPorts;
+  localparam int unsigned NumPairs = NumSrc * (NumSrc - 1) / 2;
+  localparam int unsigned HalfW = 32;
+
+  typedef logic [PortW-1:0] rank_t;
+  typedef logic [NumSrc-1:0] src_mask_t;
+
+  function automatic int unsigned pair_index(int unsigned first, int unsigned second);
+    return first * NumSrc - (first * (first + 1)) / 2 + (second - first - 1);
+  endfunction
+
+  function automatic logic live_like(port_state_e state);
+    return (state == PORT_LIVE) || (state == PORT_LEAVING);
+  endfunction
+
+  // Tick source and event queue
+  logic              tick_valid;
+  ts_t               tick_stamp;
+  logic              tick_take;
+  logic              tick_bound_valid;
+  ts_t               tick_bound;
+  logic              dead_request     [NumPorts];
+  logic              up_request       [NumPorts];
+  logic              down_request     [NumPorts];
+  logic              up_pending       [NumPorts];
+  logic              down_pending     [NumPorts];
+  logic              entered_valid;
+  event_code_e       entered_code;
+  logic        [7:0] entered_session;
+  ts_t               entered_stamp;
+  logic              event_valid;
+  event_msg_t        event_head;
+  logic              event_pop;
+  ts_t               time_mark;
+
+  ame_seq_tick u_tick (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .time_i         (time_i),
+      .tick_interval_i(tick_interval_i),
+      .tick_valid_o   (tick_valid),
+      .tick_stamp_o   (tick_stamp),
+      .tick_take_i    (tick_take),
+      .bound_valid_o  (tick_bound_valid),
+      .bound_o        (tick_bound)
+  );
+
+  ame_seq_event_queue u_events (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .time_i            (time_i),
+      .tick_valid_i      (tick_valid),
+      .tick_stamp_i      (tick_stamp),
+      .tick_take_o       (tick_take),
+      .tick_bound_valid_i(tick_bound_valid),
+      .tick_bound_i      (tick_bound),
+      .dead_i            (dead_request),
+      .up_i              (up_request),
+      .down_i            (down_request),
+      .session_cfg_i     (session_cfg_i),
+      .slow_consumer_i   (slow_consumer_i),
+      .journal_stall_i   (journal_stall_i),
+      .cmd_valid_i       (cmd_valid_i),
+      .cmd_ready_o       (cmd_ready_o),
+      .cmd_i             (cmd_i),
+      .up_pending_o      (up_pending),
+      .down_pending_o    (down_pending),
+      .entered_valid_o   (entered_valid),
+      .entered_code_o    (entered_code),
+      .entered_session_o (entered_session),
+      .entered_stamp_o   (entered_stamp),
+      .head_valid_o      (event_valid),
+      .head_o            (event_head),
+      .pop_i             (event_pop),
+      .time_mark_o       (time_mark)
+  );
+
+  // Release stage signals, used by the port states below
+  logic                  act;
+  src_mask_t             win_q;
+  logic                  act_event;
+  logic      [PortW-1:0] win_port;
+  rank_t                 released_rank;
+
+  assign act_event = act && win_q[EventSrc];
+
+  port_state_e state_q[NumPorts];
+
+  // Port enable writes. A port changes state when its event enters the
+  // queue, so the state seen by a write also counts requests still waiting.
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      logic enabled_like;
+      logic disabled_like;
+      enabled_like  = ((state_q[p] == PORT_JOINING) || (state_q[p] == PORT_LIVE)
+                       || up_pending[p]) && !down_pending[p];
+      disabled_like = ((state_q[p] == PORT_DOWN) || (state_q[p] == PORT_DEAD)) && !up_pending[p];
+      up_request[p] = port_enable_write_i && port_enable_data_i[p] && disabled_like;
+      down_request[p] = port_enable_write_i && !port_enable_data_i[p] && enabled_like;
+    end
+  end
+
+  // Silence check, one port per cycle: add the bound in two halves, then
+  // compare with the sampled time. Each stage holds a different port, so the
+  // low sum and the overflow flag are carried along until they are used.
+  logic [PortW-1:0] silence_port_q;
+  logic             bound_set_q;
+  logic [      4:1] silence_valid_q;
+  logic [PortW-1:0] silence_at_q            [4:1];
+  ts_t              silence_time_q          [3:1];
+  ts_t              silence_mark_q          [2:1];
+  logic [HalfW-1:0] silence_low_q;
+  logic             silence_carry_q;
+  logic [HalfW-1:0] silence_high_q;
+  logic             silence_overflow_q;
+  logic [HalfW-1:0] silence_low_late_q;
+  logic             silence_overflow_late_q;
+  logic             silence_high_gt_q;
+  logic             silence_high_eq_q;
+  logic             silence_low_gt_q;
+  logic [  HalfW:0] silence_low_sum;
+  logic [  HalfW:0] silence_high_sum;
+  logic             silence_start;
+  logic [PortW-1:0] dying_port;
+  logic             dying;
+
+  assign silence_start = (state_q[silence_port_q] == PORT_LIVE)
+                       && !head_valid_i[silence_port_q] && !down_pending[silence_port_q];
+  assign silence_low_sum = {1'b0, silence_mark_q[1][HalfW-1:0]}
+                         + {1'b0, silence_bound_i[HalfW-1:0]};
+  assign silence_high_sum = {1'b0, silence_mark_q[2][63:HalfW]}
+                          + {1'b0, silence_bound_i[63:HalfW]}
+                          + {{HalfW{1'b0}}, silence_carry_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      silence_port_q  <= '0;
+      silence_valid_q <= '0;
+      bound_set_q     <= 1'b0;
+    end else begin
+      silence_port_q  <= silence_port_q + PortW'(1);
+      silence_valid_q <= {silence_valid_q[3:1], silence_start};
+      bound_set_q     <= silence_bound_i != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    silence_at_q[1]   <= silence_port_q;
+    silence_time_q[1] <= time_i;
+    silence_mark_q[1] <= watermark_i[silence_port_q];
+    for (int s = 2; s <= 4; s++) begin
+      silence_at_q[s] <= silence_at_q[s-1];
+    end
+    silence_time_q[2]                    <= silence_time_q[1];
+    silence_time_q[3]                    <= silence_time_q[2];
+    silence_mark_q[2]                    <= silence_mark_q[1];
+
+    {silence_carry_q, silence_low_q}     <= silence_low_sum;
+    {silence_overflow_q, silence_high_q} <= silence_high_sum;
+
+    silence_low_late_q                   <= silence_low_q;
+    silence_overflow_late_q              <= silence_overflow_q;
+
+    silence_high_gt_q                    <= silence_time_q[3][63:HalfW] > silence_high_q;
+    silence_high_eq_q                    <= silence_time_q[3][63:HalfW] == silence_high_q;
+    silence_low_gt_q                     <= silence_time_q[3][HalfW-1:0] > silence_low_late_q;
+  end
+
+  assign dying_port = silence_at_q[4];
+  assign dying = silence_valid_q[4] && bound_set_q && !silence_overflow_late_q
+               && (silence_high_gt_q || (silence_high_eq_q && silence_low_gt_q))
+               && (state_q[dying_port] == PORT_LIVE) && !head_valid_i[dying_port]
+               && !down_pending[dying_port];
+
+  // Port states
+  ts_t              join_ts_q  [NumPorts];
+  logic             flush_q    [NumPorts];
+  logic [PortW-1:0] event_port;
+
+  assign event_port = event_head.session[PortW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        state_q[p]   <= PORT_DOWN;
+        join_ts_q[p] <= '0;
+        flush_q[p]   <= 1'b0;
+      end
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        flush_q[p] <= 1'b0;
+
+        // Released events
+        if (act_event && (event_port == PortW'(p))) begin
+          if ((event_head.code == EV_PORT_UP) && (state_q[p] == PORT_JOINING)) begin
+            state_q[p] <= PORT_LIVE;
+          end
+          if ((event_head.code == EV_PORT_DOWN) && (state_q[p] == PORT_LEAVING)) begin
+            state_q[p] <= PORT_DOWN;
+            flush_q[p] <= 1'b1;
+          end
+        end
+
+        // Events entering the queue
+        if (entered_valid && (entered_session == 8'(p))) begin
+          if (entered_code == EV_PORT_UP) begin
+            state_q[p]   <= PORT_JOINING;
+            join_ts_q[p] <= entered_stamp;
+          end
+          if (entered_code == EV_PORT_DOWN) begin
+            state_q[p] <= PORT_LEAVING;
+          end
+        end
+
+        if (dying && (dying_port == PortW'(p))) begin
+          state_q[p] <= PORT_DEAD;
+          flush_q[p] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      dead_request[p] = dying && (dying_port == PortW'(p));
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      port_state_o[p] = state_q[p];
+      join_ts_o[p]    = join_ts_q[p];
+      flush_o[p]      = flush_q[p];
+    end
+  end
+
+  // Ranks
+  rank_t rank_q[NumPorts];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        rank_q[p] <= rank_t'(p);
+      end
+    end else if (act && !act_event) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (win_q[p]) begin
+          rank_q[p] <= rank_t'(NumPorts - 1);
+        end else if (rank_q[p] > released_rank) begin
+          rank_q[p] <= rank_q[p] - rank_t'(1);
+        end
+      end
+    end
+  end
+
+  // Snapshot of the keys
+  ts_t       key_ts      [NumSrc];
+  src_mask_t key_real;
+  src_mask_t key_inf;
+  ts_t       key_ts_q    [NumSrc];
+  src_mask_t key_real_q;
+  src_mask_t key_inf_q;
+  logic      key_valid_q;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      key_real[p] = live_like(state_q[p]) && head_valid_i[p];
+      key_inf[p]  = !live_like(state_q[p]) || ((state_q[p] == PORT_LEAVING) && !head_valid_i[p]);
+      key_ts[p]   = head_valid_i[p] ? head_i[p].timestamp : watermark_i[p];
+    end
+    key_real[EventSrc] = event_valid;
+    key_inf[EventSrc]  = 1'b0;
+    key_ts[EventSrc]   = event_valid ? event_head.timestamp : time_mark;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_valid_q <= 1'b0;
+    end else begin
+      key_valid_q <= !act;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    key_ts_q   <= key_ts;
+    key_real_q <= key_real;
+    key_inf_q  <= key_inf;
+  end
+
+  // Pairwise compares in 32-bit halves. Ranks need no snapshot because only
+  // a release changes them, and a release voids this stage.
+  logic      [NumPairs-1:0] high_lt_q;
+  logic      [NumPairs-1:0] high_eq_q;
+  logic      [NumPairs-1:0] low_lt_q;
+  logic      [NumPairs-1:0] low_eq_q;
+  logic      [NumPairs-1:0] first_wins_tie_q;
+  src_mask_t                cmp_real_q;
+  src_mask_t                cmp_inf_q;
+  logic                     cmp_valid_q;
+
+  for (genvar i = 0; i < NumSrc; i++) begin : g_row
+    for (genvar j = i + 1; j < NumSrc; j++) begin : g_col
+      localparam int unsigned Pair = pair_index(i, j);
+      always_ff @(posedge clk_i) begin
+        high_lt_q[Pair] <= key_ts_q[i][63:HalfW] < key_ts_q[j][63:HalfW];
+        high_eq_q[Pair] <= key_ts_q[i][63:HalfW] == key_ts_q[j][63:HalfW];
+        low_lt_q[Pair]  <= key_ts_q[i][HalfW-1:0] < key_ts_q[j][HalfW-1:0];
+        low_eq_q[Pair]  <= key_ts_q[i][HalfW-1:0] == key_ts_q[j][HalfW-1:0];
+      end
+      if (j == EventSrc) begin : g_event
+        always_ff @(posedge clk_i) begin
+          first_wins_tie_q[Pair] <= 1'b0;
+        end
+      end else begin : g_port
+        always_ff @(posedge clk_i) begin
+          first_wins_tie_q[Pair] <= rank_q[i] < rank_q[j];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmp_valid_q <= 1'b0;
+    end else begin
+      cmp_valid_q <= key_valid_q && !act;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cmp_real_q <= key_real_q;
+    cmp_inf_q  <= key_inf_q;
+  end
+
+  // Winner: the finite key below every other finite key
+  src_mask_t beats_all;
+  src_mask_t winner;
+  logic      win_valid_q;
+
+  always_comb begin
+    logic                        first_beats;
+    logic [$clog2(NumPairs)-1:0] pair;
+    first_beats = 1'b0;
+    pair = '0;
+    for (int i = 0; i < NumSrc; i++) begin
+      beats_all[i] = !cmp_inf_q[i];
+      for (int j = 0; j < NumSrc; j++) begin
+        if (j != i) begin
+          pair = $clog2(NumPairs)'((i < j) ? pair_index(i, j) : pair_index(j, i));
+          first_beats = high_lt_q[pair] || (high_eq_q[pair] && low_lt_q[pair])
+                      || (high_eq_q[pair] && low_eq_q[pair] && first_wins_tie_q[pair]);
+          beats_all[i] = beats_all[i] && (cmp_inf_q[j] || ((i < j) ? first_beats : !first_beats));
+        end
+      end
+    end
+    winner = beats_all & cmp_real_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_valid_q <= 1'b0;
+      win_q       <= '0;
+    end else begin
+      win_valid_q <= cmp_valid_q && !act && (winner != '0);
+      win_q       <= winner;
+    end
+  end
+
+  // Release
+  logic                  out_valid_q;
+  seq_item_t             out_q;
+  logic                  released_q;
+  logic      [HalfW-1:0] gseq_low_q;
+  logic      [HalfW-1:0] gseq_high_q;
+  logic                  gseq_low_full_q;
+
+  always_comb begin
+    win_port = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (win_q[p]) begin
+        win_port = PortW'(p);
+      end
+    end
+  end
+
+  assign released_rank = rank_q[win_port];
+  assign act = win_valid_q && init_done_i && !out_valid_q && (win_q[EventSrc] || !hold_i);
+  assign event_pop = act_event;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      pop_o[p] = act && win_q[p];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q     <= 1'b0;
+      released_q      <= 1'b0;
+      gseq_low_q      <= 32'd1;
+      gseq_high_q     <= '0;
+      gseq_low_full_q <= 1'b0;
+    end else begin
+      released_q      <= act;
+      gseq_low_full_q <= gseq_low_q == '1;
+      if (act) begin
+        out_valid_q <= 1'b1;
+        gseq_low_q  <= gseq_low_q + 32'd1;
+        if (gseq_low_full_q) begin
+          gseq_high_q <= gseq_high_q + 32'd1;
+        end
+      end else if (out_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (act) begin
+      out_q.gseq     <= {gseq_high_q, gseq_low_q};
+      out_q.is_event <= act_event;
+      out_q.port     <= act_event ? event_port : win_port;
+      out_q.payload  <= act_event ? MsgW'(event_head) : MsgW'(head_i[win_port]);
+    end
+  end
+
+  assign out_valid_o = out_valid_q;
+  assign out_o       = out_q;
+  assign released_o  = released_q;
+
+  // Release rule on the live inputs in the release cycle. The decision was
+  // made on older data, but heads, watermarks and the time mark only move
+  // forward in between, so it must still hold.
+  ts_t  release_ts;
+  logic release_ok;
+
+  assign release_ts = act_event ? event_head.timestamp : head_i[win_port].timestamp;
+
+  always_comb begin
+    ts_t  bound;
+    logic later_rank;
+    release_ok = 1'b1;
+    for (int q = 0; q < NumPorts; q++) begin
+      bound = head_valid_i[q] ? head_i[q].timestamp : watermark_i[q];
+      later_rank = act_event || (rank_q[q] > released_rank);
+      if (act_event || (PortW'(q) != win_port)) begin
+        if ((state_q[q] == PORT_LIVE) || ((state_q[q] == PORT_LEAVING) && head_valid_i[q])) begin
+          release_ok = release_ok
+                     && ((bound > release_ts) || ((bound == release_ts) && later_rank));
+        end
+      end
+    end
+    if (!act_event) begin
+      release_ok = release_ok && (event_valid ? (event_head.timestamp > release_ts)
+                                              : (time_mark > release_ts));
+    end
+  end
+
+  // Checks
+  logic [NumPorts-1:0] rank_seen;
+
+  always_comb begin
+    rank_seen = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      rank_seen[rank_q[p]] = 1'b1;
+    end
+  end
+
+  `AME_ASSERT(ReleaseOrder, act |-> release_ok, clk_i, rst_ni)
+  `AME_ASSERT(ReleaseAfterInit, act |-> init_done_i, clk_i, rst_ni)
+  `AME_ASSERT(ReleasedPortEligible, (act && !act_event) |-> (live_like(state_q[win_port]
+                                    ) && head_valid_i[win_port] && !hold_i), clk_i, rst_ni)
+  `AME_ASSERT(ReleasedEventPresent, act_event |-> event_valid, clk_i, rst_ni)
+  `AME_ASSERT(OneWinner, win_valid_q |-> $onehot(win_q), clk_i, rst_ni)
+  `AME_ASSERT(GseqStep, act |=> ({gseq_high_q, gseq_low_q} == $past({gseq_high_q, gseq_low_q})
+                        + 64'd1), clk_i, rst_ni)
+  `AME_ASSERT(GseqHolds, !act |=> $stable({gseq_high_q, gseq_low_q}), clk_i, rst_ni)
+  `AME_ASSERT(GseqOut, act |=> (out_q.gseq + 64'd1 == {gseq_high_q, gseq_low_q}), clk_i, rst_ni)
+  `AME_ASSERT(RanksPermutation, rank_seen == '1, clk_i, rst_ni)
+  `AME_ASSERT(ReleaseSpacing, act |=> !act [* 3], clk_i, rst_ni)
+  `AME_ASSERT_HANDSHAKE(OutHandshake, out_valid_o, out_ready_i, out_o, clk_i, rst_ni)
+  `AME_ASSERT_KNOWN(OutValidKnown, out_valid_o, clk_i, rst_ni)
+
+`ifdef FORMAL
+  // One-expression forms of the checks above for SymbiYosys
+  always @(*) begin
+    if (rst_ni) begin
+      assert (!act || release_ok);
+      assert (!act || init_done_i);
+      assert (!act || act_event || (live_like(state_q[win_port]) && head_valid_i[win_port]));
+      assert (rank_seen == '1);
+    end
+  end
+`endif
+
+endmodule
