@@ -39,7 +39,7 @@ lint:
 	done
 
 test: venv
-	$(VENV)/bin/pytest -n $(JOBS) -p no:cacheprovider dv
+	$(VENV)/bin/pytest -n $(JOBS) --dist loadgroup -p no:cacheprovider dv
 
 # Elaboration fails on any latch, logic loop, undriven or multiply driven net
 elab:

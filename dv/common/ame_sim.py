@@ -3,6 +3,7 @@
 import hashlib
 import os
 import sys
+import uuid
 from pathlib import Path
 
 from cocotb_tools.runner import get_results, get_runner
@@ -22,6 +23,14 @@ BUILD_ARGS = [
     "unique",
     "-O3",
 ]
+
+# Coverage builds live apart from normal builds and every run leaves its own
+# data file, so one merge sees the whole suite.
+COVERAGE = os.environ.get("AME_COVERAGE", "0") not in ("", "0")
+if COVERAGE:
+    BUILD_ARGS += ["--coverage-line", "--coverage-user"]
+SIM_BUILD = BUILD / "coverage" / "sim" if COVERAGE else BUILD / "sim"
+COVERAGE_DATA = BUILD / "coverage" / "data"
 
 
 def rtl(*names):
@@ -52,9 +61,26 @@ def _build_name(toplevel, parameters, defines, sources):
     return f"{toplevel}_{hashlib.sha1(key.encode()).hexdigest()[:10]}"
 
 
+_BUILT = {}
+
+
+def _build(runner, build_dir, sources, toplevel, defines, parameters):
+    runner.build(
+        sources=sources,
+        includes=[RTL],
+        defines=defines,
+        parameters=parameters,
+        build_args=BUILD_ARGS,
+        hdl_toplevel=toplevel,
+        build_dir=build_dir,
+        always=True,
+        log_file=build_dir / "build.log",
+    )
+
+
 def run(test_module, toplevel, sources, *, parameters=None, defines=None,
         name=None, max_cycles=MAX_CYCLES, seed=SEED, testcase=None,
-        extra_env=None, expect_tests=None):
+        extra_env=None, expect_tests=None, share_build=False):
     """Build toplevel from sources and run the cocotb tests in test_module.
 
     The test module is looked up next to the calling pytest file. Raises
@@ -83,27 +109,29 @@ def run(test_module, toplevel, sources, *, parameters=None, defines=None,
             sys.path.insert(0, str(path))
 
     name = name or _build_name(toplevel, parameters, defines, sources)
-    build_dir = BUILD / "sim" / name
+    build_dir = SIM_BUILD / name
     build_dir.mkdir(parents=True, exist_ok=True)
 
-    runner = get_runner("verilator")
+    # A shared build is made once per process and every test case runs in a
+    # folder of its own. Callers keep the tests of one build in one process
+    # (pytest-xdist groups), so two processes never build the same folder.
+    test_dir = build_dir
+    if share_build:
+        test_dir = build_dir / f"run_{testcase}"
+        test_dir.mkdir(parents=True, exist_ok=True)
+
+    runner = _BUILT.get(build_dir) if share_build else None
     try:
-        runner.build(
-            sources=sources,
-            includes=[RTL],
-            defines=defines,
-            parameters=parameters,
-            build_args=BUILD_ARGS,
-            hdl_toplevel=toplevel,
-            build_dir=build_dir,
-            always=True,
-            log_file=build_dir / "build.log",
-        )
+        if runner is None:
+            runner = get_runner("verilator")
+            _build(runner, build_dir, sources, toplevel, defines, parameters)
+            _BUILT[build_dir] = runner
     except (SystemExit, Exception) as error:
         raise AssertionError(
             f"build of {toplevel} failed, see {build_dir / 'build.log'}") from error
 
-    results = build_dir / "results.xml"
+    results = test_dir / "results.xml"
+
     env = {
         "COCOTB_RANDOM_SEED": str(seed),
         "RANDOM_SEED": str(seed),
@@ -111,23 +139,28 @@ def run(test_module, toplevel, sources, *, parameters=None, defines=None,
         "AME_MAX_CYCLES": str(min(max_cycles, int(os.environ.get("AME_MAX_CYCLES", max_cycles)))),
     }
     env.update(extra_env or {})
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    if COVERAGE:
+        COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
+        data = COVERAGE_DATA / f"{name}_{testcase or test_module}_{uuid.uuid4().hex[:12]}.dat"
+        plusargs.append(f"+verilator+coverage+file+{data}")
     try:
         runner.test(
             test_module=test_module,
             hdl_toplevel=toplevel,
             testcase=testcase,
             seed=seed,
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+            plusargs=plusargs,
             extra_env=env,
             build_dir=build_dir,
-            test_dir=build_dir,
+            test_dir=test_dir,
             results_xml=str(results),
-            log_file=build_dir / "sim.log",
+            log_file=test_dir / "sim.log",
         )
     except (SystemExit, Exception) as error:
         raise AssertionError(
             f"simulation of {toplevel} failed ({error}), "
-            f"see {build_dir / 'sim.log'}") from error
+            f"see {test_dir / 'sim.log'}") from error
 
     if not results.is_file():
         raise AssertionError(f"no results file from {toplevel} at {results}")
@@ -137,5 +170,5 @@ def run(test_module, toplevel, sources, *, parameters=None, defines=None,
     if expect_tests is not None and tests != expect_tests:
         raise AssertionError(f"{tests} tests ran in {test_module}, expected {expect_tests}")
     if failed:
-        raise AssertionError(f"{failed} of {tests} tests failed, see {build_dir / 'sim.log'}")
+        raise AssertionError(f"{failed} of {tests} tests failed, see {test_dir / 'sim.log'}")
     return results

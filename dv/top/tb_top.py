@@ -1,0 +1,532 @@
+"""Top-level tests of ame_top."""
+
+import os
+import random
+from pathlib import Path
+
+import cocotb
+import pyuvm
+from cocotb.triggers import ClockCycles, RisingEdge
+from pyuvm import uvm_test
+
+from model.codes import NUM_PORTS, Ev, Msg, Rsn, Rtype, Side, StateCmd
+from model.layouts import JournalRecord, OrderMsg, Report, SessionCfg
+from model.scenario import expectations, load, order_message
+from model.traffic import PortTraffic, TrafficMix
+from tb_env import (REG_FEATURES, REG_HIGH_WATER, REG_ID, REG_PORT_ENABLE, REG_SILENCE_BOUND, REG_STALL_BOUND,
+                    REG_STATUS, REG_TICK_INTERVAL, Env, Segment)
+
+ROOT = Path(__file__).resolve().parents[2]
+CASES = ROOT / "dv" / "tests" / "cases"
+BUILD = Path(os.environ.get("AME_BUILD", ROOT / "build"))
+ID_VALUE = 0x414D4531
+
+
+def features():
+    bits = os.environ.get("AME_FEATURES", "1111")
+    return {"auction": bits[0] == "1", "iceberg": bits[1] == "1", "stp": bits[2] == "1", "snapshot": bits[3] == "1"}
+
+
+class AmeTest(uvm_test):
+    """Common flow: start, wait for init, run the body, drain, check."""
+
+    def build_phase(self):
+        self.dut = cocotb.top
+        self.rng = random.Random(f"{os.environ.get('AME_SEED', '1')}:{type(self).__name__}")
+        self.features = features()
+
+    async def run_phase(self):
+        self.raise_objection()
+        trace = BUILD / type(self).__name__ / f"trace_{os.environ.get('AME_FEATURES', '1111')}.txt"
+        self.env = Env(self.dut, self.rng, self.features, trace)
+        await self.env.start()
+        await self.env.host.wait_init()
+        await self.check_identity()
+        await self.body(self.env)
+        self.drop_objection()
+
+    async def check_identity(self):
+        host = self.env.host
+        assert await host.read(REG_ID) == ID_VALUE
+        bits = sum(int(self.features[name]) << i for i, name in enumerate(("auction", "iceberg", "stp", "snapshot")))
+        assert await host.read(REG_FEATURES) & 0xF == bits, "FEATURES does not match the build under test"
+
+    async def body(self, env):
+        raise NotImplementedError
+
+    async def open_instruments(self, env, instruments, reference=200):
+        for instrument in instruments:
+            await env.host.command(Ev.CMD_SET_REF_PRICE, instrument=instrument, arg=reference)
+            await env.host.command(Ev.CMD_INSTR_STATE, instrument=instrument, arg=StateCmd.OPEN)
+
+    async def finish(self, env, segment=None):
+        await env.quiesce()
+        return await env.check(segment)
+
+
+async def run_scenario(env, steps, spacing=40):
+    """Play a scenario file through the host and the gateways, one step at a time."""
+    for step in steps:
+        if step.verb == "up":
+            await env.join(step.port, cfg=SessionCfg.unpack(step.args.get("cfg", 0)))
+            env.gateways[step.port].heartbeat_every = 16
+        elif step.verb == "down":
+            await env.leave(step.port)
+        elif step.verb == "cmd":
+            await env.host.command(Ev["CMD_" + step.args["name"]], instrument=step.args.get("instr", 0),
+                                   session=step.args.get("session", 0), arg=step.args.get("arg", 0))
+        elif step.verb in ("new", "cancel", "mass"):
+            env.gateways[step.port].post(order_message(step, 0, 0))
+        elif step.verb == "wait":
+            await env.cycles(step.args.get("cycles", step.port or 0))
+        else:
+            continue
+        await env.cycles(spacing)
+
+
+def check_expectations(env, steps):
+    for port in range(NUM_PORTS):
+        seen = [Report.from_beats(f.beats) for f in env.rpt[port].frames]
+        position = 0
+        for p, rtype, fields in expectations(steps):
+            if p != port:
+                continue
+            while position < len(seen) and not (seen[position].rtype == rtype and all(
+                    getattr(seen[position], k) == v for k, v in fields.items())):
+                position += 1
+            assert position < len(seen), f"port {port}: no {rtype.name} report with {fields} in order"
+            position += 1
+
+
+@pyuvm.test()
+class SmokeTest(AmeTest):
+    """One instrument: a buy rests, a sell crosses, reports on both ports, journal and md checked."""
+
+    async def body(self, env):
+        steps = load(CASES / "smoke.txt")
+        await run_scenario(env, steps)
+        model = await self.finish(env)
+        check_expectations(env, steps)
+        trades = [r for r in model.journal if r.report.rtype == Rtype.JNL_TRADE]
+        assert len(trades) == 1 and len(env.md.frames) == 5
+
+
+@pyuvm.test()
+class CancelFilledTest(AmeTest):
+    """A cancel sequenced after the fill that ended the order is rejected."""
+
+    async def body(self, env):
+        steps = load(CASES / "cancel_filled.txt")
+        await run_scenario(env, steps)
+        await self.finish(env)
+        check_expectations(env, steps)
+
+
+async def random_traffic(env, rng, ports, messages, mix=None, gaps=(0, 30)):
+    traffic = {p: PortTraffic(p, random.Random(rng.random()), mix or TrafficMix()) for p in ports}
+    for port in ports:
+        low = rng.randint(*gaps) // 2
+        env.gateways[port].gap = (low, low + rng.randint(0, gaps[1]))
+        env.gateways[port].heartbeat_every = rng.randint(8, 40)
+        for _ in range(messages):
+            env.gateways[port].post(traffic[port].next())
+
+
+async def wait_sent(env, ports, limit=200000):
+    for _ in range(limit // 32):
+        if not any(env.gateways[p].busy for p in ports):
+            return
+        await env.cycles(32)
+    raise AssertionError("gateways did not get their messages out")
+
+
+@pyuvm.test()
+class RandomTest(AmeTest):
+    """Eight sessions of random limits, cancels and mass cancels over three instruments."""
+
+    async def body(self, env):
+        ports = list(range(NUM_PORTS))
+        env.tick_interval = 4000
+        await env.host.write64(REG_TICK_INTERVAL, env.tick_interval)
+        for port in ports:
+            cfg = SessionCfg(cancel_on_disconnect=port % 2, throttle_limit=12 if port == 6 else 0, throttle_shift=12)
+            await env.host.session_cfg(port, cfg)
+        await env.join(*ports)
+        await self.open_instruments(env, (1, 2, 5))
+        await random_traffic(env, self.rng, ports, int(os.environ.get("AME_RANDOM_MESSAGES", "60")))
+        await env.cycles(400)
+        await env.host.command(Ev.CMD_KILL_SESSION, session=3)
+        await env.cycles(300)
+        await env.host.command(Ev.CMD_UNKILL_SESSION, session=3)
+        await env.host.command(Ev.CMD_INSTR_STATE, instrument=2, arg=StateCmd.HALT)
+        await env.cycles(300)
+        await env.host.command(Ev.CMD_INSTR_STATE, instrument=2, arg=StateCmd.RESUME)
+        await wait_sent(env, ports)
+        await env.host.write64(REG_TICK_INTERVAL, 0)
+        model = await self.finish(env)
+        fills = sum(1 for r in model.journal if r.report.rtype == Rtype.JNL_TRADE)
+        env.log.info("random traffic: %d items, %d fills", len(model.book.history), fills)
+        assert fills > 20
+
+
+@pyuvm.test()
+class EqualStampTest(AmeTest):
+    """Bursts with one timestamp on four ports while two more ports send heartbeats only."""
+
+    async def body(self, env):
+        data_ports = (0, 2, 3, 6)
+        await env.join(*data_ports, 4, 5)
+        await self.open_instruments(env, (1,))
+        for port in (4, 5):
+            env.gateways[port].heartbeat_every = self.rng.randint(3, 25)
+        traffic = {p: PortTraffic(p, random.Random(self.rng.random())) for p in data_ports}
+        stamp = env.time.now
+        for burst in range(12):
+            stamp += self.rng.randint(150, 400)
+            for port in data_ports:
+                for _ in range(self.rng.randint(0, 3)):
+                    env.gateways[port].post(traffic[port].next(), timestamp=stamp)
+        await wait_sent(env, data_ports)
+        model = await self.finish(env)
+        stamps = [item.item.timestamp for item in model.journal if item.is_input and not item.item.is_event]
+        assert len(stamps) > len(set(stamps)), "no equal timestamps reached the sequencer"
+
+
+@pyuvm.test()
+class DeathTest(AmeTest):
+    """A port dies while two other ports hold messages with equal timestamps that wait for it."""
+
+    async def body(self, env):
+        env.silence_bound = 600
+        await env.host.session_cfg(2, SessionCfg(cancel_on_disconnect=1))
+        await env.join(0, 1, 2)
+        await self.open_instruments(env, (1,))
+        env.gateways[2].post(OrderMsg(msg_type=Msg.NEW_ORDER, instrument=1, side=Side.BUY, price=190, quantity=5,
+                                      clordid=1))
+        env.gateways[2].post(OrderMsg(msg_type=Msg.NEW_ORDER, instrument=1, side=Side.SELL, price=210, quantity=5,
+                                      clordid=2))
+        await wait_sent(env, (2,))
+        await env.cycles(40)
+        await env.host.write64(REG_SILENCE_BOUND, env.silence_bound)
+        env.gateways[2].silent = True
+        env.segment = Segment(silent_ports={2})
+        await env.cycles(20)
+        stamp = env.time.now + 20
+        for port in (0, 1):
+            for clordid in range(3):
+                env.gateways[port].post(OrderMsg(msg_type=Msg.NEW_ORDER, instrument=1, side=Side.SELL if port else
+                                                 Side.BUY, price=200, quantity=2, clordid=100 + clordid),
+                                        timestamp=stamp)
+        await env.cycles(600)
+        await wait_sent(env, (0, 1))
+        model = await self.finish(env)
+        deaths = [r.item for r in model.journal if r.is_input and r.item.is_event
+                  and r.item.message().code == Ev.PORT_DEAD]
+        assert len(deaths) == 1 and deaths[0].port == 2
+        waiting = [r.item for r in model.journal if r.is_input and not r.item.is_event and r.item.timestamp == stamp]
+        assert len(waiting) == 6
+
+
+@pyuvm.test()
+class RejoinTest(AmeTest):
+    """A dead port is enabled again: new session numbers, a reopened egress queue."""
+
+    async def body(self, env):
+        env.silence_bound = 500
+        await env.host.write64(REG_SILENCE_BOUND, env.silence_bound)
+        await env.join(0, 3)
+        await self.open_instruments(env, (1,))
+        traffic = {p: PortTraffic(p, random.Random(self.rng.random())) for p in (0, 3)}
+        for port in (0, 3):
+            for _ in range(10):
+                env.gateways[port].post(traffic[port].next())
+        await wait_sent(env, (0, 3))
+        env.gateways[3].silent = True
+        env.segment = Segment(silent_ports={3})
+        await env.cycles(600)
+        assert (await env.host.read(REG_STATUS) >> 16) & 0xFF == 1 << 3, "port 3 is not shown dead"
+        await env.cycles(200)
+        await env.join(3)
+        for port in (0, 3):
+            for _ in range(10):
+                env.gateways[port].post(traffic[port].next())
+        await wait_sent(env, (0, 3))
+        model = await self.finish(env)
+        assert len(model.egress.epochs[3]) == 3
+
+
+@pyuvm.test()
+class SlowConsumerTest(AmeTest):
+    """Egress backpressure past the high-water mark shuts the session and cancels its orders."""
+
+    async def body(self, env):
+        await env.host.write(REG_HIGH_WATER, 16)
+        await env.host.session_cfg(1, SessionCfg(cancel_on_disconnect=0))
+        await env.join(0, 1)
+        await self.open_instruments(env, (1,))
+        env.rpt[1].sink.pause = True
+        pause_edge = env.time.edge
+        env.segment = Segment(lossy_ports={1})
+        for clordid in range(1, 31):
+            env.gateways[1].post(OrderMsg(msg_type=Msg.NEW_ORDER, instrument=1, side=Side.BUY, price=150 + clordid,
+                                          quantity=3, clordid=clordid))
+        await wait_sent(env, (1,))
+        await env.cycles(300)
+        env.gateways[0].post(OrderMsg(msg_type=Msg.NEW_ORDER, instrument=1, side=Side.SELL, price=100, quantity=200,
+                                      clordid=1))
+        await wait_sent(env, (0,))
+        await env.cycles(300)
+        env.rpt[1].sink.pause = False
+        await env.quiesce()
+        await env.leave(1)
+        await env.cycles(100)
+        await env.join(1)
+        env.gateways[1].post(OrderMsg(msg_type=Msg.NEW_ORDER, instrument=1, side=Side.BUY, price=120, quantity=1,
+                                      clordid=77))
+        await wait_sent(env, (1,))
+        model = await self.finish(env)
+        seen = [Report.from_beats(f.beats) for f in env.rpt[1].frames]
+        disconnects = [r for r in seen if r.rtype == Rtype.DISCONNECTED]
+        read_before = sum(1 for f in env.rpt[1].frames if f.first < pause_edge)
+        assert len(disconnects) == 1 and disconnects[0].seq == read_before + 16 + 1, \
+            "the disconnect did not come with the queue at the high-water mark"
+        cancels = [r.report for r in model.journal if r.report.rtype == Rtype.CANCELLED
+                   and r.report.reason == Rsn.DISCONNECT and r.report.session == 1]
+        assert cancels, "the slow consumer's orders were not cancelled"
+        fills = [r for r in model.journal if r.report.rtype == Rtype.JNL_TRADE]
+        assert not any(r.report.other_session == 1 for r in fills), "a shut session's order traded"
+
+
+def pause_pattern(rng, busy):
+    while True:
+        yield rng.random() < busy
+
+
+@pyuvm.test()
+class OutputBackpressureTest(AmeTest):
+    """Journal and md backpressure, first with the stall bound off, then with it on."""
+
+    async def body(self, env):
+        await env.join(0, 1, 2, 3)
+        await self.open_instruments(env, (1, 2))
+        for port in (env.jnl, env.md):
+            port.sink.set_pause_generator(pause_pattern(random.Random(self.rng.random()), 0.6))
+        await random_traffic(env, self.rng, (0, 1, 2, 3), 25, TrafficMix(instruments=(1, 2)), gaps=(0, 10))
+        await wait_sent(env, (0, 1, 2, 3))
+        for port in (env.jnl, env.md):
+            port.sink.clear_pause_generator()
+            port.sink.pause = False
+        await env.quiesce()
+        await env.check()
+
+        env.segment = Segment(stall_allowed=True)
+        await env.host.write(REG_STALL_BOUND, 40)
+        env.jnl.sink.pause = True
+        await random_traffic(env, self.rng, (0, 1), 15, TrafficMix(instruments=(1, 2)), gaps=(0, 6))
+        await env.cycles(1500)
+        assert (await env.host.read(REG_STATUS)) & 2, "STATUS.journal_stall not set"
+        env.jnl.sink.pause = False
+        await wait_sent(env, (0, 1))
+        await env.quiesce()
+        await env.host.command(Ev.CMD_RESUME_ALL)
+        await random_traffic(env, self.rng, (0, 1), 10, TrafficMix(instruments=(1, 2)), gaps=(0, 6))
+        await wait_sent(env, (0, 1))
+        model = await self.finish(env)
+        codes = [r.item.message().code for r in model.journal if r.is_input and r.item.is_event]
+        assert codes.count(Ev.JOURNAL_STALL) == 1
+        halted = [r.report for r in model.journal if r.report.rtype == Rtype.REJECTED
+                  and r.report.reason == Rsn.INSTR_STATE]
+        assert halted, "no order met the global halt"
+
+
+async def reset_dut(env, cycles=3):
+    env.dut.rst_ni.value = 0
+    await ClockCycles(env.dut.clk_i, cycles)
+    env.dut.rst_ni.value = 1
+
+
+def journal_beats(env, shift):
+    """Journal beats with every sequenced stamp moved back by shift."""
+    out = []
+    for frame in env.jnl.frames:
+        beats = list(frame.beats)
+        if len(beats) == 6:
+            beats[2] -= shift
+        out.append(beats)
+    return out
+
+
+@pyuvm.test()
+class DeterminismTest(AmeTest):
+    """The same input with and without output backpressure gives the same journal."""
+
+    async def phase(self, env, start, seed, backpressure):
+        rng = random.Random(seed)
+        await env.join(0, 1, 2, 3)
+        await self.open_instruments(env, (1, 2))
+        # The pauses draw from their own generator, so both phases post the
+        # same messages at the same stamps.
+        if backpressure:
+            pause_rng = random.Random(seed * 31 + 7)
+            for port in env.outputs():
+                port.sink.set_pause_generator(pause_pattern(random.Random(pause_rng.random()), 0.7))
+        traffic = {p: PortTraffic(p, random.Random(seed * 8 + p), TrafficMix(instruments=(1, 2))) for p in range(4)}
+        stamp = start + 400
+        for _ in range(120):
+            stamp += rng.randint(0, 12)
+            port = rng.randrange(4)
+            env.gateways[port].post(traffic[port].next(), timestamp=stamp)
+        await wait_sent(env, range(4))
+        for port in env.outputs():
+            port.sink.clear_pause_generator()
+            port.sink.pause = False
+        await env.quiesce()
+        await env.check()
+
+    async def body(self, env):
+        start_a = env.time.edge
+        await self.phase(env, env.time.at(start_a), 5, False)
+        first = env.jnl.frames
+
+        await reset_dut(env)
+        env.clear()
+        await env.host.wait_init()
+        await self.check_identity()
+        while (env.time.edge - start_a) % 2:
+            await RisingEdge(env.dut.clk_i)
+        start_b = env.time.edge
+        shift = env.time.at(start_b) - env.time.at(start_a)
+        await self.phase(env, env.time.at(start_b), 5, True)
+        second = journal_beats(env, shift)
+        env.jnl.frames = first
+        assert journal_beats(env, 0) == second, "journal differs with output backpressure"
+
+
+@pyuvm.test()
+class ResetTest(AmeTest):
+    """Reset in mid-traffic, then an APB access and an ingress attempt in the first cycle after it."""
+
+    async def body(self, env):
+        await env.join(0, 1, 2, 3)
+        await self.open_instruments(env, (1, 2))
+        await random_traffic(env, self.rng, (0, 1, 2, 3), 40, TrafficMix(instruments=(1, 2)), gaps=(0, 8))
+        await env.cycles(self.rng.randint(300, 700))
+
+        env.dut.rst_ni.value = 0
+        await env.cycles(3)
+        await env.check(Segment(prefix_only=True))
+        env.clear()
+        env.dut.rst_ni.value = 1
+        reset_edge = env.time.edge
+        attempt = cocotb.start_soon(env.gateways[0].send_now(OrderMsg(msg_type=Msg.NEW_ORDER, instrument=1,
+                                                                      price=200, quantity=1, clordid=1)))
+        await env.host.set_ports(up=(0,))
+        enabled = await env.host.read(REG_PORT_ENABLE)
+        assert enabled == 1, f"PORT_ENABLE reads {enabled:#x} after a write of 1 in the first cycles after reset"
+        assert await env.host.read(REG_ID) == ID_VALUE
+        await env.host.wait_init()
+        await attempt
+        taken = env.gateways[0].taken
+        assert taken and taken[0].first_cycle - reset_edge > 1000, "ingress took data before init_done"
+        await env.join(0, 1, 2)
+        await self.open_instruments(env, (1, 2))
+        await random_traffic(env, self.rng, (0, 1, 2), 20, TrafficMix(instruments=(1, 2)), gaps=(0, 8))
+        await wait_sent(env, (0, 1, 2))
+        await self.finish(env)
+
+
+def write_perf(name, lines):
+    path = BUILD / name / "perf.txt"
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text("".join(f"{key} {value}\n" for key, value in lines))
+    return path
+
+
+@pyuvm.test()
+class PerfTest(AmeTest):
+    """Sequencer rate, fill spacing in a sweep and release-to-report latency, reported against the targets."""
+
+    async def watch_release(self, env):
+        try:
+            valid, ready = env.dut.seq_valid, env.dut.seq_ready
+        except AttributeError:
+            return False
+        self.releases = []
+
+        async def watch():
+            while True:
+                await RisingEdge(env.dut.clk_i)
+                if int(valid.value) and int(ready.value):
+                    self.releases.append(env.time.edge - 1)
+        cocotb.start_soon(watch())
+        return True
+
+    async def body(self, env):
+        have_seq = await self.watch_release(env)
+        source = "seq_valid/seq_ready" if have_seq else "journal input records"
+        ports = list(range(NUM_PORTS))
+        await env.join(*ports)
+        await self.open_instruments(env, (1, 2, 3, 4, 5, 6))
+        for port in ports:
+            gateway = env.gateways[port]
+            gateway.gap = (0, 0)
+            gateway.heartbeat_every = 8
+            for index in range(60):
+                gateway.post(OrderMsg(msg_type=Msg.NEW_ORDER, instrument=1 + port % 4, side=index % 2, price=200,
+                                      quantity=1, clordid=index + 1))
+        await wait_sent(env, ports)
+        await env.quiesce()
+        journal = [(JournalRecord.from_beats(f.beats), f) for f in env.jnl.frames]
+        inputs = [f.first for r, f in journal if r.is_input and not r.item.is_event]
+        edges = sorted(self.releases)[-len(inputs):] if have_seq else inputs
+        middle = edges[len(edges) // 10: len(edges) - len(edges) // 10]
+        assert len(middle) > 100, "too few releases to measure the sequencer rate"
+        rate = (middle[-1] - middle[0]) / (len(middle) - 1)
+
+        for clordid in range(1, 9):
+            env.gateways[0].post(OrderMsg(msg_type=Msg.NEW_ORDER, instrument=5, side=Side.SELL, price=200 + clordid,
+                                          quantity=1, clordid=1000 + clordid))
+        await wait_sent(env, (0,))
+        await env.cycles(200)
+        sweep_start = len(env.jnl.frames)
+        md_start = len(env.md.frames)
+        env.gateways[1].post(OrderMsg(msg_type=Msg.NEW_ORDER, instrument=5, side=Side.BUY, price=208, quantity=8,
+                                      clordid=2000))
+        await wait_sent(env, (1,))
+        await env.quiesce()
+        trades = [f.first for f in env.jnl.frames[sweep_start:]
+                  if JournalRecord.from_beats(f.beats).report.rtype == Rtype.JNL_TRADE]
+        md_trades = [f.first for f in env.md.frames[md_start:] if (f.beats[0] >> 32) & 0xFF == 2]
+        assert len(trades) == 8 and len(md_trades) == 8, "the sweep did not give eight fills"
+        fill_gap = max(b - a for a, b in zip(trades, trades[1:]))
+        md_gap = max(b - a for a, b in zip(md_trades, md_trades[1:]))
+
+        env.gateways[0].post(OrderMsg(msg_type=Msg.NEW_ORDER, instrument=6, side=Side.SELL, price=210, quantity=1,
+                                      clordid=3000))
+        await wait_sent(env, (0,))
+        await env.cycles(200)
+        report_start = len(env.rpt[1].frames)
+        journal_start = len(env.jnl.frames)
+        releases_before = len(self.releases) if have_seq else 0
+        env.gateways[1].post(OrderMsg(msg_type=Msg.NEW_ORDER, instrument=6, side=Side.BUY, price=210, quantity=1,
+                                      clordid=3001))
+        await wait_sent(env, (1,))
+        await env.quiesce()
+        if have_seq:
+            release = [e for e in self.releases[releases_before:]][0]
+        else:
+            release = next(f.first for f in env.jnl.frames[journal_start:]
+                           if JournalRecord.from_beats(f.beats).is_input)
+        first_report = env.rpt[1].frames[report_start].first
+        latency = first_report - release
+
+        figures = [("sequencer_cycles_per_message", f"{rate:.2f} target<=16"),
+                   ("sweep_cycles_between_fills_journal", f"{fill_gap} target<=4"),
+                   ("sweep_cycles_between_fills_md", f"{md_gap} target<=4"),
+                   ("release_to_first_report_cycles", f"{latency} target<=48"),
+                   ("release_measured_from", source.replace(" ", "_"))]
+        path = write_perf(type(self).__name__, figures)
+        for key, value in figures:
+            env.log.info("perf %s %s", key, value)
+        env.log.info("perf figures written to %s", path)
+        await env.check()

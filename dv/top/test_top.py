@@ -1,0 +1,35 @@
+"""Builds ame_top and runs the top-level tests."""
+
+import os
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from common import ame_sim  # noqa: E402
+
+TESTS = ["SmokeTest", "CancelFilledTest", "RandomTest", "EqualStampTest", "DeathTest", "RejoinTest",
+         "SlowConsumerTest", "OutputBackpressureTest", "DeterminismTest", "ResetTest", "PerfTest"]
+REDUCED_TESTS = ["SmokeTest", "RandomTest"]
+BUILDS = {"default": ("ame_default.f", {}, "1111"), "reduced": ("ame_reduced.f", {"AME_REDUCED": 1}, "0000")}
+
+
+def run(build, test):
+    file_list, defines, features = BUILDS[build]
+    ame_sim.run("tb_top", "ame_top", ame_sim.file_list(file_list), defines=defines, name=f"top_{build}",
+                testcase=test, max_cycles=400_000, expect_tests=1, share_build=True,
+                extra_env={"AME_FEATURES": features, "AME_BUILD": str(ame_sim.BUILD)})
+
+
+@pytest.mark.xdist_group("top_default")
+@pytest.mark.parametrize("test", TESTS)
+def test_default(test):
+    run("default", test)
+
+
+@pytest.mark.xdist_group("top_reduced")
+@pytest.mark.parametrize("test", REDUCED_TESTS)
+def test_reduced(test):
+    run("reduced", test)
