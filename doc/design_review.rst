@@ -1,0 +1,173 @@
+Design review findings
+======================
+
+The plan was reviewed before design work by people who had no part in it and
+worked only from the requirements and the plan. A second reading of the plan
+later added four cases. Each row gives the failing case in short, its
+severity, what was changed, and the test or run that covers it. Tests are
+named as ``folder::test`` under ``dv/``. A row that says "not built" covers a
+feature this release rejects. Its rule is in the specification and its case
+waits in the test plan below.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Equal-timestamp tie decided by which cycle a heartbeat arrived in, and
+       the port released last kept winning ties.
+     - serious
+     - The smaller rank wins, a port may pass an equal watermark only of a
+       port ranked after it, and the released port takes the last rank.
+     - ``unit/sequencer::random_order_two_timings``,
+       ``unit/sequencer::equal_stamps_rotate``, ``top::EqualStampTest``,
+       ``formal/sequencer.sby``
+   * - Consecutive messages on different instruments collide on one directory
+       bucket or one reused handle, and hazard checks by instrument miss it.
+     - serious
+     - Messages run one at a time through the book engine. Inside the map and
+       the level index, hazards are checked by RAM address and pending writes
+       are forwarded.
+     - ``unit/order_map::random_hazards``,
+       ``unit/level_index::same_bucket_and_word``, ``unit/book::test_random``,
+       ``top::CancelFilledTest``
+   * - Window, band and tick checked at the session stage against a base the
+       book engine has just changed.
+     - serious
+     - Every instrument-state check is made at the book engine's entry.
+     - ``unit/book::test_recenter_edges``, ``unit/book::test_states_and_rejects``
+   * - A level ends on a stale next link while an iceberg refresh appends
+       behind the tail.
+     - serious
+     - A level ends only when the consumed handle equals the working tail.
+       Icebergs are not built.
+     - ``unit/book::test_sweep``. The linked-list proof is not written yet.
+   * - Uncross fills trip the dynamic band and the instrument never reopens.
+     - serious
+     - Uncross fills skip the band check. Not built.
+     - not built
+   * - Work in idle cycles makes map fullness and handle numbers depend on
+       timing.
+     - serious
+     - One map kick request per book request, handles and levels allocated
+       bump-first then FIFO, map positions written only by the map.
+     - ``top::DeterminismTest``, ``unit/order_map::near_full``,
+       ``unit/order_store::reuse_order``
+   * - Every port declared dead after reset, and a re-enabled port with an old
+       watermark slips messages in behind later ones.
+     - serious
+     - Ports start down and join through a sequenced port-up event, and stamps
+       at or below the join time are dropped.
+     - ``top::ResetTest``, ``top::RejoinTest``, ``unit/ingress::port_states``,
+       ``unit/sequencer::reset_mid_traffic``
+   * - A long sweep overflows an egress queue before the disconnect is
+       sequenced, and numbers given at dequeue hide the loss.
+     - serious
+     - Numbers given at enqueue, the session shut at the high-water mark with a
+       reserved disconnected report, one report for a self-match fill.
+     - ``unit/egress::high_water_burst``, ``top::SlowConsumerTest``
+   * - A band breach in the reduced build rests a crossed remainder, and a halt
+       inside an interruption resumes crossed.
+     - serious
+     - Remainders stopped by the band are cancelled, halts remember their
+       phase, and until the auction is built an order that would cross in a
+       call phase is rejected.
+     - ``unit/book::test_dynamic_band``, ``unit/book::test_states_and_rejects``,
+       the no-crossed-book check of the reference model in every ``top`` test
+   * - Storage counted for the books only.
+     - serious
+     - The target applies to the state that sizes a partition, and buffers and
+       the grand total are reported beside it.
+     - ``make synth`` storage report
+   * - An FOK pass over orders plus 4-cycle fills costs 5 cycles a fill.
+     - serious
+     - The pass reads level totals unless STP applies. FOK is not built.
+     - not built
+   * - The journal needs 5 beats a fill.
+     - serious
+     - Market data is left out of the journal and a fill is one 4-beat trade
+       record.
+     - ``unit/report::throughput_and_latency``, ``unit/journal::full_rate``
+   * - An iceberg takes two handles.
+     - serious
+     - Kept. The specification says an iceberg counts as two orders.
+     - not built
+   * - A directory whose entries never move rejects levels before the pool is
+       full.
+     - minor
+     - Bounded cuckoo kicks and an 8-entry stash.
+     - ``unit/level_index::pool_fill``, ``unit/level_index::directory_stress``
+   * - A full structure found after fills gives fills and a reject.
+     - minor
+     - The remainder is cancelled with the reason and the fills stand.
+     - ``unit/book::test_resource_full``
+   * - A message stamped far ahead holds its port forever.
+     - minor
+     - Ingress drops stamps more than ``FUTURE_BOUND`` ahead.
+     - ``unit/ingress::future_bound_edges``
+   * - A filtered mass cancel reads every order of the session.
+     - minor
+     - It walks the ownership bitmap with a lower bound, so skipped orders
+       cost one find each.
+     - ``unit/book::test_mass_cancel``
+   * - Bid volume at or above a price is not known in one ascending pass.
+     - minor
+     - Two passes or a running total. Not built.
+     - not built
+
+Second reading
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The band reference follows the fills of one message, so an FOK can
+       stop half filled and a sweep can walk the band upwards.
+     - serious
+     - The reference is the last trade price as it stood when the message
+       started, and it moves only when the message completes.
+     - ``unit/book::test_dynamic_band`` (asks 4 and 8 ticks above a reference
+       with a band of 5: the second is refused)
+   * - A slow consumer whose session has cancel-on-disconnect off keeps its
+       orders in the book.
+     - serious
+     - A slow-consumer disconnect always cancels the session's orders. The
+       option applies only to port death and software disable.
+     - ``unit/session::session_events``, ``top::SlowConsumerTest``
+   * - An iceberg with a tiny peak blocks the engine for a very long time.
+     - serious
+     - A new or replaced iceberg with a zero peak, or a total above its peak
+       shifted left by the instrument's ratio shift, is rejected. Not built.
+     - not built
+   * - The iceberg extension needs 64 bits in a 51-bit body.
+     - serious
+     - The peak is split over 19 bits of the extension's body and 13 bits of
+       its previous link, which the extension does not need. Not built.
+     - not built
+
+Test plan for features not built
+--------------------------------
+
+These cases go in with the features that need them:
+
+* an FOK for exactly the available quantity spread over several levels,
+  with a band that the second level would break if the reference moved,
+* a market order sweeping the whole window on a thin book,
+* self-trade prevention meeting an iceberg's hidden refresh,
+* a cancel-replace racing a fill of the same order,
+* an iceberg whose total is exactly ``peak << shift`` and one above it, and a
+  peak above 2^19 so that the split peak is read back whole,
+* a volatility interruption whose uncross price lies outside the old band,
+  followed by continuous trading,
+* a halt during a volatility interruption and its resume.
