@@ -48,14 +48,15 @@ module ame_sequencer_formal
     end
   end
 
-  logic        pop       [NumPorts];
-  port_state_e port_state[NumPorts];
-  ts_t         join_ts   [NumPorts];
-  logic        flush     [NumPorts];
-  logic        cmd_ready;
-  logic        out_valid;
-  seq_item_t   out_item;
-  logic        released;
+  logic              pop          [NumPorts];
+  port_state_e       port_state   [NumPorts];
+  ts_t               join_ts      [NumPorts];
+  logic              flush        [NumPorts];
+  logic        [7:0] port_enabled;
+  logic              cmd_ready;
+  logic              out_valid;
+  seq_item_t         out_item;
+  logic              released;
 
   ame_sequencer u_sequencer (
       .clk_i              (clk_i),
@@ -73,6 +74,7 @@ module ame_sequencer_formal
       .flush_o            (flush),
       .port_enable_write_i(port_enable_write_i),
       .port_enable_data_i (port_enable_data_i),
+      .port_enabled_o     (port_enabled),
       .session_cfg_i      (session_cfg_i),
       .cmd_valid_i        (cmd_valid_i),
       .cmd_ready_o        (cmd_ready),

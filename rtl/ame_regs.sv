@@ -33,9 +33,10 @@ module ame_regs
     output logic                pslverr_o,
 
     // Status
-    input logic        init_done_i,
-    input logic        journal_stall_i,
-    input port_state_e port_state_i   [NumPorts],
+    input logic                       init_done_i,
+    input logic                       journal_stall_i,
+    input port_state_e                port_state_i   [NumPorts],
+    input logic        [NumPorts-1:0] port_enabled_i,
 
     // Configuration
     output logic                port_enable_write_o,
@@ -136,7 +137,6 @@ module ame_regs
   logic                         cmd_code_ok;
   logic                         cmd_push;
   logic                         cmd_push_ready;
-  logic         [          7:0] port_enabled;
   logic         [          7:0] port_live;
   logic         [          7:0] port_dead;
   command_t                     cmd_new;
@@ -160,9 +160,8 @@ module ame_regs
   end
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_port_status
-    assign port_enabled[p] = port_state_i[p] == PORT_JOINING || port_state_i[p] == PORT_LIVE;
-    assign port_live[p]    = port_state_i[p] == PORT_LIVE;
-    assign port_dead[p]    = port_state_i[p] == PORT_DEAD;
+    assign port_live[p] = port_state_i[p] == PORT_LIVE;
+    assign port_dead[p] = port_state_i[p] == PORT_DEAD;
   end
 
   // Address decode
@@ -196,7 +195,7 @@ module ame_regs
           decode_read_only = 1'b1;
           decode_data      = {8'd0, port_dead, port_live, 6'd0, journal_stall_i, init_done_i};
         end
-        AddrPortEnable:    decode_data = {24'd0, port_enabled};
+        AddrPortEnable:    decode_data = 32'(port_enabled_i);
         AddrSilenceLo:     decode_data = silence_lo_q;
         AddrSilenceHi:     decode_data = silence_hi_q;
         AddrFutureLo:      decode_data = future_lo_q;

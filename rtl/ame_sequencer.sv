@@ -27,15 +27,16 @@ module ame_sequencer
     output logic        flush_o     [NumPorts],
 
     // Configuration and requests
-    input  logic               port_enable_write_i,
-    input  logic         [7:0] port_enable_data_i,
-    input  session_cfg_t       session_cfg_i      [NumPorts],
-    input  logic               cmd_valid_i,
-    output logic               cmd_ready_o,
-    input  command_t           cmd_i,
-    input  logic               slow_consumer_i    [NumPorts],
-    input  logic               journal_stall_i,
-    input  logic               hold_i,
+    input  logic                        port_enable_write_i,
+    input  logic         [         7:0] port_enable_data_i,
+    output logic         [NumPorts-1:0] port_enabled_o,
+    input  session_cfg_t                session_cfg_i      [NumPorts],
+    input  logic                        cmd_valid_i,
+    output logic                        cmd_ready_o,
+    input  command_t                    cmd_i,
+    input  logic                        slow_consumer_i    [NumPorts],
+    input  logic                        journal_stall_i,
+    input  logic                        hold_i,
 
     // Sequenced output
     output logic      out_valid_o,
@@ -123,36 +124,26 @@ module ame_sequencer
   );
 
   // Release stage signals, used by the port states below
-  logic                  act;
-  src_mask_t             win_q;
-  logic                  act_event;
-  logic      [PortW-1:0] win_port;
-  rank_t                 released_rank;
+  logic                    act;
+  src_mask_t               win_q;
+  logic                    act_event;
+  logic        [PortW-1:0] win_port;
+  rank_t                   released_rank;
+  port_state_e             state_q       [NumPorts];
 
   assign act_event = act && win_q[EventSrc];
-
-  port_state_e state_q[NumPorts];
-
-  // Port enable writes. A port changes state when its event enters the
-  // queue, so the state seen by a write also counts requests still waiting.
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      logic enabled_like;
-      logic disabled_like;
-      enabled_like  = ((state_q[p] == PORT_JOINING) || (state_q[p] == PORT_LIVE)
-                       || up_pending[p]) && !down_pending[p];
-      disabled_like = ((state_q[p] == PORT_DOWN) || (state_q[p] == PORT_DEAD)) && !up_pending[p];
-      up_request[p] = port_enable_write_i && port_enable_data_i[p] && disabled_like;
-      down_request[p] = port_enable_write_i && !port_enable_data_i[p] && enabled_like;
-    end
-  end
 
   // Silence check, one port per cycle: add the bound in two halves, then
   // compare with the sampled time. Each stage holds a different port, so the
   // low sum and the overflow flag are carried along until they are used.
+  // The bound is sampled with the watermark and travels with it, because a
+  // bound written while a port is in flight would otherwise meet a sum taken
+  // with the old one (watermark plus zero) and kill a healthy port.
   logic [PortW-1:0] silence_port_q;
-  logic             bound_set_q;
   logic [      4:1] silence_valid_q;
+  logic [      4:1] silence_set_q;
+  ts_t              silence_bound_q;
+  logic [HalfW-1:0] silence_bound_high_q;
   logic [PortW-1:0] silence_at_q            [4:1];
   ts_t              silence_time_q          [3:1];
   ts_t              silence_mark_q          [2:1];
@@ -174,20 +165,20 @@ module ame_sequencer
   assign silence_start = (state_q[silence_port_q] == PORT_LIVE)
                        && !head_valid_i[silence_port_q] && !down_pending[silence_port_q];
   assign silence_low_sum = {1'b0, silence_mark_q[1][HalfW-1:0]}
-                         + {1'b0, silence_bound_i[HalfW-1:0]};
+                         + {1'b0, silence_bound_q[HalfW-1:0]};
   assign silence_high_sum = {1'b0, silence_mark_q[2][63:HalfW]}
-                          + {1'b0, silence_bound_i[63:HalfW]}
+                          + {1'b0, silence_bound_high_q}
                           + {{HalfW{1'b0}}, silence_carry_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       silence_port_q  <= '0;
       silence_valid_q <= '0;
-      bound_set_q     <= 1'b0;
+      silence_set_q   <= '0;
     end else begin
       silence_port_q  <= silence_port_q + PortW'(1);
       silence_valid_q <= {silence_valid_q[3:1], silence_start};
-      bound_set_q     <= silence_bound_i != '0;
+      silence_set_q   <= {silence_set_q[3:1], silence_bound_i != '0};
     end
   end
 
@@ -195,12 +186,14 @@ module ame_sequencer
     silence_at_q[1]   <= silence_port_q;
     silence_time_q[1] <= time_i;
     silence_mark_q[1] <= watermark_i[silence_port_q];
+    silence_bound_q   <= silence_bound_i;
     for (int s = 2; s <= 4; s++) begin
       silence_at_q[s] <= silence_at_q[s-1];
     end
     silence_time_q[2]                    <= silence_time_q[1];
     silence_time_q[3]                    <= silence_time_q[2];
     silence_mark_q[2]                    <= silence_mark_q[1];
+    silence_bound_high_q                 <= silence_bound_q[63:HalfW];
 
     {silence_carry_q, silence_low_q}     <= silence_low_sum;
     {silence_overflow_q, silence_high_q} <= silence_high_sum;
@@ -214,10 +207,30 @@ module ame_sequencer
   end
 
   assign dying_port = silence_at_q[4];
-  assign dying = silence_valid_q[4] && bound_set_q && !silence_overflow_late_q
+  assign dying = silence_valid_q[4] && silence_set_q[4] && !silence_overflow_late_q
                && (silence_high_gt_q || (silence_high_eq_q && silence_low_gt_q))
                && (state_q[dying_port] == PORT_LIVE) && !head_valid_i[dying_port]
                && !down_pending[dying_port];
+
+  // Port enable writes. A port changes state only when its event enters the
+  // queue, so a write also counts the requests still waiting and a death in
+  // the same cycle. The enabled view given to the registers follows a write
+  // at once, before the event has been taken.
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      logic dies;
+      logic enabled_like;
+      logic disabled_like;
+      dies = dying && (dying_port == PortW'(p));
+      enabled_like = ((((state_q[p] == PORT_JOINING) || (state_q[p] == PORT_LIVE)) && !dies)
+                      || up_pending[p]) && !down_pending[p];
+      disabled_like = ((state_q[p] == PORT_DOWN) || (state_q[p] == PORT_DEAD) || dies)
+                    && !up_pending[p];
+      up_request[p] = port_enable_write_i && port_enable_data_i[p] && disabled_like;
+      down_request[p] = port_enable_write_i && !port_enable_data_i[p] && enabled_like;
+      port_enabled_o[p] = (enabled_like || up_request[p]) && !down_request[p];
+    end
+  end
 
   // Port states
   ts_t              join_ts_q  [NumPorts];

@@ -196,6 +196,7 @@ module ame_top
   logic         init_done;
   logic         port_enable_write;
   logic [7:0]   port_enable_data;
+  logic [7:0]   port_enabled;
   ts_t          silence_bound;
   ts_t          future_bound;
   ts_t          tick_interval;
@@ -272,6 +273,7 @@ module ame_top
     .init_done_i        (init_done),
     .journal_stall_i    (journal_stalled),
     .port_state_i       (port_state),
+    .port_enabled_i     (port_enabled),
     .port_enable_write_o(port_enable_write),
     .port_enable_data_o (port_enable_data),
     .silence_bound_o    (silence_bound),
@@ -332,6 +334,7 @@ module ame_top
     .flush_o            (port_flush),
     .port_enable_write_i(port_enable_write),
     .port_enable_data_i (port_enable_data),
+    .port_enabled_o     (port_enabled),
     .session_cfg_i      (session_cfg),
     .cmd_valid_i        (cmd_valid),
     .cmd_ready_o        (cmd_ready),

@@ -101,6 +101,7 @@ def drive_idle(dut):
     dut.init_done_i.value = 0
     dut.journal_stall_i.value = 0
     dut.port_state_i.value = 0
+    dut.port_enabled_i.value = 0
     dut.cmd_ready_i.value = 0
     dut.ingress_drop_i.value = 0
     dut.egress_drop_i.value = 0
@@ -304,7 +305,7 @@ async def count_pulses(dut, signal, result):
 
 @cocotb.test()
 async def port_enable_and_status(dut):
-    """PORT_ENABLE writes give one pulse each, reads and STATUS follow the port states."""
+    """PORT_ENABLE writes give one pulse each, reads follow the sequencer's enabled view, STATUS the states."""
     bench = await setup(dut)
     rng = ame_tb.rng("port-enable")
     pulses = []
@@ -325,13 +326,16 @@ async def port_enable_and_status(dut):
     assert pulses == written, f"pulses {pulses}, writes {written}"
 
     for _ in range(40):
+        # The enabled view also counts requests not yet queued, so it is
+        # drawn apart from the states
         states = [rng.randrange(5) for _ in range(NUM_PORTS)]
+        enabled = rng.getrandbits(NUM_PORTS)
         init_done = rng.getrandbits(1)
         stall = rng.getrandbits(1)
         dut.port_state_i.value = pack_states(states)
+        dut.port_enabled_i.value = enabled
         dut.init_done_i.value = init_done
         dut.journal_stall_i.value = stall
-        enabled = sum(1 << p for p, s in enumerate(states) if s in (PORT_JOINING, PORT_LIVE))
         live = sum(1 << p for p, s in enumerate(states) if s == PORT_LIVE)
         dead = sum(1 << p for p, s in enumerate(states) if s == PORT_DEAD)
         assert await bench.read(PORT_ENABLE) == enabled

@@ -103,6 +103,8 @@ class Harness:
         self.tick_interval = 0
         self.silence_bound = 0
         self.time_log = []
+        self.enabled_log = []
+        self.before_drive = None
 
     def drive_defaults(self):
         dut = self.dut
@@ -134,6 +136,8 @@ class Harness:
     async def cycle(self):
         dut = self.dut
         await FallingEdge(dut.clk_i)
+        if self.before_drive is not None:
+            self.before_drive()
         self.cycles += 1
         self.time += self.rng.choice(self.time_steps)
         self.time_log.append(self.time)
@@ -180,6 +184,7 @@ class Harness:
         await ReadOnly()
 
         # Outputs that act at the coming edge
+        self.enabled_log.append(int(dut.port_enabled_o.value))
         if int(dut.out_valid_o.value) and int(dut.out_ready_i.value):
             self.released.append(Released(int(dut.out_o.value)))
         if self.command_driven is not None and int(dut.cmd_ready_o.value):
@@ -577,3 +582,117 @@ async def reset_mid_traffic(dut):
     await run_streams(h2, streams, h2.time + 3000)
     assert h2.port_releases() == expected_order(streams)
     h2.check_common()
+
+
+def enabled_states(h):
+    return sum(1 << port.index for port in h.ports if port.state in (PORT_JOINING, PORT_LIVE))
+
+
+@cocotb.test()
+async def silence_bound_written_while_live(dut):
+    """Writing the silence bound while ports heartbeat kills nobody, a silent port dies after it."""
+    h = Harness(dut, "bound-write")
+    await h.start()
+    h.time_steps = (2, 3)
+    bound = 200
+    await h.enable_all(0b1111)
+    for port in h.ports[:4]:
+        port.auto_heartbeat = True
+
+    # Every port is in the check pipeline at some write, because the offsets vary
+    for _ in range(12):
+        h.silence_bound = bound
+        await h.run(h.rng.randint(20, 60))
+        h.silence_bound = 0
+        await h.run(h.rng.randint(1, 11))
+    h.silence_bound = bound
+    await h.run(100)
+    states = [port.state for port in h.ports[:4]]
+    assert states == [PORT_LIVE] * 4, f"states {states} after bound writes"
+    assert not h.events(EV_PORT_DEAD)
+
+    # Port 3 falls silent and dies once time passes its watermark by the bound
+    h.ports[3].auto_heartbeat = False
+    mark = h.ports[3].watermark
+    await h.run_until(lambda: h.ports[3].state == PORT_DEAD, 400, "port 3 death")
+    assert mark + bound < h.time <= mark + bound + 3 * 16, f"died at {h.time}, watermark {mark}"
+    await h.run_until(lambda: h.events(EV_PORT_DEAD), 200, "death event")
+    assert [e.session for e in h.events(EV_PORT_DEAD)] == [3]
+    assert [port.state for port in h.ports[:3]] == [PORT_LIVE] * 3
+    h.check_common()
+
+
+@cocotb.test()
+async def enable_view_follows_writes(dut):
+    """The PORT_ENABLE view shows a write at once, during initialisation too, and join stamps keep the queue time."""
+    h = Harness(dut, "enable-view")
+    h.init_done = 0
+    await h.start()
+    await h.run(5)
+    for port in h.ports:
+        port.auto_heartbeat = True
+
+    # Ports 0 and 2 join before init_done
+    h.write_enable(0b0101)
+    first = len(h.enabled_log)
+    written_at = h.time
+    await h.run(1)
+    assert h.enabled_log[-1] == 0b0101, f"view {h.enabled_log[-1]:#x} in the write cycle"
+    await h.run_until(lambda: h.ports[0].state == PORT_JOINING and h.ports[2].state == PORT_JOINING,
+                      20, "joining")
+    joined_by = h.time
+    await h.run(30)
+    assert set(h.enabled_log[first:]) == {0b0101}
+    for p in (0, 2):
+        assert written_at < h.ports[p].join_ts < joined_by, f"port {p} join stamp {h.ports[p].join_ts}"
+    assert h.ports[0].join_ts <= h.ports[2].join_ts
+
+    # Port 2 leaves while still joining, port 1 joins
+    h.write_enable(0b0011)
+    first = len(h.enabled_log)
+    await h.run(30)
+    assert set(h.enabled_log[first:]) == {0b0011}
+    assert [port.state for port in h.ports[:3]] == [PORT_JOINING, PORT_JOINING, PORT_LEAVING]
+    assert not h.released
+
+    # After init the events are released in queue order and the view holds
+    h.init_done = 1
+    first = len(h.enabled_log)
+    await h.run_until(lambda: len(h.events()) == 4, 400, "port events")
+    await h.run(10)
+    assert set(h.enabled_log[first:]) == {0b0011}
+    events = [(e.code, e.session) for e in h.events()]
+    assert events[:2] == [(EV_PORT_UP, 0), (EV_PORT_UP, 2)], events
+    assert sorted(events[2:]) == [(EV_PORT_UP, 1), (EV_PORT_DOWN, 2)], events
+    ups = {e.session: e.timestamp for e in h.events(EV_PORT_UP)}
+    assert ups[0] == h.ports[0].join_ts and ups[1] == h.ports[1].join_ts
+    assert [port.state for port in h.ports[:3]] == [PORT_LIVE, PORT_LIVE, PORT_DOWN]
+    assert enabled_states(h) == 0b0011
+    h.check_common()
+
+
+@cocotb.test()
+async def enable_write_in_death_cycle(dut):
+    """A write of 1 in the cycle a port dies queues the death, then a port-up."""
+    h = Harness(dut, "death-write")
+    await h.start()
+    h.time_steps = (2, 3)
+    h.silence_bound = 100
+    await h.enable_all(0b11)
+    h.ports[0].auto_heartbeat = True
+    death_cycles = []
+
+    # Drive the write in the death cycle itself, seen before the inputs are set
+    def write_on_death():
+        if not death_cycles and int(dut.dying.value) and int(dut.dying_port.value) == 1:
+            death_cycles.append(h.cycles)
+            h.write_enable(0b11)
+
+    h.before_drive = write_on_death
+    await h.run_until(lambda: death_cycles, 400, "port 1 death")
+    h.before_drive = None
+    assert h.enabled_log[-1] == 0b11, f"view {h.enabled_log[-1]:#x} in the death cycle"
+    await h.run_until(lambda: h.ports[1].state == PORT_LIVE, 400, "port 1 back")
+    codes = [(e.code, e.session) for e in h.events() if e.session == 1]
+    assert codes[-2:] == [(EV_PORT_DEAD, 1), (EV_PORT_UP, 1)], codes
+    h.check_common()
