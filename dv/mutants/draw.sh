@@ -47,9 +47,20 @@ OPERATORS = [
     (r"!(?!=)", ""), (r"~", ""),
 ]
 
+# Units whose tests live under another name
+TEST_FOLDER = {
+    "match": "book", "match_chan": "book", "match_entry": "book", "match_sweep": "book",
+    "match_unlink": "book", "trading_ctrl": "book", "level_dir": "level_index",
+    "level_pool": "level_index", "seq_event_queue": "sequencer", "seq_tick": "sequencer",
+    "ram_sp": "ram", "reset_sync": "top",
+}
+
 def unit_test(path):
     # The unit folder of the same name, or the longest one that prefixes it
     unit = Path(path).stem.removeprefix("ame_")
+    unit = TEST_FOLDER.get(unit, unit)
+    if unit == "top":
+        return "dv/top"
     folders = [f for f in Path("dv/unit").glob("*") if f.is_dir() and unit.startswith(f.name)]
     if not folders:
         return "dv/top"

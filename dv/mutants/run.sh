@@ -21,9 +21,9 @@ rows=$(awk -F'\t' 'NR > 1' "$table")
 mkdir -p build/mutants
 summary=build/mutants/results.tsv
 printf 'id\tresult\n' > "$summary"
-killed=0 survived=0 errors=0
+killed=0 survived=0 waived=0 errors=0
 
-while IFS=$'\t' read -r id file line old new test; do
+while IFS=$'\t' read -r id file line old new test waiver; do
   if [ "$#" -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then
     continue
   fi
@@ -57,14 +57,19 @@ PY
     elif grep -q -E "^E +AssertionError: (build of .* failed|missing source)" "$work/pytest.log"; then
       result="build error"
     elif [ "$status" -eq 124 ]; then
-      result="killed (wall limit)"
+      result="wall-clock time-out"
     else
       result=killed
     fi
   fi
 
+  # A survivor counts as waived only with a written reason in the table
+  if [ "$result" = survived ] && [ -n "${waiver:-}" ]; then
+    result="survived, waived: $waiver"
+  fi
   case $result in
-    killed*) killed=$((killed + 1)) ;;
+    killed) killed=$((killed + 1)) ;;
+    "survived, waived"*) waived=$((waived + 1)) ;;
     survived) survived=$((survived + 1)) ;;
     *) errors=$((errors + 1)) ;;
   esac
@@ -72,5 +77,7 @@ PY
   printf '%-6s %-20s %s:%s\n' "$id" "$result" "$file" "$line"
 done <<< "$rows"
 
-echo "mutants: $killed killed, $survived survived, $errors build errors or stale rows"
+echo "mutants: $killed killed, $survived survived, $waived waived, $errors not run to a verdict"
 [ "$killed" -gt 0 ] || [ "$survived" -gt 0 ] || { echo "mutants: none ran" >&2; exit 1; }
+[ "$waived" -le 2 ] || { echo "mutants: more than two waivers" >&2; exit 1; }
+[ "$survived" -eq 0 ] && [ "$errors" -eq 0 ]
