@@ -19,7 +19,8 @@ mapfile -t units < <(ls rtl/ame_*.sv | grep -v -e '_pkg\.sv$')
 
 candidates() {
   grep -n -H -E '(==|!=| < | > |&&|\|\||[^&]&[^&]|[^|]\|[^|]|!|~|1'"'"'b[01]|'"'"'\(1\)|'"'"'d1)' "${units[@]}" |
-    grep -v -E ':[0-9]+:\s*(//|`AME_|`include|localparam|parameter|import)' |
+    grep -v -E ':[0-9]+:\s*(//|`AME_|`include|localparam|parameter|import|for \()' |
+    grep -v -E '\bassert\b|\bassume\b|\bcover\b|\$' |
     grep -v -P '\t' || true
 }
 
