@@ -159,6 +159,9 @@ module ame_match
   logic              entry_step;
   reason_e           entry_reason;
   logic              entry_match;
+  logic              entry_call_cross;
+  logic              call_cross_q;
+  logic              call_cross_d;
   logic              entry_breach;
   logic       [33:0] band_low;
   logic       [33:0] band_high;
@@ -344,6 +347,7 @@ module ame_match
       .level_price_i(level_price_q),
       .reason_o     (entry_reason),
       .match_o      (entry_match),
+      .call_cross_o (entry_call_cross),
       .breach_o     (entry_breach),
       .band_low_o   (band_low),
       .band_high_o  (band_high)
@@ -521,6 +525,7 @@ module ame_match
     irec_d            = irec_q;
     reason_d          = reason_q;
     match_d           = match_q;
+    call_cross_d      = call_cross_q;
     breach_d          = breach_q;
     remaining_d       = remaining_q;
     handle_valid_d    = handle_valid_q;
@@ -676,10 +681,11 @@ module ame_match
       end
 
       S_CHECK2: begin
-        reason_d = entry_reason;
-        match_d  = entry_match;
-        breach_d = entry_breach;
-        state_d  = S_CHECK3;
+        reason_d     = entry_reason;
+        match_d      = entry_match;
+        call_cross_d = entry_call_cross;
+        breach_d     = entry_breach;
+        state_d      = S_CHECK3;
       end
 
       S_CHECK3: begin
@@ -696,6 +702,10 @@ module ame_match
             state_d = S_REJECT;
           end else if (map_rsp[0].status == MAP_OK) begin
             reason_d = RSN_DUPLICATE_ID;
+            state_d  = S_REJECT;
+          end else if (call_cross_q) begin
+            // Until the auction can uncross it, no book may cross in a call phase
+            reason_d = RSN_CALL_PHASE;
             state_d  = S_REJECT;
           end else begin
             state_d = S_ACCEPT;
@@ -999,6 +1009,7 @@ module ame_match
     irec_q         <= irec_d;
     reason_q       <= reason_d;
     match_q        <= match_d;
+    call_cross_q   <= call_cross_d;
     breach_q       <= breach_d;
     remaining_q    <= remaining_d;
     handle_valid_q <= handle_valid_d;

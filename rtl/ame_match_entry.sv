@@ -24,6 +24,7 @@ module ame_match_entry
 
     output reason_e        reason_o,
     output logic           match_o,
+    output logic           call_cross_o,
     output logic           breach_o,
     output logic    [33:0] band_low_o,
     output logic    [33:0] band_high_o
@@ -95,6 +96,7 @@ module ame_match_entry
   end
 
   assign match_o = continuous_q && cross_q;
+  assign call_cross_o = !continuous_q && cross_q;
   assign breach_o = dynamic_on_q && ($signed(
       level_price_q
   ) < $signed(

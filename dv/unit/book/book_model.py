@@ -23,6 +23,7 @@ RSN_SEQ_GAP, RSN_THROTTLED = 4, 5
 RSN_NOT_SUPPORTED = 9
 RSN_INSTR_STATE, RSN_TICK, RSN_STATIC_BAND, RSN_MAX_QTY, RSN_WINDOW = 16, 17, 18, 19, 20
 RSN_DUPLICATE_ID, RSN_UNKNOWN_ORDER = 21, 22
+RSN_CALL_PHASE = 25
 RSN_RECENTER_REFUSED, RSN_BAD_COMMAND = 26, 27
 RSN_USER_CANCEL = 32
 RSN_MAP_FULL, RSN_LEVEL_FULL, RSN_LEVEL_TOTAL, RSN_STORE_FULL = 36, 37, 38, 39
@@ -185,6 +186,10 @@ class BookModel:
             return RSN_WINDOW
         if (port, msg.clordid) in self.map:
             return RSN_DUPLICATE_ID
+        if rec.state != CONTINUOUS:
+            best = self.best(msg.instrument, SELL if msg.side == BUY else BUY)
+            if best is not None and (best <= price if msg.side == BUY else best >= price):
+                return RSN_CALL_PHASE
         return RSN_NONE
 
     def new_order(self, msg, port, out):

@@ -131,7 +131,7 @@ async def test_states_and_rejects(dut):
         e(CMD_INSTR_STATE, instrument=9, arg=STATE_CLOSE),
         e(CMD_INSTR_STATE, instrument=9, arg=STATE_PREOPEN),
         s.new(0, 9, BUY, 100, 5),
-        s.new(1, 9, SELL, 95, 3),                               # rests crossed in preopen
+        s.new(1, 9, SELL, 95, 3),                               # would cross in preopen
         e(CMD_INSTR_STATE, instrument=9, arg=STATE_HALT),
         s.new(0, 9, BUY, 100, 5),
         e(CMD_INSTR_STATE, instrument=9, arg=STATE_RESUME),     # back to preopen
