@@ -343,8 +343,12 @@ class Book:
         # Remainder
         if order.open == 0:
             return
-        if breached:
-            outcomes.append(Outcome(kind=Oc.CANCELLED, reason=Rsn.BAND_BREACH, session=session,
+        # The level total is 32 bits, so a remainder that would overflow it cannot rest
+        stopped = Rsn.BAND_BREACH if breached else None
+        if stopped is None and self.level_qty(msg.instrument, msg.side, msg.price) + order.open > MASK32:
+            stopped = Rsn.LEVEL_TOTAL
+        if stopped is not None:
+            outcomes.append(Outcome(kind=Oc.CANCELLED, reason=stopped, session=session,
                                     instrument=msg.instrument, side=msg.side, clordid=msg.clordid,
                                     handle_valid=int(handle is not None), handle=handle or 0, price=msg.price,
                                     quantity=order.open, leaves=0, open_fields="cancelled_aggressor"))

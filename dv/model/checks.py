@@ -4,6 +4,9 @@ from dataclasses import dataclass, field
 
 from .codes import MASK32, WIRE_NO_HANDLE, Ev, InstrState, Rsn, Rtype, Side
 
+# Cancels of an incoming order's remainder, which never rested
+REMAINDER_REASONS = (Rsn.BAND_BREACH, Rsn.LEVEL_TOTAL, Rsn.LEVEL_FULL, Rsn.MAP_FULL, Rsn.STORE_FULL)
+
 
 @dataclass
 class TrackedOrder:
@@ -81,10 +84,10 @@ class JournalInvariants:
         elif rep.rtype == Rtype.CANCELLED:
             if rep.reason == Rsn.USER_CANCEL:
                 self.responses += 1
-            if rep.reason == Rsn.BAND_BREACH:
+            if rep.reason in REMAINDER_REASONS:
                 order = self.aggressor
                 if order is None:
-                    self.fail(f"gseq {gseq}: band-breach cancel without an accepted order")
+                    self.fail(f"gseq {gseq}: remainder cancel ({rep.reason}) without an accepted order")
                     return
             else:
                 order = self.resting.get(rep.handle)

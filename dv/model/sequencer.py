@@ -76,6 +76,7 @@ class Taken:
     last_cycle: int
     time_at_first: int
     index: int = 0
+    keeps: list = None  # tkeep of every beat
 
     @property
     def payload(self):
@@ -107,6 +108,8 @@ class IngressTracker:
         beats = taken.beats
         if len(beats) != 4:
             return False, "length"
+        if taken.keeps is not None and any(keep != 0xFF for keep in taken.keeps):
+            return False, "tkeep"
         msg = taken.msg
         if msg.msg_type not in (Msg.NEW_ORDER, Msg.CANCEL, Msg.REPLACE, Msg.MASS_CANCEL, Msg.HEARTBEAT):
             return False, "type"

@@ -240,6 +240,20 @@ def test_dynamic_band_cancels_remainder():
     self_check(d.model)
 
 
+
+def test_level_total_cancels_remainder():
+    d = Driver()
+    d.up(0, 1)
+    d.open(1)
+    d.new(0, Side.BUY, 150, 0x80000000, 1)
+    outcomes = d.new(0, Side.BUY, 150, 0x7FFFFFFF, 2)
+    assert outcomes[-1].md_qty == 0xFFFFFFFF
+    outcomes = d.new(1, Side.BUY, 150, 1, 3)
+    assert outcomes[-1].reason == Rsn.LEVEL_TOTAL and outcomes[-1].quantity == 1 and outcomes[-1].md_valid == 0
+    outcomes = d.new(1, Side.BUY, 149, 1, 4)
+    assert outcomes[1].handle == 2
+    self_check(d.model)
+
 def test_commands():
     d = Driver()
     assert d.open(1, state=3)[-1].reason == Rsn.BAD_COMMAND

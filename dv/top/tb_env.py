@@ -109,6 +109,7 @@ class TimeCore:
 class Pending:
     msg: OrderMsg
     timestamp: int = None  # fixed stamp instead of the wire time
+    frame: AxiStreamFrame = None  # sent as is, outside the session numbering
 
 
 class Gateway:
@@ -142,9 +143,20 @@ class Gateway:
     def post(self, msg, timestamp=None):
         self.queue.append(Pending(msg, timestamp))
 
+    def post_frame(self, data, keep=None):
+        """Queue raw bytes, one tkeep bit a byte, for framing and stamp errors."""
+        self.queue.append(Pending(None, frame=AxiStreamFrame(bytes(data), tkeep=keep)))
+
     @property
     def busy(self):
         return bool(self.queue) or self.sending
+
+    async def send_frame(self, frame):
+        self.sent += 1
+        self.sending = True
+        await self.source.send(frame)
+        await self.source.wait()
+        self.sending = False
 
     async def send_now(self, msg, timestamp=None):
         stamp = timestamp if timestamp is not None else max(self.time.now, self.last_stamp)
@@ -170,7 +182,10 @@ class Gateway:
                 if pending.timestamp is not None and self.time.now < pending.timestamp:
                     continue
                 self.queue.popleft()
-                await self.send_now(pending.msg, pending.timestamp)
+                if pending.frame is not None:
+                    await self.send_frame(pending.frame)
+                else:
+                    await self.send_now(pending.msg, pending.timestamp)
                 idle = 0
                 gap = self.rng.randint(*self.gap)
                 if gap:
@@ -183,11 +198,13 @@ class Gateway:
 
     async def collect(self):
         while True:
-            frame = await self.monitor.recv()
+            frame = await self.monitor.recv(compact=False)
             beats = bytes_to_beats(bytes(frame.tdata)) if len(frame.tdata) % 8 == 0 else []
+            keep = list(frame.tkeep or [1] * len(frame.tdata))
+            keeps = [sum(bit << i for i, bit in enumerate(keep[8 * n:8 * n + 8])) for n in range(len(beats))]
             first = edge_of(frame.sim_time_start)
             taken = Taken(port=self.port, beats=beats, first_cycle=first, last_cycle=edge_of(frame.sim_time_end),
-                          time_at_first=self.time.at(first), index=len(self.taken))
+                          time_at_first=self.time.at(first), index=len(self.taken), keeps=keeps)
             self.taken.append(taken)
             if self.trace and len(beats) == 4:
                 self.trace.write(first, f"in{self.port} {taken.msg}")
@@ -446,7 +463,7 @@ class Scoreboard:
             down_edges = [edge for edge, up in writes if not up]
             close_edges = down_edges + [edge if edge is not None else env.time.edge_of_time(stamp)
                                         for edge, stamp in closes[port]]
-            tracker = IngressTracker(port)
+            tracker = IngressTracker(port, future_bound=env.future_bound)
             queue = list(released[port])
             for taken in gateway.taken:
                 joins = [i for i, edge in enumerate(up_edges) if edge <= taken.first_cycle]
@@ -579,6 +596,7 @@ class Env:
         self.scoreboard = Scoreboard(self, features, self.log)
         self.silence_bound = 0
         self.tick_interval = 0
+        self.future_bound = 0
         self.drops_expected = [0] * NUM_PORTS
         self.segment = Segment()
         if trace_path:
@@ -605,6 +623,7 @@ class Env:
             port.clear()
         self.silence_bound = 0
         self.tick_interval = 0
+        self.future_bound = 0
         self.segment = Segment()
 
     def watermark_before(self, port, stamp):

@@ -13,12 +13,15 @@ from common import ame_sim  # noqa: E402
 TESTS = ["SmokeTest", "CancelFilledTest", "RandomTest", "EqualStampTest", "DeathTest", "RejoinTest",
          "SlowConsumerTest", "OutputBackpressureTest", "DeterminismTest", "ResetTest", "PerfTest"]
 REDUCED_TESTS = ["SmokeTest", "RandomTest"]
+CHECK_TESTS = ["IngressErrorTest", "RegisterTest", "SessionRulesTest", "InstrumentRulesTest", "CallPhaseTest",
+               "LevelTotalTest", "GlobalHaltTest", "IcebergBuildTest", "LongRandomTest"]
+REDUCED_CHECK_TESTS = ["RegisterTest", "IcebergBuildTest"]
 BUILDS = {"default": ("ame_default.f", {}, "1111"), "reduced": ("ame_reduced.f", {"AME_REDUCED": 1}, "0000")}
 
 
-def run(build, test):
+def run(build, test, module="tb_top"):
     file_list, defines, features = BUILDS[build]
-    ame_sim.run("tb_top", "ame_top", ame_sim.file_list(file_list), defines=defines, name=f"top_{build}",
+    ame_sim.run(module, "ame_top", ame_sim.file_list(file_list), defines=defines, name=f"top_{build}",
                 testcase=test, max_cycles=400_000, expect_tests=1, share_build=True,
                 extra_env={"AME_FEATURES": features, "AME_BUILD": str(ame_sim.BUILD)})
 
@@ -33,3 +36,15 @@ def test_default(test):
 @pytest.mark.parametrize("test", REDUCED_TESTS)
 def test_reduced(test):
     run("reduced", test)
+
+
+@pytest.mark.xdist_group("top_default")
+@pytest.mark.parametrize("test", CHECK_TESTS)
+def test_default_checks(test):
+    run("default", test, "tb_top_errors")
+
+
+@pytest.mark.xdist_group("top_reduced")
+@pytest.mark.parametrize("test", REDUCED_CHECK_TESTS)
+def test_reduced_checks(test):
+    run("reduced", test, "tb_top_errors")
