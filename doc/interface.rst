@@ -195,8 +195,9 @@ Ingress drops a message and counts it in ``DROP_COUNT[N]`` when:
 * ``FUTURE_BOUND`` is not zero and the timestamp is more than
   ``FUTURE_BOUND`` above ``time_i`` in the cycle its first beat is taken.
 
-The watermark of a port is the largest timestamp it has accepted, from data or
-from a heartbeat. A heartbeat moves the watermark and is not buffered. A
+These checks apply to heartbeats as well, so a heartbeat stamped below the
+watermark is dropped and counted. The watermark of a port is the largest
+timestamp it has accepted, from data or from a heartbeat. A heartbeat moves the watermark and is not buffered. A
 message dropped at ingress never reaches the sequencer, gets no sequence
 number and no report, because its session and timestamp cannot be trusted.
 
@@ -485,7 +486,13 @@ price. After reset every instrument is closed with all of these zero.
      - halted
      - the remembered state
 
-A command that is not allowed is rejected with ``BAD_COMMAND``. Until the
+A command that is not allowed is rejected with ``BAD_COMMAND``, and so is any
+instrument command naming an instrument above 63. A recenter is allowed only
+in the closed, pre-open and halted states and only to a base that is a
+multiple of 64, and otherwise it is rejected with ``BAD_COMMAND``. The
+instrument kill command is rejected with ``BAD_COMMAND`` in this release.
+Argument bits outside the fields listed for a command are ignored. A rejected
+command is reported in the journal only, because it belongs to no session. Until the
 auction is built, a book must never cross in a call phase either, so in
 pre-open and volatility interruption a new order that would cross the best
 opposite level is rejected with ``CALL_PHASE`` and opening never finds a
@@ -532,7 +539,9 @@ cannot walk the band along with it. In this release the remainder of an order
 stopped by the band is cancelled (``BAND_BREACH``) and the state does not
 change. The volatility interruption follows with the auction.
 
-The remainder then rests at the tail of its price level. Resting needs a
+The remainder then rests at the tail of its price level. A cancel of a
+remainder, for any reason, carries the order's own client order ID, its
+handle from the accept report, its limit price and the cancelled quantity. Resting needs a
 handle, an order-ID map entry, a level and room in the level total. When one
 is missing the remainder is cancelled with ``STORE_FULL``, ``MAP_FULL``,
 ``LEVEL_FULL`` or ``LEVEL_TOTAL`` and the fills already made stand, so the
@@ -550,7 +559,9 @@ instrument and by side when the flags are set, in ascending handle order, and
 then reports the number cancelled. The same mass cancel runs without filters
 when a session is shut for a slow consumer or killed by software, and when
 its port dies or is disabled and its configuration has
-``cancel_on_disconnect`` set. The engine cancels at most one order every four
+``cancel_on_disconnect`` set. Its cancels carry the reason ``DISCONNECT``
+(slow consumer, port death, port disabled) or ``SESSION_KILL``, and the
+mass-cancel-done report follows them as for a message. The engine cancels at most one order every four
 cycles.
 
 Handles
@@ -883,12 +894,12 @@ sequenced command, which takes effect at its place in the sequence.
      - CMD
      - WO, sequenced
      -
-     - [7:0] code, [15:8] instrument, [23:16] session. Queues a command (8 deep).
+     - [7:0] code, [15:8] instrument, [23:16] session. Queues a command. Reads 0.
    * - 0x06c
      - CMD_LEVEL
      - RO
      - 0
-     - commands waiting
+     - commands in the command queue
    * - 0x080, 0x084
      - RELEASED
      - RO
@@ -909,6 +920,13 @@ sequenced command, which takes effect at its place in the sequence.
      - RO
      - 0
      - reports dropped for a shut session
+
+A ``CMD`` write goes into an 8-entry command queue. The sequencer takes
+commands from it into its 16-entry internal event queue as soon as there is
+room, and a command is stamped with ``time_i`` when it is taken, so up to 24
+commands can wait while the sequence is held up and ``CMD_LEVEL`` counts only
+those not yet taken. Register bits outside the listed fields read 0 and
+writes to them are ignored.
 
 Counters are 32 bits and wrap. Reading ``RELEASED`` low takes a copy of the
 high word, and reading ``RELEASED`` high returns that copy, so software reads
