@@ -15,7 +15,7 @@ MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
 
 export TMPDIR := /tmp
 
-.PHONY: venv lint test elab mutants synth pnr model formal clean
+.PHONY: venv lint test coverage elab mutants synth pnr model formal clean
 
 venv: $(VENV)/.installed
 
@@ -40,6 +40,12 @@ lint:
 
 test: venv
 	$(VENV)/bin/pytest -n $(JOBS) --dist loadgroup -p no:cacheprovider dv
+
+coverage: venv
+	rm -rf $(BUILD)/coverage/data
+	AME_COVERAGE=1 AME_BUILD=$(abspath $(BUILD)) \
+	  $(VENV)/bin/pytest -n $(JOBS) --dist loadgroup -p no:cacheprovider dv
+	AME_BUILD=$(abspath $(BUILD)) $(VENV)/bin/python dv/coverage_report.py --min 90
 
 # Elaboration fails on any latch, logic loop, undriven or multiply driven net
 elab:

@@ -521,17 +521,4 @@ package ame_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Price of a slot, given the window base
-  function automatic price_t slot_price(price_t base, slot_t slot);
-    slot_t offset;
-    offset = slot - slot_t'(base[SlotW-1:0]);
-    return base + price_t'({23'd0, offset});
-  endfunction
-
-  function automatic logic in_window(price_t base, price_t price);
-    price_t delta;
-    delta = price - base;
-    return delta >= 0 && delta < price_t'(WindowTicks);
-  endfunction
-
 endpackage

@@ -28,7 +28,10 @@ BUILD_ARGS = [
 # data file, so one merge sees the whole suite.
 COVERAGE = os.environ.get("AME_COVERAGE", "0") not in ("", "0")
 if COVERAGE:
-    BUILD_ARGS += ["--coverage-line", "--coverage-user"]
+    # The counters keep Verilator from splitting combinational blocks, so it
+    # reports loops that the normal build does not have. UNOPTFLAT only costs
+    # speed, and the normal build and lint still fail on it.
+    BUILD_ARGS += ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT"]
 SIM_BUILD = BUILD / "coverage" / "sim" if COVERAGE else BUILD / "sim"
 COVERAGE_DATA = BUILD / "coverage" / "data"
 
@@ -144,6 +147,11 @@ def run(test_module, toplevel, sources, *, parameters=None, defines=None,
         COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
         data = COVERAGE_DATA / f"{name}_{testcase or test_module}_{uuid.uuid4().hex[:12]}.dat"
         plusargs.append(f"+verilator+coverage+file+{data}")
+
+        # A purely structural file has no coverage point, so the report learns
+        # from this list that it was simulated
+        data.with_suffix(".sources").write_text("".join(f"{source}\n" for source in sources))
+
     try:
         runner.test(
             test_module=test_module,
