@@ -15,7 +15,7 @@ MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
 
 export TMPDIR := /tmp
 
-.PHONY: venv lint test coverage elab mutants synth pnr model formal clean
+.PHONY: venv lint test coverage elab mutants synth pnr formal clean
 
 venv: $(VENV)/.installed
 
@@ -73,20 +73,28 @@ elab:
 mutants: venv
 	bash dv/mutants/run.sh
 
+SYNTH_ODB = $(CURDIR)/$(BUILD)/orfs/results/asap7/arberth_me/base/1_synth.odb
+
 synth:
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(CURDIR)/$(BUILD)/orfs synth
 	$(PYTHON) syn/storage_report.py
+	ODB=$(SYNTH_ODB) SDC=$(CURDIR)/syn/constraint.sdc REPORT=$(CURDIR)/$(BUILD)/synth_timing.rpt \
+	  FLOW_HOME=$(FLOW_HOME) openroad -exit -no_init syn/synth_timing.tcl
+	@sed -n 1,2p $(BUILD)/synth_timing.rpt
 
 pnr:
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(CURDIR)/$(BUILD)/orfs
 
-model:
-	@echo "model: no target yet"; exit 1
+# Bounded proofs at small sizes; the depths are in the .sby files
+FORMAL_JOBS := $(basename $(notdir $(wildcard formal/*.sby)))
 
-formal:
-	@echo "formal: no target yet"; exit 1
+formal: $(addprefix formal-,$(FORMAL_JOBS))
+
+formal-%:
+	@mkdir -p $(BUILD)/formal
+	cd formal && sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby
 
 clean:
 	rm -rf $(BUILD)
