@@ -49,7 +49,6 @@ module ame_level_dir
   typedef entry_t [NumWays-1:0] bucket_word_t;
 
   typedef struct packed {
-    logic       valid;
     level_key_t key;
     level_id_t  level;
     hash_t      hash0;
@@ -146,6 +145,7 @@ module ame_level_dir
   bucket_word_t                  s2_bucket_q      [ NumTables];
 
   stash_entry_t                  stash_q          [StashDepth];
+  logic         [StashDepth-1:0] stash_valid_q;
   logic         [           1:0] kick_way_q;
 
   kick_state_e                   kick_state_q;
@@ -194,9 +194,9 @@ module ame_level_dir
       cmd_hash[t] = hash_of(1'(t), cmd_key_i);
     end
     for (int i = 0; i < StashDepth; i++) begin
-      cmd_stash_hit[i] = stash_q[i].valid && stash_q[i].key == cmd_key_i;
-      cmd_drain[0][i] = stash_q[i].valid && stash_q[i].hash0[BucketW-1:0] == cmd_hash[0][BucketW-1:0];
-      cmd_drain[1][i] = stash_q[i].valid && stash_q[i].hash1[BucketW-1:0] == cmd_hash[1][BucketW-1:0];
+      cmd_stash_hit[i] = stash_valid_q[i] && stash_q[i].key == cmd_key_i;
+      cmd_drain[0][i] = stash_valid_q[i] && stash_q[i].hash0[BucketW-1:0] == cmd_hash[0][BucketW-1:0];
+      cmd_drain[1][i] = stash_valid_q[i] && stash_q[i].hash1[BucketW-1:0] == cmd_hash[1][BucketW-1:0];
     end
   end
 
@@ -265,11 +265,11 @@ module ame_level_dir
     stash_room = 1'b0;
     stash_free_index = '0;
     for (int i = StashDepth - 1; i >= 0; i--) begin
-      stash_count = stash_count + 4'(stash_q[i].valid);
+      stash_count = stash_count + 4'(stash_valid_q[i]);
       if (s2_stash_hit_q[i]) begin
         stash_hit_index = 3'(i);
       end
-      if (!stash_q[i].valid) begin
+      if (!stash_valid_q[i]) begin
         stash_room = 1'b1;
         stash_free_index = 3'(i);
       end
@@ -442,28 +442,33 @@ module ame_level_dir
   stash_entry_t stash_new;
 
   always_comb begin
-    stash_new.valid = 1'b1;
     stash_new.level = kick_level_q;
     stash_new.key   = key_of(kick_table_q, kick_hash_q);
     stash_new.hash0 = kick_table_q ? kick_from_hash_q : kick_hash_q;
     stash_new.hash1 = kick_table_q ? kick_hash_q : kick_from_hash_q;
   end
 
+  // Only the valid bits are reset. Keeping the reset out of the payload
+  // flops keeps it out of their data path as well.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int i = 0; i < StashDepth; i++) begin
-        stash_q[i].valid <= 1'b0;
-      end
+      stash_valid_q <= '0;
     end else begin
       if (kick_stash) begin
-        stash_q[stash_free_index] <= stash_new;
+        stash_valid_q[stash_free_index] <= 1'b1;
       end
       if (decide_remove && !remove_in_table && stash_hit) begin
-        stash_q[stash_hit_index].valid <= 1'b0;
+        stash_valid_q[stash_hit_index] <= 1'b0;
       end
       if (decide_remove && remove_in_table && drain_valid[remove_table]) begin
-        stash_q[drain_index[remove_table]].valid <= 1'b0;
+        stash_valid_q[drain_index[remove_table]] <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (kick_stash) begin
+      stash_q[stash_free_index] <= stash_new;
     end
   end
 
@@ -530,7 +535,7 @@ module ame_level_dir
 
   // Checks
   `AME_ASSERT(StashBound_A, stash_count <= 4'(StashDepth), clk_i, rst_ni)
-  `AME_ASSERT(StashInsertRoom_A, kick_stash |-> !stash_q[stash_free_index].valid, clk_i, rst_ni)
+  `AME_ASSERT(StashInsertRoom_A, kick_stash |-> !stash_valid_q[stash_free_index], clk_i, rst_ni)
   `AME_ASSERT(KickStartsWithRoom_A, (decide_create && create_kick) |-> stash_room, clk_i, rst_ni)
   `AME_ASSERT(NoCommandWhileBusy_A, cmd_valid_i |-> !busy_o, clk_i, rst_ni)
   `AME_ASSERT(RemoveFindsKey_A, decide_remove |-> (remove_in_table || stash_hit), clk_i, rst_ni)
@@ -541,5 +546,7 @@ module ame_level_dir
   `AME_ASSERT(VictimValid_A, ((decide_create && create_kick) || kick_evict) |-> victim.valid,
               clk_i, rst_ni)
   `AME_ASSERT(StashCountOut_A, stash_count_o == stash_count, clk_i, rst_ni)
+
+  `AME_COVER(KickIntoStash_C, kick_stash, clk_i, rst_ni)
 
 endmodule
