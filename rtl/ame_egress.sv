@@ -313,6 +313,9 @@ module ame_egress
   `AME_ASSERT_KNOWN(ReopenKnown_A, reopen_i, clk_i, rst_ni)
   `AME_ASSERT_KNOWN(TvalidKnown_A, m_tvalid_o, clk_i, rst_ni)
 
+  `AME_COVER(ShutAtMark_C, shut_now, clk_i, rst_ni)
+  `AME_COVER(ReopenWithBacklog_C, flush && (ram_count_q != '0 || prefetch_valid_q), clk_i, rst_ni)
+
 `ifndef SYNTHESIS
   // Load numbering
   // Each report loaded for the wire carries the number after the one loaded

@@ -373,4 +373,12 @@ module ame_ingress
   `AME_ASSERT_KNOWN(ReadyKnown, s_tready_o, clk_i, rst_ni)
   `AME_ASSERT_KNOWN(HeadValidKnown, head_valid_o, clk_i, rst_ni)
 
+  // Drops by kind
+  `AME_COVER(DropFrame_C, reject && frame_bad_q, clk_i, rst_ni)
+  `AME_COVER(DropKeep_C, reject && end_keep_bad_q, clk_i, rst_ni)
+  `AME_COVER(DropType_C, reject && type_bad_q, clk_i, rst_ni)
+  `AME_COVER(DropRegress_C, reject && regress_q, clk_i, rst_ni)
+  `AME_COVER(DropStale_C, reject && stale_q && !regress_q, clk_i, rst_ni)
+  `AME_COVER(DropFuture_C, reject && future_q, clk_i, rst_ni)
+
 endmodule

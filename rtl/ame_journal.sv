@@ -256,4 +256,6 @@ module ame_journal
   `AME_ASSERT_KNOWN(MdTvalidKnown_A, md_tvalid_o, clk_i, rst_ni)
   `AME_ASSERT_KNOWN(HoldKnown_A, hold_o, clk_i, rst_ni)
 
+  `AME_COVER(StallRequest_C, stall_o, clk_i, rst_ni)
+
 endmodule

@@ -414,4 +414,7 @@ module ame_match_sweep
   `AME_ASSERT(NoPrefetchWhenIdle, state_q == SW_IDLE |-> !store_push_o && !next_push_o, clk_i,
               rst_ni)
 
+  `AME_COVER(LevelMove_C, move_fire && prefetch_q == PF_READY && next_cross_q && !next_breach_q,
+             clk_i, rst_ni)
+
 endmodule

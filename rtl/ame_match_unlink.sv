@@ -372,4 +372,17 @@ module ame_match_unlink
       (state_q == UL_MASS_WAIT && store_got_i && store_rsp_i.found) |-> store_rsp_i.handle >= mass_bound_q,
       clk_i, rst_ni)
 
+`ifndef SYNTHESIS
+  // Unlink positions
+  logic unlink_head;
+  logic unlink_tail;
+
+  assign unlink_head = state_q == UL_UNLINK && order_q == level_rec_q.head;
+  assign unlink_tail = state_q == UL_UNLINK && order_q == level_rec_q.tail;
+
+  `AME_COVER(UnlinkHead_C, unlink_head && !unlink_tail, clk_i, rst_ni)
+  `AME_COVER(UnlinkMiddle_C, state_q == UL_UNLINK && !unlink_head && !unlink_tail, clk_i, rst_ni)
+  `AME_COVER(UnlinkTail_C, unlink_tail && !unlink_head, clk_i, rst_ni)
+`endif
+
 endmodule

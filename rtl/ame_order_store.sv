@@ -528,4 +528,6 @@ module ame_order_store
               s1_handle_q[BitW-1:0])) == '0, clk_i, rst_ni)
   `AME_ASSERT(RefillPortFree_A, !(refill_read && next_busy), clk_i, rst_ni)
 
+  `AME_COVER(FindSecondRead_C, find_retry, clk_i, rst_ni)
+
 endmodule

@@ -394,4 +394,7 @@ module ame_report
   `AME_ASSERT_KNOWN(MdValidKnown_A, md_valid_o, clk_i, rst_ni)
   `AME_ASSERT_KNOWN(HeadKindKnown_A, head_valid ? head.kind : OC_INPUT, clk_i, rst_ni)
 
+  `AME_COVER(SelfFill_C, advance && head.kind == OC_FILL && head.passive_session == head.session,
+             clk_i, rst_ni)
+
 endmodule

@@ -541,6 +541,35 @@ module ame_sequencer
   `AME_ASSERT_HANDSHAKE(OutHandshake, out_valid_o, out_ready_i, out_o, clk_i, rst_ni)
   `AME_ASSERT_KNOWN(OutValidKnown, out_valid_o, clk_i, rst_ni)
 
+`ifndef SYNTHESIS
+  // Cover points
+  logic tie_passed;
+  logic death_with_head;
+  logic event_ties_port;
+
+  always_comb begin
+    tie_passed = 1'b0;
+    death_with_head = 1'b0;
+    event_ties_port = 1'b0;
+    for (int q = 0; q < NumPorts; q++) begin
+      if ((PortW'(q) != win_port) && (state_q[q] == PORT_LIVE) && !head_valid_i[q]
+          && (watermark_i[q] == release_ts) && (rank_q[q] > released_rank)) begin
+        tie_passed = 1'b1;
+      end
+      if ((PortW'(q) != dying_port) && live_like(state_q[q]) && head_valid_i[q]) begin
+        death_with_head = 1'b1;
+      end
+      if (live_like(state_q[q]) && head_valid_i[q] && (head_i[q].timestamp == release_ts)) begin
+        event_ties_port = 1'b1;
+      end
+    end
+  end
+
+  `AME_COVER(EqualWatermarkPassed_C, act && !act_event && tie_passed, clk_i, rst_ni)
+  `AME_COVER(DeathWhileHeadWaits_C, dying && death_with_head, clk_i, rst_ni)
+  `AME_COVER(EventBeforeEqualHead_C, act_event && event_ties_port, clk_i, rst_ni)
+`endif
+
 `ifdef FORMAL
   // One-expression forms of the checks above for SymbiYosys
   always @(*) begin

@@ -431,5 +431,8 @@ module ame_session
 
   `AME_COVER(BackToBackSession_C, b_commit && b_fwd_counted_q && b_counts, clk_i, rst_ni)
   `AME_COVER(PortUpThenMessage_C, b_commit && b_fwd_one_q && b_is_msg, clk_i, rst_ni)
+  `AME_COVER(Duplicate_C, b_commit && b_verdict == RSN_SEQ_DUPLICATE, clk_i, rst_ni)
+  `AME_COVER(Gap_C, b_commit && b_verdict == RSN_SEQ_GAP, clk_i, rst_ni)
+  `AME_COVER(Throttled_C, b_commit && b_verdict == RSN_THROTTLED, clk_i, rst_ni)
 
 endmodule

@@ -1,0 +1,342 @@
+Test plan
+=========
+
+Arberth-ME is checked at three levels. The units with the most state of their
+own (ingress, sequencer, session, order map, order store, level index, book
+engine, report, journal and egress) each have a cocotb testbench with its own
+model. The whole block runs in a top-level suite whose scoreboard replays the
+journal through the reference model. Two bounded proofs cover the sequencer
+and the handle free list. Line, branch and cover point coverage and a table of
+planted mutants tell us how much of the RTL the tests really check.
+
+Tests are named as ``folder::test`` under ``dv/``, and ``top::X`` is test class
+``X`` of the top-level suite. Every simulation runs on Verilator with
+assertions on, ``--x-initial unique`` and ``+verilator+rand+reset+2``, on a
+fixed seed (``AME_SEED``).
+
+How the block is verified
+-------------------------
+
+Unit testbenches
+~~~~~~~~~~~~~~~~
+
+A unit testbench drives the unit at its own ports and compares every response
+with a Python model of that unit, written from the specification and not from
+the RTL. The random tests run long streams against random backpressure, and
+the directed tests aim at edges such as a full buffer, a counter wrap or a
+reset in the middle of a frame. The book engine runs twice.
+Behavioural stand-ins with small capacities for the map, the store and the
+level index reach the full paths quickly, and a second build with the real
+units checks the same tests at full size.
+
+Reference model and top-level suite
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reference model (``dv/model``) takes the sequenced stream, that is the
+input records of the journal, and gives every report, market data message and
+journal outcome the specification asks for. The top-level scoreboard checks a
+run in four steps:
+
+#. the journal invariants that need no model (gap-free numbers, one response
+   per message, quantity conservation, price-time priority, no crossed book),
+#. the internal events against what the testbench did (commands, port writes,
+   deaths, ticks),
+#. the release order against the release rule and the gateways' streams,
+#. the journal outcomes, market data, reports and counters against the model.
+
+Because the model starts from the journal, the sequencer is checked by the
+release rule and everything after it by the model. The model has its own tests
+under ``dv/model``. The default build runs the whole suite and the reduced
+build runs the smoke, random, register and iceberg tests.
+
+Formal
+~~~~~~
+
+``make formal`` runs two bounded proofs in SymbiYosys. ``formal/sequencer.sby``
+checks the release rule, the rank permutation and release after
+initialisation with two active ports and 8-bit timestamps to depth 16. Its
+cover task reaches repeated port releases within 24 cycles, so the proof is
+not vacuous. ``formal/free_list.sby`` checks the order store against a shadow
+of live handles with 8 handles to depth 44, so no handle is handed out twice
+and none is lost.
+
+Coverage
+~~~~~~~~
+
+``make coverage`` runs the whole suite with line and user coverage and merges
+the data with ``dv/coverage_report.py``. The gate is 90 % of lines and of
+branch arms in ``rtl/``, and every ``AME_COVER`` point must be hit at least
+once. Code that cannot run in simulation is waived by line range in
+``dv/coverage_waivers.txt`` with a reason, and a waived line that is hit
+fails the report.
+
+Mutants
+~~~~~~~
+
+``dv/mutants/mutants.tsv`` holds one-line faults drawn across the units.
+``make mutants`` applies each one to a copy of ``rtl/`` and runs the unit
+test named in its row. A fault must be caught by a check, an assertion or the
+cycle watchdog, and a build error or a time-out never counts as a catch.
+
+Features and rules
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Feature or rule
+     - Tests
+   * - Framing and drop checks at ingress
+     - ``unit/ingress::mixed_traffic``, ``unit/ingress::future_bound_edges``,
+       ``unit/ingress::heartbeat_only``, ``top::IngressErrorTest``
+   * - Ingress credit, 64 messages a port, no bubble inside a message
+     - ``unit/ingress::credit_and_backpressure``,
+       ``unit/ingress::refill_at_full_rate``
+   * - Reset, initialisation and ``init_done``
+     - ``unit/ingress::init_done_gates_ready``,
+       ``unit/ingress::reset_mid_message``,
+       ``unit/sequencer::reset_mid_traffic``,
+       ``unit/order_map::init_pass``, ``top::ResetTest``
+   * - Port states (join, leave, death, rejoin)
+     - ``unit/ingress::port_states``, ``unit/ingress::flush_counts_buffered``,
+       ``unit/sequencer::port_leave``,
+       ``unit/sequencer::silence_bound_written_while_live``,
+       ``unit/sequencer::enable_view_follows_writes``,
+       ``unit/sequencer::enable_write_in_death_cycle``, ``top::DeathTest``,
+       ``top::RejoinTest``
+   * - Release rule, ranks and equal timestamps
+     - ``unit/sequencer::random_order_two_timings``,
+       ``unit/sequencer::equal_stamps_rotate``, ``top::EqualStampTest``,
+       ``formal/sequencer.sby``, ``model/test_sequencer.py``
+   * - Internal events, their order and timer ticks
+     - ``unit/sequencer::timer_ticks``,
+       ``unit/sequencer::ticks_interleave_with_ports``,
+       ``unit/sequencer::commands_and_requests``
+   * - Global sequence numbers
+     - the journal invariants in every ``top`` test,
+       ``unit/sequencer::random_order_two_timings``
+   * - Session checks and their order
+     - ``unit/session::reject_reasons``, ``unit/session::sequence_numbers``,
+       ``unit/session::throttle_windows``, ``unit/session::back_to_back``,
+       ``unit/session::number_wrap``, ``unit/session::throttle_count_full``,
+       ``top::SessionRulesTest``
+   * - Session events, kill, cancel on disconnect
+     - ``unit/session::session_events``, ``unit/book::test_mass_cancel``,
+       ``top::SessionRulesTest``, ``top::SlowConsumerTest``
+   * - Instrument states and commands
+     - ``unit/book::test_states_and_rejects``, ``top::InstrumentRulesTest``,
+       ``top::CallPhaseTest``
+   * - Entry checks of a new order
+     - ``unit/book::test_states_and_rejects``, ``top::InstrumentRulesTest``,
+       ``top::CallPhaseTest``
+   * - Price-time matching and resting
+     - ``unit/book::test_limit_basics``, ``unit/book::test_sweep``,
+       ``unit/book::test_random``, ``top::SmokeTest``, ``top::RandomTest``,
+       ``top::LongRandomTest``
+   * - Dynamic band with the reference latched per message
+     - ``unit/book::test_dynamic_band``, ``top::InstrumentRulesTest``
+   * - Remainder cancelled when a structure is full
+     - ``unit/book::test_resource_full``, ``top::LevelTotalTest``
+   * - Cancels, including a cancel after the fill that ended the order
+     - ``unit/book::test_cancel_positions``, ``top::CancelFilledTest``
+   * - Mass cancel with filters and on session events
+     - ``unit/book::test_mass_cancel``, ``top::SessionRulesTest``
+   * - Handles, bump then free FIFO
+     - ``unit/order_store::alloc_until_full``,
+       ``unit/order_store::reuse_order``,
+       ``unit/order_store::random_mixed``, ``formal/free_list.sby``
+   * - Order-ID map, duplicates and hazards
+     - ``unit/order_map::directed_duplicates``,
+       ``unit/order_map::random_hazards``, ``unit/order_map::near_full``
+   * - Level directory, kicks, stash and ``LEVEL_FULL``
+     - ``unit/level_index::directory_stress``,
+       ``unit/level_index::same_bucket_and_word``
+   * - Level pool, 4,096 ids
+     - ``unit/level_index::pool_fill``
+   * - Leaf bitmaps, best price and recenter
+     - ``unit/level_index::wrap_around``, ``unit/level_index::recenter_cases``,
+       ``unit/book::test_recenter_edges``
+   * - Outcomes, report layouts and match numbers
+     - ``unit/report::directed_kinds``, ``unit/report::random_streams``, every
+       ``top`` test
+   * - Report numbering and reopen at port-up
+     - ``unit/egress::random_traffic``, ``unit/egress::number_wrap``,
+       ``unit/egress::reopen_on_last_beat``, ``top::RejoinTest``
+   * - Slow consumer at the high-water mark
+     - ``unit/egress::high_water_burst``, ``unit/egress::mark_zero``,
+       ``top::SlowConsumerTest``
+   * - Market data
+     - ``unit/report::random_streams``, every ``top`` test
+   * - Journal records and output backpressure
+     - ``unit/journal::backpressure``, ``unit/journal::full_rate``,
+       ``top::OutputBackpressureTest``, ``top::DeterminismTest``
+   * - Journal stall and global halt
+     - ``unit/journal::stall_bound``, ``unit/journal::bound_zero_never``,
+       ``unit/journal::hold_until_drained``, ``top::GlobalHaltTest``
+   * - Registers and the command queue
+     - ``unit/regs::reset_values``, ``unit/regs::read_write``,
+       ``unit/regs::bus_errors``, ``unit/regs::command_queue``,
+       ``unit/regs::counters``, ``unit/regs::transfer_across_reset``,
+       ``unit/regs::test_header_matches_rtl``, ``top::RegisterTest``
+   * - Build options and ``NOT_SUPPORTED``
+     - ``unit/session::reject_reasons``,
+       ``unit/book::test_states_and_rejects``,
+       ``top::IcebergBuildTest``, the reduced ``top`` build
+   * - Rates and latency
+     - ``unit/sequencer::throughput``, ``unit/report::throughput_and_latency``,
+       ``unit/journal::full_rate``, ``unit/book::test_throughput``,
+       ``top::PerfTest``
+
+Corner cases
+------------
+
+The requirements name five cases where two rules meet. Three of them need
+features that this release rejects with ``NOT_SUPPORTED``, and they will be
+written with those features.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Status
+   * - A port dies while another port holds messages with equal timestamps
+     - Covered by ``unit/sequencer::death_releases_tied_port`` and
+       ``top::DeathTest``, and seen by ``DeathWhileHeadWaits_C``.
+   * - A market order sweeps the whole window on a thin book
+     - Waits for market orders. Today ``unit/book::test_sweep`` and
+       ``unit/book::test_throughput`` take limit orders across four and six
+       levels, and ``LevelMove_C`` shows the level moves.
+   * - An FOK for exactly the available quantity over several levels
+     - Waits for FOK. The test will set a band that the second level would
+       break if the reference moved during the pass.
+   * - Self-trade prevention meets an iceberg's hidden refresh
+     - Waits for STP and icebergs.
+   * - A cancel-replace races a fill of the same order
+     - Waits for cancel-replace. The plain cancel of an order that a fill has
+       just ended is covered by ``top::CancelFilledTest`` and
+       ``unit/book::test_cancel_positions``.
+
+The cases below wait for their features as well:
+
+* an iceberg whose total is exactly ``peak << shift`` and one above it, and a
+  peak above 2^19 so that the split peak is read back whole,
+* a volatility interruption whose uncross price lies outside the old band,
+  followed by continuous trading,
+* a halt during a volatility interruption and its resume.
+
+Cover points
+------------
+
+Every cover point uses ``AME_COVER`` and is checked by ``make coverage``. The
+last column gives the tests that hit it in the coverage run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 24 34 24
+
+   * - Unit
+     - Name
+     - Event
+     - Hit by
+   * - ``ame_sequencer``
+     - ``EqualWatermarkPassed_C``
+     - a port is released while another live port has no head and a
+       watermark equal to the release stamp, and ranks after it
+     - ``unit/sequencer::random_order_two_timings``, ``top::EqualStampTest``
+   * - ``ame_sequencer``
+     - ``DeathWhileHeadWaits_C``
+     - a port dies while another port holds a head
+     - ``unit/sequencer::death_releases_tied_port``, ``top::DeathTest``
+   * - ``ame_sequencer``
+     - ``EventBeforeEqualHead_C``
+     - an internal event is released while a port head has the same stamp
+     - ``unit/sequencer::ticks_interleave_with_ports``, ``top::RandomTest``
+   * - ``ame_ingress``
+     - ``DropFrame_C``
+     - drop for ``tlast`` not on the fourth beat
+     - ``unit/ingress::mixed_traffic``, ``top::IngressErrorTest``
+   * - ``ame_ingress``
+     - ``DropKeep_C``
+     - drop for a ``tkeep`` other than ``8'hff``
+     - ``unit/ingress::mixed_traffic``, ``top::IngressErrorTest``
+   * - ``ame_ingress``
+     - ``DropType_C``
+     - drop for an unknown message type
+     - ``unit/ingress::mixed_traffic``, ``top::IngressErrorTest``
+   * - ``ame_ingress``
+     - ``DropRegress_C``
+     - drop for a stamp below the watermark
+     - ``unit/ingress::mixed_traffic``, ``top::IngressErrorTest``
+   * - ``ame_ingress``
+     - ``DropStale_C``
+     - drop for a stamp equal to the join time
+     - ``unit/ingress::port_states``, ``top::IngressErrorTest``
+   * - ``ame_ingress``
+     - ``DropFuture_C``
+     - drop for a stamp past ``FUTURE_BOUND``
+     - ``unit/ingress::future_bound_edges``, ``top::IngressErrorTest``
+   * - ``ame_session``
+     - ``BackToBackSession_C``
+     - a counted message directly behind another of its session
+     - ``unit/session::back_to_back``, ``top::RandomTest``
+   * - ``ame_session``
+     - ``PortUpThenMessage_C``
+     - a message directly behind its port-up
+     - ``unit/session::back_to_back``, ``unit/session::session_events``
+   * - ``ame_session``
+     - ``Duplicate_C``
+     - ``SEQ_DUPLICATE`` reject
+     - ``unit/session::sequence_numbers``, ``top::SessionRulesTest``
+   * - ``ame_session``
+     - ``Gap_C``
+     - ``SEQ_GAP`` reject
+     - ``unit/session::sequence_numbers``, ``top::SessionRulesTest``
+   * - ``ame_session``
+     - ``Throttled_C``
+     - ``THROTTLED`` reject
+     - ``unit/session::throttle_windows``, ``top::SessionRulesTest``
+   * - ``ame_egress``
+     - ``ShutAtMark_C``
+     - a report finds the queue at the high-water mark and shuts the session
+     - ``unit/egress::high_water_burst``, ``unit/egress::mark_zero``,
+       ``top::SlowConsumerTest``
+   * - ``ame_egress``
+     - ``ReopenWithBacklog_C``
+     - a port-up reopens the queue while reports wait behind the output
+       register
+     - ``unit/egress::reopen_on_last_beat``, ``unit/egress::random_traffic``
+   * - ``ame_journal``
+     - ``StallRequest_C``
+     - a journal stall request
+     - ``unit/journal::stall_bound``, ``top::OutputBackpressureTest``,
+       ``top::GlobalHaltTest``
+   * - ``ame_report``
+     - ``SelfFill_C``
+     - a fill with both sides in one session gives a self-fill report
+     - ``unit/report::directed_kinds``, ``top::RandomTest``
+   * - ``ame_level_dir``
+     - ``KickIntoStash_C``
+     - a kick ends with an entry placed in the stash
+     - ``unit/level_index::directory_stress``
+   * - ``ame_order_store``
+     - ``FindSecondRead_C``
+     - an ownership find reads a second word
+     - ``unit/order_store::random_mixed``, ``top::RandomTest``
+   * - ``ame_match_sweep``
+     - ``LevelMove_C``
+     - a sweep empties a level and moves on to the next crossing level
+     - ``unit/book::test_sweep``, ``top::RandomTest``
+   * - ``ame_match_unlink``
+     - ``UnlinkHead_C``
+     - a cancel takes the head of a level with more orders
+     - ``unit/book::test_cancel_positions``, ``top::RandomTest``
+   * - ``ame_match_unlink``
+     - ``UnlinkMiddle_C``
+     - a cancel takes an order from the middle of a level
+     - ``unit/book::test_cancel_positions``, ``top::RandomTest``
+   * - ``ame_match_unlink``
+     - ``UnlinkTail_C``
+     - a cancel takes the tail of a level with more orders
+     - ``unit/book::test_cancel_positions``, ``top::RandomTest``
