@@ -3,81 +3,170 @@
 #
 # Usage: dv/mutants/run.sh [ID...]
 # Each mutant is applied to build/mutants/ID/rtl and its test runs against
-# that copy, never against rtl/ itself.
+# that copy, never against rtl/ itself. MUTANT_JOBS rows run at once.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
-root=$PWD
-table=dv/mutants/mutants.tsv
-pytest=${PYTEST:-$root/.venv/bin/pytest}
-wall_limit=${MUTANT_WALL_LIMIT:-1800}
-max_cycles=${MUTANT_MAX_CYCLES:-200000}
+export root=$PWD
+export table=dv/mutants/mutants.tsv
+export out=build/mutants
+export pytest=${PYTEST:-$root/.venv/bin/pytest}
+export wall_limit=${MUTANT_WALL_LIMIT:-1800}
+export max_cycles=${MUTANT_MAX_CYCLES:-}
+jobs=${MUTANT_JOBS:-4}
 
 [ -f "$table" ] || { echo "mutants: $table is missing" >&2; exit 1; }
-rows=$(awk -F'\t' 'NR > 1' "$table")
-[ -n "$rows" ] || { echo "mutants: no mutant drawn" >&2; exit 1; }
 [ -x "$pytest" ] || { echo "mutants: no pytest at $pytest" >&2; exit 1; }
+[[ $jobs =~ ^[1-9][0-9]*$ ]] || { echo "mutants: MUTANT_JOBS must be a positive count" >&2; exit 1; }
 
-mkdir -p build/mutants
-summary=build/mutants/results.tsv
-printf 'id\tresult\n' > "$summary"
-killed=0 survived=0 waived=0 errors=0
+# Run one test folder against a copy of the RTL and name the outcome. Only a
+# failing test is a failure; a build error, a time-out or a pytest that could
+# not collect or run its tests gives no verdict.
+run_test() {
+  local work=$1 test=$2 status=0 pid
 
-while IFS=$'\t' read -r id file line old new test waiver; do
-  if [ "$#" -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then
-    continue
+  # timeout runs in a process group of its own, which an interrupt of the
+  # whole run must stop through the recorded id
+  env AME_RTL=$root/$work/rtl AME_BUILD=$root/$work/build ${max_cycles:+AME_MAX_CYCLES=$max_cycles} \
+    timeout -k 60 "$wall_limit" "$pytest" -x -q -p no:cacheprovider "$test" > "$work/pytest.log" 2>&1 &
+  pid=$!
+  echo "$pid" > "$work/timeout.pid"
+  wait "$pid" || status=$?
+  rm -f "$work/timeout.pid"
+
+  if grep -q -E "^E +AssertionError: (build of .* failed|missing source|missing verilator)" "$work/pytest.log"; then
+    echo "build error"
+  elif [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
+    echo "wall-clock time-out"
+  elif [ "$status" -eq 0 ]; then
+    echo passed
+  elif [ "$status" -eq 1 ]; then
+    echo failed
+  else
+    echo "pytest error $status"
   fi
-  work=build/mutants/$id
+}
+
+# The unmutated copy must pass under the same limits, or a failure of the
+# mutant says nothing about the mutant
+run_baseline() {
+  local test=$1 work result start
+  work=$out/baseline/$(basename "$test")
   rm -rf "$work"
   mkdir -p "$work"
   cp -r rtl "$work/rtl"
-  target=$work/$file
+  start=$SECONDS
+  result=$(run_test "$work" "$test")
+  printf '%s\t%s\n' "$result" "$((SECONDS - start))" > "$work/result"
+  printf '%-6s %-20s %s (%ss)\n' base "$result" "$test" "$((SECONDS - start))"
+}
+
+export apply_script='
+import sys
+path, line, old, new = sys.argv[1:]
+lines = open(path).read().split("\n")
+index = int(line) - 1
+if index >= len(lines) or lines[index] != old:
+    sys.exit(1)
+lines[index] = new
+open(path, "w").write("\n".join(lines))
+'
+
+run_row() {
+  local id=$1 file line old new test work result start
+  IFS=$'\t' read -r _ file line old new test _ < <(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$table")
+  work=$out/$id
+  rm -rf "$work"
+  mkdir -p "$work"
+  cp -r rtl "$work/rtl"
+  start=$SECONDS
 
   # Apply the row, refusing a line that no longer matches
-  if ! OLD=$old NEW=$new LINE=$line python3 - "$target" <<'PY'
-import os, sys
-path = sys.argv[1]
-lines = open(path).read().split("\n")
-index = int(os.environ["LINE"]) - 1
-if index >= len(lines) or lines[index] != os.environ["OLD"]:
-    sys.exit(1)
-lines[index] = os.environ["NEW"]
-open(path, "w").write("\n".join(lines))
-PY
-  then
+  if ! python3 -c "$apply_script" "$work/$file" "$line" "$old" "$new"; then
     result="stale row"
   else
-    set +e
-    AME_RTL=$root/$work/rtl AME_BUILD=$root/$work/build AME_MAX_CYCLES=$max_cycles \
-      timeout "$wall_limit" "$pytest" -x -q -p no:cacheprovider "$test" > "$work/pytest.log" 2>&1
-    status=$?
-    set -e
-    if [ "$status" -eq 0 ]; then
-      result=survived
-    elif grep -q -E "^E +AssertionError: (build of .* failed|missing source)" "$work/pytest.log"; then
-      result="build error"
-    elif [ "$status" -eq 124 ]; then
-      result="wall-clock time-out"
-    else
-      result=killed
-    fi
+    result=$(run_test "$work" "$test")
+    case $result in
+      failed) result=killed ;;
+      passed) result=survived ;;
+    esac
+  fi
+  printf '%s\t%s\n' "$result" "$((SECONDS - start))" > "$work/result"
+  printf '%-6s %-20s %s:%s (%ss)\n' "$id" "$result" "$file" "$line" "$((SECONDS - start))"
+}
+export -f run_test run_baseline run_row
+
+# Rows asked for, or every row
+mapfile -t ids < <(awk -F'\t' 'NR > 1 { print $1 }' "$table")
+if [ "$#" -gt 0 ]; then
+  for id in "$@"; do
+    printf '%s\n' "${ids[@]}" | grep -qx -- "$id" || { echo "mutants: no row $id" >&2; exit 1; }
+  done
+  ids=("$@")
+fi
+[ "${#ids[@]}" -gt 0 ] || { echo "mutants: no mutant drawn" >&2; exit 1; }
+mapfile -t tests < <(for id in "${ids[@]}"; do
+  awk -F'\t' -v id="$id" 'NR > 1 && $1 == id { print $6 }' "$table"
+done | sort -u)
+
+mkdir -p "$out"
+for id in "${ids[@]}"; do rm -f "$out/$id/result"; done
+for test in "${tests[@]}"; do rm -f "$out/baseline/$(basename "$test")/result"; done
+
+stop_rows() {
+  trap - INT TERM
+  for file in "$out"/*/timeout.pid "$out"/baseline/*/timeout.pid; do
+    [ -f "$file" ] && kill -- "-$(cat "$file")" 2> /dev/null
+  done
+  echo "mutants: stopped" >&2
+  exit 1
+}
+trap stop_rows INT TERM
+
+# Baselines go first because every verdict of their rows waits on them
+{
+  for test in "${tests[@]}"; do echo "run_baseline $test"; done
+  for id in "${ids[@]}"; do echo "run_row $id"; done
+} | xargs -P "$jobs" -L 1 bash -c '"$@"' _ &
+wait $! || true
+
+# Verdicts in table order
+summary=$out/results.tsv
+printf 'id\tfile\tline\ttest\tresult\tseconds\n' > "$summary"
+killed=0 survived=0 waived=0 errors=0
+for id in "${ids[@]}"; do
+  IFS=$'\t' read -r _ file line _ _ test waiver < <(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$table")
+  result="no result" seconds=""
+  [ -f "$out/$id/result" ] && IFS=$'\t' read -r result seconds < "$out/$id/result"
+  baseline="no result"
+  [ -f "$out/baseline/$(basename "$test")/result" ] &&
+    IFS=$'\t' read -r baseline _ < "$out/baseline/$(basename "$test")/result"
+  if [ "$baseline" != passed ] && { [ "$result" = killed ] || [ "$result" = survived ]; }; then
+    result="baseline $baseline"
   fi
 
   # A survivor counts as waived only with a written reason in the table
   if [ "$result" = survived ] && [ -n "${waiver:-}" ]; then
-    result="survived, waived: $waiver"
+    result="survived, waived"
   fi
   case $result in
     killed) killed=$((killed + 1)) ;;
-    "survived, waived"*) waived=$((waived + 1)) ;;
+    "survived, waived") waived=$((waived + 1)) ;;
     survived) survived=$((survived + 1)) ;;
     *) errors=$((errors + 1)) ;;
   esac
-  printf '%s\t%s\n' "$id" "$result" >> "$summary"
-  printf '%-6s %-20s %s:%s\n' "$id" "$result" "$file" "$line"
-done <<< "$rows"
+  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$test" "$result" "$seconds" >> "$summary"
+done
 
-echo "mutants: $killed killed, $survived survived, $waived waived, $errors not run to a verdict"
-[ "$killed" -gt 0 ] || [ "$survived" -gt 0 ] || { echo "mutants: none ran" >&2; exit 1; }
-[ "$waived" -le 2 ] || { echo "mutants: more than two waivers" >&2; exit 1; }
+for test in "${tests[@]}"; do
+  baseline="no result"
+  [ -f "$out/baseline/$(basename "$test")/result" ] &&
+    IFS=$'\t' read -r baseline _ < "$out/baseline/$(basename "$test")/result"
+  [ "$baseline" = passed ] || echo "mutants: $test fails on the shipped RTL ($baseline), so its rows have no verdict"
+done
+
+waivers=$(awk -F'\t' 'NR > 1 && $7 != ""' "$table" | wc -l)
+echo "mutants: $killed killed, $survived survived, $waived waived, $errors not run to a verdict (see $summary)"
+[ $((killed + survived + waived)) -gt 0 ] || { echo "mutants: none ran" >&2; exit 1; }
+[ "$waivers" -le 2 ] || { echo "mutants: $waivers rows carry a waiver, at most two may" >&2; exit 1; }
 [ "$survived" -eq 0 ] && [ "$errors" -eq 0 ]

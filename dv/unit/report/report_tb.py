@@ -295,3 +295,49 @@ async def throughput_and_latency(dut):
     for key in seen:
         seen[key].extend(seen_fills[key])
     compare(singles + fills, seen)
+
+
+@cocotb.test()
+async def journal_offered_before_ready(dut):
+    """A journal record is offered while the journal output is not ready, and leaves once it is."""
+    harness = Harness(dut)
+    await harness.reset()
+    outcome = Outcome(kind=Oc.INPUT, is_event=0, port=3, gseq=9, payload=0x5EED_0042, last=1)
+    want = expected_streams([outcome]).journal
+    assert len(want) == 1
+
+    # Offer the record with both outputs held off
+    await FallingEdge(dut.clk_i)
+    dut.in_i.value = outcome.pack()
+    dut.in_valid_i.value = 1
+    await ReadOnly()
+    assert int(dut.in_ready_o.value), "input not ready after reset"
+    await FallingEdge(dut.clk_i)
+    dut.in_valid_i.value = 0
+
+    # Valid must never wait for ready, so the record shows up within the report latency
+    for _ in range(4):
+        await ReadOnly()
+        if int(dut.jnl_valid_o.value):
+            break
+        await FallingEdge(dut.clk_i)
+    else:
+        raise AssertionError("journal record held back while jnl_ready_i was low")
+
+    for _ in range(10):
+        await FallingEdge(dut.clk_i)
+        await ReadOnly()
+        assert int(dut.jnl_valid_o.value), "journal record withdrawn before it was taken"
+
+    await FallingEdge(dut.clk_i)
+    dut.jnl_ready_i.value = 1
+    await ReadOnly()
+    rec = int(dut.jnl_o.value)
+    beats_m1 = rec >> JNL_DATA_WIDTH
+    got = [(rec >> (64 * i)) & ((1 << 64) - 1) for i in range(beats_m1 + 1)]
+    assert got == want[0], (
+        f"journal record {[hex(b) for b in got]} expected {[hex(b) for b in want[0]]}")
+    await FallingEdge(dut.clk_i)
+    dut.jnl_ready_i.value = 0
+    await ReadOnly()
+    assert not int(dut.jnl_valid_o.value), "journal record offered twice"
