@@ -8,6 +8,9 @@ rtl/ame_seq_tick.sv
 rtl/ame_sequencer.sv
 rtl/ame_session.sv
 rtl/ame_regs.sv
+rtl/ame_map_hash.sv
+rtl/ame_map_stash.sv
+rtl/ame_map_decide.sv
 rtl/ame_order_map.sv
 rtl/ame_order_store.sv
 rtl/ame_level_dir.sv
@@ -18,6 +21,8 @@ rtl/ame_match_chan.sv
 rtl/ame_match_entry.sv
 rtl/ame_match_sweep.sv
 rtl/ame_match_unlink.sv
+rtl/ame_match_rest.sv
+rtl/ame_match_ctrl.sv
 rtl/ame_match.sv
 rtl/ame_book.sv
 rtl/ame_report.sv

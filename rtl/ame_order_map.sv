@@ -30,9 +30,6 @@ module ame_order_map
   localparam int unsigned TagW = KeyW - BucketW;
   localparam int unsigned StashSize = 8;
   localparam int unsigned StashW = $clog2(StashSize);
-  localparam int unsigned LeftW = 18;
-  localparam int unsigned RightW = KeyW - LeftW;
-  localparam int unsigned HalfRounds = 6;
   localparam int unsigned StepW = $clog2(KickSteps + 1);
   localparam logic [1:0] StashTable = 2'd3;
 
@@ -54,128 +51,16 @@ module ame_order_map
     logic [1:0] way;
   } position_t;
 
-  // Hash round taps and keys
-  // Each table has its own keyed Feistel network over the 35-bit key, so the hash is a
-  // bijection and the bucket and tag together give the key back for a kicked entry.
-  localparam int unsigned RoundTap[NumTables][HalfRounds][4] = '{
-      '{
-          '{9, 13, 8, 1},
-          '{16, 8, 11, 3},
-          '{3, 15, 11, 0},
-          '{10, 15, 1, 0},
-          '{7, 10, 2, 5},
-          '{10, 5, 2, 15}
-      },
-      '{
-          '{11, 2, 9, 5},
-          '{2, 4, 14, 15},
-          '{8, 14, 16, 1},
-          '{14, 12, 0, 8},
-          '{14, 16, 5, 9},
-          '{14, 3, 7, 11}
-      },
-      '{
-          '{5, 14, 3, 7},
-          '{9, 3, 7, 13},
-          '{1, 13, 11, 14},
-          '{0, 5, 3, 15},
-          '{7, 16, 12, 14},
-          '{6, 4, 14, 3}
-      }
-  };
-
-  localparam logic [LeftW-1:0] RoundKey[NumTables][HalfRounds] = '{
-      '{18'h1c500, 18'h1fc70, 18'h27167, 18'h111b4, 18'h3791d, 18'h06b29},
-      '{18'h25c6e, 18'h165b8, 18'h00171, 18'h1e8bf, 18'h260ff, 18'h1c5a5},
-      '{18'h16edb, 18'h178fb, 18'h1ade3, 18'h1af6c, 18'h2495d, 18'h0876e}
-  };
-
-  // Even half-rounds update the left half from the right one, odd ones the right from the left
-  function automatic logic [LeftW-1:0] round_left(logic [1:0] table_index, logic [2:0] round,
-                                                  logic [RightW-1:0] right);
-    logic [LeftW-1:0] mix;
-    for (int unsigned i = 0; i < LeftW; i++) begin
-      mix[i] = (right[(i + RoundTap[table_index][round][0]) % RightW] &
-                right[(i + RoundTap[table_index][round][1]) % RightW]) ^
-          right[(i + RoundTap[table_index][round][2]) % RightW] ^
-          right[(i + RoundTap[table_index][round][3]) % RightW] ^
-          RoundKey[table_index][round][i];
-    end
-    return mix;
-  endfunction
-
-  function automatic logic [RightW-1:0] round_right(logic [1:0] table_index, logic [2:0] round,
-                                                    logic [LeftW-1:0] left);
-    logic [RightW-1:0] mix;
-    for (int unsigned i = 0; i < RightW; i++) begin
-      mix[i] = (left[(i + RoundTap[table_index][round][0]) % LeftW] &
-                left[(i + RoundTap[table_index][round][1]) % LeftW]) ^
-          left[(i + RoundTap[table_index][round][2]) % LeftW] ^
-          left[(i + RoundTap[table_index][round][3]) % LeftW] ^
-          RoundKey[table_index][round][i];
-    end
-    return mix;
-  endfunction
-
-  function automatic key_t key_hash(logic [1:0] table_index, key_t key);
-    logic [ LeftW-1:0] left;
-    logic [RightW-1:0] right;
-    {left, right} = key;
-    for (int unsigned round = 0; round < HalfRounds; round++) begin
-      if (round % 2 == 0) begin
-        left = left ^ round_left(table_index, 3'(round), right);
-      end else begin
-        right = right ^ round_right(table_index, 3'(round), left);
-      end
-    end
-    return {left, right};
-  endfunction
-
-  function automatic key_t key_unhash(logic [1:0] table_index, key_t hash);
-    logic [ LeftW-1:0] left;
-    logic [RightW-1:0] right;
-    {left, right} = hash;
-    for (int round = HalfRounds - 1; round >= 0; round--) begin
-      if (round % 2 == 0) begin
-        left = left ^ round_left(table_index, 3'(round), right);
-      end else begin
-        right = right ^ round_right(table_index, 3'(round), left);
-      end
-    end
-    return {left, right};
-  endfunction
-
-  // Oldest valid stash entry from the age matrix
-  function automatic logic [StashSize:0] oldest_of(logic [StashSize-1:0] valid,
-                                                   logic [StashSize-1:0] older[StashSize]);
-    logic [StashSize:0] result;
-    logic               is_oldest;
-    result = '0;
-    for (int unsigned i = 0; i < StashSize; i++) begin
-      is_oldest = valid[i];
-      for (int unsigned j = 0; j < StashSize; j++) begin
-        if (j != i && valid[j] && !older[i][j]) begin
-          is_oldest = 1'b0;
-        end
-      end
-      if (is_oldest) begin
-        result = {1'b1, StashSize'(i)};
-      end
-    end
-    return result;
-  endfunction
-
   // Initialisation
   logic                         init_busy_q;
   bucket_t                      init_addr_q;
 
   // Stash
-  logic         [StashSize-1:0] stash_valid_q;
-  key_t                         stash_key_q        [StashSize];
-  handle_t                      stash_handle_q     [StashSize];
-  logic         [StashSize-1:0] stash_older_q      [StashSize];
-  stash_index_t                 oldest_slot_q;
-  logic                         oldest_found_q;
+  logic         [StashSize-1:0] stash_valid;
+  key_t                         stash_key          [StashSize];
+  handle_t                      stash_handle       [StashSize];
+  stash_index_t                 oldest_slot;
+  logic                         oldest_found;
 
   // Kick sequencing
   logic                         kick_busy_q;
@@ -246,16 +131,21 @@ module ame_order_map
   handle_t                      s2_victim_handle_q;
   logic         [  StashSize:0] s2_next_oldest_q;
 
-  // Write record of the last stage 2, patched into the request behind it
-  logic                         wr_valid_q;
-  logic                         wr_way_we_q;
-  logic         [          1:0] wr_table_q;
-  logic         [          1:0] wr_way_q;
-  logic                         wr_entry_valid_q;
-  handle_t                      wr_handle_q;
-  logic                         wr_stash_we_q;
-  stash_index_t                 wr_stash_index_q;
-  logic                         wr_stash_set_q;
+  // Stage 2 outcome
+  logic                         write_pending;
+  logic                         s2_way_we          [NumTables] [NumWays];
+  entry_t                       s2_way_data;
+  logic                         s2_pos_we;
+  position_t                    s2_pos_data;
+  logic                         s2_stash_set;
+  logic                         s2_stash_clear;
+  stash_index_t                 s2_stash_index;
+  key_t                         s2_stash_key;
+  handle_t                      s2_stash_handle;
+  logic                         s2_evict;
+  logic                         s2_respond;
+  map_rsp_t                     s2_rsp;
+  logic                         kick_more;
 
   // Second position write of an eviction
   logic                         pos2_valid_q;
@@ -276,7 +166,7 @@ module ame_order_map
 
   always_comb begin
     req_ready_o = !init_busy_q && !kick_busy_q && !s2_mutating_q;
-    if (req_i.op == MAP_KICK && (s1_mutating_q || wr_valid_q)) begin
+    if (req_i.op == MAP_KICK && (s1_mutating_q || write_pending)) begin
       req_ready_o = 1'b0;
     end
     if (req_i.op == MAP_DELETE_HANDLE && (pos2_valid_q ||
@@ -295,7 +185,7 @@ module ame_order_map
     issue_op = kick_step_now ? MAP_KICK : req_i.op;
     issue_handle = req_i.handle;
     issue_key = req_i.key;
-    issue_slot = oldest_slot_q;
+    issue_slot = oldest_slot;
     issue_active = 1'b0;
     if (kick_step_now) begin
       issue_key = kick_key_q;
@@ -303,21 +193,25 @@ module ame_order_map
       issue_slot = kick_slot_q;
       issue_active = 1'b1;
     end else if (accept && req_i.op == MAP_KICK) begin
-      issue_key = stash_key_q[oldest_slot_q];
-      issue_handle = stash_handle_q[oldest_slot_q];
-      issue_active = oldest_found_q;
+      issue_key = stash_key[oldest_slot];
+      issue_handle = stash_handle[oldest_slot];
+      issue_active = oldest_found;
     end
   end
 
   for (genvar t = 0; t < NumTables; t++) begin : g_issue_hash
-    assign issue_hash[t] = key_hash(2'(t), issue_key);
+    ame_map_hash #(
+        .TableIndex(t),
+        .Inverse   (1'b0)
+    ) u_hash (
+        .key_i(issue_key),
+        .key_o(issue_hash[t])
+    );
   end
 
   // Way RAMs
   // Stage 2 writes and issue reads never meet, because the issue slot is blocked in a write
   // cycle. A delete by handle reads no way RAM.
-  logic    s2_way_we [NumTables][NumWays];
-  entry_t  s2_way_data;
 
   for (genvar t = 0; t < NumTables; t++) begin : g_table
     for (genvar w = 0; w < NumWays; w++) begin : g_way
@@ -354,11 +248,6 @@ module ame_order_map
     end
   end
 
-  // Position RAM
-  logic      s2_pos_we;
-  handle_t   s2_pos_handle;
-  position_t s2_pos_data;
-
   always_comb begin
     pos_req = 1'b0;
     pos_we = 1'b0;
@@ -367,7 +256,7 @@ module ame_order_map
     if (s2_pos_we) begin
       pos_req  = 1'b1;
       pos_we   = 1'b1;
-      pos_addr = s2_pos_handle;
+      pos_addr = s2_handle_q;
     end else if (pos2_valid_q) begin
       pos_req = 1'b1;
       pos_we = 1'b1;
@@ -448,17 +337,19 @@ module ame_order_map
     end
     assign s1_bucket_eq[t] = s1_bucket_q[t] == s2_bucket_q[t];
     assign s1_tag_eq[t] = s1_tag_q[t] == s2_tag_q[t];
-    assign s1_unhash[t] = key_unhash(2'(t), {s1_bucket_q[t], way_rdata[t][victim_way].tag});
-  end
 
-  for (genvar i = 0; i < StashSize; i++) begin : g_stash_compare
-    assign s1_stash_hit[i] = stash_valid_q[i] && stash_key_q[i] == s1_key_q;
+    ame_map_hash #(
+        .TableIndex(t),
+        .Inverse   (1'b1)
+    ) u_unhash (
+        .key_i({s1_bucket_q[t], way_rdata[t][victim_way].tag}),
+        .key_o(s1_unhash[t])
+    );
   end
 
   assign s1_key_eq = s1_key_q == s2_key_q;
   assign s1_victim_handle = way_rdata[victim_table][victim_way].handle;
   assign s1_victim_key = s1_unhash[victim_table];
-  assign s1_next_oldest = oldest_of(stash_valid_q & ~(StashSize'(1) << s1_slot_q), stash_older_q);
 
   // Stage 2 registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -525,287 +416,89 @@ module ame_order_map
     end
   end
 
-  // Stage 2 patch
-  // The write made in the previous cycle was not in the RAM data this request compared, so its
-  // slot and any stash entry it changed are corrected here.
-  logic                    hit         [NumTables][NumWays];
-  logic                    empty       [NumTables][NumWays];
-  handle_t                 entry_handle[NumTables][NumWays];
-  logic    [StashSize-1:0] stash_hit;
+  // Stage 2 decision
+  logic    [TagW-1:0] s2_way_tag;
+  logic               s2_way_valid;
+  logic    [     1:0] s2_pos_table;
+  bucket_t            s2_pos_bucket;
+  logic    [     1:0] s2_pos_way;
 
-  always_comb begin
-    for (int t = 0; t < NumTables; t++) begin
-      for (int w = 0; w < NumWays; w++) begin
-        hit[t][w] = s2_hit_q[t][w];
-        empty[t][w] = s2_empty_q[t][w];
-        entry_handle[t][w] = s2_entry_handle_q[t][w];
-        if (wr_valid_q && wr_way_we_q && wr_table_q == 2'(t) && wr_way_q == 2'(w) &&
-            s2_bucket_eq_q[t]) begin
-          hit[t][w] = wr_entry_valid_q && s2_tag_eq_q[t];
-          empty[t][w] = !wr_entry_valid_q;
-          entry_handle[t][w] = wr_handle_q;
-        end
-      end
-    end
-    stash_hit = s2_stash_hit_q;
-    if (wr_valid_q && wr_stash_we_q) begin
-      stash_hit[wr_stash_index_q] = wr_stash_set_q && s2_key_eq_q;
-    end
-  end
+  ame_map_decide #(
+      .BucketW  (BucketW),
+      .StashSize(StashSize)
+  ) u_decide (
+      .clk_i,
+      .rst_ni,
+      .valid_i            (s2_valid_q),
+      .mutating_i         (s2_mutating_q),
+      .op_i               (s2_op_q),
+      .active_i           (s2_active_q),
+      .key_i              (s2_key_q),
+      .handle_i           (s2_handle_q),
+      .slot_i             (s2_slot_q),
+      .bucket_i           (s2_bucket_q),
+      .tag_i              (s2_tag_q),
+      .hit_i              (s2_hit_q),
+      .empty_i            (s2_empty_q),
+      .entry_handle_i     (s2_entry_handle_q),
+      .stash_hit_i        (s2_stash_hit_q),
+      .bucket_eq_i        (s2_bucket_eq_q),
+      .tag_eq_i           (s2_tag_eq_q),
+      .key_eq_i           (s2_key_eq_q),
+      .pos_table_i        (s2_pos_q.table_index),
+      .pos_slot_i         (stash_index_t'(s2_pos_q.bucket)),
+      .pos_way_i          (s2_pos_q.way),
+      .victim_key_i       (s2_victim_key_q),
+      .victim_handle_i    (s2_victim_handle_q),
+      .next_oldest_found_i(s2_next_oldest_q[StashSize]),
+      .victim_table_i     (victim_table),
+      .victim_way_i       (victim_way),
+      .kick_steps_left_i  (kick_left_q != '0),
+      .stash_valid_i      (stash_valid),
+      .stash_handle_i     (stash_handle),
+      .way_we_o           (s2_way_we),
+      .way_tag_o          (s2_way_tag),
+      .way_valid_o        (s2_way_valid),
+      .pos_we_o           (s2_pos_we),
+      .pos_table_o        (s2_pos_table),
+      .pos_bucket_o       (s2_pos_bucket),
+      .pos_way_o          (s2_pos_way),
+      .stash_set_o        (s2_stash_set),
+      .stash_clear_o      (s2_stash_clear),
+      .stash_index_o      (s2_stash_index),
+      .stash_key_o        (s2_stash_key),
+      .stash_handle_o     (s2_stash_handle),
+      .evict_o            (s2_evict),
+      .kick_more_o        (kick_more),
+      .respond_o          (s2_respond),
+      .rsp_o              (s2_rsp),
+      .write_pending_o    (write_pending)
+  );
 
-  // Stage 2 choice
-  logic               any_hit;
-  logic         [1:0] hit_table;
-  logic         [1:0] hit_way;
-  logic               any_empty;
-  logic         [1:0] empty_table;
-  logic         [1:0] empty_way;
-  logic               stash_any_hit;
-  stash_index_t       stash_hit_index;
-  logic               stash_has_room;
-  stash_index_t       stash_free_index;
-
-  always_comb begin
-    any_hit = 1'b0;
-    hit_table = '0;
-    hit_way = '0;
-    any_empty = 1'b0;
-    empty_table = '0;
-    empty_way = '0;
-    for (int t = NumTables - 1; t >= 0; t--) begin
-      for (int w = NumWays - 1; w >= 0; w--) begin
-        if (hit[t][w]) begin
-          any_hit   = 1'b1;
-          hit_table = 2'(t);
-          hit_way   = 2'(w);
-        end
-        if (empty[t][w]) begin
-          any_empty   = 1'b1;
-          empty_table = 2'(t);
-          empty_way   = 2'(w);
-        end
-      end
-    end
-    stash_any_hit = 1'b0;
-    stash_hit_index = '0;
-    stash_has_room = 1'b0;
-    stash_free_index = '0;
-    for (int i = StashSize - 1; i >= 0; i--) begin
-      if (stash_hit[i]) begin
-        stash_any_hit   = 1'b1;
-        stash_hit_index = stash_index_t'(i);
-      end
-      if (!stash_valid_q[i]) begin
-        stash_has_room   = 1'b1;
-        stash_free_index = stash_index_t'(i);
-      end
-    end
-  end
-
-  // Stage 2 action
-  logic               s2_stash_set;
-  logic               s2_stash_clear;
-  stash_index_t       s2_stash_index;
-  key_t               s2_stash_key;
-  handle_t            s2_stash_handle;
-  logic               s2_evict;
-  logic               s2_respond;
-  map_rsp_t           s2_rsp;
-  logic               s2_way_write;
-  logic         [1:0] s2_write_table;
-  logic         [1:0] s2_write_way;
-  logic               kick_more;
-
-  always_comb begin
-    s2_way_write = 1'b0;
-    s2_write_table = '0;
-    s2_write_way = '0;
-    s2_way_data = '{tag: '0, handle: s2_handle_q, valid: 1'b0};
-    s2_pos_we = 1'b0;
-    s2_pos_handle = s2_handle_q;
-    s2_pos_data = '0;
-    s2_stash_set = 1'b0;
-    s2_stash_clear = 1'b0;
-    s2_stash_index = s2_slot_q;
-    s2_stash_key = s2_key_q;
-    s2_stash_handle = s2_handle_q;
-    s2_evict = 1'b0;
-    s2_respond = s2_valid_q;
-    s2_rsp = '{status: MAP_OK, handle: '0};
-    kick_more = 1'b0;
-
-    if (s2_valid_q) begin
-      unique case (s2_op_q)
-        MAP_LOOKUP: begin
-          if (any_hit) begin
-            s2_rsp.handle = entry_handle[hit_table][hit_way];
-          end else if (stash_any_hit) begin
-            s2_rsp.handle = stash_handle_q[stash_hit_index];
-          end else begin
-            s2_rsp.status = MAP_MISS;
-          end
-        end
-
-        MAP_INSERT: begin
-          if (any_hit) begin
-            s2_rsp = '{status: MAP_DUP, handle: entry_handle[hit_table][hit_way]};
-          end else if (stash_any_hit) begin
-            s2_rsp = '{status: MAP_DUP, handle: stash_handle_q[stash_hit_index]};
-          end else if (any_empty) begin
-            s2_way_write = 1'b1;
-            s2_write_table = empty_table;
-            s2_write_way = empty_way;
-            s2_way_data = '{tag: s2_tag_q[empty_table], handle: s2_handle_q, valid: 1'b1};
-            s2_pos_we = 1'b1;
-            s2_pos_data = '{
-                table_index: empty_table,
-                bucket: s2_bucket_q[empty_table],
-                way: empty_way
-            };
-            s2_rsp.handle = s2_handle_q;
-          end else if (stash_has_room) begin
-            s2_stash_set = 1'b1;
-            s2_stash_index = stash_free_index;
-            s2_pos_we = 1'b1;
-            s2_pos_data = '{
-                table_index: StashTable,
-                bucket: bucket_t'(stash_free_index),
-                way: '0
-            };
-            s2_rsp.handle = s2_handle_q;
-          end else begin
-            s2_rsp = '{status: MAP_FULL, handle: s2_handle_q};
-          end
-        end
-
-        MAP_DELETE_KEY: begin
-          if (any_hit) begin
-            s2_way_write   = 1'b1;
-            s2_write_table = hit_table;
-            s2_write_way   = hit_way;
-            s2_rsp.handle  = entry_handle[hit_table][hit_way];
-          end else if (stash_any_hit) begin
-            s2_stash_clear = 1'b1;
-            s2_stash_index = stash_hit_index;
-            s2_rsp.handle  = stash_handle_q[stash_hit_index];
-          end else begin
-            s2_rsp.status = MAP_MISS;
-          end
-        end
-
-        MAP_DELETE_HANDLE: begin
-          if (s2_pos_q.table_index == StashTable) begin
-            s2_stash_clear = 1'b1;
-            s2_stash_index = stash_index_t'(s2_pos_q.bucket);
-          end else begin
-            s2_way_write   = 1'b1;
-            s2_write_table = s2_pos_q.table_index;
-            s2_write_way   = s2_pos_q.way;
-          end
-          s2_rsp.handle = s2_handle_q;
-        end
-
-        default: begin
-          // Kick step on the stash entry in s2_slot_q
-          if (s2_active_q) begin
-            s2_way_write = 1'b1;
-            s2_pos_we = 1'b1;
-            if (any_empty) begin
-              s2_write_table = empty_table;
-              s2_write_way   = empty_way;
-              s2_stash_clear = 1'b1;
-            end else begin
-              s2_write_table = victim_table;
-              s2_write_way = victim_way;
-              s2_evict = 1'b1;
-              s2_stash_set = 1'b1;
-              s2_stash_key = s2_victim_key_q;
-              s2_stash_handle = s2_victim_handle_q;
-            end
-            s2_way_data = '{tag: s2_tag_q[s2_write_table], handle: s2_handle_q, valid: 1'b1};
-            s2_pos_data = '{
-                table_index: s2_write_table,
-                bucket: s2_bucket_q[s2_write_table],
-                way: s2_write_way
-            };
-            kick_more = kick_left_q != '0 && (s2_next_oldest_q[StashSize] || s2_evict);
-          end
-          s2_respond = !kick_more;
-        end
-      endcase
-    end
-
-    for (int t = 0; t < NumTables; t++) begin
-      for (int w = 0; w < NumWays; w++) begin
-        s2_way_we[t][w] = s2_way_write && s2_write_table == 2'(t) && s2_write_way == 2'(w);
-      end
-    end
-  end
-
-  // Write record
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_valid_q <= 1'b0;
-      wr_way_we_q <= 1'b0;
-      wr_table_q <= '0;
-      wr_way_q <= '0;
-      wr_entry_valid_q <= 1'b0;
-      wr_handle_q <= '0;
-      wr_stash_we_q <= 1'b0;
-      wr_stash_index_q <= '0;
-      wr_stash_set_q <= 1'b0;
-    end else begin
-      wr_valid_q <= s2_valid_q && s2_mutating_q;
-      wr_way_we_q <= s2_way_write;
-      wr_table_q <= s2_write_table;
-      wr_way_q <= s2_write_way;
-      wr_entry_valid_q <= s2_way_data.valid;
-      wr_handle_q <= s2_way_data.handle;
-      wr_stash_we_q <= s2_stash_set || s2_stash_clear;
-      wr_stash_index_q <= s2_stash_index;
-      wr_stash_set_q <= s2_stash_set;
-    end
-  end
+  assign s2_way_data = '{tag: s2_way_tag, handle: s2_handle_q, valid: s2_way_valid};
+  assign s2_pos_data = '{table_index: s2_pos_table, bucket: s2_pos_bucket, way: s2_pos_way};
 
   // Stash
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stash_valid_q <= '0;
-      for (int i = 0; i < StashSize; i++) begin
-        stash_older_q[i] <= '0;
-      end
-    end else if (s2_stash_set) begin
-      stash_valid_q[s2_stash_index] <= 1'b1;
-      for (int i = 0; i < StashSize; i++) begin
-        stash_older_q[s2_stash_index][i] <= 1'b0;
-        stash_older_q[i][s2_stash_index] <= i != int'(s2_stash_index);
-      end
-    end else if (s2_stash_clear) begin
-      stash_valid_q[s2_stash_index] <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s2_stash_set) begin
-      stash_key_q[s2_stash_index] <= s2_stash_key;
-      stash_handle_q[s2_stash_index] <= s2_stash_handle;
-    end
-  end
-
-  // Oldest entry, one cycle behind the stash
-  logic [StashSize:0] oldest_now;
-
-  assign oldest_now = oldest_of(stash_valid_q, stash_older_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      oldest_found_q <= 1'b0;
-      oldest_slot_q  <= '0;
-    end else begin
-      oldest_found_q <= oldest_now[StashSize];
-      oldest_slot_q  <= oldest_now[StashW-1:0];
-    end
-  end
+  ame_map_stash #(
+      .StashSize(StashSize)
+  ) u_stash (
+      .clk_i,
+      .rst_ni,
+      .set_i         (s2_stash_set),
+      .clear_i       (s2_stash_clear),
+      .index_i       (s2_stash_index),
+      .key_i         (s2_stash_key),
+      .handle_i      (s2_stash_handle),
+      .valid_o       (stash_valid),
+      .key_o         (stash_key),
+      .handle_o      (stash_handle),
+      .oldest_found_o(oldest_found),
+      .oldest_slot_o (oldest_slot),
+      .lookup_key_i  (s1_key_q),
+      .hit_o         (s1_stash_hit),
+      .exclude_i     (s1_slot_q),
+      .next_oldest_o (s1_next_oldest)
+  );
 
   // Kick steps
   // The next step works on the oldest entry other than this one, or on the evicted entry that
@@ -820,7 +513,7 @@ module ame_order_map
       kick_slot_q <= '0;
       victim_q <= '0;
     end else begin
-      if (accept && req_i.op == MAP_KICK && oldest_found_q) begin
+      if (accept && req_i.op == MAP_KICK && oldest_found) begin
         kick_busy_q <= 1'b1;
         kick_left_q <= StepW'(KickSteps - 1);
         kick_next_q <= 1'b0;
@@ -834,8 +527,8 @@ module ame_order_map
           kick_next_q <= 1'b1;
           if (s2_next_oldest_q[StashSize]) begin
             kick_slot_q <= s2_next_oldest_q[StashW-1:0];
-            kick_key_q <= stash_key_q[s2_next_oldest_q[StashW-1:0]];
-            kick_handle_q <= stash_handle_q[s2_next_oldest_q[StashW-1:0]];
+            kick_key_q <= stash_key[s2_next_oldest_q[StashW-1:0]];
+            kick_handle_q <= stash_handle[s2_next_oldest_q[StashW-1:0]];
           end else begin
             kick_slot_q <= s2_slot_q;
             kick_key_q <= s2_victim_key_q;
@@ -909,7 +602,7 @@ module ame_order_map
   always_comb begin
     stash_count = '0;
     for (int i = 0; i < StashSize; i++) begin
-      stash_count = stash_count + 4'(stash_valid_q[i]);
+      stash_count = stash_count + 4'(stash_valid[i]);
     end
   end
 
@@ -923,14 +616,6 @@ module ame_order_map
   `AME_ASSERT_KNOWN(ReqValidKnown_A, req_valid_i, clk_i, rst_ni)
   `AME_ASSERT(NoReqBeforeInit_A, !(init_busy_q && accept), clk_i, rst_ni)
   `AME_ASSERT(NoIssueOverWrite_A, !(issue && s2_valid_q && s2_mutating_q), clk_i, rst_ni)
-  `AME_ASSERT(OneHitAtMost_A, !(any_hit && stash_any_hit && s2_valid_q), clk_i, rst_ni)
-  `AME_ASSERT(StashSetHasRoom_A, !s2_stash_set || s2_evict || !stash_valid_q[s2_stash_index],
-              clk_i, rst_ni)
-  `AME_ASSERT(StashClearOfEntry_A, !s2_stash_clear || stash_valid_q[s2_stash_index], clk_i, rst_ni)
-  `AME_ASSERT(
-      DeleteHandleFound_A,
-      !(s2_valid_q && s2_op_q == MAP_DELETE_HANDLE && s2_pos_q.table_index != StashTable) || s2_pos_q.way != 2'd3,
-      clk_i, rst_ni)
   `AME_ASSERT(VictimInRange_A, victim_q < 4'(NumSlots), clk_i, rst_ni)
   `AME_ASSERT(KickAlone_A, !(kick_step_now && accept), clk_i, rst_ni)
 

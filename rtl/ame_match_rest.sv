@@ -1,0 +1,219 @@
+// Rest engine: puts the remainder of an accepted order on the book.
+//
+// The map insert goes out with the read or create of the order's own level in the start cycle.
+// When both answer we either take back whichever step succeeded and report a cancel, or
+// allocate the handle, update an existing level and send the request's MAP_KICK. Then we write
+// the order body and, on an existing level, link the old tail to the new order.
+
+`include "ame_assert.svh"
+
+module ame_match_rest
+  import ame_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic       start_i,
+    input  map_key_t   order_key_i,
+    input  level_key_t own_key_i,
+    input  handle_t    handle_i,
+    input  qty_t       remaining_i,
+    input  logic       own_found_i,
+    input  level_id_t  own_level_i,
+    input  outcome_t   order_oc_i,
+    output logic       busy_o,
+    output logic       done_o,
+    output logic       cancel_o,
+    output reason_e    reason_o,
+    output logic       kick_o,
+
+    input  logic     out_free_i,
+    output logic     emit_o,
+    output outcome_t emit_oc_o,
+
+    input  logic        map_ready_i,
+    input  logic        map_got_i,
+    input  map_status_e map_status_i,
+    output logic        map_push_o,
+    output logic        map_capture_o,
+    output map_req_t    map_req_o,
+
+    input  logic       store_ready_i,
+    output logic       store_push_o,
+    output store_req_t store_req_o,
+
+    input  logic    lx_ready_i,
+    input  logic    lx_got_i,
+    input  lx_rsp_t lx_rsp_i,
+    output logic    lx_push_o,
+    output logic    lx_capture_o,
+    output lx_req_t lx_req_o
+);
+
+  typedef enum logic [1:0] {
+    RS_IDLE,
+    RS_MAP,
+    RS_BODY,
+    RS_LINK
+  } rest_state_e;
+
+  rest_state_e state_q, state_d;
+  level_id_t level_q, level_d;
+  level_rec_t own_rec_q, own_rec_d;
+  qty_t own_display_q, own_display_d;
+
+  logic [32:0] own_total;
+
+  assign busy_o    = state_q != RS_IDLE;
+  assign own_total = {1'b0, lx_rsp_i.rec.total_qty} + {1'b0, remaining_i};
+
+  always_comb begin
+    state_d            = state_q;
+    level_d            = level_q;
+    own_rec_d          = own_rec_q;
+    own_display_d      = own_display_q;
+
+    done_o             = 1'b0;
+    cancel_o           = 1'b0;
+    reason_o           = RSN_NONE;
+    kick_o             = 1'b0;
+    emit_o             = 1'b0;
+    map_push_o         = 1'b0;
+    map_capture_o      = 1'b0;
+    map_req_o          = '{op: MAP_KICK, key: order_key_i, handle: handle_i};
+    store_push_o       = 1'b0;
+    store_req_o        = '0;
+    lx_push_o          = 1'b0;
+    lx_capture_o       = 1'b0;
+    lx_req_o           = '0;
+
+    emit_oc_o          = order_oc_i;
+    emit_oc_o.kind     = OC_LEVEL;
+    emit_oc_o.quantity = remaining_i;
+    emit_oc_o.leaves   = remaining_i;
+    emit_oc_o.md_valid = 1'b1;
+    emit_oc_o.md_side  = order_oc_i.side;
+    emit_oc_o.md_price = order_oc_i.price;
+    emit_oc_o.md_qty   = own_display_q;
+    emit_oc_o.last     = 1'b1;
+
+    unique case (state_q)
+      // The map insert goes out with the own-level read or create
+      RS_IDLE: begin
+        if (start_i) begin
+          map_push_o               = 1'b1;
+          map_capture_o            = 1'b1;
+          map_req_o                = '{op: MAP_INSERT, key: order_key_i, handle: handle_i};
+          lx_push_o                = 1'b1;
+          lx_capture_o             = 1'b1;
+          lx_req_o.op              = own_found_i ? LX_READ : LX_CREATE;
+          lx_req_o.key             = own_key_i;
+          lx_req_o.level           = own_level_i;
+          lx_req_o.rec.key         = own_key_i;
+          lx_req_o.rec.total_qty   = remaining_i;
+          lx_req_o.rec.display_qty = remaining_i;
+          lx_req_o.rec.head        = handle_i;
+          lx_req_o.rec.tail        = handle_i;
+          state_d                  = RS_MAP;
+        end
+      end
+
+      // Whichever step failed, the other one is taken back so nothing of the order stays
+      RS_MAP: begin
+        own_rec_d     = lx_rsp_i.rec;
+        own_display_d = lx_rsp_i.rec.display_qty + remaining_i;
+        level_d       = own_level_i;
+        if (!own_found_i) begin
+          level_d       = lx_rsp_i.level;
+          own_display_d = remaining_i;
+        end
+        if (map_got_i && lx_got_i && map_ready_i && lx_ready_i && store_ready_i) begin
+          if (map_status_i != MAP_OK) begin
+            lx_push_o      = !own_found_i && lx_rsp_i.ok;
+            lx_req_o.op    = LX_REMOVE;
+            lx_req_o.key   = own_key_i;
+            lx_req_o.level = lx_rsp_i.level;
+            reason_o       = RSN_MAP_FULL;
+          end else if (!own_found_i && (lx_rsp_i.full || !lx_rsp_i.ok)) begin
+            map_push_o = 1'b1;
+            map_req_o  = '{op: MAP_DELETE_KEY, key: order_key_i, handle: '0};
+            reason_o   = RSN_LEVEL_FULL;
+          end else if (own_found_i && own_total[32]) begin
+            map_push_o = 1'b1;
+            map_req_o  = '{op: MAP_DELETE_KEY, key: order_key_i, handle: '0};
+            reason_o   = RSN_LEVEL_TOTAL;
+          end else begin
+            if (own_found_i) begin
+              lx_push_o                = 1'b1;
+              lx_req_o.op              = LX_WRITE;
+              lx_req_o.level           = own_level_i;
+              lx_req_o.rec             = lx_rsp_i.rec;
+              lx_req_o.rec.tail        = handle_i;
+              lx_req_o.rec.total_qty   = own_total[31:0];
+              lx_req_o.rec.display_qty = own_display_d;
+            end
+            store_push_o        = 1'b1;
+            store_req_o.op      = STORE_ALLOC;
+            store_req_o.session = order_key_i.session;
+            map_push_o          = 1'b1;
+            kick_o              = 1'b1;
+          end
+          cancel_o = !kick_o;
+          done_o   = cancel_o;
+          state_d  = kick_o ? RS_BODY : RS_IDLE;
+        end
+      end
+
+      // Allocation goes ahead of these writes, because the free list runs through the new link
+      RS_BODY: begin
+        if (store_ready_i && (own_found_i || out_free_i)) begin
+          store_push_o                 = 1'b1;
+          store_req_o.op               = STORE_WRITE;
+          store_req_o.handle           = handle_i;
+          store_req_o.we_prev          = own_found_i;
+          store_req_o.we_body          = 1'b1;
+          store_req_o.prev             = own_rec_q.tail;
+          store_req_o.body.kind        = KIND_PLAIN;
+          store_req_o.body.display_qty = remaining_i;
+          store_req_o.body.session     = order_key_i.session;
+          store_req_o.body.level       = level_q;
+          emit_o                       = !own_found_i;
+          done_o                       = !own_found_i;
+          state_d                      = own_found_i ? RS_LINK : RS_IDLE;
+        end
+      end
+
+      RS_LINK: begin
+        if (store_ready_i && out_free_i) begin
+          emit_o              = 1'b1;
+          done_o              = 1'b1;
+          store_push_o        = 1'b1;
+          store_req_o.op      = STORE_WRITE;
+          store_req_o.handle  = own_rec_q.tail;
+          store_req_o.we_next = 1'b1;
+          store_req_o.next    = handle_i;
+          state_d             = RS_IDLE;
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= RS_IDLE;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    level_q       <= level_d;
+    own_rec_q     <= own_rec_d;
+    own_display_q <= own_display_d;
+  end
+
+  // The control starts us only once both request channels can take a push
+  `AME_ASSERT(StartWhenReady_A, start_i |-> map_ready_i && lx_ready_i, clk_i, rst_ni)
+  `AME_ASSERT(StartWhenIdle_A, start_i |-> state_q == RS_IDLE, clk_i, rst_ni)
+
+endmodule
