@@ -31,9 +31,10 @@ Plan review
    * - Consecutive messages on different instruments collide on one directory
        bucket or one reused handle, and hazard checks by instrument miss it.
      - serious
-     - Messages run one at a time through the book engine. Inside the map and
-       the level index, hazards are checked by RAM address and pending writes
-       are forwarded.
+     - The book engine issues a message's requests only after those of the
+       message before it, and each structure answers in request order. Inside
+       the map and the level index, hazards are checked by RAM address and
+       pending writes are forwarded.
      - ``unit/order_map::random_hazards``,
        ``unit/level_index::same_bucket_and_word``, ``unit/book::test_random``,
        ``top::CancelFilledTest``

@@ -569,9 +569,11 @@ Handles
 
 Every resting order holds a handle from 0 to 16,383, unique among live
 orders. Reports name resting orders by handle. After reset handles are handed
-out in ascending order from 0. Once all have been used, a handle freed by a
-fill or a cancel is appended to a FIFO, and allocation takes from the FIFO's
-head. The handle order therefore depends only on the sequenced stream.
+out in ascending order from 0. A handle freed by a fill or a cancel is
+appended to a FIFO, and once every handle has been handed out once,
+allocation takes from the FIFO's head. For example, after two orders rest
+and the first is cancelled, the next order gets handle 2, and handle 0 comes
+back only after handle 16,383. The handle order therefore depends only on the sequenced stream.
 
 Outcomes
 --------
@@ -1009,6 +1011,50 @@ Book structures
 The rules in this section decide exactly when a structure is full, so that a
 model can predict the full paths. They do not change what a port shows
 otherwise.
+
+Order-ID map
+~~~~~~~~~~~~
+
+The map key is the 35-bit value ``K = session * 2**32 + clordid``. The map
+has three tables of 2,048 buckets with 3 ways each, and an 8-entry stash.
+Table ``t`` hashes the key with a bijection ``H_t``, a keyed Feistel network
+of six half-rounds. The key is split into ``L = K[34:17]`` (18 bits) and
+``R = K[16:0]`` (17 bits). The mix ``M(v, n, m, a, b, c, d, C)`` is the
+``m``-bit value whose bit ``i`` is
+``(v[(i+a) mod n] & v[(i+b) mod n]) ^ v[(i+c) mod n] ^ v[(i+d) mod n] ^ C[i]``.
+For ``r`` from 0 to 5, with the taps and key of the table below, an even
+round sets ``L ^= M(R, 17, 18, a, b, c, d, C)`` and an odd round sets
+``R ^= M(L, 18, 17, a, b, c, d, C)``. Then ``H_t = L * 2**17 + R``, the
+bucket is ``H_t[34:24]`` and the stored tag is ``H_t[23:0]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Taps (a, b, c, d) and key for rounds 0 to 5
+   * - 0
+     - (9, 13, 8, 1) 0x1c500, (16, 8, 11, 3) 0x1fc70, (3, 15, 11, 0) 0x27167,
+       (10, 15, 1, 0) 0x111b4, (7, 10, 2, 5) 0x3791d, (10, 5, 2, 15) 0x06b29
+   * - 1
+     - (11, 2, 9, 5) 0x25c6e, (2, 4, 14, 15) 0x165b8, (8, 14, 16, 1) 0x00171,
+       (14, 12, 0, 8) 0x1e8bf, (14, 16, 5, 9) 0x260ff, (14, 3, 7, 11) 0x1c5a5
+   * - 2
+     - (5, 14, 3, 7) 0x16edb, (9, 3, 7, 13) 0x178fb, (1, 13, 11, 14) 0x1ade3,
+       (0, 5, 3, 15) 0x1af6c, (7, 16, 12, 14) 0x2495d, (6, 4, 14, 3) 0x0876e
+
+For example, session 3 with client order ID 0x1234 lands in bucket 1467 with
+tag 0x6e7e09 in table 0, bucket 1867 with tag 0xdb8e1e in table 1, and
+bucket 1278 with tag 0xc318ea in table 2.
+
+A new entry goes into the first empty way of its three buckets, table 0 first
+and way 0 first. When all nine are full it goes into the lowest free stash
+entry, and when the stash is full as well the order cannot rest
+(``MAP_FULL``). Every book request ends with up to two relocation steps,
+made only while the stash holds an entry, on the oldest stash entry. A step
+moves it into its first empty way if it has one. Otherwise a kick counter
+(0 to 8, 0 after reset, moved only by evictions) picks table ``v / 3`` and
+way ``v mod 3`` of its bucket there, the entry found there takes its place
+in the stash as the newest entry, and the counter moves on by one.
 
 Level directory
 ~~~~~~~~~~~~~~~
