@@ -1,32 +1,2 @@
 +define+AME_REDUCED
-rtl/ame_pkg.sv
-rtl/ame_ram_sp.sv
-rtl/ame_fifo.sv
-rtl/ame_reset_sync.sv
-rtl/ame_ingress.sv
-rtl/ame_seq_event_queue.sv
-rtl/ame_seq_tick.sv
-rtl/ame_sequencer.sv
-rtl/ame_session.sv
-rtl/ame_regs.sv
-rtl/ame_map_hash.sv
-rtl/ame_map_stash.sv
-rtl/ame_map_decide.sv
-rtl/ame_order_map.sv
-rtl/ame_order_store.sv
-rtl/ame_level_dir.sv
-rtl/ame_level_pool.sv
-rtl/ame_level_index.sv
-rtl/ame_trading_ctrl.sv
-rtl/ame_match_chan.sv
-rtl/ame_match_entry.sv
-rtl/ame_match_sweep.sv
-rtl/ame_match_unlink.sv
-rtl/ame_match_rest.sv
-rtl/ame_match_ctrl.sv
-rtl/ame_match.sv
-rtl/ame_book.sv
-rtl/ame_report.sv
-rtl/ame_egress.sv
-rtl/ame_journal.sv
-rtl/ame_top.sv
+-f rtl/ame_default.f

@@ -47,7 +47,11 @@ def file_list(name):
     sources = []
     for line in path.read_text().splitlines():
         line = line.split("//")[0].strip()
-        if line.startswith("rtl/"):
+        if line.startswith("-f rtl/"):
+            sources += file_list(line[len("-f rtl/"):])
+        elif line.startswith("-f "):
+            raise AssertionError(f"{name}: nested list outside rtl/: {line}")
+        elif line.startswith("rtl/"):
             sources.append(RTL / line[len("rtl/"):])
         elif line and not line.startswith(("+", "-")):
             sources.append(ROOT / line)
