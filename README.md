@@ -86,11 +86,12 @@ storage report that it runs.
 | Cycles per message at the sequencer output, limit orders with at most one fill | at most 16 | 15.0 | yes | `make test` |
 | Cycles between further fills of one sweep, one order per level | at most 4 | 13 | no | `make test` |
 | Cycles from sequencer release to the first report beat, one level crossed | at most 48 | 14 | yes | `make test` |
-| Storage of the state that sizes a partition | at most 3 Mbit | 3,070,554 bits (2.928 Mbit) | yes | `make synth` |
+| Storage of the state that sizes a partition | at most 3 Mbit | 3,070,642 bits (2.928 Mbit) | yes | `make synth` |
 | Message buffers (ingress 131,072, egress 425,984, output FIFOs 21,292 bits) | | 578,348 bits (0.552 Mbit) | | `make synth` |
-| All memory bits | | 3,636,401 bits (3.468 Mbit) | | `make synth` |
-| Flip-flops outside memories | | 53,839 | | `make synth` |
-| Cells, macros, area | | 399,272 cells, 113 macros, 310,430 um2 (macros 255,817 um2) | | `make synth` |
+| All memory bits | | 3,636,489 bits (3.468 Mbit) | | `make synth` |
+| Flip-flops outside memories | | 53,765 | | `make synth` |
+| Cells, macros, area | | 395,060 cells with 113 macros, 310,137 um2 | | `make synth` |
+| Worst setup slack of the synthesized netlist, slow corner | 0 or more | +546.8 ps, no negative slack | yes | `make synth` |
 | Line and branch coverage | at least 90 % | 99.4 % of lines, 97.7 % of branches, 24 of 24 cover points | yes | `make coverage` |
 
 The grand total of memory bits is above 3 Mbit, because the message buffers
@@ -101,11 +102,12 @@ storage section explains. Inside the book engine unit testbench
 a move to the next level 4 to 5 cycles when levels hold several orders. The
 top-level sweep crosses one order per level, which is the worst case.
 
-Synthesis timing was checked unit by unit and for the whole top on the
-synthesis netlist at the slow corner, with no wire load and no reset tree.
-No register-to-register path misses 2,500 ps. The tightest is in the order-ID
-map, with 1,094 ps of slack as a unit, and about 740 ps across the book
-engine to the order store at the top. Layout (`make pnr`) has not been run.
+The setup slack comes from `syn/synth_timing.tcl`, which `make synth` runs on
+the synthesized netlist after the same design repair that the flow makes
+after floorplan, at the slow corner with a 2,500 ps clock. It has no wires,
+no clock tree, and paths from the synchronized reset are left out until the
+reset tree exists. Hold and the fast corner are not checked there, and layout
+(`make pnr`) has not been run.
 
 ## Known issues
 
