@@ -149,3 +149,6 @@ reason.
   with reduced capacities and at full size, and not at the top level.
 - The reference model leaves out the resource-full paths, and the kick rule
   of the level directory is not modelled at the top level.
+- A resume-all written in the cycle in which a new journal stall is detected
+  wins over the stall, as the specification says, but no test drives that
+  exact cycle yet.
