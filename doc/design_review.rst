@@ -1,8 +1,8 @@
 Design review findings
 ======================
 
-The plan was reviewed before design work by people who had no part in it and
-worked only from the requirements and the plan. A second reading of the plan
+The plan was reviewed before design work from the requirements and the plan
+alone, by working concrete cases through it. A second reading of the plan
 later added four cases. Each row gives the failing case in short, its
 severity, what was changed, and the test or run that covers it. Tests are
 named as ``folder::test`` under ``dv/``. A row that says "not built" covers a

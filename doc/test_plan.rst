@@ -14,15 +14,14 @@ Tests are named as ``folder::test`` under ``dv/``, and ``top::X`` is test class
 assertions on, ``--x-initial unique`` and ``+verilator+rand+reset+2``, on a
 fixed seed (``AME_SEED``).
 
-How the block is verified
--------------------------
+Verification flow
+-----------------
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
 
 A unit testbench drives the unit at its own ports and compares every response
-with a Python model of that unit, written from the specification and not from
-the RTL. The random tests run long streams against random backpressure, and
+with a Python model of that unit, written from the specification. The random tests run long streams against random backpressure, and
 the directed tests aim at edges such as a full buffer, a counter wrap or a
 reset in the middle of a frame. The book engine runs twice.
 Behavioural stand-ins with small capacities for the map, the store and the
