@@ -349,7 +349,9 @@ commands.
    * - 0x13
      - set limits
      - software
-     - ``arg[31:0]`` maximum order quantity (0 is no limit), ``arg[36:32]`` iceberg ratio shift
+     - ``arg[31:0]`` maximum order quantity (0 is no limit), ``arg[36:32]``
+       iceberg ratio shift, ``arg[47:40]`` volatility interruption length in
+       ticks
    * - 0x14
      - set reference price
      - software
@@ -380,8 +382,11 @@ code in bits 7:0, the session in bits 15:8 and the instrument in bits 23:16,
 and beat 2 is the 64-bit argument. Other bits are zero.
 
 Timer ticks are raised when ``time_i`` crosses one or more whole multiples of
-``TICK_INTERVAL``. One tick is queued per crossing, stamped at the largest
-multiple not above ``time_i``. A zero interval stops the timer. Ticks drive
+the tick interval. One tick is queued per crossing, stamped at the largest
+multiple not above ``time_i``. The tick interval is ``TICK_INTERVAL``, except
+that a non-zero value below 1,024 ns is used as 1,024 ns, which is the
+shortest interval at which the timer raises one tick per crossing. A zero
+interval stops the timer. Ticks drive
 every time-based action after the sequencer, so those actions land at fixed
 places in the sequence.
 
@@ -417,13 +422,17 @@ gives the reject reason:
 #. the static fields. An instrument above 63 (for new order, cancel and
    cancel-replace, and for mass cancel when ``mc_instr_filter`` is set),
    reserved bits that are not zero, or ``tif`` 3 give ``BAD_FIELD`` on any
-   message. On a new order or cancel-replace, a market order with
-   ``post_only`` gives ``BAD_FIELD`` and a zero quantity gives ``ZERO_QTY``,
+   message. A new order gives ``BAD_FIELD`` when it is a market order with
+   ``post_only``, when it is post-only with IOC or FOK, or when it has a
+   display quantity and is a market, IOC or FOK order. A cancel-replace gives
+   ``BAD_FIELD`` unless it is a limit day order without ``post_only``. A zero
+   quantity on a new order or cancel-replace gives ``ZERO_QTY``,
 #. the build. A display quantity on a new order without the iceberg option
-   gives ``FEATURE_ABSENT``,
-#. this release. Cancel-replace, and new orders that are market, IOC, FOK,
-   post-only or icebergs, give ``NOT_SUPPORTED``. The order flags of a cancel
-   or a mass cancel are not read.
+   gives ``FEATURE_ABSENT``.
+
+The order flags of a cancel or a mass cancel are not read, and neither is the
+display field of a cancel-replace, which carries the original client order
+ID. The reason code ``NOT_SUPPORTED`` (9) is reserved and never given.
 
 Books
 -----
@@ -464,6 +473,12 @@ price. After reset every instrument is closed with all of these zero.
      - rest without matching
      - taken
 
+Pre-open and volatility interruption are the call phases. In a call phase a
+limit order rests without matching, so the book may be crossed, and
+cancel-replace is taken. Market, IOC and FOK orders are rejected there with
+``CALL_PHASE``. Cancel-replace is taken in the states that take new orders and
+rejected with ``INSTR_STATE`` in the others.
+
 .. list-table:: State commands
    :header-rows: 1
 
@@ -485,27 +500,37 @@ price. After reset every instrument is closed with all of these zero.
    * - resume
      - halted
      - the remembered state
+   * - kill instrument
+     - any state
+     - halted, remembering the state it came from (a halted instrument keeps
+       the state it remembers), with its whole book cancelled
 
 A command that is not allowed is rejected with ``BAD_COMMAND``, and so is any
 instrument command naming an instrument above 63. A recenter is allowed only
 in the closed, pre-open and halted states and only to a base that is a
-multiple of 64, and otherwise it is rejected with ``BAD_COMMAND``. The
-instrument kill command is rejected with ``BAD_COMMAND`` in this release.
+multiple of 64, and otherwise it is rejected with ``BAD_COMMAND``.
 Argument bits outside the fields listed for a command are ignored. A rejected
-command is reported in the journal only, because it belongs to no session. Until the
-auction is built, a book must never cross in a call phase either, so in
-pre-open and volatility interruption a new order that would cross the best
-opposite level is rejected with ``CALL_PHASE`` and opening never finds a
-crossed book.
+command is reported in the journal only, because it belongs to no session.
+
+Every move into continuous trading (open, a resume that returns to continuous
+trading, and the end of a volatility interruption) first runs the uncross
+when the book is crossed, so a book is never crossed in continuous trading.
+The volatility interruption is entered only through the dynamic band and left
+only on a timer tick, as described under volatility interruptions below.
 
 A journal-stall event sets a global halt that makes every instrument reject
-new orders as if halted, and a resume-all command clears it. Cancels are
-taken throughout.
+new orders and cancel-replaces as if halted, and a resume-all command clears
+it. Cancels are taken throughout. While the global halt is set no trade can
+happen: an open or resume command is rejected with ``BAD_COMMAND`` and timer
+ticks do not count towards the end of a volatility interruption.
 
-New limit orders
-~~~~~~~~~~~~~~~~
+New orders
+~~~~~~~~~~
 
-The book engine checks a new order in this order, each failure a reject:
+A new order is a limit or a market order (``ord_type``) with a time in force
+of day, IOC or FOK (``tif``), and a limit order may be post-only or an iceberg
+(a non-zero display quantity). The book engine checks a new order in this
+order, each failure a reject:
 
 #. the instrument is in a state that takes new orders and the global halt is
    clear (``INSTR_STATE``),
@@ -513,39 +538,100 @@ The book engine checks a new order in this order, each failure a reject:
 #. with a static band, ``|price - reference| <= band`` (``STATIC_BAND``),
 #. with a maximum quantity, ``quantity <= maximum`` (``MAX_QTY``),
 #. the price is inside the window ``[base, base + 511]`` (``WINDOW``),
+#. for an iceberg, ``quantity <= display << iceberg_shift``, computed without
+   overflow (``ICEBERG_PEAK``),
 #. no live order of the session has the same client order ID
    (``DUPLICATE_ID``),
-#. in pre-open or volatility interruption, the order would not cross the best
-   opposite level (``CALL_PHASE``).
+#. in a call phase the order is a limit day order, and without the auction
+   option it would not cross the best opposite level (``CALL_PHASE``),
+#. in continuous trading a post-only order would not cross the best opposite
+   level (``POST_ONLY_CROSS``).
+
+A market order has no price. Checks 2, 3 and 5 are skipped for it, its price
+field is not read, and its reports carry price 0 where they would carry its
+limit. A display quantity at or above the quantity makes an iceberg whose
+whole quantity is displayed, which behaves as a plain order but still takes
+two handles. The check of the peak against zero in the iceberg rule cannot
+fail, because a zero display quantity means a plain order.
 
 A passed order is accepted. The accept report gives the handle that the order
 will use if it rests: the next handle of the allocator (see handles below),
-or no handle when every handle is in use. An order accepted without a handle
+or no handle when every handle is in use. An iceberg needs two handles, the
+next two of the allocator, and its accept report gives the first of them, or
+no handle when fewer than two are free. Market, IOC and FOK orders never rest
+and their accept report gives no handle. An order accepted without a handle
 can trade but cannot rest.
 
 In continuous trading the order then matches while quantity remains and the
 best opposite level crosses its limit (a buy crosses an ask at or below its
-price, a sell a bid at or above). Each fill is against the head order of that
-level, for the smaller of the two open quantities, at the resting order's
-price. A resting order that is filled completely leaves the book. Fills
-follow strict price-time priority: better prices first, and within a price
-the order that rested first.
+price, a sell a bid at or above, and a market order crosses every level).
+Each fill is against the head order of that level, for the smaller of the
+aggressor's open quantity and the resting order's displayed quantity, at the
+resting order's price. A resting order whose open quantity is used up leaves
+the book. Fills follow strict price-time priority: better prices first, and
+within a price the order that rested or refreshed first.
 
 With a dynamic band set, a fill whose price is more than the band away from
 the instrument's last trade price is not done. The reference is the last
 trade price as it stood when the message started, and it is updated to the
 message's last fill price only when the message completes, so one sweep
-cannot walk the band along with it. In this release the remainder of an order
-stopped by the band is cancelled (``BAND_BREACH``) and the state does not
-change. The volatility interruption follows with the auction.
+cannot walk the band along with it. A fill that is not done for the band
+starts a volatility interruption (see below).
 
-The remainder then rests at the tail of its price level. A cancel of a
-remainder, for any reason, carries the order's own client order ID, its
-handle from the accept report, its limit price and the cancelled quantity. Resting needs a
-handle, an order-ID map entry, a level and room in the level total. When one
-is missing the remainder is cancelled with ``STORE_FULL``, ``MAP_FULL``,
-``LEVEL_FULL`` or ``LEVEL_TOTAL`` and the fills already made stand, so the
-order's quantity still adds up.
+When matching stops, the remainder of the order is handled by its type:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Remainder
+   * - limit day, post-only, iceberg
+     - rests at the tail of its price level
+   * - IOC
+     - cancelled (``IOC_REMAINDER``)
+   * - market
+     - cancelled (``MARKET_REMAINDER``)
+   * - stopped by the band, limit day
+     - rests in the volatility interruption that the breach started, or is
+       cancelled (``BAND_BREACH``) without the auction option
+   * - stopped by the band, market or IOC
+     - cancelled (``BAND_BREACH``)
+   * - stopped by self-trade prevention
+     - cancelled (``STP``), see below
+
+A cancel of a remainder, for any reason, carries the order's own client order
+ID, its handle from the accept report, its limit price (0 for a market order)
+and the cancelled quantity. Resting needs a handle (two for an iceberg), an
+order-ID map entry, a level and room in the level total. When one is missing
+the remainder is cancelled with ``STORE_FULL``, ``MAP_FULL``, ``LEVEL_FULL``
+or ``LEVEL_TOTAL``, checked in that order, and the fills already made stand,
+so the order's quantity still adds up.
+
+FOK orders
+~~~~~~~~~~
+
+An FOK order (limit or market) is decided before any fill by a read-only pass
+over the opposite side, from the best level while a level crosses the limit
+and lies within the dynamic band of the latched reference. Without an STP
+group on the aggressor's session the pass adds up the level totals (hidden
+quantity included). With a group it visits the orders that matching would
+visit, in the same order, and counts what matching would fill: an order of
+the same group is not counted and, when the session's action is cancel
+aggressor or cancel both, it ends the pass. The pass stops as soon as the
+count reaches the order's quantity. When the count reaches the quantity the
+order executes in full exactly as an ordinary order would, including the
+self-trade cancels that the pass met. Otherwise its accept report is followed
+by one cancel of the whole quantity (``FOK_KILL``), and the book is unchanged.
+The pass runs inside the FOK's own message and holds the sequence behind it
+for at most 4 cycles per level or per order that it visits, plus 16.
+
+Post-only orders
+~~~~~~~~~~~~~~~~
+
+A post-only order is a limit day order that must add liquidity. In continuous
+trading it is rejected with ``POST_ONLY_CROSS`` when its price crosses the
+best opposite level, and otherwise it rests without matching. In a call phase
+it rests like any limit order.
 
 Cancels and mass cancels
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -564,6 +650,183 @@ its port dies or is disabled and its configuration has
 mass-cancel-done report follows them as for a message. The engine cancels at most one order every four
 cycles.
 
+Cancel-replace
+~~~~~~~~~~~~~~
+
+A cancel-replace names a live order by the session's own ID and the original
+client order ID, and gives it a new client order ID, a new price and a new
+open quantity. The instrument and side fields must be those of the order. The
+book engine checks it in this order:
+
+#. the instrument takes new orders and the global halt is clear
+   (``INSTR_STATE``),
+#. a live order of the session has the original client order ID
+   (``UNKNOWN_ORDER``), so a replace sequenced after the fill or cancel that
+   ended the order is rejected,
+#. that order has the message's instrument and side (``BAD_FIELD``),
+#. the tick, static band, maximum quantity and window checks of a new order
+   on the new price and quantity,
+#. for an iceberg, the new quantity against the order's own display quantity
+   as for a new iceberg (``ICEBERG_PEAK``),
+#. when the new client order ID differs from the original, no other live
+   order of the session has it (``DUPLICATE_ID``).
+
+A rejected replace leaves the order as it was. An accepted one gives a
+replaced report (new client order ID, the order's handle, new price, new
+quantity, leaves equal to the new quantity). The order keeps its handles, and
+its map entry moves to the new client order ID.
+
+When the price is the same and the new quantity is below the open quantity,
+the order keeps its place. Its open quantity and its level total drop by the
+difference, and an iceberg displays ``min(displayed, new quantity)``. A level
+message follows when the displayed quantity changed.
+
+Otherwise the order loses its place. It is taken out of its level (with a
+level message), and then runs as a new limit day aggressor of the new
+quantity at the new price: in continuous trading it matches, with
+self-trade prevention and the dynamic band as for a new order, and its
+remainder rests at the tail of its new level with a level message. An iceberg
+rests again with displayed quantity ``min(display, open)``. The fills carry
+the new client order ID. When resting fails for a full structure the
+remainder is cancelled with the reason of the new-order rules, except that
+``STORE_FULL`` cannot happen because the order keeps its handles.
+
+For quantity accounting a replace sets the order's open quantity to the new
+quantity, so after it the order's new quantity equals its later fills plus
+what rests plus what is cancelled.
+
+Icebergs
+~~~~~~~~
+
+An iceberg rests with displayed quantity ``min(display, open)`` and keeps the
+rest as hidden quantity. It takes two handles: its main record, which sits in
+the level FIFO like any order and is the only one in the session's ownership
+bitmap, and an extension record right behind it, which holds the hidden
+quantity in 32 bits of its body and the display quantity in the other 19
+bits of its body and 13 bits of its previous link, because the extension
+always follows its main record and needs no previous link. The extension is
+never the head of a level and never seen by the ports.
+
+A fill takes at most the displayed quantity. When the displayed quantity is
+used up and hidden quantity is left, the order refreshes: it displays
+``min(display, hidden)``, its hidden quantity drops by that amount, and it
+moves with its extension to the tail of its level, behind every order at that
+price. A refresh within a sweep counts as a fill of the sweep, and the
+refreshed slice is met again by the same aggressor when it reaches it in
+time order. An iceberg with nothing hidden left rests as a plain order until
+it is filled.
+
+Level totals count hidden quantity. Market data shows displayed quantity
+only. Fill reports of an iceberg give as leaves its whole open quantity,
+displayed and hidden, and a cancel of an iceberg cancels both. The two handles
+are freed together, main first.
+
+Self-trade prevention
+~~~~~~~~~~~~~~~~~~~~~
+
+Each session has an STP group (0 is none) and an action, latched from its
+configuration at port-up. When an aggressor's session has a non-zero group
+and the head order that it is about to fill belongs to a session with the
+same group (its own session included), the aggressor session's action
+decides instead of a fill:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Action
+     - Result
+   * - cancel resting (0)
+     - the resting order is cancelled whole, hidden quantity included
+       (``STP``), and matching goes on
+   * - cancel aggressor (1)
+     - the aggressor's remainder is cancelled (``STP``) and matching stops
+   * - cancel both (2)
+     - the resting order is cancelled whole and then the aggressor's
+       remainder (``STP``)
+
+Action 3 behaves as cancel aggressor. The resting order's cancel report goes
+to its own session with client order ID 0 and is followed by its level
+message. A refreshed iceberg slice is checked like any other resting order.
+Self-trade prevention does not apply in the uncross. Two sessions with group
+0 can trade with each other, and an order of a session with group 0 trades
+with its own session's orders as a self-fill.
+
+Volatility interruptions
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+When a fill is not done for the dynamic band, the instrument enters the
+volatility interruption at once, within the message, and a state message
+follows the outcomes of that message. The interruption is a call phase. The
+remainder rules are in the table under new orders: a limit remainder rests in
+the call, where it may leave the book crossed, and a market or IOC remainder
+is cancelled.
+
+The interruption lasts ``vi_ticks`` timer ticks (set limits, ``arg[47:40]``,
+0 counts as 1). Each tick while the instrument is in the interruption and the
+global halt is clear counts one, and the tick that reaches ``vi_ticks`` ends
+it: the book is uncrossed and the instrument returns to continuous trading,
+with a state message. A halt during the interruption remembers it and keeps
+the count, and a resume returns to it. Instruments whose interruption ends on
+one tick are handled in ascending instrument order, within that tick's
+processing.
+
+Without the auction option a breach cancels every remainder
+(``BAND_BREACH``), and the volatility interruption takes cancels only: new
+orders and cancel-replaces are rejected with ``INSTR_STATE``. It still ends
+on a tick, and then nothing rested during it, so the book is not crossed and
+no uncross runs.
+
+Auction uncross
+~~~~~~~~~~~~~~~
+
+The uncross runs when an instrument moves into continuous trading with a
+crossed book, that is when the best bid is at or above the best ask. The
+candidate prices are the prices in ``[best ask, best bid]`` at which either
+side has a level. For a candidate ``p``, ``B(p)`` is the total quantity of
+the bid levels at or above ``p`` and ``A(p)`` that of the ask levels at or
+below ``p``, hidden quantity included, in 46-bit sums. The executable volume
+is ``V(p) = min(B(p), A(p))`` and the surplus ``S(p) = |B(p) - A(p)|``. The
+price is chosen by these rules in turn, each applied to the candidates that
+the rule before it left:
+
+#. the largest executable volume,
+#. the smallest surplus,
+#. market pressure: when every remaining candidate has ``B(p) > A(p)`` the
+   highest of them, and when every one has ``B(p) < A(p)`` the lowest,
+#. the smallest ``|p - reference price|``,
+#. the higher price.
+
+For example, bids of 10 at 102 and 5 at 100 and asks of 8 at 99 and 6 at
+101 give candidates 99, 100, 101 and 102 with volumes 8, 8, 10 and 10 and
+surpluses 7, 1, 4 and 4. Volume leaves 101 and 102, surplus leaves both, and
+both have a buy surplus, so the price is 102.
+
+The uncross executes ``V`` at that one price in price-time priority on both
+sides: each fill is between the head order of the best bid level and the head
+order of the best ask level, for the smallest of their displayed quantities
+and the volume still to execute, with iceberg refreshes as in continuous
+trading and without self-trade prevention or the dynamic band. The buy order
+takes the aggressor's part of every record, with the aggressor bit clear and
+client order ID 0 in every report, and a fill between two orders of one
+session gives one self-fill report. Each fill gives a trade message. A level
+message follows a fill that empties a level, bid side first, and the levels
+still holding quantity that the uncross filled get one level message each at
+the end, bid side first. Then come one auction message (price, executed
+volume, saturated to 32 bits), the move to continuous trading, and its state
+message. The uncross price becomes the last trade price, so it is the
+dynamic band's new reference. The search takes at most 2 cycles per
+candidate price plus 40, and the execution at most 4 cycles per fill.
+
+Instrument kill
+~~~~~~~~~~~~~~~
+
+The kill instrument command halts the instrument and cancels every resting
+order of it, bids from the best level down and then asks from the best level
+up, each level from head to tail. Each cancel (``INSTR_KILL``) goes to the
+order's session with client order ID 0 and is followed by its level message.
+The state report and state message follow the last cancel. The engine
+cancels at most one order every four cycles, as for a mass cancel.
+
 Handles
 ~~~~~~~
 
@@ -573,7 +836,9 @@ out in ascending order from 0. A handle freed by a fill or a cancel is
 appended to a FIFO, and once every handle has been handed out once,
 allocation takes from the FIFO's head. For example, after two orders rest
 and the first is cancelled, the next order gets handle 2, and handle 0 comes
-back only after handle 16,383. The handle order therefore depends only on the sequenced stream.
+back only after handle 16,383. The handle order therefore depends only on the
+sequenced stream. An iceberg takes the next two handles for its main and
+extension records, and frees them main first.
 
 Outcomes
 --------
@@ -596,8 +861,14 @@ its outcomes. The response rules are:
    * - rejected message
      - reject
    * - new order
-     - accept, one fill per fill, then a level update if it rests or a cancel
-       of its remainder
+     - accept, then in the order matching meets them one fill per fill and
+       one cancel with a level update per resting order cancelled by
+       self-trade prevention, then a level update if it rests or a cancel of
+       its remainder, then a state report if the band started a volatility
+       interruption. An FOK that is killed gives accept and cancel only.
+   * - cancel-replace
+     - replaced report, a level update for the level it leaves or changes,
+       then as a new order after its accept
    * - cancel
      - cancel (reason ``USER_CANCEL``) with a level update
    * - mass cancel
@@ -605,8 +876,14 @@ its outcomes. The response rules are:
    * - session event
      - mass cancel where it applies, then a session report
    * - instrument command
-     - state report, or reject with ``BAD_COMMAND`` or ``RECENTER_REFUSED``
-   * - tick, journal stall, resume all
+     - for a move into continuous trading on a crossed book the uncross
+       outcomes, for a kill the cancels, then the state report, or a reject
+       with ``BAD_COMMAND`` or ``RECENTER_REFUSED``
+   * - tick
+     - for each instrument whose volatility interruption ends, in ascending
+       order, its uncross outcomes and state report, then a depth snapshot
+       when snapshots are on
+   * - journal stall, resume all
      - nothing but the journal input record
 
 Execution reports
@@ -689,7 +966,13 @@ Unlisted bits are zero.
    * - 0x05
      - cancelled
      - reason, handle, price, cancelled quantity, leaves 0. The client order ID
-       is the original one for a cancel and 0 for a mass cancel.
+       is the original one for a cancel, the order's own for a remainder, and
+       0 for a resting order cancelled by a mass cancel, a kill or self-trade
+       prevention.
+   * - 0x06
+     - replaced
+     - new client order ID, handle, new price, new quantity, leaves = new
+       quantity
    * - 0x07
      - mass cancel done
      - quantity = number of orders cancelled
@@ -739,7 +1022,8 @@ Each market data message is 16 bytes in two beats, ``tlast`` on the second.
      - market data sequence number
    * - 0
      - 39:32
-     - type: 1 level, 2 trade, 3 state
+     - type: 1 level, 2 trade, 3 state, 4 auction, 5 snapshot begin, 6
+       snapshot level, 7 snapshot end
    * - 0
      - 47:40
      - instrument
@@ -759,7 +1043,34 @@ rests, a cancel and every order of a mass cancel give a level message. A zero
 quantity means the level is gone. A state change gives a state message with
 the new state in the quantity field and the reference price in the price
 field. Rebuilding each book from the level messages gives the displayed book
-after every message.
+after every message. An uncross gives trade messages (side buy) and level
+messages as described under the auction uncross, and an auction message with
+the uncross price and the executed volume.
+
+Depth snapshots
+~~~~~~~~~~~~~~~
+
+When ``SNAPSHOT_DEPTH`` is not zero, every timer tick snapshots one
+instrument, taken in round robin from a counter that is 0 after reset and
+moves on by one, modulo 64, with every snapshot. The snapshot is a snapshot
+begin message (instrument, price = last trade price, quantity = state), up to
+``SNAPSHOT_DEPTH`` snapshot level messages for the bid side best first, up to
+``SNAPSHOT_DEPTH`` for the ask side best first (side, price, displayed
+quantity), and a snapshot end message (instrument, quantity = the number of
+level messages sent). Every instrument is taken in turn whatever its state,
+and an empty book gives begin and end only.
+
+The snapshot is made during the tick's own processing, after any
+interruption that the tick ends, so it shows the book exactly as the
+incremental stream has left it at the begin message's sequence number. A
+consumer rebuilds the top levels of a book from the snapshot and then
+applies the level messages that follow it. The engine reads at most one level
+every 4 cycles for a snapshot and holds the sequence behind it meanwhile, so a
+snapshot of depth ``d`` takes at most ``8 d + 24`` cycles while the market
+data port is ready. When the port is not ready the snapshot waits with the
+rest of the engine, and a tick that comes in the meantime waits in the
+internal event queue. Snapshot messages are not journaled, because replay
+rebuilds them.
 
 Journal
 ~~~~~~~
@@ -880,7 +1191,8 @@ sequenced command, which takes effect at its place in the sequence.
      - SNAPSHOT_DEPTH
      - RW, immediate
      - 0
-     - [7:0] levels per side
+     - [7:0] levels per side, 0 disables. Reads 0 without the snapshot
+       option.
    * - 0x040 + 4N
      - SESSION_CFG[N]
      - RW, latched at port-up
@@ -974,36 +1286,29 @@ Build options
 -------------
 
 The auction, iceberg, self-trade prevention and snapshot options are
-top-level parameters. A build without a feature rejects the messages and
-commands that need it with ``FEATURE_ABSENT``, and its hardware is removed.
+top-level parameters, all on in the default build. Without an option its
+hardware is removed, and the block behaves as follows:
 
-Features that follow
---------------------
+.. list-table::
+   :header-rows: 1
 
-The rules below are fixed now so that tests and the reference model can be
-written before the hardware. This release rejects the messages that need them
-with ``NOT_SUPPORTED``.
+   * - Option left out
+     - Behaviour
+   * - auction
+     - No uncross. In a call phase a limit order that would cross the best
+       opposite level is rejected with ``CALL_PHASE``, so a book never
+       crosses. A band breach cancels the remainder (``BAND_BREACH``) and the
+       volatility interruption takes cancels only.
+   * - iceberg
+     - A new order with a display quantity is rejected with
+       ``FEATURE_ABSENT``.
+   * - self-trade prevention
+     - The STP group and action of every session are ignored, so orders of
+       one session trade as self-fills.
+   * - snapshot
+     - ``SNAPSHOT_DEPTH`` reads 0 and writes to it are ignored.
 
-* Market, IOC and FOK orders. A market order matches without a price limit and
-  its remainder is cancelled (``MARKET_REMAINDER``). An IOC's remainder is
-  cancelled (``IOC_REMAINDER``). An FOK first makes a read-only pass and then
-  fills in full or is cancelled whole (``FOK_KILL``). The pass and every fill
-  use the same latched band reference, so an FOK that passes the check always
-  fills in full.
-* Post-only orders are rejected when they would cross (``POST_ONLY_CROSS``).
-* Cancel-replace keeps priority only for the same price and a lower quantity.
-  A replace for an order that has ended is rejected.
-* Icebergs rest with displayed quantity ``min(peak, total)`` and refresh to the
-  tail. A new or replaced iceberg is rejected (``ICEBERG_PEAK``) when its peak
-  is zero or its total is above ``peak << iceberg_shift``, which bounds the
-  refreshes one order can cause. An iceberg takes two handles. The extension
-  record holds the hidden quantity in 32 bits of its body and the peak in the
-  other 19 bits of its body plus 13 bits of its previous link, which the
-  extension does not need because it always follows its main record.
-* Self-trade prevention by STP group with three actions, and the auction
-  uncross, with the tie-break chain of maximum volume, minimum surplus, market
-  pressure, closeness to the reference price and then the higher price.
-* Periodic depth snapshots on timer ticks.
+``FEATURES`` shows which options are built.
 
 Book structures
 ---------------

@@ -397,6 +397,58 @@ package ame_pkg;
     level_rec_t rec;    // READ
   } lx_rsp_t;
 
+  // Level stream: two walks, each giving the levels of one (instrument, side)
+  // in price order, best first unless reversed
+  localparam int unsigned NumWalks = 2;
+
+  typedef struct packed {
+    instr_t instrument;
+    side_e  side;
+    logic   reverse;     // worst first
+    logic   from_valid;  // start at from_slot instead of the window's end
+    slot_t  from_slot;   // first slot, inclusive
+    price_t base;        // window base, orders the slots by price
+  } walk_req_t;
+
+  typedef struct packed {
+    logic       last;   // past the end of the window, no level
+    slot_t      slot;
+    price_t     price;
+    level_id_t  level;
+    level_rec_t rec;
+  } walk_level_t;
+
+  // Sweep engine request and result
+  typedef struct packed {
+    logic        uncross;     // both sides resting, every fill at limit
+    logic        market;      // no price limit
+    logic        fok;         // read-only pass first, all or nothing
+    side_e       side;        // aggressor side, buy in the uncross
+    price_t      limit;       // limit price, or the uncross price
+    qty_t        quantity;    // aggressor's open quantity
+    logic [7:0]  stp_group;   // 0 = no STP
+    stp_action_e stp_action;
+    logic        band_on;     // dynamic band in force
+    price_t      band_ref;    // last trade price latched at message start
+    qty_t        band;        // dynamic band in ticks
+  } sweep_req_t;
+
+  typedef enum logic [2:0] {
+    SWEEP_FILLED   = 3'd0,  // quantity used up
+    SWEEP_NO_CROSS = 3'd1,  // no crossing level left, the remainder may rest
+    SWEEP_BREACH   = 3'd2,  // stopped by the dynamic band
+    SWEEP_STP      = 3'd3,  // stopped by STP, the remainder is cancelled
+    SWEEP_FOK_KILL = 3'd4   // the pass found too little, nothing was done
+  } sweep_end_e;
+
+  typedef struct packed {
+    sweep_end_e  end_cause;
+    qty_t        remaining;
+    logic        filled;      // at least one fill
+    price_t      last_fill;
+    logic [45:0] volume;      // quantity filled, for the auction message
+  } sweep_rsp_t;
+
   // --------------------------------------------------------------------------
   // Outcome records (book engine to report generator)
   // --------------------------------------------------------------------------
