@@ -273,6 +273,8 @@ package ame_pkg;
     logic [4:0]   iceberg_shift;  // total <= peak << shift
     price_t       ref_price;
     price_t       last_price;
+    logic [7:0]   vi_ticks;       // interruption length in ticks, 0 = 1
+    logic [7:0]   vi_count;       // ticks counted in the interruption
   } instr_rec_t;
 
   // --------------------------------------------------------------------------
@@ -294,6 +296,16 @@ package ame_pkg;
     session_t    session;
     level_id_t   level;
   } order_body_t;
+
+  // Iceberg extension body, which overlays order_body_t. The display
+  // quantity's upper bits live in the extension's previous link.
+  localparam int unsigned ExtDisplayLowW = 19;
+  localparam int unsigned ExtDisplayHighW = 13;
+
+  typedef struct packed {
+    logic [ExtDisplayLowW-1:0] display_low;
+    qty_t                      hidden_qty;
+  } iceberg_ext_t;
 
   typedef struct packed {
     instr_t instrument;
@@ -468,8 +480,16 @@ package ame_pkg;
     OC_LEVEL     = 4'd11
   } outcome_kind_e;
 
+  typedef enum logic [1:0] {
+    SNAP_NONE  = 2'd0,
+    SNAP_BEGIN = 2'd1,
+    SNAP_LEVEL = 2'd2,
+    SNAP_END   = 2'd3
+  } snap_part_e;
+
   typedef struct packed {
     outcome_kind_e kind;
+    snap_part_e    snap_part;       // OC_SNAPSHOT
     reason_e       reason;
     logic          last;            // last outcome of this sequenced item
     session_t      session;         // owner, aggressor for a fill

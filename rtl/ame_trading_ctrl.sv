@@ -49,7 +49,9 @@ module ame_trading_ctrl
       max_qty: '0,
       iceberg_shift: '0,
       ref_price: '0,
-      last_price: '0
+      last_price: '0,
+      vi_ticks: '0,
+      vi_count: '0
   };
 
   instr_rec_t         table_q      [NumInstr];

@@ -7,7 +7,8 @@ from model.layouts import EventMsg, MdMsg, Report, to_beats
 
 # outcome_t fields, most significant first, as declared in ame_pkg
 OUTCOME_FIELDS = (
-    ("kind", 4), ("reason", 8), ("last", 1), ("session", 3), ("instrument", 6), ("side", 1),
+    ("kind", 4), ("snap_part", 2), ("reason", 8), ("last", 1), ("session", 3), ("instrument", 6),
+    ("side", 1),
     ("clordid", 32), ("handle_valid", 1), ("handle", 14), ("price", 32), ("quantity", 32),
     ("leaves", 32), ("passive_session", 3), ("passive_handle", 14), ("passive_leaves", 32),
     ("md_valid", 1), ("md_side", 1), ("md_price", 32), ("md_qty", 32),
@@ -20,6 +21,7 @@ JNL_DATA_WIDTH = 6 * 64
 @dataclass
 class Outcome:
     kind: int = Oc.INPUT
+    snap_part: int = 0
     reason: int = 0
     last: int = 0
     session: int = 0
