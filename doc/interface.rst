@@ -614,11 +614,18 @@ An FOK order (limit or market) is decided before any fill by a read-only pass
 over the opposite side, from the best level while a level crosses the limit
 and lies within the dynamic band of the latched reference. Without an STP
 group on the aggressor's session the pass adds up the level totals (hidden
-quantity included). With a group it visits the orders that matching would
-visit, in the same order, and counts what matching would fill: an order of
-the same group is not counted and, when the session's action is cancel
-aggressor or cancel both, it ends the pass. The pass stops as soon as the
-count reaches the order's quantity. When the count reaches the quantity the
+quantity included). With a group it visits each level's orders in FIFO
+order and counts what matching would fill. An order of the same group is not
+counted. When the session's action is cancel resting, every other order
+counts its whole open quantity, because matching stays in a level until it is
+empty. When the action is cancel aggressor or cancel both, the first order of
+the same group ends the pass, and the orders before it in that level count
+only their displayed quantity, because an iceberg's refreshed slice goes to
+the tail behind that order and is never reached. For example, a level holding
+an iceberg of another session displaying 10 of 100 and then an order of the
+aggressor's group gives a count of 10 under cancel aggressor and 100 under
+cancel resting. The pass stops as soon as the count reaches the order's
+quantity. When the count reaches the quantity the
 order executes in full exactly as an ordinary order would, including the
 self-trade cancels that the pass met. Otherwise its accept report is followed
 by one cancel of the whole quantity (``FOK_KILL``), and the book is unchanged.
