@@ -9,7 +9,7 @@ bmc: depth 44
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL -I. ame_pkg.sv ame_ram_sp.sv ame_fifo.sv ame_order_store.sv ame_free_list_formal.sv --top ame_free_list_formal -G NumHandles=8
+read_slang -DSYNTHESIS -DFORMAL -I. ame_pkg.sv ame_ram_sp.sv ame_init_counter.sv ame_fifo.sv ame_order_store.sv ame_free_list_formal.sv --top ame_free_list_formal -G NumHandles=8
 prep -top ame_free_list_formal
 memory_map
 
@@ -17,6 +17,7 @@ memory_map
 ../rtl/ame_assert.svh
 ../rtl/ame_pkg.sv
 ../rtl/ame_ram_sp.sv
+../rtl/ame_init_counter.sv
 ../rtl/ame_fifo.sv
 ../rtl/ame_order_store.sv
 ame_free_list_formal.sv

@@ -1,5 +1,6 @@
 rtl/ame_pkg.sv
 rtl/ame_ram_sp.sv
+rtl/ame_init_counter.sv
 rtl/ame_fifo.sv
 rtl/ame_reset_sync.sv
 rtl/ame_ingress.sv

@@ -622,17 +622,14 @@ module ame_level_index
   end
 
   // Leaf RAM schedule
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      leaf_init_busy_q <= 1'b1;
-      leaf_init_addr_q <= '0;
-    end else if (leaf_init_busy_q) begin
-      leaf_init_addr_q <= leaf_init_addr_q + leaf_addr_t'(1);
-      if (leaf_init_addr_q == leaf_addr_t'(LeafDepth - 1)) begin
-        leaf_init_busy_q <= 1'b0;
-      end
-    end
-  end
+  ame_init_counter #(
+      .Depth(LeafDepth)
+  ) u_leaf_init (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .busy_o(leaf_init_busy_q),
+      .addr_o(leaf_init_addr_q)
+  );
 
   always_comb begin
     leaf_req = 1'b0;

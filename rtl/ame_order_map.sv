@@ -558,17 +558,14 @@ module ame_order_map
   end
 
   // Initialisation pass
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_busy_q <= 1'b1;
-      init_addr_q <= '0;
-    end else if (init_busy_q) begin
-      init_addr_q <= init_addr_q + bucket_t'(1);
-      if (init_addr_q == bucket_t'(NumBuckets - 1)) begin
-        init_busy_q <= 1'b0;
-      end
-    end
-  end
+  ame_init_counter #(
+      .Depth(NumBuckets)
+  ) u_init (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .busy_o(init_busy_q),
+      .addr_o(init_addr_q)
+  );
 
   // Response
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -10,7 +10,8 @@ def test_level_index():
     ame_sim.run(
         "lx_tb",
         "ame_level_index",
-        ame_sim.rtl("ame_pkg", "ame_ram_sp", "ame_level_pool", "ame_level_dir", "ame_level_index"),
+        ame_sim.rtl("ame_pkg", "ame_ram_sp", "ame_init_counter", "ame_level_pool", "ame_level_dir",
+                    "ame_level_index"),
         max_cycles=400_000,
         expect_tests=len(TESTS),
     )

@@ -10,7 +10,7 @@ def test_order_store(handles):
     ame_sim.run(
         "store_tb",
         "ame_order_store",
-        ame_sim.rtl("ame_pkg", "ame_ram_sp", "ame_fifo", "ame_order_store"),
+        ame_sim.rtl("ame_pkg", "ame_ram_sp", "ame_init_counter", "ame_fifo", "ame_order_store"),
         parameters={"NumHandles": handles},
         max_cycles=600_000,
         expect_tests=4,
