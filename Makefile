@@ -73,15 +73,37 @@ elab:
 mutants: venv
 	bash dv/mutants/run.sh
 
-SYNTH_ODB = $(CURDIR)/$(BUILD)/orfs/results/asap7/arberth_me/base/1_synth.odb
+# Each build list is synthesized in its own flow variant, the default one in
+# the flow's own base variant so that make pnr continues from it.
+SYNTH_LISTS := $(basename $(notdir $(BUILDS)))
+SYNTH_TARGETS := $(addprefix synth-,$(SYNTH_LISTS))
+SYNTH_RESULTS = $(CURDIR)/$(BUILD)/orfs/results/asap7/arberth_me
+SYNTH_REPORTS = $(CURDIR)/$(BUILD)/orfs/reports/asap7/arberth_me
+synth_variant = $(if $(filter ame_default,$(1)),base,$(patsubst ame_%,%,$(1)))
 
-synth:
-	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(CURDIR)/$(BUILD)/orfs synth
-	$(PYTHON) syn/storage_report.py
-	ODB=$(SYNTH_ODB) SDC=$(CURDIR)/syn/constraint.sdc REPORT=$(CURDIR)/$(BUILD)/synth_timing.rpt \
-	  FLOW_HOME=$(FLOW_HOME) openroad -exit -no_init syn/synth_timing.tcl
+.PHONY: $(SYNTH_TARGETS)
+
+synth: $(SYNTH_TARGETS)
+	ODB=$(SYNTH_RESULTS)/base/1_synth.odb SDC=$(CURDIR)/syn/constraint.sdc \
+	  REPORT=$(CURDIR)/$(BUILD)/synth_timing.rpt FLOW_HOME=$(FLOW_HOME) \
+	  openroad -exit -no_init syn/synth_timing.tcl
+	@for list in $(SYNTH_LISTS); do \
+	  echo "== $$list"; cat $(BUILD)/synth/$$list-cells.txt $(BUILD)/synth/$$list-storage.txt; \
+	done
+	@echo "== units of ame_default"; cat $(BUILD)/synth/ame_default-units.txt
 	@sed -n 1,2p $(BUILD)/synth_timing.rpt
+
+$(SYNTH_TARGETS): synth-%:
+	@mkdir -p $(BUILD)/synth
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(CURDIR)/$(BUILD)/orfs FLOW_VARIANT=$(call synth_variant,$*) \
+	  AME_FILE_LIST=$(CURDIR)/rtl/$*.f synth
+	$(PYTHON) syn/storage_report.py --file-list rtl/$*.f --json $(BUILD)/storage/$*.json \
+	  > $(BUILD)/synth/$*-storage.txt
+	$(PYTHON) syn/cell_report.py $(SYNTH_REPORTS)/$(call synth_variant,$*)/synth_stat.txt \
+	  > $(BUILD)/synth/$*-cells.txt
+	$(PYTHON) syn/cell_report.py --units $(SYNTH_REPORTS)/$(call synth_variant,$*)/synth_stat.txt \
+	  > $(BUILD)/synth/$*-units.txt
 
 pnr:
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
