@@ -5,7 +5,8 @@
 // After that we keep the next multiple and the one after it, compare both
 // against time_i every cycle, and raise a tick stamped at the next multiple.
 // When time has passed two or more multiples, the division runs again on the
-// sampled time so the tick is stamped at the largest multiple passed.
+// sampled time so the tick is stamped at the largest multiple passed. A
+// non-zero interval below MinInterval is used as MinInterval.
 module ame_seq_tick
   import ame_pkg::*;
 (
@@ -27,6 +28,10 @@ module ame_seq_tick
 
   localparam int unsigned HalfW = 32;
 
+  // A division takes about 135 cycles (340 ns at 400 MHz). The minimum keeps
+  // it well inside one interval, so a crossing is never merged with the next.
+  localparam ts_t MinInterval = ts_t'(1024);
+
   typedef enum logic [3:0] {
     TickOff,
     TickDivLow,
@@ -42,18 +47,27 @@ module ame_seq_tick
 
   tick_state_e state_q;
   ts_t         interval_q;
+  ts_t         period_q;
   ts_t         next_q;
   ts_t         after_q;
   logic        restart;
 
-  // Interval changes restart the engine, with the time of that cycle
+  // Interval changes restart the engine, with the time of that cycle. We
+  // detect the change on the raw value, so the clamp to the minimum stays off
+  // the restart path, and the datapath uses the clamped period.
   assign restart = tick_interval_i != interval_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       interval_q <= '0;
+      period_q   <= '0;
     end else begin
       interval_q <= tick_interval_i;
+      if (tick_interval_i != '0 && tick_interval_i < MinInterval) begin
+        period_q <= MinInterval;
+      end else begin
+        period_q <= tick_interval_i;
+      end
     end
   end
 
@@ -103,14 +117,14 @@ module ame_seq_tick
   logic [  HalfW:0] add_high;
 
   assign candidate = {remainder_q, dividend_q[63]};
-  assign diff_low = {1'b0, candidate[HalfW-1:0]} - {1'b0, interval_q[HalfW-1:0]};
-  assign diff_high = {1'b0, candidate_q[64:HalfW]} - {2'b0, interval_q[63:HalfW]}
+  assign diff_low = {1'b0, candidate[HalfW-1:0]} - {1'b0, period_q[HalfW-1:0]};
+  assign diff_high = {1'b0, candidate_q[64:HalfW]} - {2'b0, period_q[63:HalfW]}
                    - {{(HalfW + 1) {1'b0}}, borrow_q};
   assign sub_low = {1'b0, divisor_time_q[HalfW-1:0]} - {1'b0, remainder_q[HalfW-1:0]};
   assign sub_high  = divisor_time_q[63:HalfW] - remainder_q[63:HalfW]
                    - {{(HalfW - 1) {1'b0}}, borrow_q};
-  assign add_low = {1'b0, next_q[HalfW-1:0]} + {1'b0, interval_q[HalfW-1:0]};
-  assign add_high  = {1'b0, next_q[63:HalfW]} + {1'b0, interval_q[63:HalfW]}
+  assign add_low = {1'b0, next_q[HalfW-1:0]} + {1'b0, period_q[HalfW-1:0]};
+  assign add_high  = {1'b0, next_q[63:HalfW]} + {1'b0, period_q[63:HalfW]}
                    + {{HalfW{1'b0}}, borrow_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -243,6 +257,8 @@ module ame_seq_tick
   assign bound_o       = setup_q ? divisor_time_q : next_q;
 
   `AME_ASSERT(TickOnlyWhenOn, tick_valid_o |-> (interval_q != '0), clk_i, rst_ni)
+  `AME_ASSERT(PeriodAtLeastMin_A, period_q == '0 || period_q >= MinInterval, clk_i, rst_ni)
+  `AME_ASSERT(PeriodZeroWhenOff_A, (period_q == '0) == (interval_q == '0), clk_i, rst_ni)
   `AME_ASSERT(TakeOnlyWhenValid, tick_take_i |-> tick_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -47,6 +47,14 @@ def merge(port_streams, events=()):
         ranks[port] = NUM_PORTS - 1
 
 
+MIN_TICK_INTERVAL = 1024
+
+
+def effective_interval(value):
+    """The interval the timer runs at for a TICK_INTERVAL value."""
+    return MIN_TICK_INTERVAL if 0 < value < MIN_TICK_INTERVAL else value
+
+
 def tick_stamps(interval, set_time, times):
     """Tick stamps for a time sequence, one tick per crossing of multiples.
 

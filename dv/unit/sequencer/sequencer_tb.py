@@ -472,12 +472,12 @@ async def timer_ticks(dut):
     await h.start()
     h.time_steps = (1,)
     await h.run(5)
-    interval = 250
+    interval = 2500
     set_at = len(h.time_log)
     h.tick_interval = interval
-    await h.run(3000)
+    await h.run(30_000)
     h.time += 10 * interval + 7
-    await h.run(1500)
+    await h.run(15_000)
     h.tick_interval = 0
     await h.run(300)
     ticks = [r.timestamp for r in h.events(EV_TICK)]
@@ -496,19 +496,122 @@ async def ticks_interleave_with_ports(dut):
     await h.start()
     h.time_steps = (1,)
     await h.enable_all(0b1)
-    h.tick_interval = 100
-    start = (h.time // 100 + 3) * 100
-    stream = [(start + 50 * k, "data", k + 1) for k in range(20)]
+    h.tick_interval = 1024
+    start = (h.time // 1024 + 3) * 1024
+    stream = [(start + 256 * k, "data", k + 1) for k in range(20)]
     h.ports[0].stream.extend(stream)
-    h.ports[0].stream.append((start + 5000, "hb", 0))
+    h.ports[0].stream.append((start + 10_000, "hb", 0))
     h.ports[0].rate = 1.0
     h.ports[0].lead = 100_000
-    await h.run_until(lambda: len(h.port_releases()) == 20, 6000, "releases")
+    await h.run_until(lambda: len(h.port_releases()) == 20, 12_000, "releases")
     items = [r for r in h.released if r.timestamp >= start]
     for a, b in zip(items, items[1:]):
         assert (a.timestamp, not a.is_event) <= (b.timestamp, not b.is_event), f"{a} before {b}"
     assert any(r.is_event and r.code == EV_TICK and r.timestamp == start for r in items)
     h.check_common()
+
+
+def tick_expectation(h, segments):
+    """Reference ticks for a run split into (interval, first index) segments."""
+    expected = []
+    ends = [start for _, start in segments[1:]] + [len(h.time_log)]
+    for (value, start), end in zip(segments, ends):
+        interval = seq_reference.effective_interval(value)
+        expected += seq_reference.tick_stamps(interval, h.time_log[start],
+                                              h.time_log[start + 1:end])
+    return expected
+
+
+async def set_interval_between_ticks(h, value, segments):
+    """Change the interval halfway between two multiples of the current one."""
+    interval = seq_reference.effective_interval(segments[-1][0])
+    if interval > 100_000:
+        # Too far to wait for, so time jumps there and its tick goes out first
+        h.time += (2 * interval // 5 - h.time % interval) % interval
+        await h.run(400)
+    await h.run_until(lambda: interval // 3 < h.time % interval < interval // 2, 2 * interval,
+                      "the middle of an interval")
+    h.tick_interval = value
+    segments.append((value, len(h.time_log)))
+
+
+def check_ticks(h, expected, minimum):
+    ticks = [r.timestamp for r in h.events(EV_TICK)]
+    assert ticks == expected[:len(ticks)], \
+        f"ticks differ at {first_difference(ticks, expected)}"
+    assert len(expected) - len(ticks) <= 1, f"{len(ticks)} ticks, expected {len(expected)}"
+    assert len(ticks) >= minimum, f"only {len(ticks)} ticks"
+    h.check_common()
+    return ticks
+
+
+@cocotb.test()
+async def tick_minimum_interval(dut):
+    """Small intervals run at 1,024 ns, with one tick at every multiple."""
+    h = Harness(dut, "tick-minimum")
+    await h.start()
+    h.time_steps = (2, 3)
+    await h.run(5)
+
+    # 1 ns, then 1,023 ns and exactly 1,024 ns, each changed between ticks
+    segments = [(1, len(h.time_log))]
+    h.tick_interval = 1
+    await h.run(4000)
+    for value in (1023, 1024, 600):
+        await set_interval_between_ticks(h, value, segments)
+        await h.run(4000)
+    h.tick_interval = 0
+    segments.append((0, len(h.time_log)))
+    await h.run(300)
+
+    expected = tick_expectation(h, segments)
+    ticks = check_ticks(h, expected, 35)
+
+    # At the minimum every multiple gets its own tick, across every change
+    gaps = {after - before for before, after in zip(ticks, ticks[1:])}
+    assert gaps == {1024}, f"tick gaps {sorted(gaps)}"
+
+
+@cocotb.test()
+async def tick_interval_changes(dut):
+    """A small and a large interval take turns, with jumps of time at the minimum."""
+    h = Harness(dut, "tick-changes")
+    await h.start()
+    h.time_steps = (2, 3)
+    await h.run(5)
+
+    segments = [(300, len(h.time_log))]
+    h.tick_interval = 300
+    await h.run(2000)
+
+    # Jumps across one or more multiples give one tick at the largest
+    for jump in (1024 + 100, 3 * 1024 + 5, 512, 7 * 1024):
+        h.time += jump
+        await h.run(600)
+
+    # Just above the minimum the value is used as it is
+    await set_interval_between_ticks(h, 1025, segments)
+    await h.run(3000)
+
+    # Past 32 bits, where the high half of every add and compare is used
+    large = (1 << 33) + 12_345
+    await set_interval_between_ticks(h, large, segments)
+    await h.run(300)
+    for _ in range(4):
+        h.time += large - 1000
+        await h.run(400)
+        h.time += 1500
+        await h.run(400)
+
+    await set_interval_between_ticks(h, 1000, segments)
+    await h.run(3000)
+    h.tick_interval = 0
+    segments.append((0, len(h.time_log)))
+    await h.run(300)
+
+    expected = tick_expectation(h, segments)
+    check_ticks(h, expected, 25)
+    assert sum(1 for stamp in expected if stamp % large == 0 and stamp % 1024) >= 3
 
 
 @cocotb.test()
