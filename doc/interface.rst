@@ -384,11 +384,13 @@ and beat 2 is the 64-bit argument. Other bits are zero.
 Timer ticks are raised when ``time_i`` crosses one or more whole multiples of
 the tick interval. One tick is queued per crossing, stamped at the largest
 multiple not above ``time_i``. The tick interval is ``TICK_INTERVAL``, except
-that a non-zero value below 1,024 ns is used as 1,024 ns, which is the
-shortest interval at which the timer raises one tick per crossing. A zero
-interval stops the timer. Ticks drive
-every time-based action after the sequencer, so those actions land at fixed
-places in the sequence.
+that a non-zero value below 1,024 ns is used as 1,024 ns (a value of 100
+gives ticks at multiples of 1,024). The minimum leaves the timer time to
+raise one tick per crossing. When the interval changes, the first tick of the
+new interval is at its first multiple above ``time_i`` in the cycle in which
+the change takes effect. A zero interval stops the timer. Ticks drive every
+time-based action after the sequencer, so those actions land at fixed places
+in the sequence.
 
 Sequence numbers
 ~~~~~~~~~~~~~~~~
