@@ -23,6 +23,7 @@ rtl/ame_match_sweep.sv
 rtl/ame_match_unlink.sv
 rtl/ame_match_rest.sv
 rtl/ame_match_ctrl.sv
+rtl/ame_auction.sv
 rtl/ame_match.sv
 rtl/ame_book.sv
 rtl/ame_report.sv
