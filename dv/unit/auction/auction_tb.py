@@ -325,7 +325,28 @@ async def random_books(dut):
             asks = {price: same for price in asks}
         reference = rng.choice([low + rng.randrange(span), low - 5, low + span + 5, 0,
                                 -(1 << 31), (1 << 31) - 1])
+        prices = sorted(set(bids) | set(asks))
+        if len(prices) > 1 and rng.random() < 0.3:
+            # Halfway between two levels, so a tie on distance is possible
+            pair = rng.sample(prices, 2)
+            if (pair[0] + pair[1]) % 2 == 0:
+                reference = (pair[0] + pair[1]) // 2
         await tb.search(Book(rng.getrandbits(6), base, bids, asks), reference, f"case {case}")
+
+    # Mirrored books, where every rule up to the reference can tie
+    for case in range(300):
+        base = rng.randrange(-64, 64) * 64
+        centre = base + rng.randrange(20, WINDOW - 20)
+        bids = {}
+        asks = {}
+        for _ in range(rng.randrange(1, 6)):
+            offset = rng.randrange(0, 20)
+            quantity = rng.randint(1, 50)
+            bids[centre + offset] = quantity
+            asks[centre - offset] = quantity
+        reference = centre + rng.choice([0, 0, 1, -1, 3, -7])
+        await tb.search(Book(rng.getrandbits(6), base, bids, asks), reference, f"mirror {case}")
+
     dut._log.info("%d searches, %d crossed, deciding rules %s", tb.searches, tb.crossed,
                   dict(sorted(tb.rules.items())))
     assert tb.crossed > 600 and set(tb.rules) == {1, 2, 3, 4, 5}, tb.rules
