@@ -762,13 +762,21 @@ the call, where it may leave the book crossed, and a market or IOC remainder
 is cancelled.
 
 The interruption lasts ``vi_ticks`` timer ticks (set limits, ``arg[47:40]``,
-0 counts as 1). Each tick while the instrument is in the interruption and the
-global halt is clear counts one, and the tick that reaches ``vi_ticks`` ends
-it: the book is uncrossed and the instrument returns to continuous trading,
-with a state message. A halt during the interruption remembers it and keeps
-the count, and a resume returns to it. Instruments whose interruption ends on
-one tick are handled in ascending instrument order, within that tick's
-processing.
+0 counts as 1). The count starts at 0 on every entry. Each tick while the
+instrument is in the interruption and the global halt is clear counts one,
+and the tick that brings the count to ``vi_ticks`` or beyond ends it: the book
+is uncrossed and the instrument returns to continuous trading, with a state
+message. A set limits command during the interruption takes effect from the
+next tick, so a length at or below the count ends the interruption on the next
+tick.
+Instruments whose interruption ends on one tick are handled in ascending
+instrument order, within that tick's processing.
+
+A halt or a kill during the interruption remembers it and keeps the count, and
+a resume returns to it. Ticks do not count while the instrument is halted. For
+example, with ``vi_ticks`` of 3, an instrument that is halted after the first
+tick of its interruption and resumed five ticks later ends it on the second
+tick after the resume. A close ends the interruption without an uncross.
 
 Without the auction option a breach cancels every remainder
 (``BAND_BREACH``), and the volatility interruption takes cancels only: new
@@ -797,9 +805,37 @@ the rule before it left:
 #. the higher price.
 
 For example, bids of 10 at 102 and 5 at 100 and asks of 8 at 99 and 6 at
-101 give candidates 99, 100, 101 and 102 with volumes 8, 8, 10 and 10 and
-surpluses 7, 1, 4 and 4. Volume leaves 101 and 102, surplus leaves both, and
-both have a buy surplus, so the price is 102.
+101 give the candidates below. Volume leaves 101 and 102, surplus leaves both,
+and both have a sell surplus, so the price is 101.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Price
+     - ``B(p)``
+     - ``A(p)``
+     - Volume
+     - Surplus
+   * - 99
+     - 15
+     - 8
+     - 8
+     - 7 (buy)
+   * - 100
+     - 15
+     - 8
+     - 8
+     - 7 (buy)
+   * - 101
+     - 10
+     - 14
+     - 10
+     - 4 (sell)
+   * - 102
+     - 10
+     - 14
+     - 10
+     - 4 (sell)
 
 The uncross executes ``V`` at that one price in price-time priority on both
 sides: each fill is between the head order of the best bid level and the head
@@ -814,15 +850,27 @@ still holding quantity that the uncross filled get one level message each at
 the end, bid side first. Then come one auction message (price, executed
 volume, saturated to 32 bits), the move to continuous trading, and its state
 message. The uncross price becomes the last trade price, so it is the
-dynamic band's new reference. The search takes at most 2 cycles per
-candidate price plus 40, and the execution at most 4 cycles per fill.
+dynamic band's new reference.
+
+The search reads the ask levels from the best ask up to the best bid once to
+total them, and then reads every candidate's levels once more in a descending
+merge of the two sides, at one level a cycle. It therefore takes at most
+2 cycles per candidate price plus 40, and a book crossed over the whole window
+on both sides (512 candidates) takes at most 1,064 cycles. A book that turns
+out not to be crossed costs only the read of the two best levels. The
+execution takes at most 4 cycles per fill.
 
 Instrument kill
 ~~~~~~~~~~~~~~~
 
-The kill instrument command halts the instrument and cancels every resting
-order of it, bids from the best level down and then asks from the best level
-up, each level from head to tail. Each cancel (``INSTR_KILL``) goes to the
+The kill instrument command is taken in every state, also while the global
+halt is set. It halts the instrument, remembering the state it was in, and an
+instrument that is already halted keeps the state it remembers. A later resume
+returns to that state, so a kill of a closed instrument followed by a resume
+leaves it closed.
+
+The kill cancels every resting order of the instrument, bids from the best
+level down and then asks from the best level up, each level from head to tail. Each cancel (``INSTR_KILL``) goes to the
 order's session with client order ID 0 and is followed by its level message.
 The state report and state message follow the last cancel. The engine
 cancels at most one order every four cycles, as for a mass cancel.
