@@ -767,10 +767,9 @@ instrument is in the interruption and the global halt is clear counts one,
 and the tick that brings the count to ``vi_ticks`` or beyond ends it: the book
 is uncrossed and the instrument returns to continuous trading, with a state
 message. A set limits command during the interruption takes effect from the
-next tick, so a length at or below the count ends the interruption on the next
-tick.
-Instruments whose interruption ends on one tick are handled in ascending
-instrument order, within that tick's processing.
+next tick, so a length at or below the count ends the interruption on the
+next tick. Instruments whose interruption ends on one tick are handled in
+ascending instrument order, within that tick's processing.
 
 A halt or a kill during the interruption remembers it and keeps the count, and
 a resume returns to it. Ticks do not count while the instrument is halted. For
