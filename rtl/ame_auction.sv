@@ -15,14 +15,14 @@ module ame_auction
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic            start_i,
-    input  instr_t          instrument_i,
-    input  price_t          base_i,
-    input  price_t          ref_price_i,
-    output logic            busy_o,
-    output logic            done_o,
-    output logic            crossed_o,
-    output price_t          price_o,
+    input  logic              start_i,
+    input  instr_t            instrument_i,
+    input  price_t            base_i,
+    input  price_t            ref_price_i,
+    output logic              busy_o,
+    output logic              done_o,
+    output logic              crossed_o,
+    output price_t            price_o,
     output logic   [SumW-1:0] volume_o,
 
     output logic        [NumWalks-1:0] walk_start_o,
@@ -139,6 +139,7 @@ module ame_auction
   logic class_better, class_same;
   logic all_buy, all_sell;
   logic pipe_empty;
+  logic [NumWalks-1:0] walk_waiting;
   walk_level_t bid_level;
   walk_level_t ask_level;
 
@@ -168,12 +169,12 @@ module ame_auction
     for (int w = 0; w < NumWalks; w++) begin
       walk_ready_o[w] = buf_count_q[w] != 2'(BufDepth) && !start_q[w] &&
           state_q inside {S_OPEN, S_TOTAL, S_MERGE};
-      buf_push[w]   = walk_valid_i[w] && walk_ready_o[w];
+      buf_push[w] = walk_valid_i[w] && walk_ready_o[w];
       head_valid[w] = buf_count_q[w] != '0;
-      head_last[w]  = buf_last_q[w][buf_read_q[w]];
-      head_slot[w]  = buf_slot_q[w][buf_read_q[w]];
+      head_last[w] = buf_last_q[w][buf_read_q[w]];
+      head_slot[w] = buf_slot_q[w][buf_read_q[w]];
       head_price[w] = buf_price_q[w][buf_read_q[w]];
-      head_qty[w]   = buf_qty_q[w][buf_read_q[w]];
+      head_qty[w] = buf_qty_q[w][buf_read_q[w]];
     end
   end
 
@@ -390,31 +391,30 @@ module ame_auction
   end
 
   always_ff @(posedge clk_i) begin
-    total_qty_q    <= total_qty_d;
-    cand_price_q   <= cand_price_d;
-    cand_bid_q     <= cand_bid_d;
-    cand_ask_q     <= cand_ask_d;
+    total_qty_q     <= total_qty_d;
+    cand_price_q    <= cand_price_d;
+    cand_bid_q      <= cand_bid_d;
+    cand_ask_q      <= cand_ask_d;
 
-    sums_price_q   <= cand_price_q;
-    sums_bid_q     <= bid_sum_next;
-    sums_ask_q     <= ask_left_q;
-    sums_offset_q  <= DistW'(cand_price_q) - DistW'(ref_q);
+    sums_price_q    <= cand_price_q;
+    sums_bid_q      <= bid_sum_next;
+    sums_ask_q      <= ask_left_q;
+    sums_offset_q   <= DistW'(cand_price_q) - DistW'(ref_q);
 
-    diff_price_q   <= sums_price_q;
-    diff_bid_q     <= sums_bid_q;
-    diff_ask_q     <= sums_ask_q;
-    diff_bid_ask_q <= {1'b0, sums_bid_q} - {1'b0, sums_ask_q};
-    diff_ask_bid_q <= {1'b0, sums_ask_q} - {1'b0, sums_bid_q};
-    diff_dist_q    <= sums_offset_q < 0 ? DistW'(-sums_offset_q) : DistW'(sums_offset_q);
+    diff_price_q    <= sums_price_q;
+    diff_bid_q      <= sums_bid_q;
+    diff_ask_q      <= sums_ask_q;
+    diff_bid_ask_q  <= {1'b0, sums_bid_q} - {1'b0, sums_ask_q};
+    diff_ask_bid_q  <= {1'b0, sums_ask_q} - {1'b0, sums_bid_q};
+    diff_dist_q     <= sums_offset_q < 0 ? DistW'(-sums_offset_q) : DistW'(sums_offset_q);
 
     // A borrow out of A - B means a buy surplus, out of B - A a sell surplus
-    ready_price_q  <= diff_price_q;
-    ready_buy_q    <= diff_ask_bid_q[SumW];
-    ready_sell_q   <= diff_bid_ask_q[SumW];
-    ready_volume_q <= diff_ask_bid_q[SumW] ? diff_ask_q : diff_bid_q;
-    ready_surplus_q <= diff_ask_bid_q[SumW] ? diff_bid_ask_q[SumW-1:0] :
-        diff_ask_bid_q[SumW-1:0];
-    ready_dist_q   <= diff_dist_q;
+    ready_price_q   <= diff_price_q;
+    ready_buy_q     <= diff_ask_bid_q[SumW];
+    ready_sell_q    <= diff_bid_ask_q[SumW];
+    ready_volume_q  <= diff_ask_bid_q[SumW] ? diff_ask_q : diff_bid_q;
+    ready_surplus_q <= diff_ask_bid_q[SumW] ? diff_bid_ask_q[SumW-1:0] : diff_ask_bid_q[SumW-1:0];
+    ready_dist_q    <= diff_dist_q;
   end
 
   // Best class
@@ -473,17 +473,17 @@ module ame_auction
   // Interface rules
   assign bid_level = walk_i[BidWalk];
   assign ask_level = walk_i[AskWalk];
+  assign walk_waiting = walk_valid_i & ~walk_ready_o & ~start_q & ~start_d & ~stop_q;
 
   `AME_ASSERT(StartWhenIdle, start_i |-> state_q == S_IDLE, clk_i, rst_ni)
   `AME_ASSERT(TotalNotInMerge, !(total_valid_q && cand_valid_q), clk_i, rst_ni)
-  `AME_ASSERT(BidWalkHolds, walk_valid_i[BidWalk] && !walk_ready_o[BidWalk] &&
-              !start_q[BidWalk] && !start_d[BidWalk] && !stop_q[BidWalk] |=> walk_valid_i[BidWalk] &&
-              $stable(bid_level), clk_i, rst_ni)
-  `AME_ASSERT(AskWalkHolds, walk_valid_i[AskWalk] && !walk_ready_o[AskWalk] &&
-              !start_q[AskWalk] && !stop_q[AskWalk] && !start_d[AskWalk] |=>
-              walk_valid_i[AskWalk] && $stable(ask_level), clk_i, rst_ni)
-  `AME_ASSERT(BufferNotOverfilled, buf_count_q[BidWalk] <= 2'(BufDepth) &&
-              buf_count_q[AskWalk] <= 2'(BufDepth), clk_i, rst_ni)
+  `AME_ASSERT(BidWalkHolds, walk_waiting[BidWalk] |=> walk_valid_i[BidWalk] && $stable(bid_level),
+              clk_i, rst_ni)
+  `AME_ASSERT(AskWalkHolds, walk_waiting[AskWalk] |=> walk_valid_i[AskWalk] && $stable(ask_level),
+              clk_i, rst_ni)
+  `AME_ASSERT(BufferNotOverfilled,
+              buf_count_q[BidWalk] <= 2'(BufDepth) && buf_count_q[AskWalk] <= 2'(BufDepth), clk_i,
+              rst_ni)
   `AME_ASSERT(PopOnlyHeld, (pop & ~head_valid) == '0, clk_i, rst_ni)
   `AME_ASSERT_KNOWN(DoneKnown, done_o, clk_i, rst_ni)
   `AME_COVER(CrossedFound, done_o && crossed_o, clk_i, rst_ni)

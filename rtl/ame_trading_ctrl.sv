@@ -42,11 +42,11 @@ module ame_trading_ctrl
     input instr_t last_instr_i,
     input price_t last_price_i,
 
-    input  logic                vi_enter_i,
-    input  logic                vi_end_commit_i,
-    input  instr_t              vi_instr_i,
-    input  logic                tick_i,
-    output logic [NumInstr-1:0] vi_end_o
+    input  logic                  vi_enter_i,
+    input  logic                  vi_end_commit_i,
+    input  instr_t                vi_instr_i,
+    input  logic                  tick_i,
+    output logic   [NumInstr-1:0] vi_end_o
 );
 
   localparam instr_rec_t ResetRec = '{
@@ -66,25 +66,25 @@ module ame_trading_ctrl
 
   localparam logic [7:0] CountMax = '1;
 
-  instr_rec_t                table_q        [NumInstr];
-  instr_t                    read_instr_q;
-  logic                      halt_q;
-  logic       [NumInstr-1:0] vi_end_q;
+  instr_rec_t                 table_q           [NumInstr];
+  instr_t                     read_instr_q;
+  logic                       halt_q;
+  logic        [NumInstr-1:0] vi_end_q;
 
-  logic                      cmd_done_q;
-  event_code_e               cmd_code_q;
-  logic       [         7:0] cmd_instr_q;
-  logic       [        63:0] cmd_arg_q;
-  instr_rec_t                cmd_old_q;
+  logic                       cmd_done_q;
+  event_code_e                cmd_code_q;
+  logic        [         7:0] cmd_instr_q;
+  logic        [        63:0] cmd_arg_q;
+  instr_rec_t                 cmd_old_q;
 
-  instr_rec_t                cmd_new;
-  logic                      cmd_ok;
-  logic                      cmd_recenter;
-  logic                      cmd_to_continuous;
+  instr_rec_t                 cmd_new;
+  logic                       cmd_ok;
+  logic                       cmd_recenter;
+  logic                       cmd_to_continuous;
 
-  logic       [NumInstr-1:0] vi_counting;
-  logic       [         7:0] vi_count_next [NumInstr];
-  logic       [NumInstr-1:0] vi_ending;
+  logic        [NumInstr-1:0] vi_counting;
+  logic        [         7:0] vi_count_next     [NumInstr];
+  logic        [NumInstr-1:0] vi_ending;
 
   // Read port
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -186,13 +186,13 @@ module ame_trading_ctrl
     end
   end
 
-  assign cmd_done_o      = cmd_done_q;
-  assign cmd_reason_o    = cmd_ok ? RSN_NONE : RSN_BAD_COMMAND;
-  assign cmd_recenter_o  = cmd_ok && cmd_recenter;
-  assign cmd_state_o     = cmd_new.state;
-  assign cmd_ref_price_o = cmd_new.ref_price;
-  assign cmd_base_o      = cmd_new.base;
-  assign cmd_old_base_o  = cmd_old_q.base;
+  assign cmd_done_o          = cmd_done_q;
+  assign cmd_reason_o        = cmd_ok ? RSN_NONE : RSN_BAD_COMMAND;
+  assign cmd_recenter_o      = cmd_ok && cmd_recenter;
+  assign cmd_state_o         = cmd_new.state;
+  assign cmd_ref_price_o     = cmd_new.ref_price;
+  assign cmd_base_o          = cmd_new.base;
+  assign cmd_old_base_o      = cmd_old_q.base;
 
   // Without the auction no book can cross, so no move needs an uncross
   assign cmd_to_continuous_o = FeatAuction && cmd_ok && cmd_to_continuous;
@@ -263,10 +263,12 @@ module ame_trading_ctrl
   // Interruption rules
   `AME_ASSERT(EnterFromContinuous, vi_enter_i |-> table_q[vi_instr_i].state == INSTR_CONTINUOUS,
               clk_i, rst_ni)
-  `AME_ASSERT(EndOnlyWhenMarked, vi_end_commit_i |-> vi_end_q[vi_instr_i] &&
-              table_q[vi_instr_i].state == INSTR_VOLATILITY, clk_i, rst_ni)
+  `AME_ASSERT(
+      EndOnlyWhenMarked,
+      vi_end_commit_i |-> vi_end_q[vi_instr_i] && table_q[vi_instr_i].state == INSTR_VOLATILITY,
+      clk_i, rst_ni)
   `AME_ASSERT(EnterNotWithEnd, !(vi_enter_i && vi_end_commit_i), clk_i, rst_ni)
-  `AME_ASSERT(InterruptionNotWithCommit, !((vi_enter_i || vi_end_commit_i || tick_i) &&
-              cmd_commit_i), clk_i, rst_ni)
+  `AME_ASSERT(InterruptionNotWithCommit,
+              !((vi_enter_i || vi_end_commit_i || tick_i) && cmd_commit_i), clk_i, rst_ni)
 
 endmodule
