@@ -490,6 +490,7 @@ package ame_pkg;
   typedef struct packed {
     outcome_kind_e kind;
     snap_part_e    snap_part;       // OC_SNAPSHOT
+    logic          uncross;         // OC_FILL of the auction uncross
     reason_e       reason;
     logic          last;            // last outcome of this sequenced item
     session_t      session;         // owner, aggressor for a fill

@@ -119,6 +119,8 @@ module ame_report
   report_t           input_header;
   /* verilator lint_on UNUSEDSIGNAL */
   report_t           trade_rec;
+  logic              fill_aggressor;
+  clordid_t          fill_clordid;
 
   assign head_event = event_msg_t'(head.item.payload);
   assign is_fill = (head.kind == OC_FILL);
@@ -129,10 +131,16 @@ module ame_report
     input_header.session = head.item.port;
   end
 
+  // An uncross fill has no aggressor. The buy order takes the aggressor's
+  // fields, but every record shows the bit clear and client order ID 0.
+  assign fill_aggressor = !head.uncross;
+  assign fill_clordid   = head.uncross ? '0 : head.clordid;
+
   always_comb begin
     trade_rec                  = outcome_record(head, JNL_TRADE);
     trade_rec.reason           = RSN_NONE;
-    trade_rec.aggressor        = 1'b1;
+    trade_rec.aggressor        = fill_aggressor;
+    trade_rec.clordid          = fill_clordid;
     trade_rec.handle           = 16'(head.passive_handle);
     trade_rec.other_session    = head.passive_session;
     trade_rec.match_or_leaves2 = head.passive_leaves;
@@ -186,14 +194,16 @@ module ame_report
         if (head.passive_session == head.session) begin
           owner_rpt                  = outcome_record(head, RPT_FILL_SELF);
           owner_rpt.reason           = RSN_NONE;
-          owner_rpt.aggressor        = 1'b1;
+          owner_rpt.aggressor        = fill_aggressor;
+          owner_rpt.clordid          = fill_clordid;
           owner_rpt.handle           = 16'(head.passive_handle);
           owner_rpt.other_session    = head.session;
           owner_rpt.match_or_leaves2 = head.passive_leaves;
         end else begin
           owner_rpt                  = outcome_record(head, RPT_FILL);
           owner_rpt.reason           = RSN_NONE;
-          owner_rpt.aggressor        = 1'b1;
+          owner_rpt.aggressor        = fill_aggressor;
+          owner_rpt.clordid          = fill_clordid;
           owner_rpt.match_or_leaves2 = match_q;
 
           passive_rpt                = owner_rpt;
@@ -222,8 +232,30 @@ module ame_report
         md_first = md_message(MD_STATE, head.instrument, SIDE_BUY, head.price, head.quantity);
       end
 
-      // OC_LEVEL gives only its level update, and so do the outcome kinds that
-      // have no report type yet.
+      OC_AUCTION: begin
+        md_needed = head.md_valid ? 2'd2 : 2'd1;
+        md_first  = md_message(MD_AUCTION, head.instrument, SIDE_BUY, head.price, head.quantity);
+      end
+
+      OC_SNAPSHOT: begin
+        md_needed = head.md_valid ? 2'd2 : 2'd1;
+        case (head.snap_part)
+          SNAP_BEGIN: begin
+            md_first =
+                md_message(MD_SNAP_BEGIN, head.instrument, SIDE_BUY, head.price, head.quantity);
+          end
+          SNAP_LEVEL: begin
+            md_first =
+                md_message(MD_SNAP_LEVEL, head.instrument, head.side, head.price, head.quantity);
+          end
+          SNAP_END: begin
+            md_first = md_message(MD_SNAP_END, head.instrument, SIDE_BUY, '0, head.quantity);
+          end
+          default: md_needed = {1'b0, head.md_valid};
+        endcase
+      end
+
+      // OC_LEVEL gives only its level update
       default: ;
     endcase
   end
@@ -394,7 +426,18 @@ module ame_report
   `AME_ASSERT_KNOWN(MdValidKnown_A, md_valid_o, clk_i, rst_ni)
   `AME_ASSERT_KNOWN(HeadKindKnown_A, head_valid ? head.kind : OC_INPUT, clk_i, rst_ni)
 
+  `AME_ASSERT(SnapPartKnown_A,
+              (head_valid && head.kind == OC_SNAPSHOT) |-> head.snap_part != SNAP_NONE, clk_i,
+              rst_ni)
+  `AME_ASSERT(UncrossOnFill_A, (head_valid && head.uncross) |-> head.kind == OC_FILL, clk_i, rst_ni)
+
   `AME_COVER(SelfFill_C, advance && head.kind == OC_FILL && head.passive_session == head.session,
+             clk_i, rst_ni)
+  `AME_COVER(
+      UncrossSelfFill_C,
+      advance && head.kind == OC_FILL && head.uncross && head.passive_session == head.session,
+      clk_i, rst_ni)
+  `AME_COVER(SnapshotEnd_C, advance && head.kind == OC_SNAPSHOT && head.snap_part == SNAP_END,
              clk_i, rst_ni)
 
 endmodule

@@ -3,11 +3,13 @@
 from dataclasses import dataclass, field, replace
 
 from model.codes import MASK32, WIRE_NO_HANDLE, Ev, Md, Oc, Rsn, Rtype
+
+SNAP_BEGIN, SNAP_LEVEL, SNAP_END = 1, 2, 3
 from model.layouts import EventMsg, MdMsg, Report, to_beats
 
 # outcome_t fields, most significant first, as declared in ame_pkg
 OUTCOME_FIELDS = (
-    ("kind", 4), ("snap_part", 2), ("reason", 8), ("last", 1), ("session", 3), ("instrument", 6),
+    ("kind", 4), ("snap_part", 2), ("uncross", 1), ("reason", 8), ("last", 1), ("session", 3), ("instrument", 6),
     ("side", 1),
     ("clordid", 32), ("handle_valid", 1), ("handle", 14), ("price", 32), ("quantity", 32),
     ("leaves", 32), ("passive_session", 3), ("passive_handle", 14), ("passive_leaves", 32),
@@ -22,6 +24,7 @@ JNL_DATA_WIDTH = 6 * 64
 class Outcome:
     kind: int = Oc.INPUT
     snap_part: int = 0
+    uncross: int = 0
     reason: int = 0
     last: int = 0
     session: int = 0
@@ -82,6 +85,7 @@ OWNER_TYPES = {
     Oc.ACCEPTED: Rtype.ACCEPTED,
     Oc.REJECTED: Rtype.REJECTED,
     Oc.CANCELLED: Rtype.CANCELLED,
+    Oc.REPLACED: Rtype.REPLACED,
     Oc.MASS_DONE: Rtype.MASS_DONE,
 }
 
@@ -116,10 +120,15 @@ def expected_streams(outcomes):
             reports[o.session] = (rec, bool(o.is_event) and o.event_code == Ev.PORT_UP)
             journal = rec
         elif o.kind == Oc.FILL:
+            # The uncross has no aggressor. The buy order takes the aggressor's fields, and
+            # every record has the aggressor bit clear and client order ID 0.
+            aggressor = 0 if o.uncross else 1
+            clordid = 0 if o.uncross else o.clordid
             if o.passive_session == o.session:
                 rec = _record(o, Rtype.FILL_SELF)
                 rec.reason = Rsn.NONE
-                rec.aggressor = 1
+                rec.aggressor = aggressor
+                rec.clordid = clordid
                 rec.handle = o.passive_handle
                 rec.other_session = o.session
                 rec.match_or_leaves2 = o.passive_leaves
@@ -127,7 +136,8 @@ def expected_streams(outcomes):
             else:
                 agg = _record(o, Rtype.FILL)
                 agg.reason = Rsn.NONE
-                agg.aggressor = 1
+                agg.aggressor = aggressor
+                agg.clordid = clordid
                 agg.match_or_leaves2 = match
                 pas = Report(rtype=Rtype.FILL, reason=Rsn.NONE, instrument=o.instrument,
                              side=1 - o.side, aggressor=0, session=o.passive_session, clordid=0,
@@ -138,7 +148,7 @@ def expected_streams(outcomes):
             match = (match + 1) & MASK32
             exp.fills += 1
             journal = Report(rtype=Rtype.JNL_TRADE, reason=Rsn.NONE, instrument=o.instrument,
-                             side=o.side, aggressor=1, session=o.session, clordid=o.clordid,
+                             side=o.side, aggressor=aggressor, session=o.session, clordid=clordid,
                              handle=o.passive_handle, other_session=o.passive_session,
                              price=o.price, quantity=o.quantity, leaves=o.leaves,
                              match_or_leaves2=o.passive_leaves)
@@ -146,6 +156,17 @@ def expected_streams(outcomes):
         elif o.kind == Oc.STATE:
             journal = _record(o, Rtype.JNL_STATE)
             md.append(_md(Md.STATE, o.instrument, 0, o.price, o.quantity))
+        elif o.kind == Oc.AUCTION:
+            md.append(_md(Md.AUCTION, o.instrument, 0, o.price, o.quantity))
+        elif o.kind == Oc.SNAPSHOT:
+            if o.snap_part == SNAP_BEGIN:
+                md.append(_md(Md.SNAP_BEGIN, o.instrument, 0, o.price, o.quantity))
+            elif o.snap_part == SNAP_LEVEL:
+                md.append(_md(Md.SNAP_LEVEL, o.instrument, o.side, o.price, o.quantity))
+            elif o.snap_part == SNAP_END:
+                md.append(_md(Md.SNAP_END, o.instrument, 0, 0, o.quantity))
+            else:
+                raise ValueError("snapshot outcome without a part")
         elif o.kind == Oc.LEVEL:
             pass
         else:

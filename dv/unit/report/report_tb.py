@@ -4,16 +4,21 @@ import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
 import ame_tb
-from model.codes import Ev, Oc, Rsn
+from model.codes import Ev, InstrState, Md, Oc, Rsn, Rtype, StateCmd
 from model.layouts import EventMsg, MdMsg, Report
-from report_model import JNL_DATA_WIDTH, Outcome, expected_streams
+from report_model import (JNL_DATA_WIDTH, SNAP_BEGIN, SNAP_END, SNAP_LEVEL, Outcome,
+                          expected_streams)
 
 NUM_PORTS = 8
 SESSION_CODES = (Ev.PORT_UP, Ev.PORT_DOWN, Ev.PORT_DEAD, Ev.SLOW_CONSUMER, Ev.CMD_KILL_SESSION,
                  Ev.CMD_UNKILL_SESSION)
 COMMAND_CODES = (Ev.CMD_INSTR_STATE, Ev.CMD_SET_TICK, Ev.CMD_SET_BANDS, Ev.CMD_SET_LIMITS,
                  Ev.CMD_SET_REF_PRICE, Ev.CMD_RECENTER)
-REPORT_KINDS = (Oc.ACCEPTED, Oc.REJECTED, Oc.CANCELLED, Oc.MASS_DONE, Oc.SESSION, Oc.FILL)
+REPORT_KINDS = (Oc.ACCEPTED, Oc.REJECTED, Oc.CANCELLED, Oc.REPLACED, Oc.MASS_DONE, Oc.SESSION,
+                Oc.FILL)
+ALL_KINDS = REPORT_KINDS + (Oc.INPUT, Oc.STATE, Oc.LEVEL, Oc.AUCTION, Oc.SNAPSHOT)
+REMAINDER_REASONS = (Rsn.IOC_REMAINDER, Rsn.MARKET_REMAINDER, Rsn.BAND_BREACH, Rsn.STP,
+                     Rsn.MAP_FULL, Rsn.LEVEL_FULL)
 
 
 class Stream:
@@ -41,8 +46,57 @@ class Stream:
         base.update(fields)
         return Outcome(kind=kind, **base)
 
-    def fill(self, session, passive):
-        return self.outcome(Oc.FILL, session=session, passive_session=passive)
+    def fill(self, session, passive, **fields):
+        return self.outcome(Oc.FILL, session=session, passive_session=passive, **fields)
+
+    def matching(self, port, clordid):
+        """Fills and self-trade cancels of one aggressor, then its remainder."""
+        r = self.rng
+        body = []
+        for _ in range(r.randrange(5)):
+            if r.random() < 0.25:
+                body.append(self.outcome(Oc.CANCELLED, session=r.randrange(NUM_PORTS), clordid=0,
+                                         reason=Rsn.STP, leaves=0, md_valid=1))
+            else:
+                body.append(self.fill(port, r.choice([port, r.randrange(NUM_PORTS)]),
+                                      clordid=clordid))
+        if r.random() < 0.5:
+            body.append(self.outcome(Oc.LEVEL, session=port, md_valid=1))
+        else:
+            body.append(self.outcome(Oc.CANCELLED, session=port, clordid=clordid, leaves=0,
+                                     reason=r.choice(REMAINDER_REASONS)))
+        if r.random() < 0.2:
+            body.append(self.outcome(Oc.STATE, session=0, md_valid=0,
+                                     quantity=InstrState.VOLATILITY))
+        return body
+
+    def uncross(self):
+        """Uncross fills with their level messages, the auction message and the move."""
+        r = self.rng
+        body = []
+        for _ in range(r.randrange(1, 5)):
+            buyer = r.randrange(NUM_PORTS)
+            seller = r.choice([buyer, r.randrange(NUM_PORTS)])
+            body.append(self.fill(buyer, seller, side=0, uncross=1))
+            if r.random() < 0.3:
+                body.append(self.outcome(Oc.LEVEL, md_valid=1, md_side=1))
+        body.append(self.outcome(Oc.AUCTION, session=0, side=0, md_valid=0))
+        body.append(self.outcome(Oc.STATE, session=0, md_valid=0,
+                                 quantity=InstrState.CONTINUOUS))
+        return body
+
+    def snapshot(self):
+        r = self.rng
+        instrument = self.field(6)
+        levels = [self.outcome(Oc.SNAPSHOT, snap_part=SNAP_LEVEL, session=0,
+                               instrument=instrument, md_valid=0, side=side)
+                  for side in (0, 1) for _ in range(r.randrange(4))]
+        # Begin and end carry stray side and price bits, which must not reach the messages
+        begin = self.outcome(Oc.SNAPSHOT, snap_part=SNAP_BEGIN, session=0,
+                             instrument=instrument, quantity=r.randrange(5), md_valid=0)
+        end = self.outcome(Oc.SNAPSHOT, snap_part=SNAP_END, session=0,
+                           instrument=instrument, quantity=len(levels), md_valid=0)
+        return [begin] + levels + [end]
 
     def item(self):
         r = self.rng
@@ -51,17 +105,27 @@ class Stream:
         if r.random() < 0.6:
             port = r.randrange(NUM_PORTS)
             head = self.outcome(Oc.INPUT, is_event=0, port=port, gseq=self.gseq)
-            shape = r.randrange(5)
+            shape = r.randrange(8)
             if shape == 0:
                 body.append(self.outcome(Oc.REJECTED, session=port, md_valid=0))
             elif shape == 1:
-                body.append(self.outcome(Oc.ACCEPTED, session=port, md_valid=0))
-                for _ in range(r.randrange(4)):
-                    body.append(self.fill(port, r.choice([port, r.randrange(NUM_PORTS)])))
+                clordid = self.field(32)
+                body.append(self.outcome(Oc.ACCEPTED, session=port, clordid=clordid, md_valid=0))
+                body += self.matching(port, clordid)
+            elif shape == 5:
+                clordid = self.field(32)
+                body.append(self.outcome(Oc.ACCEPTED, session=port, clordid=clordid, md_valid=0))
+                body.append(self.outcome(Oc.CANCELLED, session=port, clordid=clordid, leaves=0,
+                                         reason=Rsn.FOK_KILL, md_valid=0))
+            elif shape == 6:
+                clordid = self.field(32)
+                body.append(self.outcome(Oc.REPLACED, session=port, clordid=clordid, md_valid=0))
+                body.append(self.outcome(Oc.LEVEL, session=port, md_valid=1))
                 if r.random() < 0.5:
-                    body.append(self.outcome(Oc.LEVEL, session=port, md_valid=1))
-                else:
-                    body.append(self.outcome(Oc.CANCELLED, session=port))
+                    body += self.matching(port, clordid)
+            elif shape == 7:
+                body.append(self.outcome(Oc.REJECTED, session=port, md_valid=0,
+                                         reason=r.choice([Rsn.CALL_PHASE, Rsn.ICEBERG_PEAK])))
             elif shape == 2:
                 body.append(self.outcome(Oc.CANCELLED, session=port, reason=Rsn.USER_CANCEL))
             elif shape == 3:
@@ -73,7 +137,8 @@ class Stream:
                 body.append(self.outcome(Oc.REJECTED, session=port, md_valid=0,
                                          reason=Rsn.UNKNOWN_ORDER))
         else:
-            code = r.choice(SESSION_CODES + COMMAND_CODES + (Ev.TICK, Ev.JOURNAL_STALL))
+            code = r.choice(SESSION_CODES + COMMAND_CODES +
+                            (Ev.TICK, Ev.TICK, Ev.JOURNAL_STALL, Ev.CMD_KILL_INSTR))
             session = r.randrange(NUM_PORTS)
             event = EventMsg(timestamp=self.field(64), code=code, session=session,
                              instrument=self.field(6), arg=self.field(64))
@@ -87,12 +152,25 @@ class Stream:
                 body.append(self.outcome(Oc.SESSION, session=session, reason=Rsn.NONE,
                                          md_valid=0, is_event=1, port=session,
                                          gseq=self.gseq, payload=payload))
+            elif code == Ev.CMD_INSTR_STATE and r.random() < 0.3:
+                body += self.uncross()
             elif code in COMMAND_CODES:
                 if r.random() < 0.5:
                     body.append(self.outcome(Oc.STATE, session=0, md_valid=0))
                 else:
                     body.append(self.outcome(Oc.REJECTED, session=0, md_valid=0,
                                              reason=Rsn.BAD_COMMAND))
+            elif code == Ev.CMD_KILL_INSTR:
+                for _ in range(r.randrange(4)):
+                    body.append(self.outcome(Oc.CANCELLED, session=r.randrange(NUM_PORTS),
+                                             clordid=0, leaves=0, reason=Rsn.INSTR_KILL,
+                                             md_valid=1))
+                body.append(self.outcome(Oc.STATE, session=0, md_valid=0,
+                                         quantity=InstrState.HALTED))
+            elif code == Ev.TICK:
+                if r.random() < 0.3:
+                    body += self.uncross()
+                body += self.snapshot()
         head.md_valid = 0
         item = [head] + body
         item[-1].last = 1
@@ -223,9 +301,14 @@ async def random_streams(dut):
             seen_all[key].extend(seen[key])
     exp = compare(outcomes, seen_all)
     kinds = {o.kind for o in outcomes}
-    assert set(REPORT_KINDS + (Oc.INPUT, Oc.STATE, Oc.LEVEL)) <= kinds
+    assert set(ALL_KINDS) <= kinds
     self_fills = sum(1 for o in outcomes if o.kind == Oc.FILL and o.session == o.passive_session)
     assert self_fills > 10 and exp.fills - self_fills > 10
+    uncross = [o for o in outcomes if o.kind == Oc.FILL and o.uncross]
+    assert sum(o.session == o.passive_session for o in uncross) > 3
+    assert sum(o.session != o.passive_session for o in uncross) > 3
+    parts = {o.snap_part for o in outcomes if o.kind == Oc.SNAPSHOT}
+    assert parts == {SNAP_BEGIN, SNAP_LEVEL, SNAP_END}
     dut._log.info("%d outcomes, %d report groups, %d journal records, %d md messages, %d fills",
                   len(outcomes), len(exp.reports), len(exp.journal), len(exp.md), exp.fills)
 
@@ -341,3 +424,143 @@ async def journal_offered_before_ready(dut):
     dut.jnl_ready_i.value = 0
     await ReadOnly()
     assert not int(dut.jnl_valid_o.value), "journal record offered twice"
+
+
+def new_kind_outcomes():
+    """A replace, an STP cancel, a kill, an uncross, a snapshot and the remainder cancels."""
+    kill = EventMsg(timestamp=90, code=Ev.CMD_KILL_INSTR, session=0, instrument=4).pack()
+    opening = EventMsg(timestamp=91, code=Ev.CMD_INSTR_STATE, session=0, instrument=4,
+                       arg=StateCmd.OPEN).pack()
+    tick = EventMsg(timestamp=92, code=Ev.TICK, session=0).pack()
+    remainders = []
+    for gseq, reason in ((7, Rsn.IOC_REMAINDER), (8, Rsn.MARKET_REMAINDER), (9, Rsn.FOK_KILL),
+                         (10, Rsn.BAND_BREACH)):
+        price = 0 if reason == Rsn.MARKET_REMAINDER else 1020
+        remainders += [
+            Outcome(kind=Oc.INPUT, is_event=0, port=5, gseq=gseq, payload=gseq),
+            Outcome(kind=Oc.ACCEPTED, session=5, instrument=4, side=1, clordid=0x500 + gseq,
+                    price=price, quantity=8, leaves=8),
+            Outcome(kind=Oc.CANCELLED, session=5, instrument=4, side=1, clordid=0x500 + gseq,
+                    reason=reason, price=price, quantity=8, leaves=0,
+                    last=int(reason != Rsn.BAND_BREACH)),
+        ]
+    remainders.append(Outcome(kind=Oc.STATE, session=0, instrument=4, price=1000,
+                              quantity=InstrState.VOLATILITY, last=1))
+    return [
+        Outcome(kind=Oc.INPUT, is_event=0, port=2, gseq=1, payload=0x33),
+        Outcome(kind=Oc.REPLACED, session=2, instrument=4, side=0, clordid=0x77, handle_valid=1,
+                handle=300, price=1000, quantity=50, leaves=50),
+        Outcome(kind=Oc.LEVEL, session=2, instrument=4, md_valid=1, md_side=0, md_price=990,
+                md_qty=0),
+        # against an iceberg, whose leaves count its hidden quantity
+        Outcome(kind=Oc.FILL, session=2, instrument=4, side=0, clordid=0x77, handle_valid=1,
+                handle=300, price=1000, quantity=10, leaves=40, passive_session=6,
+                passive_handle=55, passive_leaves=120, md_valid=1, md_side=1, md_price=1000,
+                md_qty=20),
+        Outcome(kind=Oc.CANCELLED, session=3, instrument=4, side=1, reason=Rsn.STP,
+                handle_valid=1, handle=56, price=1000, quantity=30, md_valid=1, md_side=1,
+                md_price=1000, md_qty=20),
+        Outcome(kind=Oc.LEVEL, session=2, instrument=4, md_valid=1, md_side=0, md_price=1000,
+                md_qty=40, last=1),
+        Outcome(kind=Oc.INPUT, is_event=1, port=0, gseq=2, payload=kill),
+        Outcome(kind=Oc.CANCELLED, session=6, instrument=4, side=1, reason=Rsn.INSTR_KILL,
+                handle_valid=1, handle=55, price=1000, quantity=120, md_valid=1, md_side=1,
+                md_price=1000, md_qty=0),
+        Outcome(kind=Oc.STATE, session=0, instrument=4, price=1000, quantity=InstrState.HALTED,
+                last=1),
+        Outcome(kind=Oc.INPUT, is_event=1, port=0, gseq=3, payload=opening),
+        Outcome(kind=Oc.FILL, uncross=1, session=1, instrument=4, side=0, clordid=0xDEAD,
+                handle_valid=1, handle=9, price=1005, quantity=7, leaves=3, passive_session=4,
+                passive_handle=12, passive_leaves=0, md_valid=1, md_side=1, md_price=1005,
+                md_qty=0),
+        Outcome(kind=Oc.FILL, uncross=1, session=1, instrument=4, side=0, handle_valid=1,
+                handle=9, price=1005, quantity=3, leaves=0, passive_session=1, passive_handle=13,
+                passive_leaves=2, md_valid=1, md_side=0, md_price=1005, md_qty=0),
+        Outcome(kind=Oc.LEVEL, instrument=4, md_valid=1, md_side=1, md_price=1005, md_qty=2),
+        Outcome(kind=Oc.AUCTION, instrument=4, price=1005, quantity=10),
+        Outcome(kind=Oc.STATE, session=0, instrument=4, price=1000,
+                quantity=InstrState.CONTINUOUS, last=1),
+        Outcome(kind=Oc.INPUT, is_event=1, port=0, gseq=4, payload=tick),
+        Outcome(kind=Oc.SNAPSHOT, snap_part=SNAP_BEGIN, instrument=4, price=1005,
+                quantity=InstrState.CONTINUOUS),
+        Outcome(kind=Oc.SNAPSHOT, snap_part=SNAP_LEVEL, instrument=4, side=0, price=1000,
+                quantity=40),
+        Outcome(kind=Oc.SNAPSHOT, snap_part=SNAP_LEVEL, instrument=4, side=1, price=1005,
+                quantity=2),
+        Outcome(kind=Oc.SNAPSHOT, snap_part=SNAP_END, instrument=4, quantity=2, last=1),
+    ] + remainders
+
+
+def check_new_kinds(seen):
+    """Spot checks of the new kinds against the specification, apart from the model."""
+    groups = [{port: Report.unpack(rpt) for port, (rpt, _) in group.items()}
+              for group in seen["reports"]]
+    replaced = groups[0][2]
+    assert (replaced.rtype, replaced.clordid, replaced.handle, replaced.leaves) == (
+        Rtype.REPLACED, 0x77, 300, 50)
+    iceberg = groups[1]
+    assert iceberg[2].aggressor == 1 and iceberg[6].aggressor == 0
+    assert iceberg[6].leaves == 120 and iceberg[6].clordid == 0
+    assert groups[2][3].reason == Rsn.STP and groups[2][3].clordid == 0
+    assert groups[3][6].reason == Rsn.INSTR_KILL and groups[3][6].clordid == 0
+
+    fill, self_fill = groups[4], groups[5]
+    assert sorted(fill) == [1, 4] and sorted(self_fill) == [1]
+    for rpt in list(fill.values()) + list(self_fill.values()):
+        assert rpt.aggressor == 0 and rpt.clordid == 0, f"uncross report {rpt}"
+    assert fill[1].side == 0 and fill[4].side == 1 and fill[1].handle == 9
+    assert self_fill[1].rtype == Rtype.FILL_SELF and self_fill[1].handle == 13
+    assert (self_fill[1].leaves, self_fill[1].match_or_leaves2) == (0, 2)
+    assert fill[1].match_or_leaves2 == iceberg[2].match_or_leaves2 + 1
+
+    cancels = [(g[5].reason, g[5].clordid) for g in groups[6:] if g[5].rtype == Rtype.CANCELLED]
+    assert cancels == [(Rsn.IOC_REMAINDER, 0x507), (Rsn.MARKET_REMAINDER, 0x508),
+                       (Rsn.FOK_KILL, 0x509), (Rsn.BAND_BREACH, 0x50A)]
+
+    types = [m.mtype for m in seen["md"]]
+    assert types == [Md.LEVEL, Md.TRADE, Md.LEVEL, Md.LEVEL, Md.LEVEL, Md.LEVEL, Md.STATE,
+                     Md.TRADE, Md.LEVEL, Md.TRADE, Md.LEVEL, Md.LEVEL, Md.AUCTION, Md.STATE,
+                     Md.SNAP_BEGIN, Md.SNAP_LEVEL, Md.SNAP_LEVEL, Md.SNAP_END, Md.STATE], types
+    trades = [m for m in seen["md"] if m.mtype == Md.TRADE]
+    assert [m.side for m in trades] == [0, 0, 0]
+    auction = seen["md"][12]
+    assert (auction.instrument, auction.price, auction.quantity) == (4, 1005, 10)
+    begin, bid, ask, end = seen["md"][14:18]
+    assert (begin.instrument, begin.price, begin.quantity) == (4, 1005, InstrState.CONTINUOUS)
+    assert (bid.side, bid.price, bid.quantity, ask.side, ask.price, ask.quantity) == (
+        0, 1000, 40, 1, 1005, 2)
+    assert (end.instrument, end.price, end.quantity) == (4, 0, 2)
+    assert [m.quantity for m in seen["md"] if m.mtype == Md.STATE] == [
+        InstrState.HALTED, InstrState.CONTINUOUS, InstrState.VOLATILITY]
+
+    # Inputs and reports are journaled, auction and snapshot messages are not
+    journal_types = [Report.unpack(rec[0]).rtype for rec in seen["journal"]]
+    assert journal_types[:12] == [
+        Rtype.JNL_INPUT_MSG, Rtype.REPLACED, Rtype.JNL_TRADE, Rtype.CANCELLED,
+        Rtype.JNL_INPUT_EVENT, Rtype.CANCELLED, Rtype.JNL_STATE, Rtype.JNL_INPUT_EVENT,
+        Rtype.JNL_TRADE, Rtype.JNL_TRADE, Rtype.JNL_STATE, Rtype.JNL_INPUT_EVENT], journal_types
+    assert len(journal_types) == 12 + 4 * 3 + 1
+    for rec in seen["journal"][8:10]:
+        trade = Report.unpack(rec[0] | rec[1] << 64)
+        assert trade.aggressor == 0 and trade.clordid == 0, f"uncross trade record {trade}"
+    assert all(len(rec) == 4 for rec in seen["journal"]
+               if Report.unpack(rec[0]).rtype == Rtype.JNL_TRADE)
+
+
+@cocotb.test()
+async def directed_new_kinds(dut):
+    """Replace, iceberg and STP fills, kill, uncross, auction, snapshot and remainder cancels."""
+    harness = Harness(dut)
+    rng = ame_tb.rng("report-new-kinds")
+    await harness.reset()
+    outcomes = new_kind_outcomes()
+    seen_all = {"reports": [], "journal": [], "md": [], "accept_cycles": [], "report_cycles": []}
+    rates = ((1.0, 1.0, 1.0), (0.6, 0.3, 0.3), (1.0, 0.1, 0.5))
+    for in_rate, jnl_rate, md_rate in rates:
+        seen = await harness.run(outcomes, rng, in_rate, jnl_rate, md_rate)
+        check_new_kinds(seen)
+        for key in seen_all:
+            seen_all[key].extend(seen[key])
+
+    # Sequence and match numbers carry on from one run to the next
+    compare(outcomes * len(rates), seen_all)

@@ -8,5 +8,5 @@ def test_report():
         "report_tb",
         "ame_report",
         ame_sim.rtl("ame_pkg", "ame_fifo", "ame_ram_sp", "ame_report"),
-        expect_tests=4,
+        expect_tests=5,
     )
