@@ -22,6 +22,7 @@ rtl/ame_match_entry.sv
 rtl/ame_match_sweep.sv
 rtl/ame_match_unlink.sv
 rtl/ame_match_rest.sv
+rtl/ame_match_snapshot.sv
 rtl/ame_match_ctrl.sv
 rtl/ame_match.sv
 rtl/ame_book.sv
