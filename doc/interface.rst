@@ -985,6 +985,8 @@ Unlisted bits are zero.
      - reason ``DISCONNECT``, the last report of a shut session
 
 Match numbers count fills from 1 after reset and appear on both sides' reports.
+An uncross fill takes a match number like any other fill. Its journal trade
+record has the aggressor bit clear and client order ID 0, as its reports do.
 
 Report sequence numbers start at 1 and are given when a report enters the
 session's egress queue. A port-up event empties the session's queue and
@@ -1037,15 +1039,54 @@ Each market data message is 16 bytes in two beats, ``tlast`` on the second.
      - 63:32
      - quantity
 
-A fill gives a trade message (aggressor side, price, quantity) and then a
-level message with the resting level's new displayed quantity. An accept that
-rests, a cancel and every order of a mass cancel give a level message. A zero
-quantity means the level is gone. A state change gives a state message with
-the new state in the quantity field and the reference price in the price
-field. Rebuilding each book from the level messages gives the displayed book
-after every message. An uncross gives trade messages (side buy) and level
-messages as described under the auction uncross, and an auction message with
-the uncross price and the executed volume.
+Every message carries its instrument. The other fields depend on the type,
+and a field that a type does not use is zero.
+
+.. list-table:: Market data contents
+   :header-rows: 1
+
+   * - Type
+     - Side
+     - Price
+     - Quantity
+   * - 1 level
+     - level side
+     - level price
+     - displayed quantity after the change, 0 when the level is gone
+   * - 2 trade
+     - aggressor side, buy in the uncross
+     - fill price
+     - fill quantity
+   * - 3 state
+     - 0
+     - reference price
+     - new state
+   * - 4 auction
+     - 0
+     - uncross price
+     - executed volume, saturated to 32 bits
+   * - 5 snapshot begin
+     - 0
+     - last trade price
+     - state
+   * - 6 snapshot level
+     - level side
+     - level price
+     - displayed quantity
+   * - 7 snapshot end
+     - 0
+     - 0
+     - number of snapshot level messages
+
+A fill in continuous trading gives a trade message and then a level message
+with the resting level's new displayed quantity. An accept that rests, a
+replace, a cancel and every order cancelled by a mass cancel, a kill or
+self-trade prevention give a level message. Rebuilding each book from the
+level messages gives the displayed book after every message. Every state
+change gives a state message, including the start and end of a volatility
+interruption and the halt of a kill. An uncross gives its trade and level
+messages as described under the auction uncross, then one auction message,
+and then the state message of the move to continuous trading.
 
 Depth snapshots
 ~~~~~~~~~~~~~~~
@@ -1064,13 +1105,20 @@ The snapshot is made during the tick's own processing, after any
 interruption that the tick ends, so it shows the book exactly as the
 incremental stream has left it at the begin message's sequence number. A
 consumer rebuilds the top levels of a book from the snapshot and then
-applies the level messages that follow it. The engine reads at most one level
-every 4 cycles for a snapshot and holds the sequence behind it meanwhile, so a
-snapshot of depth ``d`` takes at most ``8 d + 24`` cycles while the market
-data port is ready. When the port is not ready the snapshot waits with the
-rest of the engine, and a tick that comes in the meantime waits in the
-internal event queue. Snapshot messages are not journaled, because replay
-rebuilds them.
+applies the level messages that follow it. Snapshot messages are not
+journaled, because replay rebuilds them.
+
+The book engine holds the sequence behind a snapshot. It starts reading both
+sides from the level index together and sends the bid levels first, and each
+level read takes at most 4 cycles. A side is read for at most ``d``
+levels, because a side with fewer levels than the depth ends with one read
+past its last level. A snapshot of depth ``d`` therefore takes at most
+``8 d + 24`` cycles while the market data port is ready, with the 24 cycles
+covering the start of the level reads and the begin and end messages. For
+example, a depth of 10 takes at most 104 cycles, and a full depth of 255 at
+most 2,064. When the port is not ready the snapshot waits with the rest of
+the engine, and a tick that comes in the meantime waits in the internal event
+queue.
 
 Journal
 ~~~~~~~
