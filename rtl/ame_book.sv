@@ -194,6 +194,12 @@ module ame_book
       .tob_level_o     (tob_level)
   );
 
+  // Interruption and continuous-trading ports, wired once the request control uses them
+  // verilator lint_off UNUSEDSIGNAL
+  logic                tc_to_continuous;
+  logic [NumInstr-1:0] tc_vi_end;
+  // verilator lint_on UNUSEDSIGNAL
+
   ame_trading_ctrl u_trading_ctrl (
       .clk_i,
       .rst_ni,
@@ -217,7 +223,13 @@ module ame_book
       .halt_clear_i   (tc_halt_clear),
       .last_valid_i   (tc_last_valid),
       .last_instr_i   (tc_last_instr),
-      .last_price_i   (tc_last_price)
+      .last_price_i   (tc_last_price),
+      .cmd_to_continuous_o(tc_to_continuous),
+      .vi_enter_i     (1'b0),
+      .vi_end_commit_i(1'b0),
+      .vi_instr_i     ('0),
+      .tick_i         (1'b0),
+      .vi_end_o       (tc_vi_end)
   );
 
 endmodule
