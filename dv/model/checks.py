@@ -2,10 +2,7 @@
 
 from dataclasses import dataclass, field
 
-from .codes import MASK32, WIRE_NO_HANDLE, Ev, InstrState, Rsn, Rtype, Side
-
-# Cancels of an incoming order's remainder, which never rested
-REMAINDER_REASONS = (Rsn.BAND_BREACH, Rsn.LEVEL_TOTAL, Rsn.LEVEL_FULL, Rsn.MAP_FULL, Rsn.STORE_FULL)
+from .codes import MASK32, WIRE_NO_HANDLE, Ev, InstrState, Msg, OrdType, Rsn, Rtype, Side
 
 
 @dataclass
@@ -16,12 +13,19 @@ class TrackedOrder:
     side: int
     price: int
     quantity: int
-    gseq: int
+    priority: int
     handle: int = None
     open: int = 0
     filled: int = 0
     cancelled: int = 0
+    replaced: int = 0
     terminals: int = 0
+    market: bool = False
+    display: int = 0
+    displayed: int = 0
+
+    def show(self):
+        self.displayed = min(self.display, self.open) if self.display else self.open
 
 
 @dataclass
@@ -38,10 +42,15 @@ class JournalInvariants:
     current_msg: object = None
     responses: int = 0
     aggressor: object = None
+    priority: int = 0
 
     def fail(self, text):
         if len(self.errors) < 50:
             self.errors.append(text)
+
+    def next_priority(self):
+        self.priority += 1
+        return self.priority
 
     def feed(self, record):
         rep = record.report
@@ -70,10 +79,14 @@ class JournalInvariants:
         if rep.rtype == Rtype.ACCEPTED:
             self.responses += 1
             order = TrackedOrder(session=rep.session, clordid=rep.clordid, instrument=rep.instrument,
-                                 side=rep.side, price=rep.price, quantity=rep.quantity, gseq=gseq,
-                                 handle=None if rep.handle == WIRE_NO_HANDLE else rep.handle, open=rep.quantity)
+                                 side=rep.side, price=rep.price, quantity=rep.quantity, priority=0,
+                                 handle=None if rep.handle == WIRE_NO_HANDLE else rep.handle, open=rep.quantity,
+                                 market=msg.ord_type == OrdType.MARKET, display=msg.orig_or_display)
             self.orders.append(order)
             self.aggressor = order
+        elif rep.rtype == Rtype.REPLACED:
+            self.responses += 1
+            self.replaced(rep)
         elif rep.rtype == Rtype.REJECTED:
             self.responses += 1
         elif rep.rtype == Rtype.MASS_DONE:
@@ -84,51 +97,85 @@ class JournalInvariants:
         elif rep.rtype == Rtype.CANCELLED:
             if rep.reason == Rsn.USER_CANCEL:
                 self.responses += 1
-            if rep.reason in REMAINDER_REASONS:
+            order = self.resting.pop(rep.handle, None)
+            if order is None:
                 order = self.aggressor
-                if order is None:
-                    self.fail(f"gseq {gseq}: remainder cancel ({rep.reason}) without an accepted order")
+                if order is None or order.open == 0:
+                    self.fail(f"gseq {gseq}: cancel ({rep.reason}) of handle {rep.handle}, which is neither "
+                              f"resting nor the open aggressor")
                     return
-            else:
-                order = self.resting.get(rep.handle)
-                if order is None:
-                    self.fail(f"gseq {gseq}: cancel of handle {rep.handle}, which is not resting")
-                    return
-                del self.resting[rep.handle]
             if rep.quantity != order.open:
                 self.fail(f"gseq {gseq}: cancel of {rep.quantity} but {order.open} open")
             order.cancelled += order.open
             order.open = 0
             order.terminals += 1
 
+    def replaced(self, rep):
+        gseq = self.current.gseq
+        old = self.resting.pop(rep.handle, None)
+        if old is None:
+            self.fail(f"gseq {gseq}: replace of handle {rep.handle}, which is not resting")
+            return
+        order = TrackedOrder(session=rep.session, clordid=rep.clordid, instrument=rep.instrument, side=rep.side,
+                             price=rep.price, quantity=rep.quantity, priority=old.priority, handle=rep.handle,
+                             open=rep.quantity, display=old.display)
+        keep_place = rep.price == old.price and rep.quantity < old.open
+        old.replaced += old.open
+        old.open = 0
+        self.orders.append(order)
+        if keep_place:
+            order.displayed = min(old.displayed, order.open) if order.display else order.open
+            self.resting[rep.handle] = order
+        else:
+            self.aggressor = order
+
+    def best(self, instrument, side):
+        candidates = [o for o in self.resting.values() if o.instrument == instrument and o.side == side]
+        if not candidates:
+            return None
+        sign = -1 if side == Side.BUY else 1
+        return min(candidates, key=lambda o: (sign * o.price, o.priority))
+
     def trade(self, rep):
         gseq = self.current.gseq
-        aggressor = self.aggressor
         passive = self.resting.get(rep.handle)
+        auction = not rep.aggressor
+        aggressor = self.best(rep.instrument, Side.BUY) if auction else self.aggressor
         if aggressor is None or passive is None:
-            self.fail(f"gseq {gseq}: trade without an accepted aggressor or resting passive {rep.handle}")
+            self.fail(f"gseq {gseq}: trade without an aggressor or resting passive {rep.handle}")
             return
         if (passive.session, passive.instrument) != (rep.other_session, rep.instrument) or passive.side == rep.side:
             self.fail(f"gseq {gseq}: trade sides disagree with the resting order {rep.handle}")
-        candidates = [o for o in self.resting.values() if o.instrument == rep.instrument and o.side == passive.side]
-        sign = -1 if passive.side == Side.BUY else 1
-        best = min(candidates, key=lambda o: (sign * o.price, o.gseq))
-        if best is not passive:
-            self.fail(f"gseq {gseq}: fill against handle {rep.handle} but handle {best.handle} has priority")
-        if rep.price != passive.price:
-            self.fail(f"gseq {gseq}: fill price {rep.price} is not the passive price {passive.price}")
-        crossing = rep.price <= aggressor.price if aggressor.side == Side.BUY else rep.price >= aggressor.price
-        if not crossing:
-            self.fail(f"gseq {gseq}: fill at {rep.price} does not cross the limit {aggressor.price}")
+        if self.best(rep.instrument, passive.side) is not passive:
+            self.fail(f"gseq {gseq}: fill against handle {rep.handle} but another order has priority")
+        if auction:
+            if rep.clordid != 0 or aggressor.session != rep.session:
+                self.fail(f"gseq {gseq}: uncross trade does not name the best bid")
+            if rep.price > aggressor.price or rep.price < passive.price:
+                self.fail(f"gseq {gseq}: uncross at {rep.price} outside bid {aggressor.price} ask {passive.price}")
+        else:
+            if rep.price != passive.price:
+                self.fail(f"gseq {gseq}: fill price {rep.price} is not the passive price {passive.price}")
+            if not (aggressor.market or (rep.price <= aggressor.price if aggressor.side == Side.BUY
+                                         else rep.price >= aggressor.price)):
+                self.fail(f"gseq {gseq}: fill at {rep.price} does not cross the limit {aggressor.price}")
+        resting = (passive, aggressor) if auction else (passive,)
         for order, leaves, name in ((aggressor, rep.leaves, "aggressor"), (passive, rep.match_or_leaves2, "passive")):
+            if order in resting and rep.quantity > order.displayed:
+                self.fail(f"gseq {gseq}: fill of {rep.quantity} above the {order.displayed} displayed by {name}")
             order.open -= rep.quantity
             order.filled += rep.quantity
             if order.open != leaves:
                 self.fail(f"gseq {gseq}: {name} leaves {leaves}, expected {order.open}")
             if order.open == 0:
                 order.terminals += 1
-        if passive.open <= 0:
-            del self.resting[rep.handle]
+            if order in resting:
+                order.displayed -= rep.quantity
+                if order.open <= 0:
+                    del self.resting[order.handle]
+                elif order.displayed <= 0:
+                    order.show()
+                    order.priority = self.next_priority()
 
     def finish_item(self):
         if self.current is None:
@@ -142,6 +189,8 @@ class JournalInvariants:
             if order.handle is None or order.handle in self.resting:
                 self.fail(f"gseq {gseq}: remainder rests under handle {order.handle}, which is taken")
             else:
+                order.show()
+                order.priority = self.next_priority()
                 self.resting[order.handle] = order
         self.check_book()
         self.current = None
@@ -161,9 +210,9 @@ class JournalInvariants:
     def finish(self):
         self.finish_item()
         for order in self.orders:
-            if order.quantity != order.filled + order.open + order.cancelled:
+            if order.quantity != order.filled + order.open + order.cancelled + order.replaced:
                 self.fail(f"order {order.session}/{order.clordid}: quantity does not add up")
-            expected_terminals = 0 if order.open else 1
+            expected_terminals = 0 if order.open or order.replaced else 1
             if order.terminals != expected_terminals:
                 self.fail(f"order {order.session}/{order.clordid}: {order.terminals} terminal reports")
         return self.errors

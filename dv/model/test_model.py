@@ -5,7 +5,7 @@ import pytest
 
 from .ame_model import FreeList, Model
 from .checks import check_journal, compare_egress
-from .codes import Ev, InstrState, Msg, Rsn, Rtype, Side
+from .codes import Ev, InstrState, Msg, Oc, Rsn, Rtype, Side
 from .layouts import EventMsg, OrderMsg, SeqItem, SessionCfg
 from .scenario import expectations, load, sequence
 from .traffic import PortTraffic
@@ -116,15 +116,21 @@ def test_session_checks_in_order():
     assert d.send(0, msg_type=Msg.NEW_ORDER, tif=3, quantity=1)[-1].reason == Rsn.BAD_FIELD
     assert d.send(0, msg_type=Msg.NEW_ORDER, quantity=0)[-1].reason == Rsn.ZERO_QTY
     assert d.send(0, msg_type=Msg.NEW_ORDER, ord_type=1, post_only=1, quantity=0)[-1].reason == Rsn.BAD_FIELD
-    assert d.send(0, msg_type=Msg.NEW_ORDER, ord_type=1, tif=2, quantity=1)[-1].reason == Rsn.NOT_SUPPORTED
-    assert d.send(0, msg_type=Msg.NEW_ORDER, orig_or_display=3, quantity=5)[-1].reason == Rsn.NOT_SUPPORTED
-    assert d.send(0, msg_type=Msg.REPLACE, quantity=5)[-1].reason == Rsn.NOT_SUPPORTED
+    assert d.send(0, msg_type=Msg.NEW_ORDER, post_only=1, tif=1, quantity=1)[-1].reason == Rsn.BAD_FIELD
+    assert d.send(0, msg_type=Msg.NEW_ORDER, post_only=1, tif=2, quantity=1)[-1].reason == Rsn.BAD_FIELD
+    assert d.send(0, msg_type=Msg.NEW_ORDER, orig_or_display=3, tif=1, quantity=5)[-1].reason == Rsn.BAD_FIELD
+    assert d.send(0, msg_type=Msg.NEW_ORDER, orig_or_display=3, ord_type=1, quantity=5)[-1].reason == Rsn.BAD_FIELD
+    assert d.send(0, msg_type=Msg.REPLACE, tif=1, quantity=5)[-1].reason == Rsn.BAD_FIELD
+    assert d.send(0, msg_type=Msg.REPLACE, post_only=1, quantity=0)[-1].reason == Rsn.BAD_FIELD
+    assert d.send(0, msg_type=Msg.REPLACE, quantity=0)[-1].reason == Rsn.ZERO_QTY
+    assert d.send(0, msg_type=Msg.NEW_ORDER, ord_type=1, tif=2, quantity=1)[-1].reason == Rsn.INSTR_STATE
+    assert d.send(0, msg_type=Msg.REPLACE, quantity=5)[-1].reason == Rsn.INSTR_STATE
     assert d.send(0, msg_type=Msg.MASS_CANCEL, instrument=70)[-1].kind == 6
     assert d.send(0, msg_type=Msg.MASS_CANCEL, instrument=70, mc_instr_filter=1)[-1].reason == Rsn.BAD_FIELD
     reduced = Driver(feat_iceberg=False)
     reduced.up(0)
     assert reduced.send(0, msg_type=Msg.NEW_ORDER, orig_or_display=3, quantity=5)[-1].reason == Rsn.FEATURE_ABSENT
-    assert d.model.book.session_rejects == 13
+    assert d.model.book.session_rejects == 17
 
 
 def test_throttle_counts_rejected_messages():
@@ -182,8 +188,8 @@ def test_price_time_priority_sweep():
     self_check(d.model)
 
 
-def test_preopen_rests_and_never_crosses():
-    d = Driver()
+def test_preopen_rests_and_never_crosses_without_auction():
+    d = Driver(feat_auction=False)
     d.up(0, 1)
     d.open(1, state=1)
     d.new(0, Side.SELL, 100, 5, 1)
@@ -222,8 +228,8 @@ def test_mass_cancel_filters_and_events():
     self_check(d.model)
 
 
-def test_dynamic_band_cancels_remainder():
-    d = Driver()
+def test_dynamic_band_cancels_remainder_without_auction():
+    d = Driver(feat_auction=False)
     d.up(0, 1)
     d.event(Ev.CMD_SET_REF_PRICE, instrument=1, arg=100)
     d.event(Ev.CMD_SET_BANDS, instrument=1, arg=3 << 32)
@@ -232,13 +238,13 @@ def test_dynamic_band_cancels_remainder():
     d.new(0, Side.SELL, 103, 2, 2)
     d.new(0, Side.SELL, 104, 2, 3)
     outcomes = d.new(1, Side.BUY, 110, 10, 1)
-    assert [(o.kind, o.price, o.quantity) for o in outcomes[2:]] == [(3, 102, 2), (3, 103, 2), (4, 110, 6)]
-    assert outcomes[-1].reason == Rsn.BAND_BREACH and outcomes[-1].md_valid == 0
+    assert [(o.kind, o.price, o.quantity) for o in outcomes[2:]] == [
+        (Oc.FILL, 102, 2), (Oc.FILL, 103, 2), (Oc.CANCELLED, 110, 6), (Oc.STATE, 100, InstrState.VOLATILITY)]
+    assert outcomes[-2].reason == Rsn.BAND_BREACH and outcomes[-2].md_valid == 0
     assert d.model.book.instruments[1].last_price == 103
-    outcomes = d.new(1, Side.BUY, 110, 1, 2)
-    assert outcomes[2].price == 104 and outcomes[2].leaves == 0
+    assert d.new(1, Side.BUY, 110, 1, 2)[-1].reason == Rsn.INSTR_STATE
+    assert d.send(0, msg_type=Msg.CANCEL, instrument=1, clordid=9, orig_or_display=3)[-1].reason == Rsn.USER_CANCEL
     self_check(d.model)
-
 
 
 def test_level_total_cancels_remainder():
