@@ -3,7 +3,7 @@
 from collections import deque
 from dataclasses import dataclass, field, replace
 
-from .codes import (MASK32, NUM_INSTR, NUM_PORTS, WINDOW_TICKS, WIRE_NO_HANDLE, Ev, InstrState, Md, Msg, Oc,
+from .codes import (MASK32, NUM_INSTR, NUM_ORDERS, NUM_PORTS, WINDOW_TICKS, WIRE_NO_HANDLE, Ev, InstrState, Md, Msg, Oc,
                     OrdType, Rsn, Rtype, Side, StateCmd, Stp, Tif)
 from .layouts import EventMsg, JournalRecord, MdMsg, OrderMsg, Report, SeqItem, SessionCfg
 from .structures import FreeList, LevelDirectory, LevelPool, OrderMap, level_key, map_key
@@ -192,7 +192,8 @@ def crosses(side, limit, price, market=False):
 class Book:
     """Session stage and book engine, one sequenced item at a time."""
 
-    def __init__(self, feat_iceberg=True, feat_auction=True, feat_stp=True, feat_snapshot=True, snapshot_depth=0):
+    def __init__(self, feat_iceberg=True, feat_auction=True, feat_stp=True, feat_snapshot=True, snapshot_depth=0,
+                 order_capacity=NUM_ORDERS):
         self.feat_iceberg = feat_iceberg
         self.feat_auction = feat_auction
         self.feat_stp = feat_stp
@@ -202,7 +203,7 @@ class Book:
         self.sessions = [Session() for _ in range(NUM_PORTS)]
         self.instruments = [Instrument() for _ in range(NUM_INSTR)]
         self.global_halt = False
-        self.free_list = FreeList()
+        self.free_list = FreeList(order_capacity)
         self.order_map = OrderMap()
         self.directory = LevelDirectory()
         self.pool = LevelPool()
