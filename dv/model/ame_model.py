@@ -6,7 +6,7 @@ from dataclasses import dataclass, field, replace
 from .codes import (MASK32, NUM_INSTR, NUM_ORDERS, NUM_PORTS, WINDOW_TICKS, WIRE_NO_HANDLE, Ev, InstrState, Md, Msg, Oc,
                     OrdType, Rsn, Rtype, Side, StateCmd, Stp, Tif)
 from .layouts import EventMsg, JournalRecord, MdMsg, OrderMsg, Report, SeqItem, SessionCfg
-from .structures import FreeList, LevelDirectory, LevelPool, OrderMap, level_key, map_key
+from .structures import NUM_LEVELS, FreeList, LevelDirectory, LevelPool, OrderMap, level_key, map_key
 
 __all__ = ["Book", "FreeList", "Model", "ModelError", "Outcome", "features_value", "tick_interval"]
 
@@ -193,7 +193,7 @@ class Book:
     """Session stage and book engine, one sequenced item at a time."""
 
     def __init__(self, feat_iceberg=True, feat_auction=True, feat_stp=True, feat_snapshot=True, snapshot_depth=0,
-                 order_capacity=NUM_ORDERS):
+                 order_capacity=NUM_ORDERS, level_capacity=NUM_LEVELS):
         self.feat_iceberg = feat_iceberg
         self.feat_auction = feat_auction
         self.feat_stp = feat_stp
@@ -206,7 +206,7 @@ class Book:
         self.free_list = FreeList(order_capacity)
         self.order_map = OrderMap()
         self.directory = LevelDirectory()
-        self.pool = LevelPool()
+        self.pool = LevelPool(level_capacity)
         self.orders = {}  # main handle -> resting Order
         self.id_map = {}  # (session, clordid) -> main handle
         self.levels = {}  # (instrument, side) -> {price: Level}
