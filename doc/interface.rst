@@ -430,8 +430,8 @@ gives the reject reason:
 #. the build. A display quantity on a new order without the iceberg option
    gives ``FEATURE_ABSENT``.
 
-The order flags of a cancel or a mass cancel are not read, and neither is the
-display field of a cancel-replace, which carries the original client order
+Apart from the ``tif`` 3 check above, the order flags of a cancel or a mass
+cancel are not read, and neither is the display field of a cancel-replace, which carries the original client order
 ID. The reason code ``NOT_SUPPORTED`` (9) is reserved and never given.
 
 Books
@@ -548,8 +548,8 @@ order, each failure a reject:
    level (``POST_ONLY_CROSS``).
 
 A market order has no price. Checks 2, 3 and 5 are skipped for it, its price
-field is not read, and its reports carry price 0 where they would carry its
-limit. A display quantity at or above the quantity makes an iceberg whose
+field is not read, and its reports, rejects included, carry price 0 where they
+would carry its limit. A display quantity at or above the quantity makes an iceberg whose
 whole quantity is displayed, which behaves as a plain order but still takes
 two handles. The check of the peak against zero in the iceberg rule cannot
 fail, because a zero display quantity means a plain order.
@@ -575,8 +575,9 @@ With a dynamic band set, a fill whose price is more than the band away from
 the instrument's last trade price is not done. The reference is the last
 trade price as it stood when the message started, and it is updated to the
 message's last fill price only when the message completes, so one sweep
-cannot walk the band along with it. A fill that is not done for the band
-starts a volatility interruption (see below).
+cannot walk the band along with it. The band is checked on the best level
+before self-trade prevention looks at its head order. A fill that is not done
+for the band starts a volatility interruption (see below).
 
 When matching stops, the remainder of the order is handled by its type:
 
@@ -587,9 +588,9 @@ When matching stops, the remainder of the order is handled by its type:
      - Remainder
    * - limit day, post-only, iceberg
      - rests at the tail of its price level
-   * - IOC
+   * - limit IOC
      - cancelled (``IOC_REMAINDER``)
-   * - market
+   * - market, day or IOC
      - cancelled (``MARKET_REMAINDER``)
    * - stopped by the band, limit day
      - rests in the volatility interruption that the breach started, or is
@@ -669,12 +670,20 @@ book engine checks it in this order:
 #. for an iceberg, the new quantity against the order's own display quantity
    as for a new iceberg (``ICEBERG_PEAK``),
 #. when the new client order ID differs from the original, no other live
-   order of the session has it (``DUPLICATE_ID``).
+   order of the session has it (``DUPLICATE_ID``),
+#. in a call phase without the auction option, the new price would not cross
+   the best opposite level (``CALL_PHASE``).
 
 A rejected replace leaves the order as it was. An accepted one gives a
 replaced report (new client order ID, the order's handle, new price, new
 quantity, leaves equal to the new quantity). The order keeps its handles, and
-its map entry moves to the new client order ID.
+its map entry moves to the new client order ID: the old entry is removed at
+once, and the new one is placed by the rules of the order-ID map, right away
+when the order keeps its place, or when its remainder rests when it loses its
+place. When the
+map has no room for it in the first case, the order is cancelled whole with
+``MAP_FULL`` (its new client order ID, with a level message) after the
+replaced report.
 
 When the price is the same and the new quantity is below the open quantity,
 the order keeps its place. Its open quantity and its level total drop by the
@@ -798,8 +807,8 @@ the rule before it left:
 
 For example, bids of 10 at 102 and 5 at 100 and asks of 8 at 99 and 6 at
 101 give candidates 99, 100, 101 and 102 with volumes 8, 8, 10 and 10 and
-surpluses 7, 1, 4 and 4. Volume leaves 101 and 102, surplus leaves both, and
-both have a buy surplus, so the price is 102.
+surpluses 7, 7, 4 and 4. Volume leaves 101 and 102, surplus leaves both, and
+both have a sell surplus (``B(p) < A(p)``), so the price is 101.
 
 The uncross executes ``V`` at that one price in price-time priority on both
 sides: each fill is between the head order of the best bid level and the head
@@ -1038,7 +1047,8 @@ Each market data message is 16 bytes in two beats, ``tlast`` on the second.
      - quantity
 
 A fill gives a trade message (aggressor side, price, quantity) and then a
-level message with the resting level's new displayed quantity. An accept that
+level message with the resting level's new displayed quantity, after any
+iceberg refresh that the fill caused. An accept that
 rests, a cancel and every order of a mass cancel give a level message. A zero
 quantity means the level is gone. A state change gives a state message with
 the new state in the quantity field and the reference price in the price
@@ -1354,7 +1364,8 @@ bucket 1278 with tag 0xc318ea in table 2.
 A new entry goes into the first empty way of its three buckets, table 0 first
 and way 0 first. When all nine are full it goes into the lowest free stash
 entry, and when the stash is full as well the order cannot rest
-(``MAP_FULL``). Every book request ends with up to two relocation steps,
+(``MAP_FULL``). Every book request (every sequenced item except a message
+rejected by the session checks) ends with up to two relocation steps,
 made only while the stash holds an entry, on the oldest stash entry. A step
 moves it into its first empty way if it has one. Otherwise a kick counter
 (0 to 8, 0 after reset, moved only by evictions) picks table ``v / 3`` and
@@ -1390,8 +1401,10 @@ engine kicks. A global 2-bit kick counter, 0 after reset, picks the victim way
 in the key's table-0 bucket, the new entry takes that way and the counter
 moves on by one. The victim then tries its bucket in the other table, taking
 the lowest empty way if there is one. Otherwise it evicts the way the counter
-points at there, and so on, for at most two kick steps. Whatever is still
-homeless then goes into the lowest empty stash entry. When both buckets are
+points at there (the second kick step, after which the counter moves on
+again), and the second victim tries its bucket in table 0 in the same way.
+There are never more than two kick steps, so an entry that is still homeless
+then goes into the lowest empty stash entry. When both buckets are
 full and the stash is full too, the level cannot be created
 (``LEVEL_FULL``). Removing a level refills its way from the lowest stash entry
 that maps to the same bucket of the same table, if any.
