@@ -281,7 +281,6 @@ class Book:
         level = self.level(instrument, side, price)
         return sum(self.orders[h].displayed for h in level.queue) if level else 0
 
-    level_qty = displayed_qty
 
     def best_price(self, instrument, side):
         prices = self.side_levels(instrument, side).keys()
@@ -393,7 +392,6 @@ class Book:
                        md_qty=self.displayed_qty(order.instrument, order.side, order.price),
                        open_fields="cancelled")
 
-    cancel_outcome = cancel_resting
 
     def cancel_remainder(self, order, reason):
         quantity = order.open
