@@ -548,8 +548,9 @@ order, each failure a reject:
    level (``POST_ONLY_CROSS``).
 
 A market order has no price. Checks 2, 3 and 5 are skipped for it, its price
-field is not read, and its reports, rejects included, carry price 0 where they
-would carry its limit. A display quantity at or above the quantity makes an iceberg whose
+field is not read, and its reports carry price 0 where they would carry its
+limit. A reject is the exception, because it repeats the message's fields,
+price field included. A display quantity at or above the quantity makes an iceberg whose
 whole quantity is displayed, which behaves as a plain order but still takes
 two handles. The check of the peak against zero in the iceberg rule cannot
 fail, because a zero display quantity means a plain order.

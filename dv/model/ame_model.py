@@ -466,9 +466,8 @@ class Book:
         return True
 
     def reject(self, item, msg, reason):
-        market = msg.msg_type == Msg.NEW_ORDER and msg.ord_type == OrdType.MARKET
         return Outcome(kind=Oc.REJECTED, reason=reason, session=item.port, instrument=msg.instrument % NUM_INSTR,
-                       side=msg.side, clordid=msg.clordid, price=0 if market else msg.price,
+                       side=msg.side, clordid=msg.clordid, price=msg.price,
                        quantity=msg.quantity, open_fields="rejected")
 
     def takes_orders(self, instr):

@@ -40,7 +40,7 @@ def test_market_order_skips_price_checks():
     assert outcomes[-1].reason == Rsn.MARKET_REMAINDER
     assert d.new(1, BUY, 100003, 11, 2, ord_type=1)[-1].reason == Rsn.MAX_QTY
     rejected = d.reports(1)[-1]
-    assert rejected.rtype == Rtype.REJECTED and rejected.price == 0
+    assert rejected.rtype == Rtype.REJECTED and rejected.price == 100003
 
 
 def test_ioc_fills_what_crosses():
