@@ -431,8 +431,9 @@ gives the reject reason:
    gives ``FEATURE_ABSENT``.
 
 Apart from the ``tif`` 3 check above, the order flags of a cancel or a mass
-cancel are not read, and neither is the display field of a cancel-replace, which carries the original client order
-ID. The reason code ``NOT_SUPPORTED`` (9) is reserved and never given.
+cancel are not read, and neither is the display field of a cancel-replace,
+which carries the original client order ID. The reason code ``NOT_SUPPORTED``
+(9) is reserved and never given.
 
 Books
 -----
@@ -550,10 +551,10 @@ order, each failure a reject:
 A market order has no price. Checks 2, 3 and 5 are skipped for it, its price
 field is not read, and its reports carry price 0 where they would carry its
 limit. A reject is the exception, because it repeats the message's fields,
-price field included. A display quantity at or above the quantity makes an iceberg whose
-whole quantity is displayed, which behaves as a plain order but still takes
-two handles. The check of the peak against zero in the iceberg rule cannot
-fail, because a zero display quantity means a plain order.
+price field included. A display quantity at or above the quantity makes an
+iceberg whose whole quantity is displayed, which behaves as a plain order but
+still takes two handles. The check of the peak against zero in the iceberg
+rule cannot fail, because a zero display quantity means a plain order.
 
 A passed order is accepted. The accept report gives the handle that the order
 will use if it rests: the next handle of the allocator (see handles below),
@@ -681,10 +682,9 @@ quantity, leaves equal to the new quantity). The order keeps its handles, and
 its map entry moves to the new client order ID: the old entry is removed at
 once, and the new one is placed by the rules of the order-ID map, right away
 when the order keeps its place, or when its remainder rests when it loses its
-place. When the
-map has no room for it in the first case, the order is cancelled whole with
-``MAP_FULL`` (its new client order ID, with a level message) after the
-replaced report.
+place. When the map has no room for it in the first case, the order is
+cancelled whole with ``MAP_FULL`` (its new client order ID, with a level
+message) after the replaced report.
 
 When the price is the same and the new quantity is below the open quantity,
 the order keeps its place. Its open quantity and its level total drop by the
@@ -1049,14 +1049,14 @@ Each market data message is 16 bytes in two beats, ``tlast`` on the second.
 
 A fill gives a trade message (aggressor side, price, quantity) and then a
 level message with the resting level's new displayed quantity, after any
-iceberg refresh that the fill caused. An accept that
-rests, a cancel and every order of a mass cancel give a level message. A zero
-quantity means the level is gone. A state change gives a state message with
-the new state in the quantity field and the reference price in the price
-field. Rebuilding each book from the level messages gives the displayed book
-after every message. An uncross gives trade messages (side buy) and level
-messages as described under the auction uncross, and an auction message with
-the uncross price and the executed volume.
+iceberg refresh that the fill caused. An accept that rests, a cancel and every
+order of a mass cancel give a level message. A zero quantity means the level
+is gone. A state change gives a state message with the new state in the
+quantity field and the reference price in the price field. Rebuilding each
+book from the level messages gives the displayed book after every message. An
+uncross gives trade messages (side buy) and level messages as described under
+the auction uncross, and an auction message with the uncross price and the
+executed volume.
 
 Depth snapshots
 ~~~~~~~~~~~~~~~
