@@ -978,7 +978,8 @@ class Book:
                     check(self.id_map[(order.session, order.clordid)] == handle, f"map entry {handle} missing")
                     total += order.open
                 check(total == level.total, f"level {instrument}/{side}/{price} total {level.total} != {total}")
-        check(len(self.id_map) == len(self.orders) == len(self.order_map), "order map and store disagree")
+        check(len(self.id_map) == len(self.orders), "order map and store disagree")
+        check(all(map_key(*key) in self.order_map for key in self.id_map), "order-ID map lost an entry")
         handles = len(self.orders) + sum(o.extension is not None for o in self.orders.values())
         check(self.free_list.in_use() == handles, "handles in use disagree with the resting orders")
 REPORT_TYPES = {Oc.ACCEPTED: Rtype.ACCEPTED, Oc.REJECTED: Rtype.REJECTED, Oc.CANCELLED: Rtype.CANCELLED,

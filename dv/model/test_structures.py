@@ -216,3 +216,53 @@ def test_relocation_runs_once_per_book_request():
     d.event(Ev.TICK)
     d.send(0, seq=2, msg_type=Msg.CANCEL, instrument=1, orig_or_display=1, clordid=3)
     assert calls == [2, 2, 2]
+
+
+def crowd_map(order_map, key):
+    fill_buckets(order_map, key)
+    for entry in range(8):
+        order_map.push_stash((1 << 41) + entry, entry)
+
+
+def test_map_full_through_the_book():
+    d = Driver()
+    d.up(0, 1)
+    d.open(1)
+    crowd_map(d.model.book.order_map, map_key(0, 0x1234))
+    outcomes = d.new(0, BUY, 100, 4, 0x1234)
+    assert (outcomes[1].handle, outcomes[-1].reason, outcomes[-1].quantity) == (0, Rsn.MAP_FULL, 4)
+    assert d.new(0, BUY, 100, 4, 0x1235)[-1].kind == Oc.LEVEL
+    self_check(d.model)
+
+
+def test_map_stash_entry_relocates_on_later_requests():
+    d = Driver()
+    d.up(0, 1)
+    d.open(1)
+    order_map = d.model.book.order_map
+    key = map_key(0, 0x1234)
+    fill_buckets(order_map, key)
+    victim = order_map.ways[0][order_map.buckets(key)[0]][0]
+    d.new(0, BUY, 100, 4, 0x1234)
+
+    # The order's own request moves it out of the stash by evicting table 0 way 0, and the
+    # second step finds the victim an empty way elsewhere
+    assert order_map.where[key] == ("way", 0, order_map.buckets(key)[0], 0) and order_map.kick == 1
+    assert order_map.where[victim][0] == "way" and order_map.stash == [None] * 8
+    d.send(0, msg_type=Msg.MASS_CANCEL)
+    assert order_map.kick == 1 and key not in order_map
+    self_check(d.model)
+
+
+def test_replace_keeping_place_without_map_room():
+    d = Driver()
+    d.up(0, 1)
+    d.open(1)
+    d.new(0, BUY, 100, 4, 1)
+    d.new(1, BUY, 100, 2, 1)
+    crowd_map(d.model.book.order_map, map_key(0, 0x1234))
+    outcomes = d.send(0, msg_type=Msg.REPLACE, instrument=1, side=BUY, orig_or_display=1, clordid=0x1234,
+                      price=100, quantity=3)
+    assert [(o.kind, o.reason, o.clordid, o.quantity, o.md_qty) for o in outcomes[1:]] == [
+        (Oc.REPLACED, 0, 0x1234, 3, 0), (Oc.CANCELLED, Rsn.MAP_FULL, 0x1234, 3, 2)]
+    self_check(d.model)
