@@ -214,6 +214,7 @@ class Book:
         self.session_rejects = 0
         self.trades = []
         self.priority = 0
+        self.steps = 0
 
     @property
     def features(self):
@@ -430,6 +431,8 @@ class Book:
     # Entry point
 
     def process(self, item):
+        first_order = len(self.history)
+        first_trade = len(self.trades)
         outcomes = [Outcome(kind=Oc.INPUT, item=item, session=item.port)]
         if item.is_event:
             self.event(item, EventMsg.unpack(item.payload), outcomes)
@@ -441,7 +444,7 @@ class Book:
         for outcome in outcomes:
             outcome.last = 0
         outcomes[-1].last = 1
-        self.check_invariants()
+        self.check_invariants(first_order, first_trade)
         return outcomes
 
     def message(self, item, msg, outcomes):
@@ -956,11 +959,17 @@ class Book:
 
     # Invariants
 
-    def check_invariants(self):
+    def check_invariants(self, first_order=0, first_trade=0):
         for instrument, instr in enumerate(self.instruments):
             if instr.state == InstrState.CONTINUOUS or not self.feat_auction:
                 check(not self.crossed(instrument), f"instrument {instrument} crossed in state {instr.state}")
-        for order in self.history:
+        # Accounting of the orders this item touched, and of every order now and then
+        self.steps += 1
+        if self.steps % 256 == 0:
+            touched = self.history
+        else:
+            touched = self.history[first_order:] + [o for trade in self.trades[first_trade:] for o in trade[:2]]
+        for order in touched + list(self.orders.values()):
             check(order.quantity == order.filled + order.open + order.cancelled + order.replaced,
                   f"order {order.session}/{order.clordid}: quantity {order.quantity} != filled {order.filled}"
                   f" + open {order.open} + cancelled {order.cancelled} + replaced {order.replaced}")
