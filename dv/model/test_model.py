@@ -359,3 +359,33 @@ def test_journal_checker_catches_priority_break():
     assert trade.report.rtype == Rtype.JNL_TRADE and trade.report.handle == 0
     journal[-1] = trade.__class__(report=trade.report.__class__(**{**trade.report.__dict__, "handle": 1}))
     assert any("priority" in e for e in check_journal(journal))
+
+
+def tampered(journal, index, **fields):
+    record = journal[index]
+    journal = list(journal)
+    journal[index] = record.__class__(report=record.report.__class__(**{**record.report.__dict__, **fields}),
+                                      item=record.item)
+    return journal
+
+
+def test_journal_checker_follows_icebergs_replaces_and_uncrosses():
+    d = Driver()
+    d.up(0, 1)
+    d.event(Ev.CMD_SET_LIMITS, instrument=1, arg=4 << 32)
+    d.open(1, state=1)
+    d.new(0, Side.SELL, 100, 9, 1, orig_or_display=3)
+    d.new(1, Side.BUY, 101, 4, 1)
+    d.send(1, msg_type=Msg.REPLACE, instrument=1, side=Side.BUY, orig_or_display=1, clordid=2, price=101,
+           quantity=5)
+    d.open(1)
+    d.new(1, Side.BUY, 100, 4, 3)
+    journal = d.model.journal
+    assert check_journal(journal) == []
+    trades = [i for i, r in enumerate(journal) if r.report.rtype == Rtype.JNL_TRADE]
+    assert [journal[i].report.aggressor for i in trades] == [0, 0, 1, 1]
+    assert any("displayed" in e for e in check_journal(tampered(journal, trades[0], quantity=4, leaves=1,
+                                                               match_or_leaves2=5)))
+    assert any("leaves" in e for e in check_journal(tampered(journal, trades[2], leaves=1)))
+    replaced = next(i for i, r in enumerate(journal) if r.report.rtype == Rtype.REPLACED)
+    assert check_journal(tampered(journal, replaced, handle=7))
