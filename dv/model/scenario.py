@@ -49,9 +49,11 @@ def load(path):
 
 def order_message(step, timestamp, session_seq):
     args = step.args
-    msg_type = {"new": Msg.NEW_ORDER, "cancel": Msg.CANCEL, "mass": Msg.MASS_CANCEL, "hb": Msg.HEARTBEAT}[step.verb]
+    msg_type = {"new": Msg.NEW_ORDER, "cancel": Msg.CANCEL, "replace": Msg.REPLACE, "mass": Msg.MASS_CANCEL,
+                "hb": Msg.HEARTBEAT}[step.verb]
     return OrderMsg(timestamp=timestamp, session_seq=args.get("seq", session_seq), msg_type=msg_type,
                     instrument=args.get("instr", 0), side=args.get("side", Side.BUY),
+                    ord_type=args.get("market", 0), tif=args.get("tif", 0), post_only=args.get("post", 0),
                     mc_instr_filter=int("instr" in args and step.verb == "mass"),
                     mc_side_filter=int("side" in args and step.verb == "mass"),
                     clordid=args.get("id", 0), orig_or_display=args.get("orig", args.get("display", 0)),
@@ -64,9 +66,10 @@ def event_message(step, timestamp):
         code = Ev["CMD_" + args["name"]]
         return EventMsg(timestamp=timestamp, code=code, session=args.get("session", 0),
                         instrument=args.get("instr", 0), arg=args.get("arg", 0))
-    code = {"up": Ev.PORT_UP, "down": Ev.PORT_DOWN, "dead": Ev.PORT_DEAD, "slow": Ev.SLOW_CONSUMER}[step.verb]
+    code = {"up": Ev.PORT_UP, "down": Ev.PORT_DOWN, "dead": Ev.PORT_DEAD, "slow": Ev.SLOW_CONSUMER, "tick": Ev.TICK,
+            "stall": Ev.JOURNAL_STALL}[step.verb]
     arg = SessionCfg.unpack(args.get("cfg", 0)).pack() if code == Ev.PORT_UP else 0
-    return EventMsg(timestamp=timestamp, code=code, session=step.port, arg=arg)
+    return EventMsg(timestamp=timestamp, code=code, session=step.port or 0, arg=arg)
 
 
 def sequence(steps, start=1_700_000_000_000_000_000, spacing=10):
@@ -76,12 +79,12 @@ def sequence(steps, start=1_700_000_000_000_000_000, spacing=10):
     timestamp = start
     for step in steps:
         timestamp += spacing
-        if step.verb in ("new", "cancel", "mass"):
+        if step.verb in ("new", "cancel", "replace", "mass"):
             next_seq = session_seq.get(step.port, 1)
             msg = order_message(step, timestamp, next_seq)
             session_seq[step.port] = next_seq + 1
             items.append(SeqItem(len(items) + 1, False, step.port, msg.pack()))
-        elif step.verb in ("up", "down", "dead", "slow", "cmd"):
+        elif step.verb in ("up", "down", "dead", "slow", "cmd", "tick", "stall"):
             msg = event_message(step, timestamp)
             if step.verb == "up":
                 session_seq[step.port] = 1

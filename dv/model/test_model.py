@@ -389,3 +389,29 @@ def test_journal_checker_follows_icebergs_replaces_and_uncrosses():
     assert any("leaves" in e for e in check_journal(tampered(journal, trades[2], leaves=1)))
     replaced = next(i for i, r in enumerate(journal) if r.report.rtype == Rtype.REPLACED)
     assert check_journal(tampered(journal, replaced, handle=7))
+
+
+def test_scenario_with_replace_icebergs_and_ticks():
+    from .scenario import parse
+    steps = parse("""
+        up 0
+        up 1
+        cmd INSTR_STATE instr=3 arg=1
+        cmd SET_LIMITS instr=3 arg=0x200000000
+        new 0 sell instr=3 id=1 price=100 qty=8 display=2
+        new 1 buy instr=3 id=1 price=99 qty=3
+        replace 1 buy instr=3 id=2 orig=1 price=101 qty=3
+        cmd INSTR_STATE instr=3 arg=2
+        new 1 buy instr=3 id=3 price=100 qty=1 tif=1
+        tick
+        stall
+        new 1 buy instr=3 id=4 price=100 qty=1 market=1
+    """)
+    model = Model()
+    for item in sequence(steps):
+        model.step(item)
+    self_check(model)
+    rtypes = [r.report.rtype for r in model.journal if r.report.rtype not in (Rtype.JNL_INPUT_MSG,
+                                                                              Rtype.JNL_INPUT_EVENT)]
+    assert rtypes.count(Rtype.REPLACED) == 1 and rtypes.count(Rtype.JNL_TRADE) == 3
+    assert [r.report.reason for r in model.journal if r.report.rtype == Rtype.REJECTED] == [Rsn.INSTR_STATE]
