@@ -382,8 +382,11 @@ code in bits 7:0, the session in bits 15:8 and the instrument in bits 23:16,
 and beat 2 is the 64-bit argument. Other bits are zero.
 
 Timer ticks are raised when ``time_i`` crosses one or more whole multiples of
-the tick interval. One tick is queued per crossing, stamped at the largest
-multiple not above ``time_i``. The tick interval is ``TICK_INTERVAL``, except
+the tick interval, stamped at the largest multiple not above ``time_i``.
+When ``time_i`` passes several multiples before a tick can be raised (a step
+of ``time_i``, or while the internal event queue is full), they give one tick,
+stamped at the largest multiple passed. A tick that waits for room keeps the
+release rule from passing its stamp. The tick interval is ``TICK_INTERVAL``, except
 that a non-zero value below 1,024 ns is used as 1,024 ns (a value of 100
 gives ticks at multiples of 1,024). The minimum leaves the timer time to
 raise one tick per crossing. When the interval changes, the first tick of the
@@ -626,7 +629,9 @@ counts its whole open quantity, because matching stays in a level until it is
 empty. When the action is cancel aggressor or cancel both, the first order of
 the same group ends the pass, and the orders before it in that level count
 only their displayed quantity, because an iceberg's refreshed slice goes to
-the tail behind that order and is never reached. For example, a level holding
+the tail behind that order and is never reached. In a level that the pass
+crosses to its tail without meeting an order of the group, every order counts
+its whole open quantity. For example, a level holding
 an iceberg of another session displaying 10 of 100 and then an order of the
 aggressor's group gives a count of 10 under cancel aggressor and 100 under
 cancel resting. The pass stops as soon as the count reaches the order's
@@ -635,7 +640,8 @@ order executes in full exactly as an ordinary order would, including the
 self-trade cancels that the pass met. Otherwise its accept report is followed
 by one cancel of the whole quantity (``FOK_KILL``), and the book is unchanged.
 The pass runs inside the FOK's own message and holds the sequence behind it
-for at most 4 cycles per level or per order that it visits, plus 16.
+for at most 16 cycles plus 4 cycles per level it visits, or, with an STP
+group, 4 cycles per order it visits.
 
 Post-only orders
 ~~~~~~~~~~~~~~~~
@@ -890,7 +896,8 @@ leaves it closed.
 The kill cancels every resting order of the instrument, bids from the best
 level down and then asks from the best level up, each level from head to tail. Each cancel (``INSTR_KILL``) goes to the
 order's session with client order ID 0 and is followed by its level message.
-The state report and state message follow the last cancel. The engine
+The state report and state message follow the last cancel, also when the
+instrument was halted already. The engine
 cancels at most one order every four cycles, as for a mass cancel.
 
 Handles
@@ -933,8 +940,8 @@ its outcomes. The response rules are:
        its remainder, then a state report if the band started a volatility
        interruption. An FOK that is killed gives accept and cancel only.
    * - cancel-replace
-     - replaced report, a level update for the level it leaves or changes,
-       then as a new order after its accept
+     - replaced report, a level update for the level it leaves or whose
+       displayed quantity it changes, then as a new order after its accept
    * - cancel
      - cancel (reason ``USER_CANCEL``) with a level update
    * - mass cancel
@@ -1051,6 +1058,30 @@ Unlisted bits are zero.
      - reason ``DISCONNECT``, the last report of a shut session
 
 Match numbers count fills from 1 after reset and appear on both sides' reports.
+
+.. list-table:: Reason codes
+   :header-rows: 1
+
+   * - Codes
+     - Reasons
+   * - 0
+     - none
+   * - 1 to 9
+     - ``SESSION_DISABLED``, ``SESSION_KILLED``, ``SEQ_DUPLICATE``,
+       ``SEQ_GAP``, ``THROTTLED``, ``BAD_FIELD``, ``ZERO_QTY``,
+       ``FEATURE_ABSENT``, ``NOT_SUPPORTED`` (reserved)
+   * - 16 to 27
+     - ``INSTR_STATE``, ``TICK``, ``STATIC_BAND``, ``MAX_QTY``, ``WINDOW``,
+       ``DUPLICATE_ID``, ``UNKNOWN_ORDER``, ``POST_ONLY_CROSS``,
+       ``ICEBERG_PEAK``, ``CALL_PHASE``, ``RECENTER_REFUSED``,
+       ``BAD_COMMAND``
+   * - 32 to 45
+     - ``USER_CANCEL``, ``IOC_REMAINDER``, ``FOK_KILL``,
+       ``MARKET_REMAINDER``, ``MAP_FULL``, ``LEVEL_FULL``, ``LEVEL_TOTAL``,
+       ``STORE_FULL``, ``STP``, ``MASS_CANCEL``, ``DISCONNECT``,
+       ``SESSION_KILL``, ``INSTR_KILL``, ``BAND_BREACH``
+
+Codes run in the order listed within each group.
 An uncross fill takes a match number like any other fill. Its journal trade
 record has the aggressor bit clear and client order ID 0, as its reports do.
 
