@@ -866,9 +866,10 @@ sides: each fill is between the head order of the best bid level and the head
 order of the best ask level, for the smallest of their displayed quantities
 and the volume still to execute, with iceberg refreshes as in continuous
 trading and without self-trade prevention or the dynamic band. The buy order
-takes the aggressor's part of every record, with the aggressor bit clear and
-client order ID 0 in every report, and a fill between two orders of one
-session gives one self-fill report. Each fill gives a trade message. A level
+takes the aggressor's part of every record, with the aggressor bit clear, and
+a fill between two orders of one session gives one self-fill report. The
+client order ID field of every uncross report and journal trade record
+carries the buy order's handle, so that every record names both orders. Each fill gives a trade message. A level
 message follows a fill that empties a level, bid side first, and the levels
 still holding quantity that the uncross filled get one level message each at
 the end, bid side first. Then come one auction message (price, executed
@@ -882,7 +883,9 @@ merge of the two sides, at one level a cycle. It therefore takes at most
 2 cycles per candidate price plus 40, and a book crossed over the whole window
 on both sides (512 candidates) takes at most 1,064 cycles. A book that turns
 out not to be crossed costs only the read of the two best levels. The
-execution takes at most 4 cycles per fill.
+execution takes at most 4 cycles per fill in the engine. A fill that empties a
+level on each side gives three market data messages (6 beats), so in that
+book shape the market data port holds the uncross to 6 cycles per fill.
 
 Instrument kill
 ~~~~~~~~~~~~~~~
@@ -924,7 +927,10 @@ its outcomes. The response rules are:
   mass-cancel-done report),
 * every accepted order ends with exactly one terminal report: a fill with no
   quantity left, or a cancel,
-* for every order, quantity equals filled plus resting plus cancelled.
+* for every order, quantity equals filled plus resting plus cancelled,
+* no book of an instrument in continuous trading is crossed after an item
+  completes. Books in a call phase, and books closed or halted from one, may
+  be crossed.
 
 .. list-table:: Outcomes of one item
    :header-rows: 1
