@@ -544,8 +544,10 @@ order, each failure a reject:
 #. with a static band, ``|price - reference| <= band`` (``STATIC_BAND``),
 #. with a maximum quantity, ``quantity <= maximum`` (``MAX_QTY``),
 #. the price is inside the window ``[base, base + 511]`` (``WINDOW``),
-#. for an iceberg, ``quantity <= display << iceberg_shift``, computed without
-   overflow (``ICEBERG_PEAK``),
+#. for an iceberg, ``quantity <= display << min(iceberg_shift, 8)``,
+   computed without overflow (``ICEBERG_PEAK``). The shift is held at 8 so
+   that one iceberg gives at most 256 slices and one message a bounded number
+   of fills,
 #. no live order of the session has the same client order ID
    (``DUPLICATE_ID``),
 #. in a call phase the order is a limit day order, and without the auction
