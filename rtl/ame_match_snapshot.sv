@@ -3,7 +3,8 @@
 // We start both walks of the level stream together, bids on walk 0 and asks on walk 1, so the
 // ask walk has its first level ready by the time the bids are done. Each popped level goes out
 // as a snapshot level outcome in the same cycle, which is why a pop waits for the output
-// register. A side ends on its last entry or when the depth is reached, and then we stop its walk.
+// register. A side ends on its last entry, or when the depth is reached, in which case we stop
+// its walk.
 
 `include "ame_assert.svh"
 
