@@ -1090,8 +1090,10 @@ Match numbers count fills from 1 after reset and appear on both sides' reports.
        ``SESSION_KILL``, ``INSTR_KILL``, ``BAND_BREACH``
 
 Codes run in the order listed within each group.
+
 An uncross fill takes a match number like any other fill. Its journal trade
-record has the aggressor bit clear and client order ID 0, as its reports do.
+record has the aggressor bit clear and the buy order's handle in the client
+order ID field, as its reports do.
 
 Report sequence numbers start at 1 and are given when a report enters the
 session's egress queue. A port-up event empties the session's queue and

@@ -132,9 +132,10 @@ module ame_report
   end
 
   // An uncross fill has no aggressor. The buy order takes the aggressor's
-  // fields, but every record shows the bit clear and client order ID 0.
+  // fields, every record shows the bit clear, and the client order ID field
+  // carries the buy order's handle so that both orders are named.
   assign fill_aggressor = !head.uncross;
-  assign fill_clordid   = head.uncross ? '0 : head.clordid;
+  assign fill_clordid   = head.uncross ? clordid_t'(head.handle) : head.clordid;
 
   always_comb begin
     trade_rec                  = outcome_record(head, JNL_TRADE);
@@ -210,7 +211,7 @@ module ame_report
           passive_rpt.session        = head.passive_session;
           passive_rpt.side           = side_e'(!head.side);
           passive_rpt.aggressor      = 1'b0;
-          passive_rpt.clordid        = '0;
+          passive_rpt.clordid        = head.uncross ? fill_clordid : '0;
           passive_rpt.handle         = 16'(head.passive_handle);
           passive_rpt.leaves         = head.passive_leaves;
           passive_valid              = 1'b1;

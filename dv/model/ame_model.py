@@ -943,7 +943,7 @@ class Book:
             self.take_fill(sell, quantity)
             self.trades.append((buy, sell, price, quantity))
             outcomes.append(Outcome(kind=Oc.FILL, auction=True, session=buy.session, instrument=instrument,
-                                    side=Side.BUY, clordid=0, handle_valid=1, handle=buy.handle, price=price,
+                                    side=Side.BUY, clordid=buy.handle, handle_valid=1, handle=buy.handle, price=price,
                                     quantity=quantity, leaves=buy.open, passive_session=sell.session,
                                     passive_handle=sell.handle, passive_leaves=sell.open))
             for side, level_price in ((Side.BUY, bid), (Side.SELL, ask)):
@@ -1053,7 +1053,8 @@ class Streams:
                         OPEN_FIELDS["fill"]), False))
                     reports.append((ExpReport(oc.passive_session, replace(
                         base, rtype=Rtype.FILL, aggressor=0, session=oc.passive_session, side=passive_side,
-                        clordid=0, handle=oc.passive_handle, leaves=oc.passive_leaves, match_or_leaves2=match),
+                        clordid=oc.clordid if oc.auction else 0, handle=oc.passive_handle,
+                        leaves=oc.passive_leaves, match_or_leaves2=match),
                         OPEN_FIELDS["fill"]), False))
                 md.append(self.md(Md.TRADE, oc.instrument, oc.side, oc.price, oc.quantity))
 

@@ -149,7 +149,7 @@ class JournalInvariants:
         if self.best(rep.instrument, passive.side) is not passive:
             self.fail(f"gseq {gseq}: fill against handle {rep.handle} but another order has priority")
         if auction:
-            if rep.clordid != 0 or aggressor.session != rep.session:
+            if rep.clordid != aggressor.handle or aggressor.session != rep.session:
                 self.fail(f"gseq {gseq}: uncross trade does not name the best bid")
             if rep.price > aggressor.price or rep.price < passive.price:
                 self.fail(f"gseq {gseq}: uncross at {rep.price} outside bid {aggressor.price} ask {passive.price}")

@@ -120,10 +120,11 @@ def expected_streams(outcomes):
             reports[o.session] = (rec, bool(o.is_event) and o.event_code == Ev.PORT_UP)
             journal = rec
         elif o.kind == Oc.FILL:
-            # The uncross has no aggressor. The buy order takes the aggressor's fields, and
-            # every record has the aggressor bit clear and client order ID 0.
+            # The uncross has no aggressor. The buy order takes the aggressor's fields, every
+            # record has the aggressor bit clear, and the client order ID field names the buy
+            # order's handle.
             aggressor = 0 if o.uncross else 1
-            clordid = 0 if o.uncross else o.clordid
+            clordid = o.handle if o.uncross else o.clordid
             if o.passive_session == o.session:
                 rec = _record(o, Rtype.FILL_SELF)
                 rec.reason = Rsn.NONE
@@ -140,7 +141,8 @@ def expected_streams(outcomes):
                 agg.clordid = clordid
                 agg.match_or_leaves2 = match
                 pas = Report(rtype=Rtype.FILL, reason=Rsn.NONE, instrument=o.instrument,
-                             side=1 - o.side, aggressor=0, session=o.passive_session, clordid=0,
+                             side=1 - o.side, aggressor=0, session=o.passive_session,
+                             clordid=clordid if o.uncross else 0,
                              handle=o.passive_handle, price=o.price, quantity=o.quantity,
                              leaves=o.passive_leaves, match_or_leaves2=match)
                 reports[o.session] = (agg, False)

@@ -507,7 +507,7 @@ def check_new_kinds(seen):
     fill, self_fill = groups[4], groups[5]
     assert sorted(fill) == [1, 4] and sorted(self_fill) == [1]
     for rpt in list(fill.values()) + list(self_fill.values()):
-        assert rpt.aggressor == 0 and rpt.clordid == 0, f"uncross report {rpt}"
+        assert rpt.aggressor == 0 and rpt.clordid == 9, f"uncross report {rpt}"
     assert fill[1].side == 0 and fill[4].side == 1 and fill[1].handle == 9
     assert self_fill[1].rtype == Rtype.FILL_SELF and self_fill[1].handle == 13
     assert (self_fill[1].leaves, self_fill[1].match_or_leaves2) == (0, 2)
@@ -542,7 +542,7 @@ def check_new_kinds(seen):
     assert len(journal_types) == 12 + 4 * 3 + 1
     for rec in seen["journal"][8:10]:
         trade = Report.unpack(rec[0] | rec[1] << 64)
-        assert trade.aggressor == 0 and trade.clordid == 0, f"uncross trade record {trade}"
+        assert trade.aggressor == 0 and trade.clordid == 9, f"uncross trade record {trade}"
     assert all(len(rec) == 4 for rec in seen["journal"]
                if Report.unpack(rec[0]).rtype == Rtype.JNL_TRADE)
 
