@@ -261,7 +261,6 @@ module ame_regs
       tick_hi_q        <= '0;
       high_water_q     <= HighWaterReset;
       stall_bound_q    <= '0;
-      snapshot_depth_q <= '0;
       cmd_arg_lo_q     <= '0;
       cmd_arg_hi_q     <= '0;
       for (int s = 0; s < NumPorts; s++) begin
@@ -281,12 +280,25 @@ module ame_regs
         AddrTickHi: tick_hi_q <= pwdata_i;
         AddrHighWater: high_water_q <= pwdata_i[7:0];
         AddrStallBound: stall_bound_q <= pwdata_i;
-        AddrSnapshotDepth: snapshot_depth_q <= pwdata_i[7:0];
         AddrCmdArgLo: cmd_arg_lo_q <= pwdata_i;
         AddrCmdArgHi: cmd_arg_hi_q <= pwdata_i;
         default: ;
       endcase
     end
+  end
+
+  // Snapshot depth, a constant 0 without the snapshot option. Writes are
+  // still taken without an error.
+  if (FeatSnapshot) begin : gen_snapshot_depth
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        snapshot_depth_q <= '0;
+      end else if (write_ok && paddr_i == AddrSnapshotDepth) begin
+        snapshot_depth_q <= pwdata_i[7:0];
+      end
+    end
+  end else begin : gen_no_snapshot_depth
+    assign snapshot_depth_q = '0;
   end
 
   // Port enable pulse
@@ -410,6 +422,7 @@ module ame_regs
   `AME_ASSERT_HANDSHAKE(CmdHandshake_A, cmd_valid_o, cmd_ready_i, cmd_o, clk_i, rst_ni)
   `AME_ASSERT(ResumeFromPush_A, resume_o |-> $past(cmd_push), clk_i, rst_ni)
   `AME_ASSERT(CmdLevelBound_A, cmd_level <= CmdLevelW'(CmdDepth), clk_i, rst_ni)
+  `AME_ASSERT(SnapshotDepthOption_A, FeatSnapshot || snapshot_depth_o == '0, clk_i, rst_ni)
   `AME_ASSERT_KNOWN(OutputsKnown_A, {pslverr_o, prdata_o, cmd_valid_o, port_enable_write_o, resume_o
                     }, clk_i, rst_ni)
 

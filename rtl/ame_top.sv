@@ -450,7 +450,8 @@ module ame_top
   `AME_ASSERT(seq_item_known, seq_valid |-> !$isunknown(seq_item), clk_i, rst_n)
   `AME_ASSERT(outcome_known, outcome_valid |-> !$isunknown(outcome.kind), clk_i, rst_n)
 
-  // snapshot_depth is used once snapshots are built
+  // snapshot_depth goes to snapshot_depth_i of u_book, which the book does
+  // not have yet, so it ends here until that input is connected.
   logic unused_snapshot_depth;
   assign unused_snapshot_depth = ^snapshot_depth;
 

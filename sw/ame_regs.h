@@ -56,7 +56,11 @@
 #define AME_PORT_ENABLE_MASK     0xffu
 #define AME_HIGH_WATER_MASK      0xffu
 #define AME_HIGH_WATER_RESET     224u
+/* SNAPSHOT_DEPTH reads 0 and ignores writes without AME_FEATURES_SNAPSHOT */
 #define AME_SNAPSHOT_DEPTH_MASK  0xffu
+
+/* TICK_INTERVAL, a non-zero value below the minimum runs at the minimum */
+#define AME_TICK_INTERVAL_MIN    1024u
 
 /* SESSION_CFG */
 #define AME_CFG_STP_GROUP_SHIFT       0

@@ -64,6 +64,10 @@ class Bench:
         self.apb = ApbMaster(bus, dut.clk_i, seednum=ame_tb.seed())
         self.apb.return_int = True
         self.stored = {address: RESET.get(address, 0) for address in STORED}
+        # Without the snapshot option SNAPSHOT_DEPTH keeps no bits
+        self.masks = dict(STORED)
+        if not int(dut.FeatSnapshot.value):
+            self.masks[SNAPSHOT_DEPTH] = 0
 
     async def read(self, address, error=False):
         return await self.apb.read(address, error_expected=error)
@@ -72,7 +76,7 @@ class Bench:
         await self.apb.write(address, data, strb=strobe, error_expected=error)
         # pstrb is ignored, every write is a whole word
         if not error and address in self.stored:
-            self.stored[address] = data & STORED[address]
+            self.stored[address] = data & self.masks[address]
 
     def outputs(self):
         """Register outputs as the model expects to see them."""
@@ -293,6 +297,22 @@ async def bus_errors(dut):
         assert await bench.read(address) == bench.stored[address]
     await bench.check_outputs()
     assert int(dut.cmd_valid_o.value) == 0
+
+
+@cocotb.test()
+async def snapshot_depth_option(dut):
+    """SNAPSHOT_DEPTH keeps bits 7:0 with the snapshot option, and reads 0 without it."""
+    bench = await setup(dut)
+    built = int(dut.FeatSnapshot.value)
+    for value in (0x01, 0xFF, 0x1234_5680, 0x0000_0040, 0xFFFF_FF00, 0x7F):
+        await bench.write(SNAPSHOT_DEPTH, value)
+        want = value & 0xFF if built else 0
+        assert await bench.read(SNAPSHOT_DEPTH) == want
+        await RisingEdge(dut.clk_i)
+        await FallingEdge(dut.clk_i)
+        assert int(dut.snapshot_depth_o.value) == want, \
+            f"snapshot_depth_o {int(dut.snapshot_depth_o.value):#x} after writing {value:#x}"
+    await bench.check_outputs()
 
 
 async def count_pulses(dut, signal, result):

@@ -19,5 +19,5 @@ def test_regs(features):
         ame_sim.rtl("ame_pkg", "ame_ram_sp", "ame_fifo", "ame_regs") + [HERE / "tb_ame_regs.sv"],
         parameters={"FeatAuction": features, "FeatIceberg": features, "FeatStp": 1 - features,
                     "FeatSnapshot": features},
-        expect_tests=8,
+        expect_tests=9,
     )

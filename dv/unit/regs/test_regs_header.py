@@ -38,6 +38,7 @@ def header_values(names, build_dir):
 def expected_values():
     package = (ROOT / "rtl" / "ame_pkg.sv").read_text()
     regs = (ROOT / "rtl" / "ame_regs.sv").read_text()
+    tick = (ROOT / "rtl" / "ame_seq_tick.sv").read_text()
     expect = {}
     for name, value in re.findall(r"\b(RSN_\w+)\s*=\s*8'd(\d+)", package):
         expect[f"AME_{name}"] = int(value)
@@ -58,6 +59,8 @@ def expected_values():
         re.search(r"IdValue = 32'h([0-9a-fA-F_]+);", regs).group(1).replace("_", ""), 16)
     expect["AME_HIGH_WATER_RESET"] = int(re.search(r"HighWaterReset = 8'd(\d+);", regs).group(1))
     expect["AME_CMD_DEPTH"] = int(re.search(r"CmdDepth = (\d+);", regs).group(1))
+    expect["AME_TICK_INTERVAL_MIN"] = int(
+        re.search(r"MinInterval = ts_t'\((\d+)\);", tick).group(1))
     expect["AME_CMD_FIRST"] = expect["AME_CMD_INSTR_STATE"]
     expect["AME_CMD_LAST"] = expect["AME_CMD_RESUME_ALL"]
     expect["AME_CFG_THROTTLE_LIMIT_MASK"] = session_cfg(throttle_limit=0xffff)
