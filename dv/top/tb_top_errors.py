@@ -365,8 +365,11 @@ class RegisterTest(CheckTest):
         for name, address, value, _ in READ_BACK:
             await probe.write(address, value, strobe=0x1)
         for name, address, value, _ in READ_BACK:
+            # Without the snapshot option SNAPSHOT_DEPTH ignores writes
+            expected = 0 if address == REG_SNAPSHOT_DEPTH and not self.feature_bits() & 0x8 else value
             access = await probe.read(address)
-            errors.expect(access.prdata == value, f"{name} reads {access.prdata:#x} after a write of {value:#x}")
+            errors.expect(access.prdata == expected,
+                          f"{name} reads {access.prdata:#x} after a write of {value:#x}, expected {expected:#x}")
         for name, address, _, reset in READ_BACK:
             await probe.write(address, reset)
         for name, address, _, reset in READ_BACK:
