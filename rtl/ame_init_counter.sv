@@ -2,7 +2,7 @@
 
 // Address counter for the pass that clears a RAM after reset
 module ame_init_counter #(
-    parameter int unsigned Depth = 2,
+    parameter  int unsigned Depth = 2,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,

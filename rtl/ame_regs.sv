@@ -231,7 +231,7 @@ module ame_regs
 
   // The queue can only drain between setup and access, so a push that found
   // room in setup still has it.
-  assign cmd_write   = pwrite_i && paddr_i == AddrCmd;
+  assign cmd_write = pwrite_i && paddr_i == AddrCmd;
   assign cmd_code_ok = pwdata_i[7:0] >= 8'(CMD_INSTR_STATE) && pwdata_i[7:0] <= 8'(CMD_RESUME_ALL) &&
       pwdata_i[23:16] < 8'(NumPorts);
 
@@ -253,16 +253,16 @@ module ame_regs
   // Register writes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      silence_lo_q     <= '0;
-      silence_hi_q     <= '0;
-      future_lo_q      <= '0;
-      future_hi_q      <= '0;
-      tick_lo_q        <= '0;
-      tick_hi_q        <= '0;
-      high_water_q     <= HighWaterReset;
-      stall_bound_q    <= '0;
-      cmd_arg_lo_q     <= '0;
-      cmd_arg_hi_q     <= '0;
+      silence_lo_q  <= '0;
+      silence_hi_q  <= '0;
+      future_lo_q   <= '0;
+      future_hi_q   <= '0;
+      tick_lo_q     <= '0;
+      tick_hi_q     <= '0;
+      high_water_q  <= HighWaterReset;
+      stall_bound_q <= '0;
+      cmd_arg_lo_q  <= '0;
+      cmd_arg_hi_q  <= '0;
       for (int s = 0; s < NumPorts; s++) begin
         session_cfg_q[s] <= '0;
       end
