@@ -313,7 +313,7 @@ commands.
    * - 0x01
      - tick
      - timer
-     -
+     - ``arg[7:0]`` the value of ``SNAPSHOT_DEPTH`` when the tick was raised
    * - 0x02
      - port up
      - ``PORT_ENABLE`` write of 1
@@ -1199,15 +1199,17 @@ and then the state message of the move to continuous trading.
 Depth snapshots
 ~~~~~~~~~~~~~~~
 
-When ``SNAPSHOT_DEPTH`` is not zero, every timer tick snapshots one
-instrument, taken in round robin from a counter that is 0 after reset and
-moves on by one, modulo 64, with every snapshot. The snapshot is a snapshot
-begin message (instrument, price = last trade price, quantity = state), up to
-``SNAPSHOT_DEPTH`` snapshot level messages for the bid side best first, up to
-``SNAPSHOT_DEPTH`` for the ask side best first (side, price, displayed
-quantity), and a snapshot end message (instrument, quantity = the number of
-level messages sent). Every instrument is taken in turn whatever its state,
-and an empty book gives begin and end only.
+Every tick carries the value of ``SNAPSHOT_DEPTH`` from the cycle in which it
+entered the internal event queue, so the depth is part of the sequenced stream
+and a replay of the journal gives the same snapshots. A tick with a non-zero
+depth snapshots one instrument, taken in round robin from a counter that is 0
+after reset and moves on by one, modulo 64, with every snapshot. The snapshot
+is a snapshot begin message (instrument, price = last trade price, quantity =
+state), up to depth snapshot level messages for the bid side best first, up to
+depth for the ask side best first (side, price, displayed quantity), and a
+snapshot end message (instrument, quantity = the number of level messages
+sent). Every instrument is taken in turn whatever its state, and an empty book
+gives begin and end only.
 
 The snapshot is made during the tick's own processing, after any
 interruption that the tick ends, so it shows the book exactly as the
@@ -1226,7 +1228,10 @@ covering the start of the level reads and the begin and end messages. For
 example, a depth of 10 takes at most 104 cycles, and a full depth of 255 at
 most 2,064. When the port is not ready the snapshot waits with the rest of
 the engine, and a tick that comes in the meantime waits in the internal event
-queue.
+queue. Each snapshot adds its time to the sequence, so software should pick a
+depth and a tick interval that keep snapshots a small share of the engine's
+time (a depth of 10 every 100 us takes under 0.3 % of it). The cycle figures
+of the engine are stated without snapshots.
 
 Journal
 ~~~~~~~

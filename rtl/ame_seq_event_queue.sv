@@ -18,6 +18,7 @@ module ame_seq_event_queue
     output logic tick_take_o,
     input  logic tick_bound_valid_i,
     input  ts_t  tick_bound_i,
+    input  logic [7:0] snapshot_depth_i,
 
     // Requests, each held here until taken
     input  logic         dead_i         [NumPorts],
@@ -144,6 +145,7 @@ module ame_seq_event_queue
     if (take_tick) begin
       taken.code      = EV_TICK;
       taken.timestamp = tick_stamp_i;
+      taken.arg[7:0]  = snapshot_depth_i;
     end else if (take_dead) begin
       taken.code    = EV_PORT_DEAD;
       taken.session = 8'(dead_port);

@@ -16,6 +16,7 @@ module ame_sequencer
     input ts_t  time_i,
     input ts_t  silence_bound_i,
     input ts_t  tick_interval_i,
+    input logic [7:0] snapshot_depth_i,
 
     // Ingress ports
     input  logic        head_valid_i[NumPorts],
@@ -102,6 +103,7 @@ module ame_sequencer
       .tick_take_o       (tick_take),
       .tick_bound_valid_i(tick_bound_valid),
       .tick_bound_i      (tick_bound),
+      .snapshot_depth_i  (snapshot_depth_i),
       .dead_i            (dead_request),
       .up_i              (up_request),
       .down_i            (down_request),

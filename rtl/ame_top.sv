@@ -325,6 +325,7 @@ module ame_top
     .time_i             (time_i),
     .silence_bound_i    (silence_bound),
     .tick_interval_i    (tick_interval),
+    .snapshot_depth_i   (snapshot_depth),
     .head_valid_i       (head_valid),
     .head_i             (head),
     .pop_o              (head_pop),
@@ -449,10 +450,5 @@ module ame_top
   // Top-level invariants
   `AME_ASSERT(seq_item_known, seq_valid |-> !$isunknown(seq_item), clk_i, rst_n)
   `AME_ASSERT(outcome_known, outcome_valid |-> !$isunknown(outcome.kind), clk_i, rst_n)
-
-  // snapshot_depth goes to snapshot_depth_i of u_book, which the book does
-  // not have yet, so it ends here until that input is connected.
-  logic unused_snapshot_depth;
-  assign unused_snapshot_depth = ^snapshot_depth;
 
 endmodule

@@ -192,13 +192,12 @@ def crosses(side, limit, price, market=False):
 class Book:
     """Session stage and book engine, one sequenced item at a time."""
 
-    def __init__(self, feat_iceberg=True, feat_auction=True, feat_stp=True, feat_snapshot=True, snapshot_depth=0,
+    def __init__(self, feat_iceberg=True, feat_auction=True, feat_stp=True, feat_snapshot=True,
                  order_capacity=NUM_ORDERS, level_capacity=NUM_LEVELS):
         self.feat_iceberg = feat_iceberg
         self.feat_auction = feat_auction
         self.feat_stp = feat_stp
         self.feat_snapshot = feat_snapshot
-        self.snapshot_depth = snapshot_depth
         self.snapshot_next = 0
         self.sessions = [Session() for _ in range(NUM_PORTS)]
         self.instruments = [Instrument() for _ in range(NUM_INSTR)]
@@ -219,9 +218,6 @@ class Book:
     @property
     def features(self):
         return features_value(self.feat_auction, self.feat_iceberg, self.feat_stp, self.feat_snapshot)
-
-    def set_snapshot_depth(self, value):
-        self.snapshot_depth = (value & 0xFF) if self.feat_snapshot else 0
 
     # Session stage
 
@@ -770,7 +766,7 @@ class Book:
         elif code == Ev.CMD_RESUME_ALL:
             self.global_halt = False
         elif code == Ev.TICK:
-            self.tick(outcomes)
+            self.tick(event.arg & 0xFF, outcomes)
         else:
             raise ModelError(f"event code {code:#x} is not modelled")
 
@@ -875,7 +871,7 @@ class Book:
 
     # Ticks
 
-    def tick(self, outcomes):
+    def tick(self, depth, outcomes):
         if not self.global_halt:
             for instrument, instr in enumerate(self.instruments):
                 if instr.state != InstrState.VOLATILITY:
@@ -884,15 +880,15 @@ class Book:
                 if instr.vi_count >= max(instr.vi_ticks, 1):
                     self.enter_continuous(instrument, outcomes)
                     outcomes.append(self.state_outcome(instrument))
-        if self.feat_snapshot and self.snapshot_depth:
-            self.snapshot(self.snapshot_next, outcomes)
+        if self.feat_snapshot and depth:
+            self.snapshot(self.snapshot_next, depth, outcomes)
             self.snapshot_next = (self.snapshot_next + 1) % NUM_INSTR
 
-    def snapshot(self, instrument, outcomes):
+    def snapshot(self, instrument, depth, outcomes):
         instr = self.instruments[instrument]
         messages = [(Md.SNAP_BEGIN, 0, instr.last_price, instr.state, "md_snap_begin")]
         for side in (Side.BUY, Side.SELL):
-            for price in self.prices_best_first(instrument, side)[:self.snapshot_depth]:
+            for price in self.prices_best_first(instrument, side)[:depth]:
                 messages.append((Md.SNAP_LEVEL, side, price, self.displayed_qty(instrument, side, price), ""))
         messages.append((Md.SNAP_END, 0, 0, len(messages) - 1, "md_snap_end"))
         outcomes.append(Outcome(kind=Oc.SNAPSHOT, instrument=instrument, md_list=messages))

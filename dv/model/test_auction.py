@@ -230,19 +230,18 @@ def test_kill_instrument():
 
 def test_snapshot_on_ticks():
     d = preopen()
-    d.model.book.set_snapshot_depth(2)
     d.new(0, BUY, 100, 1, 1)
     d.new(0, BUY, 98, 2, 2)
     d.new(0, BUY, 99, 3, 3)
     d.new(0, SELL, 105, 4, 4)
     d.model.book.snapshot_next = 1
     start = len(d.model.md)
-    d.event(Ev.TICK)
+    d.event(Ev.TICK, arg=2)
     md = [(m.mtype, m.instrument, m.side, m.price, m.quantity) for m in d.model.md[start:]]
     assert md == [(Md.SNAP_BEGIN, 1, 0, 0, InstrState.PREOPEN), (Md.SNAP_LEVEL, 1, BUY, 100, 1),
                   (Md.SNAP_LEVEL, 1, BUY, 99, 3), (Md.SNAP_LEVEL, 1, SELL, 105, 4), (Md.SNAP_END, 1, 0, 0, 3)]
     start = len(d.model.md)
-    d.event(Ev.TICK)
+    d.event(Ev.TICK, arg=2)
     assert [(m.mtype, m.instrument, m.quantity) for m in d.model.md[start:]] == [
         (Md.SNAP_BEGIN, 2, 0), (Md.SNAP_END, 2, 0)]
     assert not [r for r in d.model.journal if r.report.rtype not in (Rtype.JNL_INPUT_EVENT, Rtype.JNL_INPUT_MSG,
@@ -253,19 +252,16 @@ def test_snapshot_on_ticks():
 def test_snapshot_counter_wraps_and_follows_interruption_end():
     d = band_book()
     d.new(1, BUY, 110, 10, 1)
-    d.model.book.set_snapshot_depth(1)
     d.model.book.snapshot_next = 63
-    d.event(Ev.TICK)
-    outcomes = d.event(Ev.TICK)
+    d.event(Ev.TICK, arg=1)
+    outcomes = d.event(Ev.TICK, arg=1)
     assert [o.kind for o in outcomes[-3:]] == [Oc.AUCTION, Oc.STATE, Oc.SNAPSHOT]
     assert outcomes[-1].instrument == 0 and d.model.book.snapshot_next == 1
 
 
 def test_snapshot_option_off():
     d = Driver(feat_snapshot=False)
-    d.model.book.set_snapshot_depth(4)
-    assert d.model.book.snapshot_depth == 0
-    assert d.event(Ev.TICK)[1:] == []
+    assert d.event(Ev.TICK, arg=4)[1:] == []
 
 
 def test_features_and_timer():

@@ -21,7 +21,7 @@ def random_event(d, rng):
                         "snapshot"), (30, 12, 4, 3, 3, 1, 1, 2, 6, 1))[0]
     instrument = rng.choice(INSTRUMENTS)
     if kind == "tick":
-        d.event(Ev.TICK)
+        d.event(Ev.TICK, arg=getattr(d, "snapshot_depth", 0))
     elif kind == "state":
         command = rng.choices(list(StateCmd), (1, 2, 6, 2, 3))[0]
         d.event(Ev.CMD_INSTR_STATE, instrument=instrument, arg=command)
@@ -40,7 +40,7 @@ def random_event(d, rng):
         d.event(Ev.JOURNAL_STALL)
         d.event(Ev.CMD_RESUME_ALL)
     elif kind == "snapshot":
-        d.model.book.set_snapshot_depth(rng.choice((0, 1, 3)))
+        d.snapshot_depth = rng.choice((0, 1, 3))
     else:
         port = rng.choice(PORTS)
         code = rng.choice((Ev.PORT_DOWN, Ev.PORT_DEAD, Ev.SLOW_CONSUMER, Ev.CMD_KILL_SESSION,
