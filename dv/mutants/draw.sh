@@ -1,20 +1,26 @@
 #!/usr/bin/env bash
 # Draw mutants from the RTL units and append them to dv/mutants/mutants.tsv
 #
-# Usage: dv/mutants/draw.sh COUNT [SEED]
+# Usage: dv/mutants/draw.sh COUNT [SEED [FILE...]]
 # Half of the lines come from control logic (if, case and assign lines on
-# valid, ready and state signals), the rest from any other code line.
+# valid, ready and state signals), the rest from any other code line. Named
+# files limit the draw to units that joined after the first draw.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
-count=${1:?usage: draw.sh COUNT [SEED]}
+count=${1:?usage: draw.sh COUNT [SEED [FILE...]]}
 seed=${2:-1}
+shift $(( $# < 2 ? $# : 2 ))
 table=dv/mutants/mutants.tsv
 
 [ -f "$table" ] || printf 'id\tfile\tline\told\tnew\ttest\n' > "$table"
 
 # Units only: the package, the macro models and the assertion macros are skipped
-mapfile -t units < <(ls rtl/ame_*.sv | grep -v -e '_pkg\.sv$')
+if [ "$#" -gt 0 ]; then
+  units=("$@")
+else
+  mapfile -t units < <(ls rtl/ame_*.sv | grep -v -e '_pkg\.sv$')
+fi
 [ "${#units[@]}" -gt 0 ] || { echo "draw: no RTL units" >&2; exit 1; }
 
 candidates() {
@@ -51,7 +57,8 @@ OPERATORS = [
 # Units whose tests live under another name
 TEST_FOLDER = {
     "match": "book", "match_chan": "book", "match_entry": "book", "match_sweep": "book",
-    "match_unlink": "book", "trading_ctrl": "book", "level_dir": "level_index",
+    "match_unlink": "book", "trading_ctrl": "trading", "level_dir": "level_index",
+    "match_snapshot": "snapshot", "level_stream": "level_index",
     "level_pool": "level_index", "seq_event_queue": "sequencer", "seq_tick": "sequencer",
     "ram_sp": "ram", "reset_sync": "top",
 }
@@ -59,7 +66,7 @@ TEST_FOLDER = {
 def unit_test(path):
     # The unit folder of the same name, or the longest one that prefixes it
     unit = Path(path).stem.removeprefix("ame_")
-    unit = TEST_FOLDER.get(unit, unit)
+    unit = TEST_FOLDER.get(unit, "book" if unit.startswith("match") else unit)
     if unit == "top":
         return "dv/top"
     folders = [f for f in Path("dv/unit").glob("*") if f.is_dir() and unit.startswith(f.name)]
