@@ -74,7 +74,9 @@ mutants: venv
 	bash dv/mutants/run.sh
 
 # Each build list is synthesized in its own flow variant, the default one in
-# the flow's own base variant so that make pnr continues from it.
+# the flow's own base variant so that make pnr continues from it. The flow is
+# run with -j1 because its netlist and SDC share one rule without being
+# grouped, and a parallel make then runs the whole synthesis twice.
 SYNTH_LISTS := $(basename $(notdir $(BUILDS)))
 SYNTH_TARGETS := $(addprefix synth-,$(SYNTH_LISTS))
 SYNTH_RESULTS = $(CURDIR)/$(BUILD)/orfs/results/asap7/arberth_me
@@ -95,7 +97,7 @@ synth: $(SYNTH_TARGETS)
 
 $(SYNTH_TARGETS): synth-%:
 	@mkdir -p $(BUILD)/synth
-	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	$(MAKE) -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(CURDIR)/$(BUILD)/orfs FLOW_VARIANT=$(call synth_variant,$*) \
 	  AME_FILE_LIST=$(CURDIR)/rtl/$*.f synth
 	$(PYTHON) syn/storage_report.py --file-list rtl/$*.f --json $(BUILD)/storage/$*.json \
