@@ -959,16 +959,22 @@ class Book:
         for instrument, instr in enumerate(self.instruments):
             if instr.state == InstrState.CONTINUOUS or not self.feat_auction:
                 check(not self.crossed(instrument), f"instrument {instrument} crossed in state {instr.state}")
-        # Accounting of the orders this item touched, and of every order now and then
+        # Accounting of the orders this item touched on every item, and a full pass over every
+        # order, level and structure every 256 items, so a deep book costs no more per item
         self.steps += 1
-        if self.steps % 256 == 0:
-            touched = self.history
+        full = self.steps % 256 == 0
+        if full:
+            touched = self.history + list(self.orders.values())
         else:
             touched = self.history[first_order:] + [o for trade in self.trades[first_trade:] for o in trade[:2]]
-        for order in touched + list(self.orders.values()):
+        for order in touched:
             check(order.quantity == order.filled + order.open + order.cancelled + order.replaced,
                   f"order {order.session}/{order.clordid}: quantity {order.quantity} != filled {order.filled}"
                   f" + open {order.open} + cancelled {order.cancelled} + replaced {order.replaced}")
+        if full:
+            self.check_structures()
+
+    def check_structures(self):
         for (instrument, side), prices in self.levels.items():
             for price, level in prices.items():
                 check(level.queue, "empty level kept")
@@ -987,6 +993,8 @@ class Book:
         check(all(map_key(*key) in self.order_map for key in self.id_map), "order-ID map lost an entry")
         handles = len(self.orders) + sum(o.extension is not None for o in self.orders.values())
         check(self.free_list.in_use() == handles, "handles in use disagree with the resting orders")
+
+
 REPORT_TYPES = {Oc.ACCEPTED: Rtype.ACCEPTED, Oc.REJECTED: Rtype.REJECTED, Oc.CANCELLED: Rtype.CANCELLED,
                 Oc.REPLACED: Rtype.REPLACED, Oc.MASS_DONE: Rtype.MASS_DONE, Oc.SESSION: Rtype.SESSION}
 
