@@ -1,0 +1,28 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 24
+cover: mode cover
+cover: depth 24
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DFORMAL -DSYNTHESIS -I. ame_pkg.sv ame_ram_sp.sv ame_fifo.sv ame_order_store.sv ame_level_pool.sv ame_level_list_formal.sv ame_level_list_props.sv ame_level_list_bind.sv --top ame_level_list_formal -G NumHandles=8 -G NumLists=2
+prep -top ame_level_list_formal
+memory_map
+
+[files]
+../rtl/ame_assert.svh
+../rtl/ame_pkg.sv
+../rtl/ame_ram_sp.sv
+../rtl/ame_fifo.sv
+../rtl/ame_order_store.sv
+../rtl/ame_level_pool.sv
+ame_level_list_formal.sv
+ame_level_list_props.sv
+ame_level_list_bind.sv
