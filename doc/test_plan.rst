@@ -5,8 +5,8 @@ Arberth-ME is checked at three levels. The units with the most state of their
 own (ingress, sequencer, session, order map, order store, level index, book
 engine, report, journal and egress) each have a cocotb testbench with its own
 model. The whole block runs in a top-level suite whose scoreboard replays the
-journal through the reference model. Two bounded proofs cover the sequencer
-and the handle free list. Line, branch and cover point coverage and a table of
+journal through the reference model. Bounded proofs cover the sequencer, the
+handle free list and the linked lists of the level FIFOs. Line, branch and cover point coverage and a table of
 planted mutants tell us how much of the RTL the tests really check.
 
 Tests are named as ``folder::test`` under ``dv/``, and ``top::X`` is test class
@@ -51,13 +51,131 @@ build runs the smoke, random, register and iceberg tests.
 Formal
 ~~~~~~
 
-``make formal`` runs two bounded proofs in SymbiYosys. ``formal/sequencer.sby``
+``make formal`` runs three bounded proofs in SymbiYosys. ``formal/sequencer.sby``
 checks the release rule, the rank permutation and release after
 initialisation with two active ports and 8-bit timestamps to depth 16. Its
 cover task reaches repeated port releases within 24 cycles, so the proof is
 not vacuous. ``formal/free_list.sby`` checks the order store against a shadow
 of live handles with 8 handles to depth 44, so no handle is handed out twice
 and none is lost.
+
+Level lists
+^^^^^^^^^^^
+
+``formal/level_list.sby`` checks the order lists of the price levels. Its
+harness (``formal/ame_level_list_formal.sv``) drives the real order store and
+level pool with one list operation at a time, picked by free inputs. A pick
+that is not legal in the current state is ignored, so the proof needs no
+assumption. Each operation sends the store the requests that the engines send:
+
+* insert at the tail, as the rest engine does it: allocate on the free head
+  shown, write the new order's body and previous link, then the old tail's
+  next link,
+* unlink of a plain order at the head, in the middle, at the tail or as the
+  only order, as the unlink engine does it: read the order, rewrite both
+  neighbours' links when it is in the middle, then free it,
+* insert of an iceberg, unlink of an iceberg with its extension, and refresh,
+  which moves the main record and its extension to the tail.
+
+No engine sends the iceberg sequences yet, so the harness writes them from the
+rules in the specification (Icebergs): the main record's next link names the
+extension, the extension's previous link and body hold random display bits,
+and an unlink or refresh of an iceberg takes the previous link of the main
+record and the next link of the extension. The refresh is allowed from any
+position, not only the head. The level record is read from the pool when an
+operation starts, must read back as last written, and is written when the
+operation ends.
+
+The harness keeps each list's head, tail and length and each handle's kind as
+a shadow, and the properties (``formal/ame_level_list_props.sv``) read the
+links and bodies straight from the store's RAMs. The free handles are those
+above the bump pointer, in the prefetch FIFO and on the list threaded through
+the free handles' next links. Whenever no operation is in flight, every list
+must meet these rules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Rule
+   * - ``ListInRange_A``
+     - Every link followed from the head names a handle.
+   * - ``ListReachesTail_A``
+     - Next links from the head reach the tail after exactly the list's
+       length in records, and not earlier.
+   * - ``ListPrevMirrors_A``
+     - Every record but the head has a previous link to the record before it,
+       except an extension, whose previous link is never compared.
+   * - ``ListExtensionPlaced_A``
+     - The record behind an iceberg main record is its extension, so an
+       extension is never a head and a main record is never a tail.
+   * - ``ListsDisjoint_A``
+     - No handle is on two lists.
+   * - ``ListApartFromFree_A``
+     - No handle on a list is free in the store.
+   * - ``ListAccounted_A``
+     - Every handle is on a list or free.
+
+The harness also checks that every allocation returns the free head that was
+shown when it was taken. The tasks are run as follows (times on a loaded
+8-core machine):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Handles
+     - Lists
+     - Depth
+     - Result
+   * - ``bmc``
+     - 8
+     - 2
+     - 24
+     - @BMC@
+   * - ``reuse``
+     - 4
+     - 2
+     - 28
+     - @REUSE@
+   * - ``cover``
+     - 4
+     - 2
+     - 28
+     - @COVER@
+   * - ``ends``
+     - 8
+     - 2
+     - 16
+     - fails at step 13, not run by ``make formal``
+
+The reset and the ownership initialisation take the first 9 cycles. An insert
+takes 4 cycles, an iceberg insert 6, an unlink 7 to 10 and a refresh up to 11,
+so depth 24 covers two or three operations. The ``reuse`` task shrinks the
+store to 4 handles so that handles come back from the free list within the
+bound.
+
+The ``ends`` task adds the rule that the head's previous link and the tail's
+next link are null. It fails, because the engines leave both links stale and
+no handle value is spare for a null at full size (14 bits name all 16,384
+handles). The engines never follow either link: the unlink engine compares
+the order with the level's head and tail first, and the sweep reads ahead only
+when the order is not the tail.
+
+Outside the proof are the engines themselves (the rest, unlink and sweep
+engines issue the same requests, but their control is not under proof),
+requests of two operations interleaved, the level index and the allocation
+of level ids, and the ownership bitmaps. An iceberg's extension is allocated
+and freed like any handle here, so it also takes an ownership bit, which the
+specification does not give it.
+
+The same properties run as concurrent assertions in
+``unit/order_store::test_level_lists``. ``formal/ame_level_list_bind.sv``
+binds them into the harness, which cocotb drives with random operations for
+60,000 cycles with 8 handles and 2 lists and with 16 handles and 3 lists. The
+test asks for every operation and position above at least five times after
+every handle has been handed out once.
 
 Coverage
 ~~~~~~~~
@@ -145,6 +263,8 @@ Features and rules
      - ``unit/order_store::alloc_until_full``,
        ``unit/order_store::reuse_order``,
        ``unit/order_store::random_mixed``, ``formal/free_list.sby``
+   * - Level lists, iceberg extension placement and refresh
+     - ``formal/level_list.sby``, ``unit/order_store::test_level_lists``
    * - Order-ID map, duplicates and hazards
      - ``unit/order_map::directed_duplicates``,
        ``unit/order_map::random_hazards``, ``unit/order_map::near_full``

@@ -9,15 +9,15 @@ module ame_level_list_formal
     localparam int unsigned ListW = (NumLists > 1) ? $clog2(NumLists) : 1,
     localparam int unsigned CountW = $clog2(NumHandles + 1)
 ) (
-    input logic               clk_i,
-    input logic               start_i,
-    input logic         [1:0] op_i,
-    input logic   [ListW-1:0] list_i,
-    input handle_t            pick_i,
-    input session_t           session_i,
-    input qty_t               display_i,
-    input handle_t            ext_link_i,
-    input iceberg_ext_t       ext_body_i
+    input logic                     clk_i,
+    input logic                     start_i,
+    input logic         [      1:0] op_i,
+    input logic         [ListW-1:0] list_i,
+    input handle_t                  pick_i,
+    input session_t                 session_i,
+    input qty_t                     display_i,
+    input handle_t                  ext_link_i,
+    input iceberg_ext_t             ext_body_i
 );
 
   typedef logic [CountW-1:0] count_t;
@@ -84,14 +84,14 @@ module ame_level_list_formal
   assign accept = req_valid && req_ready;
 
   // Level pool
-  logic       pool_read;
-  logic       pool_write;
-  level_id_t  pool_level;
-  level_rec_t pool_wrec;
-  level_rec_t pool_rec;
-  logic       pool_avail;
-  level_id_t  pool_alloc_level;
-  logic [LevelW:0] pool_in_use;
+  logic                  pool_read;
+  logic                  pool_write;
+  level_id_t             pool_level;
+  level_rec_t            pool_wrec;
+  level_rec_t            pool_rec;
+  logic                  pool_avail;
+  level_id_t             pool_alloc_level;
+  logic       [LevelW:0] pool_in_use;
 
   ame_level_pool u_pool (
       .clk_i        (clk_i),
@@ -110,17 +110,17 @@ module ame_level_list_formal
   );
 
   // Shadow of the lists
-  // Only the placement is kept here, head and tail per list and list, kind and owner per handle.
+  // We keep the head, tail and length of each list and the list, kind and owner of each handle.
   // The links themselves are read from the store.
-  handle_t             head_q     [NumLists];
-  handle_t             tail_q     [NumLists];
-  count_t              count_q    [NumLists];
-  logic   [NumHandles-1:0] placed_q;
-  logic   [NumHandles-1:0] extension_q;
-  logic   [NumHandles-1:0] main_q;
-  logic   [ ListW-1:0] list_of_q  [NumHandles];
-  session_t            owner_q    [NumHandles];
-  count_t              placed_count;
+  handle_t                   head_q       [  NumLists];
+  handle_t                   tail_q       [  NumLists];
+  count_t                    count_q      [  NumLists];
+  logic     [NumHandles-1:0] placed_q;
+  logic     [NumHandles-1:0] extension_q;
+  logic     [NumHandles-1:0] main_q;
+  logic     [     ListW-1:0] list_of_q    [NumHandles];
+  session_t                  owner_q      [NumHandles];
+  count_t                    placed_count;
 
   always_comb begin
     placed_count = '0;
@@ -130,28 +130,28 @@ module ame_level_list_formal
   end
 
   // Operation in flight
-  drive_state_e state_q;
-  list_op_e     op_q;
-  logic [ListW-1:0] list_q;
-  handle_t      first_q;
-  handle_t      second_q;
-  handle_t      before_q;
-  handle_t      after_q;
-  handle_t      head_old_q;
-  handle_t      tail_old_q;
-  count_t       count_old_q;
-  logic         is_main_q;
-  session_t     session_q;
-  qty_t         display_q;
-  handle_t      ext_link_q;
-  iceberg_ext_t ext_body_q;
-  logic [NumSteps-1:0] issued_q;
+  drive_state_e                state_q;
+  list_op_e                    op_q;
+  logic         [   ListW-1:0] list_q;
+  handle_t                     first_q;
+  handle_t                     second_q;
+  handle_t                     before_q;
+  handle_t                     after_q;
+  handle_t                     head_old_q;
+  handle_t                     tail_old_q;
+  count_t                      count_old_q;
+  logic                        is_main_q;
+  session_t                    session_q;
+  qty_t                        display_q;
+  handle_t                     ext_link_q;
+  iceberg_ext_t                ext_body_q;
+  logic         [NumSteps-1:0] issued_q;
 
   // Start rule
-  logic [IndexW-1:0] pick;
-  logic              pick_ok;
-  logic [ListW-1:0]  start_list;
-  logic              start_ok;
+  logic         [  IndexW-1:0] pick;
+  logic                        pick_ok;
+  logic         [   ListW-1:0] start_list;
+  logic                        start_ok;
 
   assign pick    = pick_i[IndexW-1:0];
   assign pick_ok = 32'(pick_i) < NumHandles && placed_q[pick] && !extension_q[pick];
@@ -171,7 +171,10 @@ module ame_level_list_formal
   end
 
   logic start;
+  logic starts_with_read;
+
   assign start = state_q == ST_IDLE && started_q && init_done && start_i && start_ok;
+  assign starts_with_read = list_op_e'(op_i) == OP_UNLINK || list_op_e'(op_i) == OP_REFRESH;
 
   // Position of the order being moved or removed
   logic    at_head;
@@ -187,8 +190,8 @@ module ame_level_list_formal
   // Request steps
   // The steps follow the request order of the rest and unlink engines. An iceberg is written
   // main first and its extension's previous link carries display bits.
-  store_req_t          step_req  [NumSteps];
-  logic [NumSteps-1:0] step_used;
+  store_req_t                step_req  [NumSteps];
+  logic       [NumSteps-1:0] step_used;
 
   always_comb begin
     for (int s = 0; s < NumSteps; s++) begin
@@ -297,10 +300,10 @@ module ame_level_list_formal
 
   // Lowest step not yet issued
   // The operation ends as its last request is taken, and its writes land on the same edge.
-  logic [NumSteps-1:0] pending;
-  logic                step_valid;
-  int unsigned         step;
-  logic                finish;
+  logic        [NumSteps-1:0] pending;
+  logic                       step_valid;
+  int unsigned                step;
+  logic                       finish;
 
   assign pending = step_used & ~issued_q;
 
@@ -320,7 +323,7 @@ module ame_level_list_formal
   // Responses
   logic    [1:0] read_pipe_q;
   logic    [1:0] alloc_pipe_q;
-  handle_t       alloc_handle_q [2];
+  handle_t       alloc_handle_q[2];
   logic          read_back;
 
   assign read_back = rsp_valid && read_pipe_q[1];
@@ -330,6 +333,13 @@ module ame_level_list_formal
     req_valid = 1'b0;
     req       = '0;
     unique case (state_q)
+      // The first request goes out with the start
+      ST_IDLE: begin
+        req_valid   = start;
+        req.op      = starts_with_read ? STORE_READ : STORE_ALLOC;
+        req.handle  = starts_with_read ? pick_i : '0;
+        req.session = starts_with_read ? session_t'(0) : session_i;
+      end
       ST_READ_FIRST: begin
         req_valid  = 1'b1;
         req.op     = STORE_READ;
@@ -424,9 +434,12 @@ module ame_level_list_formal
       unique case (state_q)
         ST_IDLE: begin
           if (start) begin
-            issued_q <= '0;
-            state_q  <= (list_op_e'(op_i) == OP_UNLINK || list_op_e'(op_i) == OP_REFRESH) ?
-                ST_READ_FIRST : ST_LINK;
+            issued_q <= {{(NumSteps - 1) {1'b0}}, accept && !starts_with_read};
+            if (starts_with_read) begin
+              state_q <= accept ? ST_WAIT_FIRST : ST_READ_FIRST;
+            end else begin
+              state_q <= ST_LINK;
+            end
           end
         end
 
@@ -473,17 +486,17 @@ module ame_level_list_formal
   // Allocations take the free head shown at the time, as the rest engine does.
   always_ff @(posedge clk_i) begin
     if (start) begin
-      op_q        <= list_op_e'(op_i);
-      list_q      <= start_list;
-      first_q     <= pick_i;
+      op_q <= list_op_e'(op_i);
+      list_q <= start_list;
+      first_q <= pick_i;
       is_main_q   <= list_op_e'(op_i) == OP_ICEBERG ||
           (list_op_e'(op_i) != OP_INSERT && main_q[pick]);
-      session_q   <= session_i;
-      display_q   <= display_i;
-      ext_link_q  <= ext_link_i;
-      ext_body_q  <= ext_body_i;
-      head_old_q  <= head_q[start_list];
-      tail_old_q  <= tail_q[start_list];
+      session_q <= session_i;
+      display_q <= display_i;
+      ext_link_q <= ext_link_i;
+      ext_body_q <= ext_body_i;
+      head_old_q <= head_q[start_list];
+      tail_old_q <= tail_q[start_list];
       count_old_q <= count_q[start_list];
     end
     if (state_q == ST_WAIT_FIRST && read_back) begin
@@ -494,7 +507,7 @@ module ame_level_list_formal
     if (state_q == ST_WAIT_EXT && read_back) begin
       after_q <= rsp.next;
     end
-    if (step_alloc_first) begin
+    if (step_alloc_first || (start && accept && !starts_with_read)) begin
       first_q <= free_head;
     end
     if (step_alloc_second) begin
@@ -557,9 +570,9 @@ module ame_level_list_formal
 
   // Link view
   // The property reads the store's own link and body RAMs.
-  handle_t     next_link [NumHandles];
-  handle_t     prev_link [NumHandles];
-  order_body_t body      [NumHandles];
+  handle_t     next_link[NumHandles];
+  handle_t     prev_link[NumHandles];
+  order_body_t body     [NumHandles];
 
   always_comb begin
     for (int h = 0; h < NumHandles; h++) begin
@@ -605,15 +618,32 @@ module ame_level_list_formal
   assign quiet = started_q && state_q == ST_IDLE;
 
   // Operations reached
-  logic recycled;
+  // An operation counts as recycled when every handle had been handed out once before it began.
+  logic recycled_q;
 
-  assign recycled = 32'(u_store.bump_q) == NumHandles;
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      recycled_q <= 32'(u_store.bump_q) == NumHandles;
+    end
+  end
 
   // Harness checks
-  // Allocations come back as predicted and level records read back as written.
+  // A held request stays put, allocations come back as predicted and level records read back as
+  // written. The store's own handshake assertion is left out of the Yosys build.
 `ifdef FORMAL
+  logic       held_q = 1'b0;
+  store_req_t held_req_q;
+
+  always_ff @(posedge clk_i) begin
+    held_q     <= req_valid && !req_ready;
+    held_req_q <= req;
+  end
+
   always_ff @(posedge clk_i) begin
     if (started_q) begin
+      if (held_q) begin
+        assert (req_valid && req == held_req_q);
+      end
       if (rsp_valid && alloc_pipe_q[1]) begin
         assert (rsp.found && rsp.handle == alloc_handle_q[1]);
       end
@@ -628,11 +658,10 @@ module ame_level_list_formal
       cover (op_q == OP_UNLINK && !is_main_q && !at_head && !at_tail);
       cover (op_q == OP_UNLINK && !is_main_q && !at_head && at_tail);
       cover (op_q == OP_UNLINK && !is_main_q && at_head && at_tail);
+      cover (op_q == OP_UNLINK && is_main_q && at_head);
       cover (op_q == OP_UNLINK && is_main_q && !at_head && !at_tail);
       cover (op_q == OP_REFRESH && at_head && !at_tail);
       cover (op_q == OP_REFRESH && !at_head && !at_tail);
-      cover (op_q == OP_INSERT && recycled);
-      cover (op_q == OP_ICEBERG && recycled);
     end
   end
 `else

@@ -7,20 +7,20 @@ module ame_level_list_props
     localparam int unsigned IndexW = $clog2(NumHandles),
     localparam int unsigned CountW = $clog2(NumHandles + 1)
 ) (
-    input logic                             clk_i,
-    input logic                             rst_ni,
-    input logic                             quiet_i,
-    input logic                             free_known_i,
-    input handle_t                          head_i      [NumLists],
-    input handle_t                          tail_i      [NumLists],
-    input logic        [      CountW-1:0]   count_i     [NumLists],
-    input logic        [  NumHandles-1:0]   placed_i,
-    input logic        [  NumHandles-1:0]   extension_i,
-    input logic        [  NumHandles-1:0]   main_i,
-    input logic        [  NumHandles-1:0]   free_i,
-    input handle_t                          next_i      [NumHandles],
-    input handle_t                          prev_i      [NumHandles],
-    input order_body_t                      body_i      [NumHandles]
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic                         quiet_i,
+    input logic                         free_known_i,
+    input handle_t                      head_i      [  NumLists],
+    input handle_t                      tail_i      [  NumLists],
+    input logic        [    CountW-1:0] count_i     [  NumLists],
+    input logic        [NumHandles-1:0] placed_i,
+    input logic        [NumHandles-1:0] extension_i,
+    input logic        [NumHandles-1:0] main_i,
+    input logic        [NumHandles-1:0] free_i,
+    input handle_t                      next_i      [NumHandles],
+    input handle_t                      prev_i      [NumHandles],
+    input order_body_t                  body_i      [NumHandles]
 );
 
   // Per-list verdicts
@@ -28,7 +28,12 @@ module ame_level_list_props
   logic [  NumLists-1:0] reaches_tail;
   logic [  NumLists-1:0] prev_mirrors;
   logic [  NumLists-1:0] extension_placed;
-  logic [NumHandles-1:0] member       [NumLists];
+  logic [NumHandles-1:0] member           [NumLists];
+
+  // Null links at the ends
+  // Every 14-bit value names a handle at full size, so null is only defined here, as any value
+  // past the last handle. The engines leave these two links stale, so the check is kept apart.
+  logic [  NumLists-1:0] ends_null;
 
   // Whole-store verdicts
   logic                  disjoint;
@@ -45,16 +50,19 @@ module ame_level_list_props
       logic    behind_main;
       logic    is_extension;
 
-      in_range[l]         = 1'b1;
-      reaches_tail[l]     = 1'b1;
-      prev_mirrors[l]     = 1'b1;
+      in_range[l] = 1'b1;
+      reaches_tail[l] = 1'b1;
+      prev_mirrors[l] = 1'b1;
       extension_placed[l] = 1'b1;
-      member[l]           = '0;
+      member[l] = '0;
+      ends_null[l]        = count_i[l] == '0 ||
+          (32'(prev_i[head_i[l][IndexW-1:0]]) >= NumHandles &&
+           32'(next_i[tail_i[l][IndexW-1:0]]) >= NumHandles);
 
-      walk                = head_i[l];
-      previous            = '0;
-      behind_main         = 1'b0;
-      is_extension        = 1'b0;
+      walk = head_i[l];
+      previous = '0;
+      behind_main = 1'b0;
+      is_extension = 1'b0;
       for (int i = 0; i < NumHandles; i++) begin
         if (32'(i) < 32'(count_i[l])) begin
           is_extension = behind_main;
@@ -117,6 +125,11 @@ module ame_level_list_props
       assert (apart_from_free);
       assert (accounted);
     end
+`ifdef AME_LIST_ENDS
+    if (rst_ni && quiet_i) begin
+      assert (&ends_null);
+    end
+`endif
   end
 `else
   // verilator lint_off SYNCASYNCNET
@@ -134,8 +147,11 @@ module ame_level_list_props
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (quiet_i && free_known_i) |-> apart_from_free);
   ListAccounted_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (quiet_i && free_known_i) |-> accounted);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (quiet_i && free_known_i) |-> accounted);
+`ifdef AME_LIST_ENDS
+  ListEndsNull_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_i |-> &ends_null);
+`endif
   // verilator lint_on SYNCASYNCNET
 `endif
 

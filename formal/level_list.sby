@@ -1,18 +1,29 @@
+# Level-list integrity on the order store and level pool, see the test plan
+
 [tasks]
-bmc
-cover
+bmc: default
+iceberg: default
+cover: default
+ends
 
 [options]
 bmc: mode bmc
 bmc: depth 24
+iceberg: mode bmc
+iceberg: depth 32
 cover: mode cover
-cover: depth 24
+cover: depth 32
+ends: mode bmc
+ends: depth 16
 
 [engines]
-smtbmc bitwuzla
+smtbmc --nopresat bitwuzla
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -I. ame_pkg.sv ame_ram_sp.sv ame_fifo.sv ame_order_store.sv ame_level_pool.sv ame_level_list_formal.sv ame_level_list_props.sv ame_level_list_bind.sv --top ame_level_list_formal -G NumHandles=8 -G NumLists=2
+bmc: read_slang -DFORMAL -DSYNTHESIS -I. ame_pkg.sv ame_ram_sp.sv ame_fifo.sv ame_order_store.sv ame_level_pool.sv ame_level_list_formal.sv ame_level_list_props.sv ame_level_list_bind.sv --top ame_level_list_formal -G NumHandles=8 -G NumLists=2
+iceberg: read_slang -DFORMAL -DSYNTHESIS -I. ame_pkg.sv ame_ram_sp.sv ame_fifo.sv ame_order_store.sv ame_level_pool.sv ame_level_list_formal.sv ame_level_list_props.sv ame_level_list_bind.sv --top ame_level_list_formal -G NumHandles=4 -G NumLists=1
+cover: read_slang -DFORMAL -DSYNTHESIS -I. ame_pkg.sv ame_ram_sp.sv ame_fifo.sv ame_order_store.sv ame_level_pool.sv ame_level_list_formal.sv ame_level_list_props.sv ame_level_list_bind.sv --top ame_level_list_formal -G NumHandles=4 -G NumLists=1
+ends: read_slang -DFORMAL -DAME_LIST_ENDS -DSYNTHESIS -I. ame_pkg.sv ame_ram_sp.sv ame_fifo.sv ame_order_store.sv ame_level_pool.sv ame_level_list_formal.sv ame_level_list_props.sv ame_level_list_bind.sv --top ame_level_list_formal -G NumHandles=8 -G NumLists=2
 prep -top ame_level_list_formal
 memory_map
 

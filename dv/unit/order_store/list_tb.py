@@ -46,7 +46,7 @@ async def random_lists(dut):
             op = OPS[int(dut.op_q.value)]
             kind = "iceberg" if int(dut.is_main_q.value) else "plain"
             where = position(dut) if op in ("UNLINK", "REFRESH") else "tail"
-            done[(op, kind, where, int(dut.recycled.value))] += 1
+            done[(op, kind, where, int(dut.recycled_q.value))] += 1
     for key, count in sorted(done.items()):
         dut._log.info("%s %s at %s, recycled %d: %d", *key, count)
 
