@@ -91,7 +91,7 @@ a shadow, and the properties (``formal/ame_level_list_props.sv``) read the
 links and bodies straight from the store's RAMs. The free handles are those
 above the bump pointer, in the prefetch FIFO and on the list threaded through
 the free handles' next links. Whenever no operation is in flight, every list
-must meet these rules:
+must meet these rules (named as in the concurrent form):
 
 .. list-table::
    :header-rows: 1
@@ -117,9 +117,11 @@ must meet these rules:
    * - ``ListAccounted_A``
      - Every handle is on a list or free.
 
-The harness also checks that every allocation returns the free head that was
-shown when it was taken. The tasks are run as follows (times on a loaded
-8-core machine):
+The harness also checks that a held request stays put, that every allocation
+returns the free head that was shown when it was taken, and that the level
+record reads back as written. The reset and the ownership initialisation take
+the first 9 cycles, and an operation takes 3 (insert) to 10 cycles (iceberg
+unlink or refresh from the middle). The tasks are:
 
 .. list-table::
    :header-rows: 1
@@ -132,29 +134,34 @@ shown when it was taken. The tasks are run as follows (times on a loaded
    * - ``bmc``
      - 8
      - 2
-     - 24
+     - 26
      - @BMC@
-   * - ``reuse``
+   * - ``iceberg``
      - 4
-     - 2
-     - 28
-     - @REUSE@
+     - 1
+     - 32
+     - pass
    * - ``cover``
      - 4
-     - 2
-     - 28
-     - @COVER@
+     - 1
+     - 32
+     - all 9 cover points reached by step 30
    * - ``ends``
      - 8
      - 2
      - 16
      - fails at step 13, not run by ``make formal``
 
-The reset and the ownership initialisation take the first 9 cycles. An insert
-takes 4 cycles, an iceberg insert 6, an unlink 7 to 10 and a refresh up to 11,
-so depth 24 covers two or three operations. The ``reuse`` task shrinks the
-store to 4 handles so that handles come back from the free list within the
-bound.
+With two lists and 8 handles, the ``bmc`` task reaches plain unlinks in
+every position and an iceberg unlink at the head. The
+``iceberg`` task is cheaper with one list and 4 handles, so it also reaches
+the iceberg cases from the middle and handles allocated a second time. The
+``cover`` task is built like the ``iceberg`` task and shows in which step each
+case is first reached: an unlink of the only order in step 15, of the head or
+tail in step 18, of the middle in step 23, an iceberg unlink at the head in
+step 22 and from the middle in step 30, a refresh from the head in step 25
+and from the middle in step 30, and an insert on a handle that is allocated
+for the second time in step 27.
 
 The ``ends`` task adds the rule that the head's previous link and the tail's
 next link are null. It fails, because the engines leave both links stale and
@@ -163,15 +170,15 @@ handles). The engines never follow either link: the unlink engine compares
 the order with the level's head and tail first, and the sweep reads ahead only
 when the order is not the tail.
 
-Outside the proof are the engines themselves (the rest, unlink and sweep
-engines issue the same requests, but their control is not under proof),
-requests of two operations interleaved, the level index and the allocation
-of level ids, and the ownership bitmaps. An iceberg's extension is allocated
+Outside the proof are the engines themselves (the rest and unlink engines
+issue these requests, but their own control is not under proof), requests of
+two operations interleaved, the level index and the allocation of level ids,
+and the ownership bitmaps. An iceberg's extension is allocated
 and freed like any handle here, so it also takes an ownership bit, which the
 specification does not give it.
 
 The same properties run as concurrent assertions in
-``unit/order_store::test_level_lists``. ``formal/ame_level_list_bind.sv``
+``unit/order_store::random_lists``. ``formal/ame_level_list_bind.sv``
 binds them into the harness, which cocotb drives with random operations for
 60,000 cycles with 8 handles and 2 lists and with 16 handles and 3 lists. The
 test asks for every operation and position above at least five times after
@@ -264,7 +271,7 @@ Features and rules
        ``unit/order_store::reuse_order``,
        ``unit/order_store::random_mixed``, ``formal/free_list.sby``
    * - Level lists, iceberg extension placement and refresh
-     - ``formal/level_list.sby``, ``unit/order_store::test_level_lists``
+     - ``formal/level_list.sby``, ``unit/order_store::random_lists``
    * - Order-ID map, duplicates and hazards
      - ``unit/order_map::directed_duplicates``,
        ``unit/order_map::random_hazards``, ``unit/order_map::near_full``

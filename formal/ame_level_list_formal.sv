@@ -662,6 +662,7 @@ module ame_level_list_formal
       cover (op_q == OP_UNLINK && is_main_q && !at_head && !at_tail);
       cover (op_q == OP_REFRESH && at_head && !at_tail);
       cover (op_q == OP_REFRESH && !at_head && !at_tail);
+      cover (op_q == OP_INSERT && recycled_q);
     end
   end
 `else

@@ -8,11 +8,12 @@ ends
 
 [options]
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 26
 iceberg: mode bmc
 iceberg: depth 32
 cover: mode cover
 cover: depth 32
+cover: vcd_sim on
 ends: mode bmc
 ends: depth 16
 
