@@ -6,8 +6,9 @@ own (ingress, sequencer, session, order map, order store, level index, book
 engine, report, journal and egress) each have a cocotb testbench with its own
 model. The whole block runs in a top-level suite whose scoreboard replays the
 journal through the reference model. Bounded proofs cover the sequencer, the
-handle free list and the linked lists of the level FIFOs. Line, branch and cover point coverage and a table of
-planted mutants tell us how much of the RTL the tests really check.
+handle free list and the linked lists of the level FIFOs. Line, branch and
+cover point coverage and a table of planted mutants tell us how much of the
+RTL the tests really check.
 
 Tests are named as ``folder::test`` under ``dv/``, and ``top::X`` is test class
 ``X`` of the top-level suite. Every simulation runs on Verilator with
@@ -135,7 +136,7 @@ unlink or refresh from the middle). The tasks are:
      - 8
      - 2
      - 26
-     - @BMC@
+     - pass
    * - ``iceberg``
      - 4
      - 1
@@ -150,7 +151,7 @@ unlink or refresh from the middle). The tasks are:
      - 8
      - 2
      - 16
-     - fails at step 13, not run by ``make formal``
+     - fails at step 12, not run by ``make formal``
 
 With two lists and 8 handles, the ``bmc`` task reaches plain unlinks in
 every position and an iceberg unlink at the head. The
@@ -162,6 +163,9 @@ tail in step 18, of the middle in step 23, an iceberg unlink at the head in
 step 22 and from the middle in step 30, a refresh from the head in step 25
 and from the middle in step 30, and an insert on a handle that is allocated
 for the second time in step 27.
+
+The three default tasks run in parallel and take about two minutes on a
+loaded 8-core machine (four to seven under heavy load).
 
 The ``ends`` task adds the rule that the head's previous link and the tail's
 next link are null. It fails, because the engines leave both links stale and

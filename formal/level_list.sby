@@ -21,10 +21,10 @@ ends: depth 16
 smtbmc --nopresat bitwuzla
 
 [script]
-bmc: read_slang -DFORMAL -DSYNTHESIS -I. ame_pkg.sv ame_ram_sp.sv ame_fifo.sv ame_order_store.sv ame_level_pool.sv ame_level_list_formal.sv ame_level_list_props.sv ame_level_list_bind.sv --top ame_level_list_formal -G NumHandles=8 -G NumLists=2
-iceberg: read_slang -DFORMAL -DSYNTHESIS -I. ame_pkg.sv ame_ram_sp.sv ame_fifo.sv ame_order_store.sv ame_level_pool.sv ame_level_list_formal.sv ame_level_list_props.sv ame_level_list_bind.sv --top ame_level_list_formal -G NumHandles=4 -G NumLists=1
-cover: read_slang -DFORMAL -DSYNTHESIS -I. ame_pkg.sv ame_ram_sp.sv ame_fifo.sv ame_order_store.sv ame_level_pool.sv ame_level_list_formal.sv ame_level_list_props.sv ame_level_list_bind.sv --top ame_level_list_formal -G NumHandles=4 -G NumLists=1
-ends: read_slang -DFORMAL -DAME_LIST_ENDS -DSYNTHESIS -I. ame_pkg.sv ame_ram_sp.sv ame_fifo.sv ame_order_store.sv ame_level_pool.sv ame_level_list_formal.sv ame_level_list_props.sv ame_level_list_bind.sv --top ame_level_list_formal -G NumHandles=8 -G NumLists=2
+bmc: read_slang -DFORMAL -DSYNTHESIS -I. ame_pkg.sv ame_ram_sp.sv ame_init_counter.sv ame_fifo.sv ame_order_store.sv ame_level_pool.sv ame_level_list_formal.sv ame_level_list_props.sv ame_level_list_bind.sv --top ame_level_list_formal -G NumHandles=8 -G NumLists=2
+iceberg: read_slang -DFORMAL -DSYNTHESIS -I. ame_pkg.sv ame_ram_sp.sv ame_init_counter.sv ame_fifo.sv ame_order_store.sv ame_level_pool.sv ame_level_list_formal.sv ame_level_list_props.sv ame_level_list_bind.sv --top ame_level_list_formal -G NumHandles=4 -G NumLists=1
+cover: read_slang -DFORMAL -DSYNTHESIS -I. ame_pkg.sv ame_ram_sp.sv ame_init_counter.sv ame_fifo.sv ame_order_store.sv ame_level_pool.sv ame_level_list_formal.sv ame_level_list_props.sv ame_level_list_bind.sv --top ame_level_list_formal -G NumHandles=4 -G NumLists=1
+ends: read_slang -DFORMAL -DAME_LIST_ENDS -DSYNTHESIS -I. ame_pkg.sv ame_ram_sp.sv ame_init_counter.sv ame_fifo.sv ame_order_store.sv ame_level_pool.sv ame_level_list_formal.sv ame_level_list_props.sv ame_level_list_bind.sv --top ame_level_list_formal -G NumHandles=8 -G NumLists=2
 prep -top ame_level_list_formal
 memory_map
 
@@ -32,6 +32,7 @@ memory_map
 ../rtl/ame_assert.svh
 ../rtl/ame_pkg.sv
 ../rtl/ame_ram_sp.sv
+../rtl/ame_init_counter.sv
 ../rtl/ame_fifo.sv
 ../rtl/ame_order_store.sv
 ../rtl/ame_level_pool.sv

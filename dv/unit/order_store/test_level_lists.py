@@ -12,7 +12,8 @@ def test_level_lists(handles, lists):
     ame_sim.run(
         "list_tb",
         "ame_level_list_formal",
-        ame_sim.rtl("ame_pkg", "ame_ram_sp", "ame_fifo", "ame_order_store", "ame_level_pool")
+        ame_sim.rtl("ame_pkg", "ame_ram_sp", "ame_init_counter", "ame_fifo", "ame_order_store",
+                    "ame_level_pool")
         + [FORMAL / "ame_level_list_formal.sv", FORMAL / "ame_level_list_props.sv",
            FORMAL / "ame_level_list_bind.sv"],
         parameters={"NumHandles": handles, "NumLists": lists, "ResetCycles": 4},
