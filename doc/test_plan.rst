@@ -164,8 +164,8 @@ step 22 and from the middle in step 30, a refresh from the head in step 25
 and from the middle in step 30, and an insert on a handle that is allocated
 for the second time in step 27.
 
-The three default tasks run in parallel and take about two minutes on a
-loaded 8-core machine (four to seven under heavy load).
+The three default tasks run in parallel and take about two minutes on the
+shared 8-core machine, and several minutes more when it is heavily loaded.
 
 The ``ends`` task adds the rule that the head's previous link and the tail's
 next link are null. It fails, because the engines leave both links stale and

@@ -1,4 +1,7 @@
-# Level-list integrity on the order store and level pool, see the test plan
+# Level-list integrity on the real order store and level pool. The harness sends the requests
+# of the rest and unlink engines and the iceberg insert, unlink and refresh of the specification,
+# one operation at a time and with no assumption. The engines' own control, the level index and
+# the ownership bitmaps are not under proof. The ends task checks null end links and fails.
 
 [tasks]
 bmc: default
