@@ -16,6 +16,10 @@ REDUCED_TESTS = ["SmokeTest", "RandomTest"]
 CHECK_TESTS = ["IngressErrorTest", "RegisterTest", "SessionRulesTest", "InstrumentRulesTest", "CallPhaseTest",
                "LevelTotalTest", "GlobalHaltTest", "IcebergBuildTest", "LongRandomTest"]
 REDUCED_CHECK_TESTS = ["RegisterTest", "IcebergBuildTest"]
+ORDER_TESTS = ["OrderTypeTest", "FokTest", "StpTest", "StpIcebergTest", "ReplaceTest", "ReplaceRaceTest", "IcebergTest",
+               "SweepWindowTest"]
+AUCTION_TESTS = ["UncrossTest", "CallRandomTest", "VolatilityTest", "HaltCallTest", "KillTest", "StallUncrossTest",
+                 "ResumeStallRaceTest"]
 BUILDS = {"default": ("ame_default.f", {}, "1111"), "reduced": ("ame_reduced.f", {"AME_REDUCED": 1}, "0000")}
 
 
@@ -48,3 +52,15 @@ def test_default_checks(test):
 @pytest.mark.parametrize("test", REDUCED_CHECK_TESTS)
 def test_reduced_checks(test):
     run("reduced", test, "tb_top_errors")
+
+
+@pytest.mark.xdist_group("top_default")
+@pytest.mark.parametrize("test", ORDER_TESTS)
+def test_default_orders(test):
+    run("default", test, "tb_top_orders")
+
+
+@pytest.mark.xdist_group("top_default")
+@pytest.mark.parametrize("test", AUCTION_TESTS)
+def test_default_auction(test):
+    run("default", test, "tb_top_auction")

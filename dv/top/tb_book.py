@@ -1,0 +1,210 @@
+"""Shared pieces of the book-level top tests."""
+
+import os
+
+from model.codes import Ev, Msg, OrdType, Rsn, Rtype, Side, StateCmd, Tif
+from model.layouts import JournalRecord, MdMsg, OrderMsg, Report
+from tb_top_errors import CheckTest, Errors
+
+NO_HANDLE = 0xFFFF
+MASK32 = 0xFFFFFFFF
+CYCLE_NS = 2.5
+
+
+def arg_limits(max_qty=0, iceberg_shift=0, vi_ticks=0):
+    return (max_qty & MASK32) | (iceberg_shift << 32) | (vi_ticks << 40)
+
+
+def arg_bands(static=0, dynamic=0):
+    return (static & MASK32) | (dynamic << 32)
+
+
+class Group:
+    """One sequenced item as seen on the journal, with the records that followed it."""
+
+    def __init__(self, record):
+        self.item = record.item
+        self.msg = record.item.message()
+        self.records = []
+
+    @property
+    def port(self):
+        return self.item.port
+
+    def kinds(self):
+        return [(Rtype(r.rtype).name, r.reason, r.quantity) for r in self.records]
+
+    def of(self, rtype, reason=None):
+        return [r for r in self.records if r.rtype == rtype and (reason is None or r.reason == reason)]
+
+    def fills(self):
+        return [(r.price, r.quantity) for r in self.records if r.rtype == Rtype.JNL_TRADE]
+
+
+def journal_groups(env):
+    groups = []
+    for frame in env.jnl.frames:
+        record = JournalRecord.from_beats(frame.beats)
+        if record.is_input:
+            groups.append(Group(record))
+        elif groups:
+            groups[-1].records.append(record.report)
+    return groups
+
+
+def md_messages(env):
+    return [MdMsg.from_beats(f.beats) for f in env.md.frames]
+
+
+def port_reports(env, port):
+    return [Report.from_beats(f.beats) for f in env.rpt[port].frames]
+
+
+class BookTest(CheckTest):
+    """Joins the ports, opens the instruments, runs the scenario, then checks the model and the directed rules."""
+
+    PORTS = (0, 1, 2, 3)
+    CONFIGS = {}
+    INSTRUMENTS = ()
+    REFERENCE = 200
+    TICK_INTERVAL = 0
+    STALLS = False
+    ICEBERG_SHIFT = 8
+
+    async def body(self, env):
+        self.errors = Errors()
+        self.next_id = {}
+        self.wanted = []
+        if self.STALLS:
+            env.segment.stall_allowed = True
+        for port, cfg in self.CONFIGS.items():
+            await env.host.session_cfg(port, cfg)
+        if self.TICK_INTERVAL:
+            env.tick_interval = self.TICK_INTERVAL
+            await env.host.write64(0x024, self.TICK_INTERVAL)
+        await env.join(*self.PORTS)
+        await self.open_instruments(env, self.INSTRUMENTS, self.REFERENCE)
+        await self.scenario(env)
+        if self.TICK_INTERVAL:
+            await env.host.write64(0x024, 0)
+        self.model = await self.finish(env)
+        self.groups = journal_groups(env)
+        self.check_wanted()
+        self.check(env)
+        self.errors.raise_if_any(type(self).__name__)
+
+    async def open_instruments(self, env, instruments, reference=200):
+        for instrument in instruments:
+            await env.host.command(Ev.CMD_SET_REF_PRICE, instrument=instrument, arg=reference)
+            await env.host.command(Ev.CMD_SET_LIMITS, instrument=instrument,
+                                   arg=arg_limits(iceberg_shift=self.ICEBERG_SHIFT))
+            await env.host.command(Ev.CMD_INSTR_STATE, instrument=instrument, arg=StateCmd.OPEN)
+
+    async def scenario(self, env):
+        raise NotImplementedError
+
+    def check(self, env):
+        pass
+
+    # Stimulus
+
+    def clordid(self, port):
+        self.next_id[port] = self.next_id.get(port, 0) + 1
+        return 1000 * (port + 1) + self.next_id[port]
+
+    def post(self, env, port, msg, timestamp=None):
+        env.gateways[port].post(msg, timestamp=timestamp)
+        return msg.clordid
+
+    def order(self, env, port, side, price, quantity, instrument, display=0, clordid=None, timestamp=None,
+              **fields):
+        msg = OrderMsg(msg_type=Msg.NEW_ORDER, instrument=instrument, side=side, price=price, quantity=quantity,
+                       orig_or_display=display, clordid=clordid or self.clordid(port), **fields)
+        return self.post(env, port, msg, timestamp)
+
+    async def rest(self, env, port, side, price, quantity, instrument, **fields):
+        """Post an order and let it be sequenced before the next one."""
+        clordid = self.order(env, port, side, price, quantity, instrument, **fields)
+        await self.settle(env, (port,), cycles=60)
+        return clordid
+
+    def market(self, env, port, side, quantity, instrument, **fields):
+        return self.order(env, port, side, 0, quantity, instrument, ord_type=OrdType.MARKET, **fields)
+
+    def ioc(self, env, port, side, price, quantity, instrument, **fields):
+        return self.order(env, port, side, price, quantity, instrument, tif=Tif.IOC, **fields)
+
+    def fok(self, env, port, side, price, quantity, instrument, **fields):
+        return self.order(env, port, side, price, quantity, instrument, tif=Tif.FOK, **fields)
+
+    def post_only(self, env, port, side, price, quantity, instrument, **fields):
+        return self.order(env, port, side, price, quantity, instrument, post_only=1, **fields)
+
+    def replace(self, env, port, orig, side, price, quantity, instrument, clordid=None, timestamp=None, **fields):
+        msg = OrderMsg(msg_type=Msg.REPLACE, instrument=instrument, side=side, price=price, quantity=quantity,
+                       orig_or_display=orig, clordid=clordid or self.clordid(port), **fields)
+        return self.post(env, port, msg, timestamp)
+
+    def cancel(self, env, port, orig, instrument):
+        msg = OrderMsg(msg_type=Msg.CANCEL, instrument=instrument, orig_or_display=orig, clordid=self.clordid(port))
+        return self.post(env, port, msg)
+
+    async def command(self, env, code, instrument=0, arg=0, session=0):
+        await env.host.command(code, instrument=instrument, arg=arg, session=session)
+
+    async def settle(self, env, ports=None, cycles=80):
+        await super().settle(env, ports if ports is not None else self.PORTS, cycles)
+
+    async def wait_ticks(self, env, count):
+        await env.cycles(int(count * self.TICK_INTERVAL / CYCLE_NS) + 200)
+
+    # Directed expectations, checked after the model comparison
+
+    def expect(self, port, clordid, kinds=None, fills=None, msg_type=None, note=""):
+        """Outcome of the last message of port with clordid: its record kinds and trade list."""
+        self.wanted.append((port, clordid, kinds, fills, msg_type, note))
+
+    def group(self, port, clordid, msg_type=None):
+        found = [g for g in self.groups if not g.item.is_event and g.port == port and g.msg.clordid == clordid
+                 and (msg_type is None or g.msg.msg_type == msg_type)]
+        return found[-1] if found else None
+
+    def check_wanted(self):
+        for port, clordid, kinds, fills, msg_type, note in self.wanted:
+            group = self.group(port, clordid, msg_type)
+            label = f"port {port} id {clordid}{' (' + note + ')' if note else ''}"
+            if group is None:
+                self.errors.append(f"{label}: never sequenced")
+                continue
+            if kinds is not None:
+                # The reason of a state record is left open
+                seen = [(kind, 0 if kind == "JNL_STATE" else reason) for kind, reason, _ in group.kinds()
+                        if kind != "JNL_TRADE"]
+                want = [(Rtype(k).name, int(r)) for k, r in kinds]
+                self.errors.expect(seen == want, f"{label}: outcomes {seen}, expected {want}")
+            if fills is not None:
+                self.errors.expect(group.fills() == fills, f"{label}: fills {group.fills()}, expected {fills}")
+
+
+ACCEPT = (Rtype.ACCEPTED, 0)
+REST = ACCEPT
+
+
+def reject(reason):
+    return (Rtype.REJECTED, reason)
+
+
+def cancelled(reason):
+    return (Rtype.CANCELLED, reason)
+
+
+def replaced():
+    return (Rtype.REPLACED, 0)
+
+
+def scale(name, default):
+    return int(os.environ.get(name, default))
+
+
+__all__ = ["ACCEPT", "BookTest", "Group", "NO_HANDLE", "Rsn", "Rtype", "Side", "arg_bands", "arg_limits",
+           "cancelled", "journal_groups", "md_messages", "port_reports", "reject", "replaced", "scale"]
