@@ -36,8 +36,13 @@ input records of the journal, and gives every report, market data message and
 journal outcome the specification asks for. The top-level scoreboard checks a
 run in four steps:
 
-#. the journal invariants that need no model (gap-free numbers, one response
-   per message, quantity conservation, price-time priority, no crossed book),
+#. the invariants that need no model, checked after every sequenced item:
+   gap-free numbers on the journal and market data, one response per message,
+   quantity equal to filled plus resting plus cancelled for every order
+   (counted from its last replace), exactly one terminal outcome per accepted
+   order, strict price-time priority with iceberg refreshes at the tail, no
+   crossed book in continuous trading, both sides of every trade in the
+   journal, the market data and the two reports, and no ``NOT_SUPPORTED``,
 #. the internal events against what the testbench did (commands, port writes,
    deaths, ticks),
 #. the release order against the release rule and the gateways' streams,
@@ -45,8 +50,22 @@ run in four steps:
 
 Because the model starts from the journal, the sequencer is checked by the
 release rule and everything after it by the model. The model has its own tests
-under ``dv/model``. The default build runs the whole suite and the reduced
-build runs the smoke, random, register and iceberg tests.
+under ``dv/model``. The scoreboard also rebuilds every book from the level
+messages, checks each depth snapshot against it, and keeps a second copy of
+the books that starts from the snapshots alone, as a market data consumer
+would. ``SNAPSHOT_DEPTH`` is an immediate register that the journal does not
+record, so a test sets it once before the first tick and hands the value to
+the model.
+
+Most book tests also check a few outcomes that we worked out by hand from the
+specification (the records that follow a message and its list of fills), so
+a test still says something when the model and the design agree on a wrong
+answer. The uncross tests compute the auction price with an independent
+search over the candidate prices.
+
+The default build runs the whole suite. The reduced build runs the smoke,
+random, register, iceberg, call-phase, instrument-rule, build-option and the
+two random feature tests, with the model configured for the reduced build.
 
 Formal
 ~~~~~~
@@ -136,7 +155,29 @@ Features and rules
    * - Dynamic band with the reference latched per message
      - ``unit/book::test_dynamic_band``, ``top::InstrumentRulesTest``
    * - Remainder cancelled when a structure is full
-     - ``unit/book::test_resource_full``, ``top::LevelTotalTest``
+     - ``unit/book::test_resource_full``, ``top::LevelTotalTest``,
+       ``top::StoreFullTest``, ``top::LevelPoolFullTest``,
+       ``top::IcebergTest``
+   * - Market, IOC, FOK and post-only orders and their remainders
+     - ``top::OrderTypeTest``, ``top::FokTest``, ``top::FeatureRandomTest``
+   * - Self-trade prevention
+     - ``top::StpTest``, ``top::StpRefreshTest``, ``top::FokTest``,
+       ``top::BuildOptionTest``, ``top::FeatureRandomTest``
+   * - Cancel-replace
+     - ``top::ReplaceTest``, ``top::ReplaceRaceTest``,
+       ``top::UncrossTest``, ``top::FeatureRandomTest``
+   * - Icebergs
+     - ``top::IcebergTest``, ``top::StpRefreshTest``, ``top::FokTest``,
+       ``top::StoreFullTest``, ``top::IcebergBuildTest``
+   * - Auction uncross
+     - ``top::UncrossTest``, ``top::CallRandomTest``, ``top::HaltCallTest``
+   * - Volatility interruptions
+     - ``top::VolatilityTest``, ``top::InstrumentRulesTest``,
+       ``top::BuildOptionTest``
+   * - Instrument kill
+     - ``top::KillTest``, ``top::FeatureRandomTest``
+   * - Depth snapshots
+     - ``top::SnapshotRandomTest``, ``top::BuildOptionTest``
    * - Cancels, including a cancel after the fill that ended the order
      - ``unit/book::test_cancel_positions``, ``top::CancelFilledTest``
    * - Mass cancel with filters and on session events
@@ -172,16 +213,18 @@ Features and rules
        ``top::OutputBackpressureTest``, ``top::DeterminismTest``
    * - Journal stall and global halt
      - ``unit/journal::stall_bound``, ``unit/journal::bound_zero_never``,
-       ``unit/journal::hold_until_drained``, ``top::GlobalHaltTest``
+       ``unit/journal::hold_until_drained``, ``top::GlobalHaltTest``,
+       ``top::UncrossStallTest``, ``top::ResumeStallRaceTest``
    * - Registers and the command queue
      - ``unit/regs::reset_values``, ``unit/regs::read_write``,
        ``unit/regs::bus_errors``, ``unit/regs::command_queue``,
        ``unit/regs::counters``, ``unit/regs::transfer_across_reset``,
        ``unit/regs::test_header_matches_rtl``, ``top::RegisterTest``
-   * - Build options and ``NOT_SUPPORTED``
+   * - Build options
      - ``unit/session::reject_reasons``,
        ``unit/book::test_states_and_rejects``,
-       ``top::IcebergBuildTest``, the reduced ``top`` build
+       ``top::IcebergBuildTest``, ``top::BuildOptionTest``,
+       ``top::CallPhaseTest``, the reduced ``top`` build
    * - Rates and latency
      - ``unit/sequencer::throughput``, ``unit/report::throughput_and_latency``,
        ``unit/journal::full_rate``, ``unit/book::test_throughput``,
@@ -190,40 +233,130 @@ Features and rules
 Corner cases
 ------------
 
-The requirements name five cases where two rules meet. Three of them need
-features that this release rejects with ``NOT_SUPPORTED``, and they will be
-written with those features.
+The requirements name five cases where two rules meet.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 60
 
    * - Case
-     - Status
+     - Tests
    * - A port dies while another port holds messages with equal timestamps
-     - Covered by ``unit/sequencer::death_releases_tied_port`` and
-       ``top::DeathTest``, and seen by ``DeathWhileHeadWaits_C``.
+     - ``unit/sequencer::death_releases_tied_port`` and ``top::DeathTest``,
+       and seen by ``DeathWhileHeadWaits_C``.
    * - A market order sweeps the whole window on a thin book
-     - Waits for market orders. Today ``unit/book::test_sweep`` and
-       ``unit/book::test_throughput`` take limit orders across four and six
-       levels, and ``LevelMove_C`` shows the level moves.
+     - ``top::SweepWindowTest`` lays one lot on each of the 512 ticks, sweeps
+       it with a market buy, lays the bids and sweeps them with a market sell
+       one lot larger than the book, then rebuilds the asks and trades
+       against them.
    * - An FOK for exactly the available quantity over several levels
-     - Waits for FOK. The test will set a band that the second level would
-       break if the reference moved during the pass.
+     - ``top::FokTest`` sends one unit more first, which must be killed with
+       no fill and the book unchanged, and then exactly the quantity, over
+       plain levels, over an iceberg, over an order of the aggressor's STP
+       group for each action, and under a dynamic band that the last level
+       would break if the reference followed the fills.
    * - Self-trade prevention meets an iceberg's hidden refresh
-     - Waits for STP and icebergs.
+     - ``top::StpRefreshTest`` has an iceberg of another group refresh to the
+       tail behind an order of the aggressor's group within one sweep, and an
+       iceberg of the group met with hidden quantity left, for each action,
+       and runs the FOK pass over both layouts.
    * - A cancel-replace races a fill of the same order
-     - Waits for cancel-replace. The plain cancel of an order that a fill has
-       just ended is covered by ``top::CancelFilledTest`` and
-       ``unit/book::test_cancel_positions``.
+     - ``top::ReplaceRaceTest`` sends the replace and the aggressor from two
+       ports one nanosecond apart, in both orders, for a decrease, an
+       increase and a price change, against a full and a partial fill.
 
-The cases below wait for their features as well:
+The cases below are covered as well:
 
-* an iceberg whose total is exactly ``peak << shift`` and one above it, and a
-  peak above 2^19 so that the split peak is read back whole,
+* an iceberg whose total is exactly ``peak << shift`` and one above it, a
+  shift that would overflow 32 bits, and a peak above 2^19 with a total of
+  2^32 - 1 so that the split peak is read back whole (``top::IcebergTest``),
 * a volatility interruption whose uncross price lies outside the old band,
-  followed by continuous trading,
-* a halt during a volatility interruption and its resume.
+  followed by continuous trading (``top::VolatilityTest``),
+* a halt during a volatility interruption and its resume
+  (``top::VolatilityTest``), and a halt during pre-open (``top::HaltCallTest``),
+* a resume-all written in each cycle from three before to three after the
+  one in which a held journal is declared stalled
+  (``top::ResumeStallRaceTest``).
+
+Top-level book tests
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it drives
+   * - ``OrderTypeTest``
+     - market, IOC, FOK and post-only orders with and without a remainder,
+       market IOC and market FOK, an unread market price, and the field
+       rules of each type
+   * - ``FokTest``
+     - the FOK corner case above, on both sides
+   * - ``StpTest``
+     - each STP action against an order of another session of the group,
+       action 3, the aggressor's own order, group 0 self-fills and two
+       different groups
+   * - ``StpRefreshTest``
+     - the STP and iceberg corner case above
+   * - ``ReplaceTest``
+     - a decrease keeps priority, an increase, an equal quantity and a
+       quantity above the open one after a partial fill lose it, a price
+       change matches, replaces of filled and cancelled orders, every field
+       and entry reject, icebergs and the peak rule, a halted instrument
+   * - ``ReplaceRaceTest``
+     - the replace race above
+   * - ``IcebergTest``
+     - rest, refresh behind a plain order with the displayed quantity on the
+       level stream, the level total full of hidden quantity, the peak rule
+       near 2^32 - 1, and two handles per iceberg
+   * - ``SweepWindowTest``
+     - the sweep corner case above
+   * - ``StoreFullTest``
+     - 8,191 icebergs and one plain order leave one handle, then an iceberg,
+       a plain order, market, IOC, FOK and replace orders meet the full
+       store, and handles come back one and two at a time
+   * - ``LevelPoolFullTest``
+     - 4,096 levels over 64 instruments, then a new level, an iceberg, a
+       replace to a new level and an IOC that frees a level id
+   * - ``UncrossTest``
+     - one call book for each rule of the price choice, hidden quantity that
+       changes the price, empty, one-sided and uncrossed calls, a crossed
+       range over the whole window, and a replace and a cancel in the call
+   * - ``CallRandomTest``
+     - random pre-open books on 16 instruments from eight ports, the open,
+       then continuous trading, with the auction price checked against the
+       books rebuilt from the journal
+   * - ``VolatilityTest``
+     - interruptions started by market, limit, IOC and sell sweeps, an FOK
+       held back by the band, call-phase rules during the interruption, a
+       halt and resume inside it, the end on a tick and the uncross
+   * - ``HaltCallTest``
+     - a halt in pre-open, rejects and cancels while halted, resume, open
+   * - ``KillTest``
+     - kills of a deep continuous book, a crossed call book, a book that is
+       uncrossed by the command just before, a halted instrument and an
+       instrument above 63, with the cancel order checked
+   * - ``UncrossStallTest``
+     - a journal held through a deep uncross, the global halt that follows
+       and resume-all
+   * - ``ResumeStallRaceTest``
+     - the resume-all race above
+   * - ``FeatureRandomTest``
+     - 64 instruments and eight ports with every order type, replaces, mass
+       cancels, field errors, every STP action, bands, and halts, kills,
+       pre-open and open cycles and session kills while trading (in both
+       builds)
+   * - ``SnapshotRandomTest``
+     - the same traffic with snapshots of depth 4 on a 1,024 ns tick, then
+       70 more ticks so that every instrument is snapshot (in both builds)
+   * - ``BuildOptionTest``
+     - the behaviour of each build option in the build under test
+
+The random tests take their message counts from ``AME_FEATURE_MESSAGES``,
+``AME_SNAPSHOT_MESSAGES`` and ``AME_CALL_MESSAGES``, and the full-structure
+tests from ``AME_STORE_ICEBERGS`` and ``AME_LEVEL_ORDERS``. The defaults keep
+each test to a few minutes.
 
 Cover points
 ------------

@@ -7,6 +7,7 @@ from model.layouts import JournalRecord, MdMsg, OrderMsg, Report
 from tb_top_errors import CheckTest, Errors
 
 NO_HANDLE = 0xFFFF
+REG_SNAPSHOT_DEPTH = 0x034
 MASK32 = 0xFFFFFFFF
 CYCLE_NS = 2.5
 
@@ -70,6 +71,7 @@ class BookTest(CheckTest):
     TICK_INTERVAL = 0
     STALLS = False
     ICEBERG_SHIFT = 8
+    SNAPSHOT_DEPTH = 0
 
     async def body(self, env):
         self.errors = Errors()
@@ -79,6 +81,12 @@ class BookTest(CheckTest):
             env.segment.stall_allowed = True
         for port, cfg in self.CONFIGS.items():
             await env.host.session_cfg(port, cfg)
+
+        # The model takes one snapshot depth for the run, so it is set before the first tick
+        if self.SNAPSHOT_DEPTH:
+            await env.host.write(REG_SNAPSHOT_DEPTH, self.SNAPSHOT_DEPTH)
+            self.depth = await env.host.read(REG_SNAPSHOT_DEPTH)
+            env.snapshot_depth = self.depth
         if self.TICK_INTERVAL:
             env.tick_interval = self.TICK_INTERVAL
             await env.host.write64(0x024, self.TICK_INTERVAL)

@@ -1,5 +1,6 @@
 """Top-level testbench of ame_top: time core, gateways, host, output sinks and scoreboard."""
 
+import inspect
 import logging
 from collections import deque
 from dataclasses import dataclass, field
@@ -12,10 +13,11 @@ from cocotbext.axi import AxiStreamFrame, AxiStreamMonitor, AxiStreamSink, AxiSt
 
 from common import ame_tb
 from model.ame_model import Model
-from model.checks import check_journal, compare_egress
+from model.checks import compare_egress
 from model.codes import NUM_PORTS, Ev, Msg, Rtype
 from model.layouts import CmdWord, JournalRecord, MdMsg, OrderMsg, Report, bytes_to_beats
 from model.sequencer import IngressTracker, Ranks, Taken, release_order
+from tb_invariants import Invariants, SnapshotBook, check_md_numbers, check_trades, model_displayed
 
 PERIOD_PS = ame_tb.CLOCK_PERIOD_PS
 T0 = 1_700_000_000_000_000_000
@@ -363,15 +365,24 @@ class Scoreboard:
         self.log.info("scoreboard: %d journal records, %d md messages, reports %s", len(journal),
                       len(env.md.frames), [len(r.frames) for r in env.rpt])
 
+        md = [MdMsg.from_beats(f.beats) for f in env.md.frames]
         if not segment.prefix_only:
-            self.fail(check_journal(journal), "journal invariants")
+            invariants = Invariants()
+            self.fail(invariants.feed(journal), "journal invariants")
+            reports = [[Report.from_beats(f.beats) for f in port.frames] for port in env.rpt]
+            lossy = bool(segment.lossy_ports) or env.reopened
+            self.fail(check_trades(invariants.trades, md, reports, lossy), "both sides of the trades")
+        self.fail(check_md_numbers(md), "market data numbers")
+        snapshots = SnapshotBook(env.snapshot_depth or 256)
+        self.fail(snapshots.feed(md), "depth snapshots")
+        self.fail(snapshots.compare_consumer(), "books rebuilt from the snapshots")
+        self.snapshots = snapshots
 
         items = [r.item for r in journal if r.is_input]
         self.check_events(items, segment)
         self.check_release(items, segment)
 
-        model = Model(feat_iceberg=self.features["iceberg"], feat_auction=self.features["auction"],
-                      feat_stp=self.features["stp"], feat_snapshot=self.features["snapshot"])
+        model = self.make_model(env)
         for item in items:
             model.step(item)
         self.compare_journal(model, journal, segment)
@@ -380,6 +391,29 @@ class Scoreboard:
         if not segment.prefix_only:
             await self.check_counters(model, items, undelivered, segment)
         return model
+
+    def make_model(self, env):
+        """The model for this build. SNAPSHOT_DEPTH is an immediate register, so the test tells the model its value."""
+        options = dict(feat_iceberg=self.features["iceberg"], feat_auction=self.features["auction"],
+                       feat_stp=self.features["stp"], feat_snapshot=self.features["snapshot"])
+        depth = env.snapshot_depth if self.features["snapshot"] else 0
+        if "snapshot_depth" in inspect.signature(Model).parameters:
+            options["snapshot_depth"] = depth
+        elif depth:
+            raise Failure("the model takes no snapshot depth, so snapshots cannot be checked")
+        return Model(**options)
+
+    def compare_books(self, model):
+        """The books rebuilt from the level stream against the model's displayed books."""
+        try:
+            expected = model_displayed(model)
+        except AttributeError as error:
+            raise Failure(f"the model shows no displayed book to compare with ({error})")
+        seen = {key: prices for key, prices in self.snapshots.book.items() if prices}
+        expected = {key: prices for key, prices in expected.items() if prices}
+        errors = [f"instrument {key[0]} side {key[1]}: stream {seen.get(key)}, model {expected.get(key)}"
+                  for key in sorted(set(seen) | set(expected)) if seen.get(key) != expected.get(key)]
+        self.fail(errors, "books from the level stream against the model")
 
     # Internal events against what the host did
 
@@ -597,6 +631,9 @@ class Env:
         self.silence_bound = 0
         self.tick_interval = 0
         self.future_bound = 0
+        self.snapshot_depth = 0
+        self.reopened = False
+        self.joined = set()
         self.drops_expected = [0] * NUM_PORTS
         self.segment = Segment()
         if trace_path:
@@ -624,6 +661,9 @@ class Env:
         self.silence_bound = 0
         self.tick_interval = 0
         self.future_bound = 0
+        self.snapshot_depth = 0
+        self.reopened = False
+        self.joined = set()
         self.segment = Segment()
 
     def watermark_before(self, port, stamp):
@@ -643,6 +683,9 @@ class Env:
         await ClockCycles(self.dut.clk_i, count)
 
     async def join(self, *ports, cfg=None, settle=24):
+        # A reopened queue may drop reports, so trades can no longer be paired by their reports
+        self.reopened |= any(port in self.joined for port in ports)
+        self.joined |= set(ports)
         for port in ports:
             if cfg is not None:
                 await self.host.session_cfg(port, cfg)

@@ -463,7 +463,7 @@ class KillTest(CallTest):
 
 
 @pyuvm.test()
-class StallUncrossTest(CallTest):
+class UncrossStallTest(CallTest):
     """The journal is held while an open uncrosses a deep book, the stall halts trading, and resume-all clears it."""
 
     PORTS = (0, 1, 2)
@@ -508,7 +508,7 @@ class StallUncrossTest(CallTest):
 
     def check_call(self, env):
         opens = [g for g in self.groups if g.item.is_event and g.msg.code == Ev.CMD_INSTR_STATE
-                 and g.msg.instrument == 56]
+                 and g.msg.instrument == 56 and g.msg.arg == StateCmd.OPEN]
         answers = [[r.reason for r in g.of(Rtype.REJECTED)] for g in opens]
         self.errors.expect(answers == [[Rsn.BAD_COMMAND], []], f"opens of instrument 56 answered {answers}")
         stalls = [g for g in self.groups if g.item.is_event and g.msg.code == Ev.JOURNAL_STALL]

@@ -711,11 +711,14 @@ class InstrumentRulesTest(CheckTest):
                                    (Side.BUY, 126, 1, instr, Rsn.WINDOW), (Side.BUY, 128, 1, instr, None)])
 
     async def dynamic_band(self, env):
+        # Without the auction option the interruption takes cancels only
+        in_call = None if self.features["auction"] else Rsn.INSTR_STATE
+
         # Asks 4 and 8 ticks above a reference of 100 with a band of 5
         await self.band_setup(env, 12)
         await self.orders(env, 1, [(Side.SELL, 104, 3, 12, None), (Side.SELL, 108, 3, 12, None)])
         self.breach_first, = await self.orders(env, 0, [(Side.BUY, 110, 6, 12, None)])
-        self.breach_after, = await self.orders(env, 0, [(Side.BUY, 110, 3, 12, None)])
+        self.breach_after, = await self.orders(env, 0, [(Side.BUY, 110, 3, 12, in_call)])
 
         # A sweep that would walk the band along
         await self.band_setup(env, 13)
@@ -728,7 +731,7 @@ class InstrumentRulesTest(CheckTest):
         await self.orders(env, 1, [(Side.BUY, 96, 2, 14, None), (Side.BUY, 94, 2, 14, None),
                                    (Side.SELL, 110, 2, 14, None)])
         self.breach_sell, = await self.orders(env, 0, [(Side.SELL, 90, 4, 14, None)])
-        self.breach_none, = await self.orders(env, 0, [(Side.BUY, 112, 2, 14, None)])
+        self.breach_none, = await self.orders(env, 0, [(Side.BUY, 112, 2, 14, in_call)])
 
     async def band_setup(self, env, instr):
         await self.command(env, Ev.CMD_SET_REF_PRICE, instr, 100, 0)
@@ -769,11 +772,14 @@ class InstrumentRulesTest(CheckTest):
 
         if not self.breach_checks:
             return
-        self.check_band(env, self.breach_first, [(104, 3)], 3)
-        self.check_band(env, self.breach_after, [(108, 3)], 0)
-        self.check_band(env, self.breach_walk, [(104, 2), (105, 2)], 2)
-        self.check_band(env, self.breach_sell, [(96, 2)], 2)
-        self.check_band(env, self.breach_none, [], 2)
+
+        # With the auction option a limit remainder rests in the interruption that the breach started
+        rests = self.features["auction"]
+        self.check_band(env, self.breach_first, [(104, 3)], 0 if rests else 3)
+        self.check_band(env, self.breach_after, [], 0)
+        self.check_band(env, self.breach_walk, [(104, 2), (105, 2)], 0 if rests else 2)
+        self.check_band(env, self.breach_sell, [(96, 2)], 0 if rests else 2)
+        self.check_band(env, self.breach_none, [], 0)
 
     def check_band(self, env, clordid, fills, breach):
         seen = [r for r in reports(env, 0) if r.clordid == clordid]
@@ -786,7 +792,8 @@ class InstrumentRulesTest(CheckTest):
 
 @pyuvm.test()
 class CallPhaseTest(InstrumentRulesTest):
-    """In pre-open, also when resumed into it from a halt, an order that would cross is rejected."""
+    """In pre-open, also when resumed into it from a halt, an order that would cross rests, or is rejected without
+    the auction option."""
 
     breach_checks = False
 
@@ -796,16 +803,17 @@ class CallPhaseTest(InstrumentRulesTest):
         self.next_id = 2000
         instr = 10
         state = Ev.CMD_INSTR_STATE
+        cross = None if self.features["auction"] else Rsn.CALL_PHASE
         await env.join(0, 1)
         await self.command(env, state, instr, StateCmd.PREOPEN, 1)
         await self.orders(env, 0, [(Side.BUY, 100, 4, instr, None)])
-        await self.orders(env, 1, [(Side.SELL, 100, 2, instr, Rsn.CALL_PHASE), (Side.SELL, 99, 2, instr, Rsn.CALL_PHASE),
+        await self.orders(env, 1, [(Side.SELL, 100, 2, instr, cross), (Side.SELL, 99, 2, instr, cross),
                                    (Side.SELL, 101, 2, instr, None)])
-        await self.orders(env, 0, [(Side.BUY, 101, 1, instr, Rsn.CALL_PHASE), (Side.BUY, 102, 1, instr, Rsn.CALL_PHASE),
+        await self.orders(env, 0, [(Side.BUY, 101, 1, instr, cross), (Side.BUY, 102, 1, instr, cross),
                                    (Side.BUY, 100, 1, instr, None)])
         await self.command(env, state, instr, StateCmd.HALT, 3)
         await self.command(env, state, instr, StateCmd.RESUME, 1)
-        await self.orders(env, 1, [(Side.SELL, 100, 1, instr, Rsn.CALL_PHASE)])
+        await self.orders(env, 1, [(Side.SELL, 100, 1, instr, cross)])
         await self.command(env, state, instr, StateCmd.OPEN, 2)
         await self.orders(env, 1, [(Side.SELL, 100, 5, instr, None)])
         model = await self.finish(env)
@@ -952,19 +960,22 @@ class LongRandomTest(CheckTest):
 
 @pyuvm.test()
 class IcebergBuildTest(CheckTest):
-    """A display quantity is FEATURE_ABSENT without the iceberg option and NOT_SUPPORTED with it."""
+    """A display quantity is FEATURE_ABSENT without the iceberg option, and with it an iceberg under the peak rule."""
 
     async def body(self, env):
         await env.join(0)
         await self.open_instruments(env, (4,))
-        absent = Rsn.NOT_SUPPORTED if self.features["iceberg"] else Rsn.FEATURE_ABSENT
+        built = self.features["iceberg"]
+
+        # The iceberg ratio shift is 0, so only a display at or above the quantity passes the peak rule
         rows = [
-            (dict(orig_or_display=5), absent),
-            (dict(orig_or_display=5, tif=1), absent),
+            (dict(orig_or_display=5), Rsn.ICEBERG_PEAK if built else Rsn.FEATURE_ABSENT),
+            (dict(orig_or_display=20), 0 if built else Rsn.FEATURE_ABSENT),
+            (dict(orig_or_display=5, tif=1), Rsn.BAD_FIELD),
             (dict(orig_or_display=5, quantity=0), Rsn.ZERO_QTY),
             (dict(orig_or_display=5, reserved=1), Rsn.BAD_FIELD),
             (dict(orig_or_display=5, ord_type=1, post_only=1), Rsn.BAD_FIELD),
-            (dict(tif=1), Rsn.NOT_SUPPORTED),
+            (dict(tif=1), 0),
             (dict(), 0),
         ]
         for index, (fields, _) in enumerate(rows):

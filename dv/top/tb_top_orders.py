@@ -221,7 +221,7 @@ class StpTest(BookTest):
 
 
 @pyuvm.test()
-class StpIcebergTest(BookTest):
+class StpRefreshTest(BookTest):
     """STP next to an iceberg that refreshes at the tail within the sweep, an iceberg of the group, and the FOK pass."""
 
     PORTS = (0, 1, 2, 4, 5, 6)

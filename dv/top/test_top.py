@@ -15,11 +15,13 @@ TESTS = ["SmokeTest", "CancelFilledTest", "RandomTest", "EqualStampTest", "Death
 REDUCED_TESTS = ["SmokeTest", "RandomTest"]
 CHECK_TESTS = ["IngressErrorTest", "RegisterTest", "SessionRulesTest", "InstrumentRulesTest", "CallPhaseTest",
                "LevelTotalTest", "GlobalHaltTest", "IcebergBuildTest", "LongRandomTest"]
-REDUCED_CHECK_TESTS = ["RegisterTest", "IcebergBuildTest"]
-ORDER_TESTS = ["OrderTypeTest", "FokTest", "StpTest", "StpIcebergTest", "ReplaceTest", "ReplaceRaceTest", "IcebergTest",
+REDUCED_CHECK_TESTS = ["RegisterTest", "IcebergBuildTest", "CallPhaseTest", "InstrumentRulesTest"]
+ORDER_TESTS = ["OrderTypeTest", "FokTest", "StpTest", "StpRefreshTest", "ReplaceTest", "ReplaceRaceTest", "IcebergTest",
                "SweepWindowTest"]
-AUCTION_TESTS = ["UncrossTest", "CallRandomTest", "VolatilityTest", "HaltCallTest", "KillTest", "StallUncrossTest",
+AUCTION_TESTS = ["UncrossTest", "CallRandomTest", "VolatilityTest", "HaltCallTest", "KillTest", "UncrossStallTest",
                  "ResumeStallRaceTest"]
+STREAM_TESTS = ["FeatureRandomTest", "SnapshotRandomTest", "StoreFullTest", "LevelPoolFullTest", "BuildOptionTest"]
+REDUCED_STREAM_TESTS = ["FeatureRandomTest", "SnapshotRandomTest", "BuildOptionTest"]
 BUILDS = {"default": ("ame_default.f", {}, "1111"), "reduced": ("ame_reduced.f", {"AME_REDUCED": 1}, "0000")}
 
 
@@ -64,3 +66,15 @@ def test_default_orders(test):
 @pytest.mark.parametrize("test", AUCTION_TESTS)
 def test_default_auction(test):
     run("default", test, "tb_top_auction")
+
+
+@pytest.mark.xdist_group("top_default")
+@pytest.mark.parametrize("test", STREAM_TESTS)
+def test_default_streams(test):
+    run("default", test, "tb_top_streams")
+
+
+@pytest.mark.xdist_group("top_reduced")
+@pytest.mark.parametrize("test", REDUCED_STREAM_TESTS)
+def test_reduced_streams(test):
+    run("reduced", test, "tb_top_streams")
