@@ -798,9 +798,8 @@ the rule before it left:
 
 For example, bids of 10 at 102 and 5 at 100 and asks of 8 at 99 and 6 at
 101 give candidates 99, 100, 101 and 102 with volumes 8, 8, 10 and 10 and
-surpluses 7, 7, 4 and 4. Volume leaves 101 and 102, surplus leaves both, and
-both have a sell surplus (``B(p) = 10`` against ``A(p) = 14``), so the price
-is the lower one, 101.
+surpluses 7, 1, 4 and 4. Volume leaves 101 and 102, surplus leaves both, and
+both have a buy surplus, so the price is 102.
 
 The uncross executes ``V`` at that one price in price-time priority on both
 sides: each fill is between the head order of the best bid level and the head
