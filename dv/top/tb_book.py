@@ -4,6 +4,8 @@ import os
 
 from model.codes import Ev, Msg, OrdType, Rsn, Rtype, Side, StateCmd, Tif
 from model.layouts import JournalRecord, MdMsg, OrderMsg, Report
+from tb_env import Received
+from tb_invariants import Invariants, SnapshotBook, check_trades
 from tb_top_errors import CheckTest, Errors
 
 NO_HANDLE = 0xFFFF
@@ -95,7 +97,11 @@ class BookTest(CheckTest):
         await self.scenario(env)
         if self.TICK_INTERVAL:
             await env.host.write64(0x024, 0)
-        self.model = await self.finish(env)
+        if os.environ.get("AME_TEST_AGAINST_MODEL"):
+            await env.quiesce()
+            self.model = self.take_model_outputs(env)
+        else:
+            self.model = await self.finish(env)
         self.groups = journal_groups(env)
         self.check_wanted()
         self.check(env)
@@ -110,6 +116,29 @@ class BookTest(CheckTest):
 
     async def scenario(self, env):
         raise NotImplementedError
+
+    def take_model_outputs(self, env):
+        """Check the test's own expectations against the model: the outputs seen are replaced by the model's.
+
+        Only the sequenced stream is taken from the design, so this runs before the design has the features.
+        """
+        records = [JournalRecord.from_beats(f.beats) for f in env.jnl.frames]
+        model = env.scoreboard.make_model(env)
+        for record in records:
+            if record.is_input:
+                model.step(record.item)
+        env.jnl.frames = [Received(record.beats(), 0, 0) for record in model.journal]
+        env.md.frames = [Received(msg.beats(), 0, 0) for msg in model.md]
+        for port in range(len(env.rpt)):
+            env.rpt[port].frames = [Received(expected.report.beats(), 0, 0)
+                                    for epoch in model.egress.epochs[port] for expected in epoch]
+        invariants = Invariants()
+        self.errors.extend(invariants.feed(model.journal))
+        reports = [[Report.from_beats(f.beats) for f in port.frames] for port in env.rpt]
+        self.errors.extend(check_trades(invariants.trades, model.md, reports, False))
+        env.scoreboard.snapshots = SnapshotBook(env.snapshot_depth or 256)
+        self.errors.extend(env.scoreboard.snapshots.feed(model.md))
+        return model
 
     def check(self, env):
         pass

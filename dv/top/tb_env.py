@@ -1,6 +1,5 @@
 """Top-level testbench of ame_top: time core, gateways, host, output sinks and scoreboard."""
 
-import inspect
 import logging
 from collections import deque
 from dataclasses import dataclass, field
@@ -397,10 +396,11 @@ class Scoreboard:
         options = dict(feat_iceberg=self.features["iceberg"], feat_auction=self.features["auction"],
                        feat_stp=self.features["stp"], feat_snapshot=self.features["snapshot"])
         depth = env.snapshot_depth if self.features["snapshot"] else 0
-        if "snapshot_depth" in inspect.signature(Model).parameters:
-            options["snapshot_depth"] = depth
-        elif depth:
-            raise Failure("the model takes no snapshot depth, so snapshots cannot be checked")
+        try:
+            return Model(snapshot_depth=depth, **options)
+        except TypeError as error:
+            if depth:
+                raise Failure(f"the model takes no snapshot depth, so snapshots cannot be checked ({error})")
         return Model(**options)
 
     def compare_books(self, model):

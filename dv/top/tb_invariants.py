@@ -106,7 +106,7 @@ class Invariants:
         self.gseq = gseq
         self.aggressor = None
         self.kept_place = False
-        uncross_price = None
+        uncross_prices = {}
         responses = 0
         for report in reports:
             kind = report.rtype
@@ -125,10 +125,11 @@ class Invariants:
                 self.replaced(msg, report)
             elif kind == Rtype.JNL_TRADE:
                 if item.is_event:
-                    if uncross_price is None:
-                        uncross_price = report.price
-                    elif report.price != uncross_price:
-                        self.fail(f"gseq {gseq}: uncross fills at {uncross_price} and {report.price}")
+                    # One tick can end the interruptions of several instruments
+                    price = uncross_prices.setdefault(report.instrument, report.price)
+                    if report.price != price:
+                        self.fail(f"gseq {gseq}: uncross of instrument {report.instrument} fills at {price} "
+                                  f"and {report.price}")
                     self.uncross_fill(report)
                 else:
                     self.fill(report)
@@ -417,8 +418,9 @@ class SnapshotBook:
 def model_displayed(model):
     """Displayed levels of the model's books as {(instrument, side): {price: quantity}}."""
     book = model.book
-    if hasattr(book, "displayed_levels"):
-        return book.displayed_levels()
+    if hasattr(book, "displayed_qty"):
+        return {key: {price: book.displayed_qty(key[0], key[1], price) for price in prices}
+                for key, prices in book.levels.items()}
     result = {}
     for (instrument, side), prices in book.levels.items():
         for price, queue in prices.items():

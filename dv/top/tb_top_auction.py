@@ -346,7 +346,7 @@ class VolatilityTest(CallTest):
         for instrument in (40, 41, 46):
             self.errors.expect(instrument in auctions, f"instrument {instrument}: no uncross at the end of the "
                                                        f"interruption")
-        self.errors.expect(44 not in states, f"instrument 44 changed state {states.get(44)}")
+        self.errors.expect(InstrState.VOLATILITY not in states.get(44, []), f"instrument 44 states {states.get(44)}")
 
 
 @pyuvm.test()

@@ -75,7 +75,8 @@ class OrderTypeTest(BookTest):
         self.expect(2, ids, [ACCEPT], [(210, 1)])
 
         # Market IOC and market FOK
-        self.market(env, 2, BUY, 9, instr, tif=Tif.IOC)
+        ids = self.market(env, 2, BUY, 9, instr, tif=Tif.IOC)
+        self.expect(2, ids, [ACCEPT, cancelled(Rsn.MARKET_REMAINDER)], [(210, 2), (211, 1)], note="market IOC")
         ids = self.market(env, 2, SELL, 9, instr, tif=Tif.FOK)
         self.expect(2, ids, [ACCEPT, cancelled(Rsn.FOK_KILL)], [])
         await self.settle(env)
@@ -491,7 +492,7 @@ class IcebergTest(BookTest):
         self.expect(0, ids, [ACCEPT], [(220, display), (220, 2)])
         await self.settle(env)
         self.big_cancel = self.cancel(env, 1, big, 61)
-        self.big_left = 0xFFFFFFFF - 3 * display - 2
+        self.big_left = 0xFFFFFFFF - 2 * display - 2
         await self.settle(env)
 
         # The peak rule, computed without overflow
