@@ -75,7 +75,7 @@ async def run_scenario(env, steps, spacing=40):
         elif step.verb == "cmd":
             await env.host.command(Ev["CMD_" + step.args["name"]], instrument=step.args.get("instr", 0),
                                    session=step.args.get("session", 0), arg=step.args.get("arg", 0))
-        elif step.verb in ("new", "cancel", "mass"):
+        elif step.verb in ("new", "cancel", "replace", "mass"):
             env.gateways[step.port].post(order_message(step, 0, 0))
         elif step.verb == "wait":
             await env.cycles(step.args.get("cycles", step.port or 0))
@@ -120,6 +120,39 @@ class CancelFilledTest(AmeTest):
         await run_scenario(env, steps)
         await self.finish(env)
         check_expectations(env, steps)
+
+
+class CaseFileTest(AmeTest):
+    """Plays the scenario file named by CASE and checks its expect lines after the model comparison."""
+
+    CASE = None
+
+    async def body(self, env):
+        steps = load(CASES / self.CASE)
+        await run_scenario(env, steps)
+        await self.finish(env)
+        check_expectations(env, steps)
+
+
+@pyuvm.test()
+class UncrossCaseTest(CaseFileTest):
+    """The uncross example of the specification."""
+
+    CASE = "uncross_example.txt"
+
+
+@pyuvm.test()
+class FokCaseTest(CaseFileTest):
+    """An FOK killed one unit above the quantity on two levels, then filled exactly."""
+
+    CASE = "fok_levels.txt"
+
+
+@pyuvm.test()
+class ReplaceCaseTest(CaseFileTest):
+    """A decrease keeps priority at its price."""
+
+    CASE = "replace_priority.txt"
 
 
 async def random_traffic(env, rng, ports, messages, mix=None, gaps=(0, 30)):

@@ -10,8 +10,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from common import ame_sim  # noqa: E402
 
-TESTS = ["SmokeTest", "CancelFilledTest", "RandomTest", "EqualStampTest", "DeathTest", "RejoinTest",
-         "SlowConsumerTest", "OutputBackpressureTest", "DeterminismTest", "ResetTest", "PerfTest"]
+TESTS = ["SmokeTest", "CancelFilledTest", "UncrossCaseTest", "FokCaseTest", "ReplaceCaseTest", "RandomTest",
+         "EqualStampTest", "DeathTest", "RejoinTest", "SlowConsumerTest", "OutputBackpressureTest", "DeterminismTest",
+         "ResetTest", "PerfTest"]
 REDUCED_TESTS = ["SmokeTest", "RandomTest"]
 CHECK_TESTS = ["IngressErrorTest", "RegisterTest", "SessionRulesTest", "InstrumentRulesTest", "CallPhaseTest",
                "LevelTotalTest", "GlobalHaltTest", "IcebergBuildTest", "LongRandomTest"]
