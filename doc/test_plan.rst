@@ -353,6 +353,16 @@ Top-level book tests
    * - ``BuildOptionTest``
      - the behaviour of each build option in the build under test
 
+Three scenario files in ``dv/tests/cases`` hold the uncross example of the
+specification, an FOK over two levels and a replace that keeps priority, and
+``top::UncrossCaseTest``, ``top::FokCaseTest`` and ``top::ReplaceCaseTest``
+play them with their expected reports written out in full.
+
+With ``AME_TEST_AGAINST_MODEL=1`` the book tests take only the sequenced stream
+from the design and check their own expectations and the model-free
+invariants against the model's outputs. We use it to check a new test, or the
+model, before the design has the feature.
+
 The random tests take their message counts from ``AME_FEATURE_MESSAGES``,
 ``AME_SNAPSHOT_MESSAGES`` and ``AME_CALL_MESSAGES``, and the full-structure
 tests from ``AME_STORE_ICEBERGS`` and ``AME_LEVEL_ORDERS``. The defaults keep
