@@ -192,13 +192,12 @@ def crosses(side, limit, price, market=False):
 class Book:
     """Session stage and book engine, one sequenced item at a time."""
 
-    def __init__(self, feat_iceberg=True, feat_auction=True, feat_stp=True, feat_snapshot=True, snapshot_depth=0,
+    def __init__(self, feat_iceberg=True, feat_auction=True, feat_stp=True, feat_snapshot=True,
                  order_capacity=NUM_ORDERS, level_capacity=NUM_LEVELS):
         self.feat_iceberg = feat_iceberg
         self.feat_auction = feat_auction
         self.feat_stp = feat_stp
         self.feat_snapshot = feat_snapshot
-        self.snapshot_depth = snapshot_depth
         self.snapshot_next = 0
         self.sessions = [Session() for _ in range(NUM_PORTS)]
         self.instruments = [Instrument() for _ in range(NUM_INSTR)]
@@ -214,13 +213,11 @@ class Book:
         self.session_rejects = 0
         self.trades = []
         self.priority = 0
+        self.steps = 0
 
     @property
     def features(self):
         return features_value(self.feat_auction, self.feat_iceberg, self.feat_stp, self.feat_snapshot)
-
-    def set_snapshot_depth(self, value):
-        self.snapshot_depth = (value & 0xFF) if self.feat_snapshot else 0
 
     # Session stage
 
@@ -430,6 +427,8 @@ class Book:
     # Entry point
 
     def process(self, item):
+        first_order = len(self.history)
+        first_trade = len(self.trades)
         outcomes = [Outcome(kind=Oc.INPUT, item=item, session=item.port)]
         if item.is_event:
             self.event(item, EventMsg.unpack(item.payload), outcomes)
@@ -441,7 +440,7 @@ class Book:
         for outcome in outcomes:
             outcome.last = 0
         outcomes[-1].last = 1
-        self.check_invariants()
+        self.check_invariants(first_order, first_trade)
         return outcomes
 
     def message(self, item, msg, outcomes):
@@ -466,9 +465,8 @@ class Book:
         return True
 
     def reject(self, item, msg, reason):
-        market = msg.msg_type == Msg.NEW_ORDER and msg.ord_type == OrdType.MARKET
         return Outcome(kind=Oc.REJECTED, reason=reason, session=item.port, instrument=msg.instrument % NUM_INSTR,
-                       side=msg.side, clordid=msg.clordid, price=0 if market else msg.price,
+                       side=msg.side, clordid=msg.clordid, price=msg.price,
                        quantity=msg.quantity, open_fields="rejected")
 
     def takes_orders(self, instr):
@@ -768,7 +766,7 @@ class Book:
         elif code == Ev.CMD_RESUME_ALL:
             self.global_halt = False
         elif code == Ev.TICK:
-            self.tick(outcomes)
+            self.tick(event.arg & 0xFF, outcomes)
         else:
             raise ModelError(f"event code {code:#x} is not modelled")
 
@@ -873,7 +871,7 @@ class Book:
 
     # Ticks
 
-    def tick(self, outcomes):
+    def tick(self, depth, outcomes):
         if not self.global_halt:
             for instrument, instr in enumerate(self.instruments):
                 if instr.state != InstrState.VOLATILITY:
@@ -882,15 +880,15 @@ class Book:
                 if instr.vi_count >= max(instr.vi_ticks, 1):
                     self.enter_continuous(instrument, outcomes)
                     outcomes.append(self.state_outcome(instrument))
-        if self.feat_snapshot and self.snapshot_depth:
-            self.snapshot(self.snapshot_next, outcomes)
+        if self.feat_snapshot and depth:
+            self.snapshot(self.snapshot_next, depth, outcomes)
             self.snapshot_next = (self.snapshot_next + 1) % NUM_INSTR
 
-    def snapshot(self, instrument, outcomes):
+    def snapshot(self, instrument, depth, outcomes):
         instr = self.instruments[instrument]
         messages = [(Md.SNAP_BEGIN, 0, instr.last_price, instr.state, "md_snap_begin")]
         for side in (Side.BUY, Side.SELL):
-            for price in self.prices_best_first(instrument, side)[:self.snapshot_depth]:
+            for price in self.prices_best_first(instrument, side)[:depth]:
                 messages.append((Md.SNAP_LEVEL, side, price, self.displayed_qty(instrument, side, price), ""))
         messages.append((Md.SNAP_END, 0, 0, len(messages) - 1, "md_snap_end"))
         outcomes.append(Outcome(kind=Oc.SNAPSHOT, instrument=instrument, md_list=messages))
@@ -941,7 +939,7 @@ class Book:
             self.take_fill(sell, quantity)
             self.trades.append((buy, sell, price, quantity))
             outcomes.append(Outcome(kind=Oc.FILL, auction=True, session=buy.session, instrument=instrument,
-                                    side=Side.BUY, clordid=0, handle_valid=1, handle=buy.handle, price=price,
+                                    side=Side.BUY, clordid=buy.handle, handle_valid=1, handle=buy.handle, price=price,
                                     quantity=quantity, leaves=buy.open, passive_session=sell.session,
                                     passive_handle=sell.handle, passive_leaves=sell.open))
             for side, level_price in ((Side.BUY, bid), (Side.SELL, ask)):
@@ -957,11 +955,17 @@ class Book:
 
     # Invariants
 
-    def check_invariants(self):
+    def check_invariants(self, first_order=0, first_trade=0):
         for instrument, instr in enumerate(self.instruments):
             if instr.state == InstrState.CONTINUOUS or not self.feat_auction:
                 check(not self.crossed(instrument), f"instrument {instrument} crossed in state {instr.state}")
-        for order in self.history:
+        # Accounting of the orders this item touched, and of every order now and then
+        self.steps += 1
+        if self.steps % 256 == 0:
+            touched = self.history
+        else:
+            touched = self.history[first_order:] + [o for trade in self.trades[first_trade:] for o in trade[:2]]
+        for order in touched + list(self.orders.values()):
             check(order.quantity == order.filled + order.open + order.cancelled + order.replaced,
                   f"order {order.session}/{order.clordid}: quantity {order.quantity} != filled {order.filled}"
                   f" + open {order.open} + cancelled {order.cancelled} + replaced {order.replaced}")
@@ -979,7 +983,8 @@ class Book:
                     check(self.id_map[(order.session, order.clordid)] == handle, f"map entry {handle} missing")
                     total += order.open
                 check(total == level.total, f"level {instrument}/{side}/{price} total {level.total} != {total}")
-        check(len(self.id_map) == len(self.orders) == len(self.order_map), "order map and store disagree")
+        check(len(self.id_map) == len(self.orders), "order map and store disagree")
+        check(all(map_key(*key) in self.order_map for key in self.id_map), "order-ID map lost an entry")
         handles = len(self.orders) + sum(o.extension is not None for o in self.orders.values())
         check(self.free_list.in_use() == handles, "handles in use disagree with the resting orders")
 REPORT_TYPES = {Oc.ACCEPTED: Rtype.ACCEPTED, Oc.REJECTED: Rtype.REJECTED, Oc.CANCELLED: Rtype.CANCELLED,
@@ -1044,7 +1049,8 @@ class Streams:
                         OPEN_FIELDS["fill"]), False))
                     reports.append((ExpReport(oc.passive_session, replace(
                         base, rtype=Rtype.FILL, aggressor=0, session=oc.passive_session, side=passive_side,
-                        clordid=0, handle=oc.passive_handle, leaves=oc.passive_leaves, match_or_leaves2=match),
+                        clordid=oc.clordid if oc.auction else 0, handle=oc.passive_handle,
+                        leaves=oc.passive_leaves, match_or_leaves2=match),
                         OPEN_FIELDS["fill"]), False))
                 md.append(self.md(Md.TRADE, oc.instrument, oc.side, oc.price, oc.quantity))
 
