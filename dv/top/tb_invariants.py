@@ -209,8 +209,11 @@ class Invariants:
             return
         if seller is not self.head(report.instrument, Side.SELL):
             self.fail(f"gseq {self.gseq}: uncross fill against handle {seller.handle}, not the head of the best ask")
-        if report.side != Side.BUY or report.session != buyer.session or report.other_session != seller.session:
-            self.fail(f"gseq {self.gseq}: uncross trade sessions or side do not match the heads of the book")
+        if report.side != Side.BUY or report.session != buyer.session or report.other_session != seller.session \
+                or report.clordid != buyer.handle or report.aggressor:
+            self.fail(f"gseq {self.gseq}: uncross trade (side {report.side}, sessions {report.session} and "
+                      f"{report.other_session}, buy handle {report.clordid}, aggressor bit {report.aggressor}) does "
+                      f"not name the heads of the book, buy handle {buyer.handle}")
         if not seller.price <= report.price <= buyer.price:
             self.fail(f"gseq {self.gseq}: uncross at {report.price} outside {seller.price} to {buyer.price}")
         self.trade(buyer, seller, report)

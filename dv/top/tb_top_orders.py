@@ -479,7 +479,7 @@ class IcebergTest(BookTest):
         # Quantities near 2^32 - 1 with a display above 2^19
         await self.command(env, Ev.CMD_SET_LIMITS, 61, arg_limits(iceberg_shift=13))
         await env.cycles(40)
-        display = 0x80001
+        display = 0x1000001
         big = self.order(env, 1, SELL, 220, 0xFFFFFFFF, 61, display=display)
         await self.settle(env)
         ids = self.order(env, 2, SELL, 220, 1, 61)
@@ -495,10 +495,11 @@ class IcebergTest(BookTest):
         self.big_left = 0xFFFFFFFF - 2 * display - 2
         await self.settle(env)
 
-        # The peak rule, computed without overflow
+        # The peak rule, with the shift held at 8 and computed without overflow
         rows = [(2, 4, 16, 0), (2, 4, 17, Rsn.ICEBERG_PEAK), (2, 9, 5, 0), (31, 0x40000000, 0xFFFFFFFF, 0),
-                (30, 3, 0xC0000000, 0), (30, 3, 0xC0000001, Rsn.ICEBERG_PEAK), (0, 4, 5, Rsn.ICEBERG_PEAK),
-                (0, 4, 4, 0), (0, 0xFFFFFFFF, 5, 0), (4, 0x10000000, 0xFFFFFFFF, 0)]
+                (8, 3, 768, 0), (8, 3, 769, Rsn.ICEBERG_PEAK), (30, 3, 768, 0), (30, 3, 769, Rsn.ICEBERG_PEAK),
+                (0, 4, 5, Rsn.ICEBERG_PEAK), (0, 4, 4, 0), (0, 0xFFFFFFFF, 5, 0), (8, 0x1000000, 0xFFFFFFFF, 0),
+                (8, 0xFFFFFF, 0xFFFFFFFF, Rsn.ICEBERG_PEAK), (4, 0x10000000, 0xFFFFFFFF, 0)]
         for index, (shift, shown, quantity, reason) in enumerate(rows):
             await self.command(env, Ev.CMD_SET_LIMITS, 62, arg_limits(iceberg_shift=shift))
             await env.cycles(30)
