@@ -364,32 +364,46 @@ class Scoreboard:
         self.log.info("scoreboard: %d journal records, %d md messages, reports %s", len(journal),
                       len(env.md.frames), [len(r.frames) for r in env.rpt])
 
+        # The model-free checks do not stop the run, so that a failure also shows the model comparison
         md = [MdMsg.from_beats(f.beats) for f in env.md.frames]
+        deferred = []
+        for step in (lambda: self.model_free(journal, md, segment), lambda: self.with_model(journal, segment)):
+            try:
+                step()
+            except Failure as failure:
+                deferred.append(str(failure))
+        if deferred:
+            raise Failure("\n".join(deferred))
+        if not segment.prefix_only:
+            await self.check_counters(self.model, self.items, self.undelivered, segment)
+        return self.model
+
+    def model_free(self, journal, md, segment):
+        env = self.env
+        errors = []
         if not segment.prefix_only:
             invariants = Invariants()
-            self.fail(invariants.feed(journal), "journal invariants")
+            errors += [f"journal invariants: {e}" for e in invariants.feed(journal)]
             reports = [[Report.from_beats(f.beats) for f in port.frames] for port in env.rpt]
             lossy = bool(segment.lossy_ports) or env.reopened
-            self.fail(check_trades(invariants.trades, md, reports, lossy), "both sides of the trades")
-        self.fail(check_md_numbers(md), "market data numbers")
+            errors += [f"trades: {e}" for e in check_trades(invariants.trades, md, reports, lossy)]
+        errors += [f"market data: {e}" for e in check_md_numbers(md)]
         snapshots = SnapshotBook(env.snapshot_depth or 256)
-        self.fail(snapshots.feed(md), "depth snapshots")
-        self.fail(snapshots.compare_consumer(), "books rebuilt from the snapshots")
+        errors += [f"snapshots: {e}" for e in snapshots.feed(md) + snapshots.compare_consumer()]
         self.snapshots = snapshots
+        self.fail(errors, "checks without the model")
 
-        items = [r.item for r in journal if r.is_input]
+    def with_model(self, journal, segment):
+        env = self.env
+        self.items = items = [r.item for r in journal if r.is_input]
         self.check_events(items, segment)
         self.check_release(items, segment)
-
-        model = self.make_model(env)
+        self.model = model = self.make_model(env)
         for item in items:
             model.step(item)
         self.compare_journal(model, journal, segment)
         self.compare_md(model, segment)
-        undelivered = self.compare_reports(model, segment)
-        if not segment.prefix_only:
-            await self.check_counters(model, items, undelivered, segment)
-        return model
+        self.undelivered = self.compare_reports(model, segment)
 
     def make_model(self, env):
         """The model for this build."""
@@ -446,7 +460,8 @@ class Scoreboard:
 
             # A tick carries SNAPSHOT_DEPTH, which our tests set once before the first tick
             if event.code == Ev.TICK and event.arg != env.snapshot_depth:
-                errors.append(f"gseq {item.gseq}: tick carries depth {event.arg}, SNAPSHOT_DEPTH is {env.snapshot_depth}")
+                errors.append(f"gseq {item.gseq}: tick carries depth {event.arg}, "
+                              f"SNAPSHOT_DEPTH is {env.snapshot_depth}")
             if event.code == Ev.PORT_DEAD and event.session not in segment.silent_ports:
                 errors.append(f"gseq {item.gseq}: port {event.session} died but its gateway never went silent")
             if event.code == Ev.SLOW_CONSUMER and event.session not in segment.lossy_ports:
@@ -543,6 +558,9 @@ class Scoreboard:
             errors = [f"{len(journal)} journal records seen, {len(expected)} expected; first unmatched {extra}"]
         else:
             errors = []
+
+        # The first record that differs, after the count, says more than the count
+        counted = len(errors)
         for index, (want, seen) in enumerate(zip(expected, journal)):
             if want.is_input:
                 if want.beats() != seen.beats():
@@ -555,7 +573,7 @@ class Scoreboard:
                 for name in want.ignore:
                     self.open_seen.setdefault((Rtype(want.report.rtype).name, name), set()).add(
                         getattr(seen.report, name))
-            if errors:
+            if len(errors) > counted:
                 break
         self.fail(errors, "journal against the model")
 
