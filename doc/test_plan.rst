@@ -65,7 +65,7 @@ search over the candidate prices.
 
 The default build runs the whole suite. The reduced build runs the smoke,
 random, register, iceberg, call-phase, instrument-rule, build-option and the
-two random feature tests, with the model configured for the reduced build.
+three random feature tests, with the model configured for the reduced build.
 
 Formal
 ~~~~~~
@@ -177,7 +177,8 @@ Features and rules
    * - Instrument kill
      - ``top::KillTest``, ``top::FeatureRandomTest``
    * - Depth snapshots
-     - ``top::SnapshotRandomTest``, ``top::BuildOptionTest``
+     - ``top::SnapshotRandomTest``, ``top::SnapshotLimitTest``,
+       ``top::BuildOptionTest``
    * - Cancels, including a cancel after the fill that ended the order
      - ``unit/book::test_cancel_positions``, ``top::CancelFilledTest``
    * - Mass cancel with filters and on session events
@@ -350,6 +351,10 @@ Top-level book tests
    * - ``SnapshotRandomTest``
      - the same traffic with snapshots of depth 4 on a 1,024 ns tick, then
        70 more ticks so that every instrument is snapshot (in both builds)
+   * - ``SnapshotLimitTest``
+     - snapshots over limit orders, cancels and mass cancels only, with
+       halts and resumes and no call phase, so that the snapshot path is
+       checked on its own (in both builds)
    * - ``BuildOptionTest``
      - the behaviour of each build option in the build under test
 

@@ -10,6 +10,7 @@ from tb_top_errors import CheckTest, Errors
 
 NO_HANDLE = 0xFFFF
 REG_SNAPSHOT_DEPTH = 0x034
+REG_CMD_LEVEL = 0x06C
 MASK32 = 0xFFFFFFFF
 CYCLE_NS = 2.5
 
@@ -109,10 +110,16 @@ class BookTest(CheckTest):
 
     async def open_instruments(self, env, instruments, reference=200):
         for instrument in instruments:
-            await env.host.command(Ev.CMD_SET_REF_PRICE, instrument=instrument, arg=reference)
-            await env.host.command(Ev.CMD_SET_LIMITS, instrument=instrument,
-                                   arg=arg_limits(iceberg_shift=self.ICEBERG_SHIFT))
-            await env.host.command(Ev.CMD_INSTR_STATE, instrument=instrument, arg=StateCmd.OPEN)
+            await self.paced_command(env, Ev.CMD_SET_REF_PRICE, instrument=instrument, arg=reference)
+            await self.paced_command(env, Ev.CMD_SET_LIMITS, instrument=instrument,
+                                     arg=arg_limits(iceberg_shift=self.ICEBERG_SHIFT))
+            await self.paced_command(env, Ev.CMD_INSTR_STATE, instrument=instrument, arg=StateCmd.OPEN)
+
+    async def paced_command(self, env, code, instrument=0, session=0, arg=0):
+        """A command written only when the command queue has room, because a write to a full queue is refused."""
+        while await env.host.read(REG_CMD_LEVEL) > 4:
+            await env.cycles(16)
+        await env.host.command(code, instrument=instrument, session=session, arg=arg)
 
     async def scenario(self, env):
         raise NotImplementedError

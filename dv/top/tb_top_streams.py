@@ -12,7 +12,6 @@ from tb_book import (ACCEPT, BookTest, arg_bands, arg_limits, cancelled, md_mess
 from tb_top import wait_sent
 
 BUY, SELL = Side.BUY, Side.SELL
-REG_CMD_LEVEL = 0x06C
 
 
 class FeatureTraffic:
@@ -21,7 +20,8 @@ class FeatureTraffic:
     WEIGHTS = {"limit": 34, "market": 5, "ioc": 8, "fok": 6, "post_only": 6, "iceberg": 7, "cancel": 14,
                "replace": 11, "mass": 2, "bad": 4}
 
-    def __init__(self, port, rng, instruments, mid=200, spread=10, max_qty=20):
+    def __init__(self, port, rng, instruments, mid=200, spread=10, max_qty=20, weights=None):
+        self.weights = weights or self.WEIGHTS
         self.port = port
         self.rng = rng
         self.instruments = instruments
@@ -41,8 +41,8 @@ class FeatureTraffic:
 
     def next(self):
         rng = self.rng
-        kinds = [k for k in self.WEIGHTS if k not in ("cancel", "replace") or self.live]
-        kind = rng.choices(kinds, [self.WEIGHTS[k] for k in kinds])[0]
+        kinds = [k for k in self.weights if k not in ("cancel", "replace") or self.live]
+        kind = rng.choices(kinds, [self.weights[k] for k in kinds])[0]
         side = rng.choice((BUY, SELL))
         instrument = rng.choice(self.instruments)
         quantity = rng.randint(1, self.max_qty)
@@ -118,6 +118,8 @@ class RandomFeatureTest(BookTest):
     INSTRUMENT_COUNT = 64
     MESSAGES = ("AME_FEATURE_MESSAGES", 500)
     SNAPSHOT_DEPTH = 0
+    WEIGHTS = None
+    CALLS = True
 
     async def open_instruments(self, env, instruments, reference=200):
         rng = random.Random(self.rng.random())
@@ -126,10 +128,10 @@ class RandomFeatureTest(BookTest):
             await self.paced_command(env, Ev.CMD_SET_REF_PRICE, instrument=instrument, arg=reference)
             await self.paced_command(env, Ev.CMD_SET_LIMITS, instrument=instrument,
                                    arg=arg_limits(max_qty=200, iceberg_shift=5, vi_ticks=rng.randint(1, 3)))
-            if instrument % 3 == 0:
+            if instrument % 3 == 0 and self.CALLS:
                 self.banded.add(instrument)
                 await self.paced_command(env, Ev.CMD_SET_BANDS, instrument=instrument, arg=arg_bands(dynamic=6))
-            state = StateCmd.PREOPEN if instrument % 4 == 1 else StateCmd.OPEN
+            state = StateCmd.PREOPEN if instrument % 4 == 1 and self.CALLS else StateCmd.OPEN
             await self.paced_command(env, Ev.CMD_INSTR_STATE, instrument=instrument, arg=state)
 
     async def scenario(self, env):
@@ -140,7 +142,7 @@ class RandomFeatureTest(BookTest):
         rng = random.Random(self.rng.random())
         messages = scale(*self.MESSAGES)
         for port in self.PORTS:
-            traffic = FeatureTraffic(port, random.Random(rng.random()), instruments)
+            traffic = FeatureTraffic(port, random.Random(rng.random()), instruments, weights=self.WEIGHTS)
             gateway = env.gateways[port]
             low = rng.randint(0, 6)
             gateway.gap = (low, low + rng.randint(4, 20))
@@ -158,7 +160,7 @@ class RandomFeatureTest(BookTest):
         while True:
             await env.cycles(rng.randint(600, 1500))
             instrument = rng.choice(instruments)
-            roll = rng.random()
+            roll = rng.random() if self.CALLS else 0
             if roll < 0.3:
                 first, then = (StateCmd.HALT,), (StateCmd.RESUME,)
             elif roll < 0.45:
@@ -182,12 +184,6 @@ class RandomFeatureTest(BookTest):
             for step in then:
                 await self.paced_command(env, Ev.CMD_INSTR_STATE, instrument=instrument, arg=step)
 
-    async def paced_command(self, env, code, instrument=0, session=0, arg=0):
-        """A command written only when the command queue has room, because a write to a full queue is refused."""
-        while await env.host.read(REG_CMD_LEVEL) > 4:
-            await env.cycles(16)
-        await env.host.command(code, instrument=instrument, session=session, arg=arg)
-
     async def tidy(self, env, instruments):
         """Open every instrument, so the final books are in continuous trading."""
         for instrument in instruments:
@@ -205,6 +201,9 @@ class RandomFeatureTest(BookTest):
         auctions = sum(1 for m in md_messages(env) if m.mtype == Md.AUCTION)
         env.log.info("random feature run: %d items, %d auctions, outcomes %s", len(self.groups), auctions,
                      sorted(counts.items()))
+        self.check_coverage(counts, auctions)
+
+    def check_coverage(self, counts, auctions):
         wanted = ["JNL_TRADE", "REPLACED", "CANCELLED.IOC_REMAINDER", "CANCELLED.MARKET_REMAINDER",
                   "CANCELLED.FOK_KILL", "REJECTED.POST_ONLY_CROSS", "CANCELLED.INSTR_KILL"]
         if self.features["stp"]:
@@ -245,6 +244,18 @@ class SnapshotRandomTest(RandomFeatureTest):
         begins = {m.instrument for m in md_messages(env) if m.mtype == Md.SNAP_BEGIN}
         self.errors.expect(len(begins) == 64, f"snapshots of {len(begins)} instruments, expected all 64")
         env.scoreboard.compare_books(self.model)
+
+
+@pyuvm.test()
+class SnapshotLimitTest(SnapshotRandomTest):
+    """Snapshots over limit orders, cancels and mass cancels only, with halts and resumes but no call phases."""
+
+    WEIGHTS = {"limit": 60, "cancel": 25, "mass": 3, "bad": 2}
+    CALLS = False
+    MESSAGES = ("AME_SNAPSHOT_MESSAGES", 250)
+
+    def check_coverage(self, counts, auctions):
+        self.errors.expect(counts.get("JNL_TRADE"), "no trade in the run")
 
 
 @pyuvm.test()

@@ -21,8 +21,9 @@ ORDER_TESTS = ["OrderTypeTest", "FokTest", "StpTest", "StpRefreshTest", "Replace
                "SweepWindowTest"]
 AUCTION_TESTS = ["UncrossTest", "CallRandomTest", "VolatilityTest", "HaltCallTest", "KillTest", "UncrossStallTest",
                  "ResumeStallRaceTest"]
-STREAM_TESTS = ["FeatureRandomTest", "SnapshotRandomTest", "StoreFullTest", "LevelPoolFullTest", "BuildOptionTest"]
-REDUCED_STREAM_TESTS = ["FeatureRandomTest", "SnapshotRandomTest", "BuildOptionTest"]
+STREAM_TESTS = ["FeatureRandomTest", "SnapshotRandomTest", "SnapshotLimitTest", "StoreFullTest", "LevelPoolFullTest",
+                "BuildOptionTest"]
+REDUCED_STREAM_TESTS = ["FeatureRandomTest", "SnapshotRandomTest", "SnapshotLimitTest", "BuildOptionTest"]
 BUILDS = {"default": ("ame_default.f", {}, "1111"), "reduced": ("ame_reduced.f", {"AME_REDUCED": 1}, "0000")}
 
 
