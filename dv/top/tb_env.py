@@ -12,10 +12,11 @@ from cocotbext.axi import AxiStreamFrame, AxiStreamMonitor, AxiStreamSink, AxiSt
 
 from common import ame_tb
 from model.ame_model import Model
-from model.checks import check_journal, compare_egress
+from model.checks import compare_egress
 from model.codes import NUM_PORTS, Ev, Msg, Rtype
 from model.layouts import CmdWord, JournalRecord, MdMsg, OrderMsg, Report, bytes_to_beats
 from model.sequencer import IngressTracker, Ranks, Taken, release_order
+from tb_invariants import Invariants, SnapshotBook, check_md_numbers, check_trades, model_displayed
 
 PERIOD_PS = ame_tb.CLOCK_PERIOD_PS
 T0 = 1_700_000_000_000_000_000
@@ -363,23 +364,64 @@ class Scoreboard:
         self.log.info("scoreboard: %d journal records, %d md messages, reports %s", len(journal),
                       len(env.md.frames), [len(r.frames) for r in env.rpt])
 
+        # The model-free checks do not stop the run, so that a failure also shows the model comparison
+        md = [MdMsg.from_beats(f.beats) for f in env.md.frames]
+        deferred = []
+        for step in (lambda: self.model_free(journal, md, segment), lambda: self.with_model(journal, segment)):
+            try:
+                step()
+            except Failure as failure:
+                deferred.append(str(failure))
+        if deferred:
+            raise Failure("\n".join(deferred))
         if not segment.prefix_only:
-            self.fail(check_journal(journal), "journal invariants")
+            await self.check_counters(self.model, self.items, self.undelivered, segment)
+        return self.model
 
-        items = [r.item for r in journal if r.is_input]
+    def model_free(self, journal, md, segment):
+        env = self.env
+        errors = []
+        if not segment.prefix_only:
+            invariants = Invariants()
+            errors += [f"journal invariants: {e}" for e in invariants.feed(journal)]
+            reports = [[Report.from_beats(f.beats) for f in port.frames] for port in env.rpt]
+            lossy = bool(segment.lossy_ports) or env.reopened
+            errors += [f"trades: {e}" for e in check_trades(invariants.trades, md, reports, lossy)]
+        errors += [f"market data: {e}" for e in check_md_numbers(md)]
+        snapshots = SnapshotBook(env.snapshot_depth or 256)
+        errors += [f"snapshots: {e}" for e in snapshots.feed(md) + snapshots.compare_consumer()]
+        self.snapshots = snapshots
+        self.fail(errors, "checks without the model")
+
+    def with_model(self, journal, segment):
+        env = self.env
+        self.items = items = [r.item for r in journal if r.is_input]
         self.check_events(items, segment)
         self.check_release(items, segment)
-
-        model = Model(feat_iceberg=self.features["iceberg"], feat_auction=self.features["auction"],
-                      feat_stp=self.features["stp"], feat_snapshot=self.features["snapshot"])
+        self.model = model = self.make_model(env)
         for item in items:
             model.step(item)
         self.compare_journal(model, journal, segment)
         self.compare_md(model, segment)
-        undelivered = self.compare_reports(model, segment)
-        if not segment.prefix_only:
-            await self.check_counters(model, items, undelivered, segment)
-        return model
+        self.undelivered = self.compare_reports(model, segment)
+
+    def make_model(self, env):
+        """The model for this build."""
+        options = dict(feat_iceberg=self.features["iceberg"], feat_auction=self.features["auction"],
+                       feat_stp=self.features["stp"], feat_snapshot=self.features["snapshot"])
+        return Model(**options)
+
+    def compare_books(self, model):
+        """The books rebuilt from the level stream against the model's displayed books."""
+        try:
+            expected = model_displayed(model)
+        except AttributeError as error:
+            raise Failure(f"the model shows no displayed book to compare with ({error})")
+        seen = {key: prices for key, prices in self.snapshots.book.items() if prices}
+        expected = {key: prices for key, prices in expected.items() if prices}
+        errors = [f"instrument {key[0]} side {key[1]}: stream {seen.get(key)}, model {expected.get(key)}"
+                  for key in sorted(set(seen) | set(expected)) if seen.get(key) != expected.get(key)]
+        self.fail(errors, "books from the level stream against the model")
 
     # Internal events against what the host did
 
@@ -412,8 +454,14 @@ class Scoreboard:
             if session_event and item.port != event.session:
                 errors.append(f"gseq {item.gseq}: journal session {item.port} is not the event session {event.session}")
             if event.code in (Ev.TICK, Ev.PORT_DEAD, Ev.PORT_DOWN, Ev.SLOW_CONSUMER, Ev.JOURNAL_STALL) and (
-                    event.arg or event.instrument or (event.code in (Ev.TICK, Ev.JOURNAL_STALL) and event.session)):
+                    (event.arg and event.code != Ev.TICK) or event.instrument
+                    or (event.code in (Ev.TICK, Ev.JOURNAL_STALL) and event.session)):
                 errors.append(f"gseq {item.gseq}: event frame carries fields it should not: {event}")
+
+            # A tick carries SNAPSHOT_DEPTH, which our tests set once before the first tick
+            if event.code == Ev.TICK and event.arg != env.snapshot_depth:
+                errors.append(f"gseq {item.gseq}: tick carries depth {event.arg}, "
+                              f"SNAPSHOT_DEPTH is {env.snapshot_depth}")
             if event.code == Ev.PORT_DEAD and event.session not in segment.silent_ports:
                 errors.append(f"gseq {item.gseq}: port {event.session} died but its gateway never went silent")
             if event.code == Ev.SLOW_CONSUMER and event.session not in segment.lossy_ports:
@@ -510,6 +558,9 @@ class Scoreboard:
             errors = [f"{len(journal)} journal records seen, {len(expected)} expected; first unmatched {extra}"]
         else:
             errors = []
+
+        # The first record that differs, after the count, says more than the count
+        counted = len(errors)
         for index, (want, seen) in enumerate(zip(expected, journal)):
             if want.is_input:
                 if want.beats() != seen.beats():
@@ -522,7 +573,7 @@ class Scoreboard:
                 for name in want.ignore:
                     self.open_seen.setdefault((Rtype(want.report.rtype).name, name), set()).add(
                         getattr(seen.report, name))
-            if errors:
+            if len(errors) > counted:
                 break
         self.fail(errors, "journal against the model")
 
@@ -597,6 +648,9 @@ class Env:
         self.silence_bound = 0
         self.tick_interval = 0
         self.future_bound = 0
+        self.snapshot_depth = 0
+        self.reopened = False
+        self.joined = set()
         self.drops_expected = [0] * NUM_PORTS
         self.segment = Segment()
         if trace_path:
@@ -624,6 +678,9 @@ class Env:
         self.silence_bound = 0
         self.tick_interval = 0
         self.future_bound = 0
+        self.snapshot_depth = 0
+        self.reopened = False
+        self.joined = set()
         self.segment = Segment()
 
     def watermark_before(self, port, stamp):
@@ -643,6 +700,9 @@ class Env:
         await ClockCycles(self.dut.clk_i, count)
 
     async def join(self, *ports, cfg=None, settle=24):
+        # A reopened queue may drop reports, so trades can no longer be paired by their reports
+        self.reopened |= any(port in self.joined for port in ports)
+        self.joined |= set(ports)
         for port in ports:
             if cfg is not None:
                 await self.host.session_cfg(port, cfg)
