@@ -58,32 +58,36 @@ module ame_session
     logic is_replace;
     logic is_mass;
     logic instr_checked;
-    logic bad_field;
-    logic zero_qty;
+    logic is_market;
+    logic is_day;
     logic has_display;
-    logic unsupported;
+    logic bad_common;
+    logic bad_new;
+    logic bad_replace;
+    logic zero_qty;
 
     is_new = msg.msg_type == MSG_NEW_ORDER;
     is_cancel = msg.msg_type == MSG_CANCEL;
     is_replace = msg.msg_type == MSG_REPLACE;
     is_mass = msg.msg_type == MSG_MASS_CANCEL;
     instr_checked = is_new || is_cancel || is_replace || (is_mass && msg.mc_instr_filter);
+    is_market = msg.ord_type == ORD_MARKET;
+    is_day = msg.tif == TIF_DAY;
+    has_display = msg.orig_or_display != '0;
 
     // The ingress drops other message types, we reject them here as well
     // rather than hand the book something it cannot decode.
-    bad_field = !(is_new || is_cancel || is_replace || is_mass) ||
+    bad_common = !(is_new || is_cancel || is_replace || is_mass) ||
         (instr_checked && msg.instrument >= 8'(NumInstr)) || msg.reserved != '0 ||
-        msg.tif == TIF_RSVD || ((is_new || is_replace) && msg.ord_type == ORD_MARKET &&
-        msg.post_only);
+        msg.tif == TIF_RSVD;
+    bad_new = is_new && ((msg.post_only && (is_market || !is_day)) ||
+        (has_display && (is_market || !is_day)));
+    bad_replace = is_replace && (is_market || !is_day || msg.post_only);
     zero_qty = (is_new || is_replace) && msg.quantity == '0;
-    has_display = is_new && msg.orig_or_display != '0;
-    unsupported = is_replace || (is_new && (msg.ord_type == ORD_MARKET || msg.tif == TIF_IOC ||
-        msg.tif == TIF_FOK || msg.post_only || has_display));
 
-    if (bad_field) return RSN_BAD_FIELD;
+    if (bad_common || bad_new || bad_replace) return RSN_BAD_FIELD;
     if (zero_qty) return RSN_ZERO_QTY;
-    if (has_display && !FeatIceberg) return RSN_FEATURE_ABSENT;
-    if (unsupported) return RSN_NOT_SUPPORTED;
+    if (is_new && has_display && !FeatIceberg) return RSN_FEATURE_ABSENT;
     return RSN_NONE;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

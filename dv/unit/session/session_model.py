@@ -243,22 +243,22 @@ class SessionModel:
         is_mass = msg.msg_type == MSG_MASS_CANCEL
         instr_checked = is_new or is_cancel or is_replace or (is_mass and msg.mc_instr_filter)
         known = is_new or is_cancel or is_replace or is_mass
-        bad_field = (not known
-                     or (instr_checked and msg.instrument >= NUM_INSTR)
-                     or msg.reserved != 0
-                     or msg.tif == TIF_RSVD
-                     or ((is_new or is_replace) and msg.ord_type == ORD_MARKET
-                         and msg.post_only))
-        if bad_field:
+        market = msg.ord_type == ORD_MARKET
+        day = msg.tif == TIF_DAY
+        display = msg.orig_or_display != 0
+        bad_common = (not known
+                      or (instr_checked and msg.instrument >= NUM_INSTR)
+                      or msg.reserved != 0
+                      or msg.tif == TIF_RSVD)
+        bad_new = is_new and ((msg.post_only and (market or not day))
+                              or (display and (market or not day)))
+        bad_replace = is_replace and (market or not day or msg.post_only)
+        if bad_common or bad_new or bad_replace:
             return RSN_BAD_FIELD
         if (is_new or is_replace) and msg.quantity == 0:
             return RSN_ZERO_QTY
-        display = is_new and msg.orig_or_display != 0
-        if display and not self.feat_iceberg:
+        if is_new and display and not self.feat_iceberg:
             return RSN_FEATURE_ABSENT
-        if is_replace or (is_new and (msg.ord_type == ORD_MARKET or msg.tif in (TIF_IOC, TIF_FOK)
-                                      or msg.post_only or display)):
-            return RSN_NOT_SUPPORTED
         return RSN_NONE
 
     def step(self, item):
