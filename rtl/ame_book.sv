@@ -79,13 +79,14 @@ module ame_book
   instr_t              tc_last_instr;
   price_t              tc_last_price;
 
-  // Book features other than limit orders are rejected ahead of the book in this release
-  logic                unused_features;
-  assign unused_features = FeatAuction ^ FeatIceberg ^ FeatStp ^ FeatSnapshot;
-
   assign init_done_o = map_init_done && store_init_done && lx_init_done;
 
-  ame_match u_match (
+  ame_match #(
+      .FeatAuction (FeatAuction),
+      .FeatIceberg (FeatIceberg),
+      .FeatStp     (FeatStp),
+      .FeatSnapshot(FeatSnapshot)
+  ) u_match (
       .clk_i,
       .rst_ni,
       .init_done_i       (init_done_o),

@@ -9,7 +9,15 @@
 
 module ame_match
   import ame_pkg::*;
-(
+#(
+    parameter bit FeatAuction  = DefFeatAuction,
+    // Icebergs and snapshots need the walking sweep and the snapshot engine
+    /* verilator lint_off UNUSEDPARAM */
+    parameter bit FeatIceberg  = DefFeatIceberg,
+    parameter bit FeatSnapshot = DefFeatSnapshot,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter bit FeatStp      = DefFeatStp
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic init_done_i,
@@ -107,6 +115,12 @@ module ame_match
   price_t            level_price;
   logic       [33:0] band_low;
   logic       [33:0] band_high;
+  price_t            limit;
+  // The sweep engine takes these once it walks the levels itself
+  // verilator lint_off UNUSEDSIGNAL
+  sweep_req_t        sweep_req;
+  logic       [ 7:0] stp_group  [NumPorts];
+  // verilator lint_on UNUSEDSIGNAL
 
   // Channels to the structure units, driven by us or by the engine that is running
   logic map_push, map_ready;
@@ -283,7 +297,10 @@ module ame_match
   );
 
 
-  ame_match_ctrl u_ctrl (
+  ame_match_ctrl #(
+      .FeatAuction(FeatAuction),
+      .FeatStp    (FeatStp)
+  ) u_ctrl (
       .clk_i,
       .rst_ni,
       .init_done_i,
@@ -309,6 +326,9 @@ module ame_match
       .level_price_o        (level_price),
       .band_low_o           (band_low),
       .band_high_o          (band_high),
+      .limit_o              (limit),
+      .sweep_req_o          (sweep_req),
+      .stp_group_o          (stp_group),
       .map_ready_i          (map_ready),
       .map_got_i            (map_got[0]),
       .map_status_i         (map_rsp[0].status),
@@ -381,7 +401,7 @@ module ame_match
       .rst_ni,
       .start_i        (sweep_start),
       .remaining_i    (remaining),
-      .price_i        (msg.price),
+      .price_i        (limit),
       .is_buy_i       (is_buy),
       .base_i         (base),
       .level_i        (level),

@@ -9,7 +9,10 @@
 
 module ame_match_ctrl
   import ame_pkg::*;
-(
+#(
+    parameter bit FeatAuction = DefFeatAuction,
+    parameter bit FeatStp     = DefFeatStp
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic init_done_i,
@@ -38,6 +41,9 @@ module ame_match_ctrl
     output price_t            level_price_o,
     output logic       [33:0] band_low_o,
     output logic       [33:0] band_high_o,
+    output price_t            limit_o,
+    output sweep_req_t        sweep_req_o,
+    output logic       [ 7:0] stp_group_o [NumPorts],
 
     // Structure channels
     input  logic              map_ready_i,
@@ -145,8 +151,8 @@ module ame_match_ctrl
   reason_e reason_q, reason_d;
 
   // Entry checks
+  reason_e late_reason_q, late_reason_d;
   logic match_q, match_d;
-  logic call_cross_q, call_cross_d;
   logic breach_q, breach_d;
 
   // Aggressor
@@ -181,25 +187,37 @@ module ame_match_ctrl
   outcome_t   order_oc;
   logic       session_event;
   logic       instr_command;
+  logic       is_market;
+  logic       is_ioc;
+  logic       is_fok;
+  reason_e    end_reason;
   logic       entry_step;
   reason_e    entry_reason;
+  reason_e    entry_late_reason;
   logic       entry_match;
-  logic       entry_call_cross;
   logic       entry_breach;
+  logic [7:0] stp_group_q [NumPorts];
+  stp_action_e stp_action_q[NumPorts];
 
-  ame_match_entry u_entry (
+  ame_match_entry #(
+      .FeatAuction(FeatAuction)
+  ) u_entry (
       .clk_i,
       .step_i       (entry_step),
       .rec_i        (irec_q),
       .halt_i       (tc_halt_i),
       .price_i      (msg.price),
       .quantity_i   (msg.quantity),
+      .display_i    (msg.orig_or_display),
       .is_buy_i     (is_buy),
+      .market_i     (is_market),
+      .day_i        (msg.tif == TIF_DAY),
+      .post_only_i  (msg.post_only),
       .tob_valid_i  (tob_valid_q),
       .level_price_i(level_price_q),
       .reason_o     (entry_reason),
+      .late_reason_o(entry_late_reason),
       .match_o      (entry_match),
-      .call_cross_o (entry_call_cross),
       .breach_o     (entry_breach),
       .band_low_o   (band_low_o),
       .band_high_o  (band_high_o)
@@ -213,6 +231,9 @@ module ame_match_ctrl
   assign session = req_q.item.port;
   assign instr = instr_t'(msg.instrument);
   assign is_buy = msg.side == SIDE_BUY;
+  assign is_market = msg.msg_type == MSG_NEW_ORDER && msg.ord_type == ORD_MARKET;
+  assign is_ioc = msg.tif == TIF_IOC;
+  assign is_fok = msg.tif == TIF_FOK;
   assign order_key = '{session: session, clordid: msg.clordid};
   assign own_key = '{instrument: instr, side: msg.side, slot: price_slot(msg.price)};
   assign session_event = req_q.item.is_event && (event_msg.code inside {EV_PORT_UP, EV_PORT_DOWN,
@@ -243,6 +264,43 @@ module ame_match_ctrl
   assign level_o = level_q;
   assign level_price_o = level_price_q;
 
+  // A market order sweeps with the widest limit and reports price 0
+  always_comb begin
+    limit_o = msg.price;
+    if (is_market) begin
+      limit_o = is_buy ? price_t'(32'h7fff_ffff) : price_t'(32'h8000_0000);
+    end
+  end
+
+  // Sweep request
+  always_comb begin
+    sweep_req_o            = '0;
+    sweep_req_o.market     = is_market;
+    sweep_req_o.fok        = is_fok;
+    sweep_req_o.side       = msg.side;
+    sweep_req_o.limit      = msg.price;
+    sweep_req_o.quantity   = remaining_q;
+    sweep_req_o.stp_group  = stp_group_q[session];
+    sweep_req_o.stp_action = stp_action_q[session];
+    sweep_req_o.band_on    = irec_q.dynamic_band != '0;
+    sweep_req_o.band_ref   = irec_q.last_price;
+    sweep_req_o.band       = irec_q.dynamic_band;
+  end
+
+  assign stp_group_o = stp_group_q;
+
+  // Why an order that stops matching with quantity left does not rest
+  always_comb begin
+    end_reason = RSN_NONE;
+    if (is_fok) begin
+      end_reason = RSN_FOK_KILL;
+    end else if (is_market) begin
+      end_reason = RSN_MARKET_REMAINDER;
+    end else if (is_ioc) begin
+      end_reason = RSN_IOC_REMAINDER;
+    end
+  end
+
   // Price of a slot in a window, without a carry chain behind the subtract
   function automatic price_t level_price(price_t base, slot_t slot);
     logic [31-SlotW:0] upper;
@@ -262,7 +320,7 @@ module ame_match_ctrl
     order_oc.clordid      = msg.clordid;
     order_oc.handle_valid = handle_valid_q;
     order_oc.handle       = handle_valid_q ? handle_q : '0;
-    order_oc.price        = msg.price;
+    order_oc.price        = is_market ? '0 : msg.price;
     order_oc.quantity     = msg.quantity;
   end
 
@@ -272,8 +330,8 @@ module ame_match_ctrl
     req_d            = req_q;
     irec_d           = irec_q;
     reason_d         = reason_q;
+    late_reason_d    = late_reason_q;
     match_d          = match_q;
-    call_cross_d     = call_cross_q;
     breach_d         = breach_q;
     remaining_d      = remaining_q;
     handle_valid_d   = handle_valid_q;
@@ -426,10 +484,10 @@ module ame_match_ctrl
       end
 
       S_CHECK2: begin
-        reason_d     = entry_reason;
-        match_d      = entry_match;
-        call_cross_d = entry_call_cross;
-        breach_d     = entry_breach;
+        reason_d      = entry_reason;
+        late_reason_d = entry_late_reason;
+        match_d       = entry_match;
+        breach_d      = entry_breach;
         state_d      = S_CHECK3;
       end
 
@@ -448,9 +506,8 @@ module ame_match_ctrl
           end else if (map_status_i == MAP_OK) begin
             reason_d = RSN_DUPLICATE_ID;
             state_d  = S_REJECT;
-          end else if (call_cross_q) begin
-            // Until the auction can uncross it, no book may cross in a call phase
-            reason_d = RSN_CALL_PHASE;
+          end else if (late_reason_q != RSN_NONE) begin
+            reason_d = late_reason_q;
             state_d  = S_REJECT;
           end else begin
             state_d = S_ACCEPT;
@@ -464,10 +521,10 @@ module ame_match_ctrl
         begin
           emit_o                 = 1'b1;
           emit_oc_o.kind         = OC_ACCEPTED;
-          emit_oc_o.handle_valid = free_avail_i;
-          emit_oc_o.handle       = free_head_i;
+          emit_oc_o.handle_valid = free_avail_i && end_reason == RSN_NONE;
+          emit_oc_o.handle       = emit_oc_o.handle_valid ? free_head_i : '0;
           emit_oc_o.leaves       = msg.quantity;
-          handle_valid_d         = free_avail_i;
+          handle_valid_d         = emit_oc_o.handle_valid;
           handle_d               = free_head_i;
           if (match_q && breach_q) begin
             reason_d = RSN_BAND_BREACH;
@@ -475,6 +532,9 @@ module ame_match_ctrl
           end else if (match_q) begin
             sweep_start_o = 1'b1;
             state_d       = S_SWEEP;
+          end else if (end_reason != RSN_NONE) begin
+            reason_d = end_reason;
+            state_d  = S_CANCEL_REM;
           end else if (!free_avail_i) begin
             reason_d = RSN_STORE_FULL;
             state_d  = S_CANCEL_REM;
@@ -490,7 +550,10 @@ module ame_match_ctrl
           remaining_d = sweep_remaining_i;
           filled_d    = sweep_filled_i;
           last_fill_d = sweep_last_fill_i;
-          if (sweep_rest_i) begin
+          if (sweep_rest_i && end_reason != RSN_NONE) begin
+            reason_d = end_reason;
+            state_d  = S_CANCEL_REM;
+          end else if (sweep_rest_i) begin
             state_d = S_REST_START;
           end else if (sweep_breach_i) begin
             reason_d = RSN_BAND_BREACH;
@@ -642,8 +705,8 @@ module ame_match_ctrl
     req_q          <= req_d;
     irec_q         <= irec_d;
     reason_q       <= reason_d;
+    late_reason_q  <= late_reason_d;
     match_q        <= match_d;
-    call_cross_q   <= call_cross_d;
     breach_q       <= breach_d;
     remaining_q    <= remaining_d;
     handle_valid_q <= handle_valid_d;
@@ -654,6 +717,31 @@ module ame_match_ctrl
     level_price_q  <= level_price_d;
     own_found_q    <= own_found_d;
     own_level_q    <= own_level_d;
+  end
+
+  // STP table, latched from the port-up configuration
+  if (FeatStp) begin : gen_stp
+    logic port_up;
+
+    assign port_up = state_q == S_START && session_event && event_msg.code == EV_PORT_UP &&
+        event_msg.session[7:PortW] == '0 && out_free_i;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        for (int s = 0; s < NumPorts; s++) begin
+          stp_group_q[s]  <= '0;
+          stp_action_q[s] <= STP_CANCEL_RESTING;
+        end
+      end else if (port_up) begin
+        stp_group_q[session]  <= req_q.cfg.stp_group;
+        stp_action_q[session] <= req_q.cfg.stp_action;
+      end
+    end
+  end else begin : gen_no_stp
+    for (genvar s = 0; s < NumPorts; s++) begin : gen_session
+      assign stp_group_q[s]  = '0;
+      assign stp_action_q[s] = STP_CANCEL_RESTING;
+    end
   end
 
   `AME_ASSERT(SweepOnlyInSweep, sweep_busy_i |-> state_q == S_SWEEP, clk_i, rst_ni)

@@ -19,19 +19,22 @@ BUY, SELL = 0, 1
 CLOSED, PREOPEN, CONTINUOUS, HALTED, VOLATILITY = range(5)
 
 RSN_NONE = 0
-RSN_SEQ_GAP, RSN_THROTTLED = 4, 5
+RSN_SEQ_GAP, RSN_THROTTLED, RSN_BAD_FIELD = 4, 5, 6
 RSN_NOT_SUPPORTED = 9
 RSN_INSTR_STATE, RSN_TICK, RSN_STATIC_BAND, RSN_MAX_QTY, RSN_WINDOW = 16, 17, 18, 19, 20
 RSN_DUPLICATE_ID, RSN_UNKNOWN_ORDER = 21, 22
-RSN_CALL_PHASE = 25
+RSN_POST_ONLY_CROSS, RSN_ICEBERG_PEAK, RSN_CALL_PHASE = 23, 24, 25
 RSN_RECENTER_REFUSED, RSN_BAD_COMMAND = 26, 27
-RSN_USER_CANCEL = 32
+RSN_USER_CANCEL, RSN_IOC_REMAINDER, RSN_FOK_KILL, RSN_MARKET_REMAINDER = 32, 33, 34, 35
 RSN_MAP_FULL, RSN_LEVEL_FULL, RSN_LEVEL_TOTAL, RSN_STORE_FULL = 36, 37, 38, 39
 RSN_MASS_CANCEL, RSN_DISCONNECT, RSN_SESSION_KILL = 41, 42, 43
 RSN_BAND_BREACH = 45
 
 OC_INPUT, OC_ACCEPTED, OC_REJECTED, OC_FILL, OC_CANCELLED = 0, 1, 2, 3, 4
 OC_MASS_DONE, OC_SESSION, OC_STATE, OC_LEVEL = 6, 7, 8, 11
+
+ORD_LIMIT, ORD_MARKET = 0, 1
+TIF_DAY, TIF_IOC, TIF_FOK = 0, 1, 2
 
 WINDOW = 512
 QTY_MAX = (1 << 32) - 1
@@ -95,7 +98,8 @@ def s32(value):
 
 
 class BookModel:
-    def __init__(self, store_cap=16384, map_cap=None, level_cap=4096):
+    def __init__(self, store_cap=16384, map_cap=None, level_cap=4096, feat_auction=True):
+        self.feat_auction = feat_auction
         self.store_cap = store_cap
         self.map_cap = map_cap
         self.level_cap = level_cap
@@ -167,29 +171,46 @@ class BookModel:
 
     @staticmethod
     def order_reject(msg, port, reason):
+        market = msg.msg_type == MSG_NEW_ORDER and msg.ord_type == ORD_MARKET
         return dict(kind=OC_REJECTED, reason=reason, session=port, instrument=msg.instrument & 63,
-                    side=msg.side, clordid=msg.clordid, handle_valid=0, price=s32(msg.price),
-                    quantity=msg.quantity)
+                    side=msg.side, clordid=msg.clordid, handle_valid=0,
+                    price=0 if market else s32(msg.price), quantity=msg.quantity)
+
+    def crosses(self, msg, price):
+        """Whether the best opposite level crosses the order's limit."""
+        best = self.best(msg.instrument, SELL if msg.side == BUY else BUY)
+        if best is None:
+            return False
+        if msg.ord_type == ORD_MARKET:
+            return True
+        return best <= price if msg.side == BUY else best >= price
 
     def entry_reason(self, msg, port):
         rec = self.instruments[msg.instrument]
         price = s32(msg.price)
-        if rec.state not in (CONTINUOUS, PREOPEN) or self.halt:
+        market = msg.ord_type == ORD_MARKET
+        takes = (CONTINUOUS, PREOPEN, VOLATILITY) if self.feat_auction else (CONTINUOUS, PREOPEN)
+        if rec.state not in takes or self.halt:
             return RSN_INSTR_STATE
-        if price & ((1 << rec.tick_shift) - 1):
+        if not market and price & ((1 << rec.tick_shift) - 1):
             return RSN_TICK
-        if rec.static_band and abs(price - rec.ref_price) > rec.static_band:
+        if not market and rec.static_band and abs(price - rec.ref_price) > rec.static_band:
             return RSN_STATIC_BAND
         if rec.max_qty and msg.quantity > rec.max_qty:
             return RSN_MAX_QTY
-        if not rec.base <= price <= rec.base + WINDOW - 1:
+        if not market and not rec.base <= price <= rec.base + WINDOW - 1:
             return RSN_WINDOW
+        if msg.orig and msg.quantity > msg.orig << rec.iceberg_shift:
+            return RSN_ICEBERG_PEAK
         if (port, msg.clordid) in self.map:
             return RSN_DUPLICATE_ID
+        cross = self.crosses(msg, price)
         if rec.state != CONTINUOUS:
-            best = self.best(msg.instrument, SELL if msg.side == BUY else BUY)
-            if best is not None and (best <= price if msg.side == BUY else best >= price):
+            limit_day = not market and msg.tif == TIF_DAY
+            if not limit_day or (not self.feat_auction and cross):
                 return RSN_CALL_PHASE
+        elif msg.post_only and cross:
+            return RSN_POST_ONLY_CROSS
         return RSN_NONE
 
     def new_order(self, msg, port, out):
@@ -198,11 +219,20 @@ class BookModel:
             out.append(self.order_reject(msg, port, reason))
             return
         rec = self.instruments[msg.instrument]
+        market = msg.ord_type == ORD_MARKET
         price = s32(msg.price)
-        handle = self.free_head()
+        if msg.tif == TIF_FOK:
+            end_reason = RSN_FOK_KILL
+        elif market:
+            end_reason = RSN_MARKET_REMAINDER
+        elif msg.tif == TIF_IOC:
+            end_reason = RSN_IOC_REMAINDER
+        else:
+            end_reason = RSN_NONE
+        handle = self.free_head() if end_reason == RSN_NONE else None
         base = dict(session=port, instrument=msg.instrument, side=msg.side, clordid=msg.clordid,
                     handle_valid=int(handle is not None),
-                    handle=handle if handle is not None else 0, price=price)
+                    handle=handle if handle is not None else 0, price=0 if market else price)
         out.append(dict(base, kind=OC_ACCEPTED, quantity=msg.quantity))
         remaining = msg.quantity
         reference = rec.last_price
@@ -210,10 +240,27 @@ class BookModel:
         breach = False
         other = SELL if msg.side == BUY else BUY
 
-        # Match while the best opposite level crosses
-        while rec.state == CONTINUOUS and remaining:
+        # An FOK executes only when the levels in band that it crosses hold its quantity
+        if msg.tif == TIF_FOK and rec.state == CONTINUOUS:
+            available = 0
+            for best in sorted(self.prices.get((msg.instrument, other), ()),
+                               reverse=other == BUY):
+                if not market and (best > price if msg.side == BUY else best < price):
+                    break
+                if rec.dynamic_band and abs(best - reference) > rec.dynamic_band:
+                    break
+                available += self.levels[(msg.instrument, other, best)].total
+            if available < msg.quantity:
+                out.append(dict(base, kind=OC_CANCELLED, reason=RSN_FOK_KILL,
+                                quantity=msg.quantity, leaves=0, md_valid=0, md_side=0,
+                                md_price=0, md_qty=0))
+                return
+
+        # Match while the best opposite level crosses, never for a post-only order
+        while rec.state == CONTINUOUS and remaining and not msg.post_only:
             best = self.best(msg.instrument, other)
-            if best is None or (best > price if msg.side == BUY else best < price):
+            if best is None or (not market
+                                and (best > price if msg.side == BUY else best < price)):
                 break
             if rec.dynamic_band and abs(best - reference) > rec.dynamic_band:
                 breach = True
@@ -240,14 +287,16 @@ class BookModel:
             key = (msg.instrument, msg.side, price)
             if breach:
                 reason = RSN_BAND_BREACH
+            elif end_reason != RSN_NONE:
+                reason = end_reason
             elif handle is None:
                 reason = RSN_STORE_FULL
             elif self.map_cap is not None and len(self.map) >= self.map_cap:
                 reason = RSN_MAP_FULL
-            elif key in self.levels and self.levels[key].total + remaining > QTY_MAX:
-                reason = RSN_LEVEL_TOTAL
             elif key not in self.levels and len(self.levels) >= self.level_cap:
                 reason = RSN_LEVEL_FULL
+            elif key in self.levels and self.levels[key].total + remaining > QTY_MAX:
+                reason = RSN_LEVEL_TOTAL
             else:
                 reason = RSN_NONE
             if reason != RSN_NONE:

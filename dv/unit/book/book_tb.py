@@ -10,8 +10,8 @@ from book_model import (
     CMD_SET_BANDS, CMD_SET_LIMITS, CMD_SET_REF_PRICE, CMD_SET_TICK, CMD_UNKILL_SESSION,
     EV_JOURNAL_STALL, EV_PORT_DEAD, EV_PORT_DOWN, EV_PORT_UP, EV_SLOW_CONSUMER, EV_TICK,
     MSG_REPLACE, OC_FILL, RSN_DISCONNECT, RSN_SESSION_KILL,
-    RSN_THROTTLED, RSN_SEQ_GAP, RSN_NOT_SUPPORTED, SELL, STATE_CLOSE, STATE_HALT, STATE_OPEN,
-    STATE_PREOPEN, STATE_RESUME,
+    RSN_THROTTLED, RSN_SEQ_GAP, RSN_BAD_FIELD, SELL, STATE_CLOSE, STATE_HALT, STATE_OPEN,
+    STATE_PREOPEN, STATE_RESUME, ORD_MARKET, TIF_FOK, TIF_IOC,
 )
 
 
@@ -131,7 +131,7 @@ async def test_states_and_rejects(dut):
         e(CMD_INSTR_STATE, instrument=9, arg=STATE_CLOSE),
         e(CMD_INSTR_STATE, instrument=9, arg=STATE_PREOPEN),
         s.new(0, 9, BUY, 100, 5),
-        s.new(1, 9, SELL, 95, 3),                               # would cross in preopen
+        s.new(1, 9, SELL, 101, 3),
         e(CMD_INSTR_STATE, instrument=9, arg=STATE_HALT),
         s.new(0, 9, BUY, 100, 5),
         e(CMD_INSTR_STATE, instrument=9, arg=STATE_RESUME),     # back to preopen
@@ -159,7 +159,7 @@ async def test_states_and_rejects(dut):
         s.new(1, 9, SELL, 400, 1, clordid=77),                  # same id, other session
         s.new(0, 9, BUY, 200, 5, verdict=RSN_THROTTLED),
         s.cancel(0, 77, verdict=RSN_SEQ_GAP),
-        s.new(0, 9, BUY, 200, 5, verdict=RSN_NOT_SUPPORTED, ord_type=1),
+        s.new(0, 9, BUY, 200, 5, verdict=RSN_BAD_FIELD, ord_type=1, post_only=1),
         e(EV_TICK),
         e(EV_JOURNAL_STALL),
         s.new(0, 9, BUY, 100, 1),                               # global halt
@@ -269,6 +269,90 @@ async def test_resource_full(dut):
                    s.new(6, 9, BUY, 20, 1)])
     env.assert_clean()
     dut._log.info("resting orders %d, levels %d", len(caps.orders), len(caps.levels))
+
+
+@cocotb.test()
+async def test_order_types(dut):
+    env = await setup(dut, "types", instruments=(14, 15))
+    s = env.stream
+    e = s.event
+    market = dict(ord_type=ORD_MARKET)
+    await env.run([
+        # Market orders on an empty side, then through three levels
+        s.new(0, 14, BUY, 0, 5, **market),
+        s.new(1, 14, SELL, 300, 2),
+        s.new(1, 14, SELL, 301, 2),
+        s.new(2, 14, SELL, 305, 2),
+        s.new(0, 14, BUY, 12345, 5, **market),
+        s.new(0, 14, BUY, 7, 4, tif=TIF_IOC, **market),
+        # IOC: partial, none crossing, whole
+        s.new(3, 14, BUY, 310, 1),
+        s.new(4, 14, SELL, 300, 3, tif=TIF_IOC),
+        s.new(4, 14, SELL, 320, 3, tif=TIF_IOC),
+        s.new(1, 14, SELL, 330, 6),
+        s.new(4, 14, BUY, 330, 2, tif=TIF_IOC),
+        # FOK: no cross, enough on one level, enough over two levels
+        s.new(5, 14, BUY, 320, 2, tif=TIF_FOK),
+        s.new(5, 14, BUY, 330, 2, tif=TIF_FOK),
+        s.new(1, 14, SELL, 331, 3),
+        s.new(5, 14, BUY, 331, 5, tif=TIF_FOK),
+        s.new(5, 14, SELL, 0, 5, tif=TIF_FOK, **market),
+        # Post-only: crosses, rests, rests at the touch on the other side
+        s.new(1, 14, SELL, 290, 4),
+        s.new(6, 14, BUY, 290, 3, post_only=1),
+        s.new(6, 14, BUY, 289, 3, post_only=1),
+        s.new(6, 14, SELL, 289, 3, post_only=1),
+        s.new(6, 14, SELL, 291, 3, post_only=1),
+        # Price checks are skipped for a market order
+        e(CMD_SET_TICK, instrument=14, arg=2),
+        e(CMD_SET_REF_PRICE, instrument=14, arg=290),
+        e(CMD_SET_BANDS, instrument=14, arg=20),
+        s.new(7, 14, BUY, 3, 1, **market),
+        s.new(7, 14, BUY, 291, 1),
+        s.new(7, 14, BUY, 320, 1),
+        s.new(7, 14, BUY, 600, 1),
+        s.new(7, 14, SELL, -77, 1, **market),
+        e(CMD_SET_LIMITS, instrument=14, arg=(2 << 32) | 40),
+        s.new(7, 14, BUY, 0, 41, **market),
+        s.new(7, 14, BUY, 280, 1, clordid=9000),
+        # Iceberg peak against display << shift, and its place among the checks
+        s.new(7, 14, BUY, 200, 13, orig=3),
+        s.new(7, 14, BUY, 201, 13, orig=3),
+        s.new(7, 14, BUY, 200, 41, orig=3),
+        s.new(7, 14, BUY, 200, 13, orig=3, clordid=9000),
+        s.new(7, 14, BUY, 200, 12, orig=3, clordid=9000),
+        e(CMD_SET_LIMITS, instrument=14, arg=31 << 32),
+        s.new(7, 14, BUY, 200, 0xFFFFFFFF, orig=1),
+        s.new(7, 14, BUY, 200, 0xFFFFFFFF, orig=2, clordid=9000),
+    ])
+    # Call phase: only limit day orders, and those may cross with the auction
+    await env.run([
+        e(CMD_INSTR_STATE, instrument=15, arg=STATE_PREOPEN),
+        s.new(0, 15, BUY, 100, 5),
+        s.new(1, 15, SELL, 100, 5, tif=TIF_IOC),
+        s.new(1, 15, SELL, 100, 5, tif=TIF_FOK),
+        s.new(1, 15, SELL, 0, 5, **market),
+        s.new(1, 15, SELL, 98, 5),
+        s.new(1, 15, SELL, 97, 5, post_only=1),
+        s.new(0, 15, BUY, 100, 5, clordid=s.clordid - 5),
+    ])
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_fok_pass(dut):
+    env = await setup(dut, "fok", instruments=(16,))
+    s = env.stream
+    await env.run([
+        s.new(1, 16, SELL, 300, 2),
+        s.new(2, 16, SELL, 301, 2),
+        s.new(3, 16, SELL, 305, 2),
+        # Short over the crossing levels: killed, and the book is unchanged
+        s.new(0, 16, BUY, 301, 5, tif=TIF_FOK),
+        s.new(0, 16, BUY, 0, 7, tif=TIF_FOK, ord_type=ORD_MARKET),
+        s.new(0, 16, BUY, 305, 6, tif=TIF_FOK),
+    ])
+    env.assert_clean()
 
 
 @cocotb.test()
