@@ -186,6 +186,14 @@ module ame_match
   lx_req_t sweep_lx_req;
 
   // Unlink engine
+  logic unlink_replace, unlink_go, unlink_keep, unlink_drop, unlink_hold, unlink_missing;
+  price_t unlink_price;
+  handle_t unlink_order;
+  qty_t unlink_open;
+  level_key_t unlink_key;
+  logic rest_keep;
+  logic ctrl_store_push;
+  store_req_t ctrl_store_req;
   logic unlink_cancel, unlink_mass, unlink_busy, unlink_done, unlink_unknown, unlink_session;
   session_t unlink_session_id;
   reason_e  unlink_reason;
@@ -336,6 +344,9 @@ module ame_match
       .map_capture_o        (ctrl_map_capture),
       .map_req_o            (ctrl_map_req),
       .store_idle_i         (store_idle),
+      .store_ready_i        (store_ready),
+      .store_push_o         (ctrl_store_push),
+      .store_req_o          (ctrl_store_req),
       .lx_ready_i           (lx_ready),
       .lx_idle_i            (lx_idle),
       .lx_got_i             (lx_got[OwnSlot]),
@@ -360,6 +371,16 @@ module ame_match
       .sweep_filled_i       (sweep_filled),
       .sweep_last_fill_i    (sweep_last_fill),
       .unlink_cancel_o      (unlink_cancel),
+      .unlink_replace_o     (unlink_replace),
+      .unlink_go_o          (unlink_go),
+      .unlink_keep_o        (unlink_keep),
+      .unlink_drop_o        (unlink_drop),
+      .unlink_price_o       (unlink_price),
+      .unlink_hold_i        (unlink_hold),
+      .unlink_missing_i     (unlink_missing),
+      .unlink_order_i       (unlink_order),
+      .unlink_open_i        (unlink_open),
+      .unlink_key_i         (unlink_key),
       .unlink_mass_o        (unlink_mass),
       .unlink_session_o     (unlink_session_id),
       .unlink_reason_o      (unlink_reason),
@@ -368,6 +389,7 @@ module ame_match
       .unlink_unknown_i     (unlink_unknown),
       .unlink_session_done_i(unlink_session),
       .rest_start_o         (rest_start),
+      .rest_keep_o          (rest_keep),
       .rest_busy_i          (rest_busy),
       .rest_done_i          (rest_done),
       .rest_cancel_i        (rest_cancel),
@@ -449,6 +471,16 @@ module ame_match
       .clk_i,
       .rst_ni,
       .cancel_i       (unlink_cancel),
+      .replace_i      (unlink_replace),
+      .replace_go_i   (unlink_go),
+      .replace_keep_i (unlink_keep),
+      .replace_drop_i (unlink_drop),
+      .replace_price_i(unlink_price),
+      .hold_o         (unlink_hold),
+      .missing_o      (unlink_missing),
+      .order_o        (unlink_order),
+      .open_qty_o     (unlink_open),
+      .order_key_o    (unlink_key),
       .mass_i         (unlink_mass),
       .mass_session_i (unlink_session_id),
       .mass_reason_i  (unlink_reason),
@@ -487,6 +519,7 @@ module ame_match
       .clk_i,
       .rst_ni,
       .start_i      (rest_start),
+      .keep_handle_i(rest_keep),
       .order_key_i  (order_key),
       .own_key_i    (own_key),
       .handle_i     (handle),
@@ -524,10 +557,10 @@ module ame_match
   assign map_capture = ctrl_map_capture || rest_map_capture;
   assign map_push_req = sweep_map_push ? sweep_map_req : unlink_map_push ? unlink_map_req :
       rest_map_push ? rest_map_req : ctrl_map_req;
-  assign store_push = sweep_store_push || unlink_store_push || rest_store_push;
+  assign store_push = sweep_store_push || unlink_store_push || rest_store_push || ctrl_store_push;
   assign store_capture = sweep_store_capture | {1'b0, unlink_store_capture};
   assign store_push_req = sweep_store_push ? sweep_store_req : unlink_store_push ?
-      unlink_store_req : rest_store_req;
+      unlink_store_req : rest_store_push ? rest_store_req : ctrl_store_req;
   assign lx_push = ctrl_lx_push || sweep_lx_push || unlink_lx_push || rest_lx_push;
   assign lx_capture = ctrl_lx_capture | {1'b0, unlink_lx_capture} | {1'b0, rest_lx_capture};
   assign lx_push_req = sweep_lx_push ? sweep_lx_req : unlink_lx_push ? unlink_lx_req :
@@ -569,7 +602,8 @@ module ame_match
   `AME_ASSERT(OneEmitter, $onehot0({ctrl_emit, sweep_emit, unlink_emit, rest_emit}), clk_i, rst_ni)
   `AME_ASSERT(OneMapPusher, $onehot0({ctrl_map_push, sweep_map_push, unlink_map_push, rest_map_push
                                        }), clk_i, rst_ni)
-  `AME_ASSERT(OneStorePusher, $onehot0({sweep_store_push, unlink_store_push, rest_store_push}),
+  `AME_ASSERT(OneStorePusher, $onehot0({sweep_store_push, unlink_store_push, rest_store_push,
+                                         ctrl_store_push}),
               clk_i, rst_ni)
   `AME_ASSERT(OneLxPusher, $onehot0({ctrl_lx_push, sweep_lx_push, unlink_lx_push, rest_lx_push}),
               clk_i, rst_ni)

@@ -53,6 +53,9 @@ module ame_match_ctrl
     output logic              map_capture_o,
     output map_req_t          map_req_o,
     input  logic              store_idle_i,
+    input  logic              store_ready_i,
+    output logic              store_push_o,
+    output store_req_t        store_req_o,
     input  logic              lx_ready_i,
     input  logic              lx_idle_i,
     input  logic              lx_got_i,
@@ -80,6 +83,16 @@ module ame_match_ctrl
     input  logic     sweep_filled_i,
     input  price_t   sweep_last_fill_i,
     output logic     unlink_cancel_o,
+    output logic     unlink_replace_o,
+    output logic     unlink_go_o,
+    output logic     unlink_keep_o,
+    output logic     unlink_drop_o,
+    output price_t   unlink_price_o,
+    input  logic     unlink_hold_i,
+    input  logic     unlink_missing_i,
+    input  handle_t  unlink_order_i,
+    input  qty_t     unlink_open_i,
+    input  level_key_t unlink_key_i,
     output logic     unlink_mass_o,
     output session_t unlink_session_o,
     output reason_e  unlink_reason_o,
@@ -88,6 +101,7 @@ module ame_match_ctrl
     input  logic     unlink_unknown_i,
     input  logic     unlink_session_done_i,
     output logic     rest_start_o,
+    output logic     rest_keep_o,
     input  logic     rest_busy_i,
     input  logic     rest_done_i,
     input  logic     rest_cancel_i,
@@ -137,7 +151,20 @@ module ame_match_ctrl
     S_CMD_WAIT,
     S_CMD_RECENTER,
     S_CMD_RECENTER_WAIT,
-    S_CMD_COMMIT
+    S_CMD_COMMIT,
+    S_R_CHECK1,
+    S_R_CHECK2,
+    S_R_WAIT,
+    S_R_DUP,
+    S_R_GO,
+    S_R_MAP,
+    S_R_MAP_INSERT,
+    S_R_KEEP,
+    S_R_UNLINK,
+    S_R_FIND,
+    S_R_FOUND,
+    S_R_RUN,
+    S_R_FREE
   } state_e;
 
   // Capture slots: own level and rest on 0, the best opposite level on 1
@@ -190,6 +217,8 @@ module ame_match_ctrl
   logic       is_market;
   logic       is_ioc;
   logic       is_fok;
+  logic       is_replace;
+  map_key_t   orig_key;
   reason_e    end_reason;
   logic       entry_step;
   reason_e    entry_reason;
@@ -208,7 +237,7 @@ module ame_match_ctrl
       .halt_i       (tc_halt_i),
       .price_i      (msg.price),
       .quantity_i   (msg.quantity),
-      .display_i    (msg.orig_or_display),
+      .display_i    (is_replace ? '0 : msg.orig_or_display),
       .is_buy_i     (is_buy),
       .market_i     (is_market),
       .day_i        (msg.tif == TIF_DAY),
@@ -234,6 +263,9 @@ module ame_match_ctrl
   assign is_market = msg.msg_type == MSG_NEW_ORDER && msg.ord_type == ORD_MARKET;
   assign is_ioc = msg.tif == TIF_IOC;
   assign is_fok = msg.tif == TIF_FOK;
+  assign is_replace = !req_q.item.is_event && msg.msg_type == MSG_REPLACE;
+  assign orig_key = '{session: session, clordid: msg.orig_or_display};
+  assign rest_keep_o = is_replace;
   assign order_key = '{session: session, clordid: msg.clordid};
   assign own_key = '{instrument: instr, side: msg.side, slot: price_slot(msg.price)};
   assign session_event = req_q.item.is_event && (event_msg.code inside {EV_PORT_UP, EV_PORT_DOWN,
@@ -263,6 +295,9 @@ module ame_match_ctrl
   assign dynamic_on_o = irec_q.dynamic_band != '0;
   assign level_o = level_q;
   assign level_price_o = level_price_q;
+
+  // Price of the replaced order, for the update of the level it leaves
+  assign unlink_price_o = level_price(irec_q.base, unlink_key_i.slot);
 
   // A market order sweeps with the widest limit and reports price 0
   always_comb begin
@@ -357,6 +392,12 @@ module ame_match_ctrl
 
     sweep_start_o    = 1'b0;
     unlink_cancel_o  = 1'b0;
+    unlink_replace_o = 1'b0;
+    unlink_go_o      = 1'b0;
+    unlink_keep_o    = 1'b0;
+    unlink_drop_o    = 1'b0;
+    store_push_o     = 1'b0;
+    store_req_o      = '0;
     unlink_mass_o    = 1'b0;
     unlink_session_o = session;
     unlink_reason_o  = req_q.item.is_event ? req_q.cancel_reason : RSN_MASS_CANCEL;
@@ -433,6 +474,16 @@ module ame_match_ctrl
               };
               unlink_cancel_o = 1'b1;
               state_d = S_UNLINK;
+            end
+          end else if (msg.msg_type == MSG_REPLACE) begin
+            if (out_free_i && map_ready_i && lx_idle_i) begin
+              emit_o           = 1'b1;
+              map_push_o       = 1'b1;
+              map_capture_o    = 1'b1;
+              map_req_o        = '{op: MAP_LOOKUP, key: orig_key, handle: '0};
+              unlink_replace_o = 1'b1;
+              level_price_d    = level_price(tc_read_rec_i.base, tob_slot_i);
+              state_d          = S_R_CHECK1;
             end
           end else if (msg.msg_type == MSG_MASS_CANCEL) begin
             emit_o        = out_free_i;
@@ -559,7 +610,7 @@ module ame_match_ctrl
             reason_d = RSN_BAND_BREACH;
             state_d  = S_CANCEL_REM;
           end else begin
-            state_d = S_KICK;
+            state_d = is_replace ? S_R_FREE : S_KICK;
           end
         end
       end
@@ -594,7 +645,9 @@ module ame_match_ctrl
         emit_oc_o.quantity = remaining_q;
         emit_oc_o.leaves   = '0;
         emit_oc_o.last     = 1'b1;
-        state_d            = out_free_i ? S_KICK : S_CANCEL_REM;
+        if (out_free_i) begin
+          state_d = is_replace ? S_R_FREE : S_KICK;
+        end
       end
 
       S_UNLINK: begin
@@ -667,12 +720,154 @@ module ame_match_ctrl
         state_d              = out_free_i ? S_KICK : S_CMD_COMMIT;
       end
 
+      // Cancel-replace checks, while the unlink engine reads the order and its level
+      S_R_CHECK1: begin
+        entry_step = 1'b1;
+        state_d    = S_R_CHECK2;
+      end
+
+      S_R_CHECK2: begin
+        reason_d = entry_reason;
+        match_d  = entry_match;
+        breach_d = entry_breach;
+        state_d  = S_R_WAIT;
+      end
+
+      S_R_WAIT: begin
+        if (unlink_hold_i) begin
+          if (unlink_missing_i) begin
+            unlink_drop_o = 1'b1;
+            reason_d      = reason_q == RSN_INSTR_STATE ? RSN_INSTR_STATE : RSN_UNKNOWN_ORDER;
+            state_d       = S_REJECT;
+          end else if (reason_q == RSN_INSTR_STATE) begin
+            unlink_drop_o = 1'b1;
+            state_d       = S_REJECT;
+          end else if (unlink_key_i.instrument != instr || unlink_key_i.side != msg.side) begin
+            unlink_drop_o = 1'b1;
+            reason_d      = RSN_BAD_FIELD;
+            state_d       = S_REJECT;
+          end else if (reason_q != RSN_NONE) begin
+            unlink_drop_o = 1'b1;
+            state_d       = S_REJECT;
+          end else if (msg.clordid == msg.orig_or_display) begin
+            state_d = S_R_GO;
+          end else if (map_ready_i) begin
+            map_push_o    = 1'b1;
+            map_capture_o = 1'b1;
+            map_req_o     = '{op: MAP_LOOKUP, key: order_key, handle: '0};
+            state_d       = S_R_DUP;
+          end
+        end
+      end
+
+      S_R_DUP: begin
+        if (map_got_i) begin
+          if (map_status_i == MAP_OK) begin
+            unlink_drop_o = 1'b1;
+            reason_d      = RSN_DUPLICATE_ID;
+            state_d       = S_REJECT;
+          end else begin
+            state_d = S_R_GO;
+          end
+        end
+      end
+
+      // Same price and less quantity keeps the place, anything else runs again
+      S_R_GO: begin
+        unlink_go_o    = 1'b1;
+        unlink_keep_o  = unlink_key_i.slot == own_key.slot && msg.quantity < unlink_open_i;
+        handle_valid_d = 1'b1;
+        handle_d       = unlink_order_i;
+        if (unlink_keep_o) begin
+          state_d = msg.clordid == msg.orig_or_display ? S_R_KEEP : S_R_MAP;
+        end else begin
+          state_d = S_R_UNLINK;
+        end
+      end
+
+      S_R_MAP: begin
+        if (map_ready_i) begin
+          map_push_o = 1'b1;
+          map_req_o  = '{op: MAP_DELETE_KEY, key: orig_key, handle: '0};
+          state_d    = S_R_MAP_INSERT;
+        end
+      end
+
+      S_R_MAP_INSERT: begin
+        if (map_ready_i) begin
+          map_push_o = 1'b1;
+          map_req_o  = '{op: MAP_INSERT, key: order_key, handle: handle_q};
+          state_d    = S_R_KEEP;
+        end
+      end
+
+      S_R_KEEP: begin
+        if (!unlink_busy_i) begin
+          state_d = S_KICK;
+        end
+      end
+
+      // The rest engine puts the new ID in the map if the order rests
+      S_R_UNLINK: begin
+        if (!unlink_busy_i && map_ready_i) begin
+          map_push_o = 1'b1;
+          map_req_o  = '{op: MAP_DELETE_KEY, key: orig_key, handle: '0};
+          state_d    = S_R_FIND;
+        end
+      end
+
+      // The order may have been the last one of its level, so its own level is looked up now
+      S_R_FIND: begin
+        if (lx_ready_i) begin
+          lx_push_o    = 1'b1;
+          lx_capture_o = 2'(1 << OwnSlot);
+          lx_req_o.op  = LX_FIND;
+          lx_req_o.key = own_key;
+          state_d      = S_R_FOUND;
+        end
+      end
+
+      S_R_FOUND: begin
+        if (lx_got_i) begin
+          own_found_d = lx_ok_i;
+          own_level_d = lx_level_i;
+          state_d     = S_R_RUN;
+        end
+      end
+
+      S_R_RUN: begin
+        if (store_idle_i && map_ready_i && lx_ready_i && (top_read_q || !match_q)) begin
+          if (match_q && breach_q) begin
+            reason_d = RSN_BAND_BREACH;
+            state_d  = S_CANCEL_REM;
+          end else if (match_q) begin
+            sweep_start_o = 1'b1;
+            state_d       = S_SWEEP;
+          end else begin
+            rest_start_o = 1'b1;
+            state_d      = S_REST;
+          end
+        end
+      end
+
+      // A replaced order that does not rest gives its handle back
+      S_R_FREE: begin
+        if (store_ready_i) begin
+          store_push_o        = 1'b1;
+          store_req_o.op      = STORE_FREE;
+          store_req_o.handle  = handle_q;
+          store_req_o.session = session;
+          state_d             = S_KICK;
+        end
+      end
+
       default: state_d = S_IDLE;
     endcase
 
     // Best opposite level: its read goes out while the entry checks run
-    if (state_q inside {S_CHECK1, S_CHECK2, S_CHECK3, S_CHECK4} && tob_valid_q && !top_read_q &&
-        lx_ready_i) begin
+    // A replace reads it only once the unlink engine has let go of the level channel
+    if ((state_q inside {S_CHECK1, S_CHECK2, S_CHECK3, S_CHECK4, S_R_FOUND} ||
+        (state_q == S_R_RUN && match_q)) && tob_valid_q && !top_read_q && lx_ready_i) begin
       lx_push_o      = 1'b1;
       lx_capture_o   = 2'(1 << TopSlot);
       lx_req_o       = '0;
@@ -745,7 +940,9 @@ module ame_match_ctrl
   end
 
   `AME_ASSERT(SweepOnlyInSweep, sweep_busy_i |-> state_q == S_SWEEP, clk_i, rst_ni)
-  `AME_ASSERT(UnlinkOnlyInUnlink, unlink_busy_i |-> state_q == S_UNLINK, clk_i, rst_ni)
+  `AME_ASSERT(UnlinkOnlyInUnlink, unlink_busy_i |-> state_q inside {S_UNLINK, S_R_CHECK1,
+              S_R_CHECK2, S_R_WAIT, S_R_DUP, S_R_GO, S_R_MAP, S_R_MAP_INSERT, S_R_KEEP, S_R_UNLINK,
+              S_REJECT}, clk_i, rst_ni)
   `AME_ASSERT(RestOnlyInRest, rest_busy_i |-> state_q == S_REST, clk_i, rst_ni)
   `AME_ASSERT(SweepStartsOnTopRead, sweep_start_o |-> top_read_q, clk_i, rst_ni)
 

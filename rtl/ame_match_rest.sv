@@ -14,6 +14,7 @@ module ame_match_rest
     input logic rst_ni,
 
     input  logic       start_i,
+    input  logic       keep_handle_i,
     input  map_key_t   order_key_i,
     input  level_key_t own_key_i,
     input  handle_t    handle_i,
@@ -152,7 +153,8 @@ module ame_match_rest
               lx_req_o.rec.total_qty   = own_total[31:0];
               lx_req_o.rec.display_qty = own_display_d;
             end
-            store_push_o        = 1'b1;
+            // A replaced order already holds its handle
+            store_push_o        = !keep_handle_i;
             store_req_o.op      = STORE_ALLOC;
             store_req_o.session = order_key_i.session;
             map_push_o          = 1'b1;

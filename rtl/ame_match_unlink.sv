@@ -1,9 +1,12 @@
-// Cancel and mass cancel: takes resting orders out of their levels and reports each one.
+// Cancel, mass cancel and the book side of a cancel-replace: takes resting orders out of their
+// levels and reports each one.
 //
 // A cancel starts from the handle its map delete returns, a mass cancel walks the session's
 // ownership bits in handle order. Either way we read the order and its level, unlink the order,
 // write the level back or remove it, and free the handle. A middle order needs both neighbour
-// links rewritten before the handle is freed.
+// links rewritten before the handle is freed. A replace starts from a map lookup and holds once
+// the order and its level are read, so that the request control can check it. It then either
+// shrinks the order in place or unlinks it and keeps the handle, and reports the replace.
 
 `include "ame_assert.svh"
 
@@ -14,6 +17,16 @@ module ame_match_unlink
     input logic rst_ni,
 
     input  logic       cancel_i,
+    input  logic       replace_i,
+    input  logic       replace_go_i,
+    input  logic       replace_keep_i,
+    input  logic       replace_drop_i,
+    input  price_t     replace_price_i,
+    output logic       hold_o,
+    output logic       missing_o,
+    output handle_t    order_o,
+    output qty_t       open_qty_o,
+    output level_key_t order_key_o,
     input  logic       mass_i,
     input  session_t   mass_session_i,
     input  reason_e    mass_reason_i,
@@ -69,11 +82,17 @@ module ame_match_unlink
     UL_UNLINK_C,
     UL_MASS_FIND,
     UL_MASS_WAIT,
-    UL_MASS_DONE
+    UL_MASS_DONE,
+    UL_HOLD,
+    UL_REDUCE,
+    UL_REDUCE_EMIT
   } unlink_state_e;
 
   unlink_state_e state_q, state_d;
   logic mass_q, mass_d;
+  logic replace_q, replace_d;
+  logic missing_q, missing_d;
+  qty_t reduce_q, reduce_d;
   session_t mass_session_q, mass_session_d;
   reason_e mass_reason_q, mass_reason_d;
   handle_t mass_bound_q, mass_bound_d;
@@ -88,6 +107,25 @@ module ame_match_unlink
 
   unlink_state_e unlink_next;
   instr_t        instr;
+  outcome_t      replaced_oc;
+
+  // Replaced report, with the update of the level the order leaves or shrinks
+  always_comb begin
+    replaced_oc              = '0;
+    replaced_oc.kind         = OC_REPLACED;
+    replaced_oc.session      = order_rsp_q.body.session;
+    replaced_oc.instrument   = level_rec_q.key.instrument;
+    replaced_oc.side         = level_rec_q.key.side;
+    replaced_oc.clordid      = msg_i.clordid;
+    replaced_oc.handle_valid = 1'b1;
+    replaced_oc.handle       = order_q;
+    replaced_oc.price        = msg_i.price;
+    replaced_oc.quantity     = msg_i.quantity;
+    replaced_oc.leaves       = msg_i.quantity;
+    replaced_oc.md_valid     = 1'b1;
+    replaced_oc.md_side      = level_rec_q.key.side;
+    replaced_oc.md_price     = level_price_q;
+  end
 
   // Price of a slot in a window, without a carry chain behind the subtract
   function automatic price_t level_price(price_t base, slot_t slot);
@@ -99,7 +137,12 @@ module ame_match_unlink
     return price_t'({upper, slot});
   endfunction
 
-  assign busy_o = state_q != UL_IDLE;
+  assign busy_o      = state_q != UL_IDLE;
+  assign hold_o      = state_q == UL_HOLD;
+  assign missing_o   = missing_q;
+  assign order_o     = order_q;
+  assign open_qty_o  = order_rsp_q.body.display_qty;
+  assign order_key_o = level_rec_q.key;
   assign instr  = instr_t'(msg_i.instrument);
 
   // After an unlink, a mass cancel moves on unless the last handle was just done
@@ -116,6 +159,9 @@ module ame_match_unlink
   always_comb begin
     state_d         = state_q;
     mass_d          = mass_q;
+    replace_d       = replace_q;
+    missing_d       = missing_q;
+    reduce_d        = reduce_q;
     mass_session_d  = mass_session_q;
     mass_reason_d   = mass_reason_q;
     mass_bound_d    = mass_bound_q;
@@ -147,11 +193,13 @@ module ame_match_unlink
     unique case (state_q)
       UL_IDLE: begin
         mass_d         = mass_i;
+        replace_d      = replace_i;
+        missing_d      = 1'b0;
         mass_session_d = mass_session_i;
         mass_reason_d  = mass_reason_i;
         mass_bound_d   = '0;
         mass_count_d   = '0;
-        if (cancel_i) begin
+        if (cancel_i || replace_i) begin
           state_d = UL_KEY;
         end else if (mass_i) begin
           state_d = UL_MASS_FIND;
@@ -161,7 +209,10 @@ module ame_match_unlink
       // Cancel by client order id, whose map delete is already on its way
       UL_KEY: begin
         if (map_got_i) begin
-          if (map_rsp_i.status != MAP_OK) begin
+          if (map_rsp_i.status != MAP_OK && replace_q) begin
+            missing_d = 1'b1;
+            state_d   = UL_HOLD;
+          end else if (map_rsp_i.status != MAP_OK) begin
             done_o         = 1'b1;
             done_unknown_o = 1'b1;
             state_d        = UL_IDLE;
@@ -194,7 +245,7 @@ module ame_match_unlink
           level_rec_d     = lx_rec_i;
           tc_read_valid_o = 1'b1;
           tc_read_instr_o = lx_rec_i.key.instrument;
-          state_d         = UL_UNLINK;
+          state_d         = replace_q ? UL_HOLD : UL_UNLINK;
           if (mass_q && !is_event_i && ((msg_i.mc_instr_filter &&
               lx_rec_i.key.instrument != instr) || (msg_i.mc_side_filter &&
               lx_rec_i.key.side != msg_i.side))) begin
@@ -204,8 +255,48 @@ module ame_match_unlink
         end
       end
 
+      // The control checks the replace against the order while we wait here
+      UL_HOLD: begin
+        reduce_d = order_rsp_q.body.display_qty - msg_i.quantity;
+        if (replace_drop_i) begin
+          done_o  = 1'b1;
+          state_d = UL_IDLE;
+        end else if (replace_go_i) begin
+          state_d = replace_keep_i ? UL_REDUCE : UL_UNLINK;
+        end
+      end
+
+      UL_REDUCE: begin
+        level_rec_d.display_qty = level_rec_q.display_qty - reduce_q;
+        level_rec_d.total_qty   = level_rec_q.total_qty - reduce_q;
+        level_price_d           = replace_price_i;
+        state_d                 = UL_REDUCE_EMIT;
+      end
+
+      UL_REDUCE_EMIT: begin
+        emit_oc_o              = replaced_oc;
+        emit_oc_o.last         = 1'b1;
+        emit_oc_o.md_qty       = level_rec_q.display_qty;
+        if (out_free_i && store_ready_i && lx_ready_i) begin
+          emit_o                       = 1'b1;
+          store_push_o                 = 1'b1;
+          store_req_o.op               = STORE_WRITE;
+          store_req_o.handle           = order_q;
+          store_req_o.we_body          = 1'b1;
+          store_req_o.body             = order_rsp_q.body;
+          store_req_o.body.display_qty = msg_i.quantity;
+          lx_push_o                    = 1'b1;
+          lx_req_o.op                  = LX_WRITE;
+          lx_req_o.level               = level_q;
+          lx_req_o.rec                 = level_rec_q;
+          done_o                       = 1'b1;
+          state_d                      = UL_IDLE;
+        end
+      end
+
       UL_UNLINK: begin
-        level_price_d           = level_price(tc_base_i, level_rec_q.key.slot);
+        level_price_d           = replace_q ? replace_price_i :
+            level_price(tc_base_i, level_rec_q.key.slot);
         level_gone_d            = order_q == level_rec_q.head && order_q == level_rec_q.tail;
         middle_d                = order_q != level_rec_q.head && order_q != level_rec_q.tail;
         level_rec_d.display_qty = level_rec_q.display_qty - order_rsp_q.body.display_qty;
@@ -235,6 +326,10 @@ module ame_match_unlink
         emit_oc_o.md_side      = level_rec_q.key.side;
         emit_oc_o.md_price     = level_price_q;
         emit_oc_o.md_qty       = level_gone_q ? '0 : level_rec_q.display_qty;
+        if (replace_q) begin
+          emit_oc_o        = replaced_oc;
+          emit_oc_o.md_qty = level_gone_q ? '0 : level_rec_q.display_qty;
+        end
         if (out_free_i && map_ready_i && store_ready_i && lx_ready_i) begin
           emit_o    = 1'b1;
           lx_push_o = 1'b1;
@@ -260,6 +355,8 @@ module ame_match_unlink
             store_req_o.next    = order_rsp_q.next;
             state_d             = UL_UNLINK_B;
           end else begin
+            // A replaced order keeps its handle
+            store_push_o        = !replace_q;
             store_req_o.op      = STORE_FREE;
             store_req_o.handle  = order_q;
             store_req_o.session = order_rsp_q.body.session;
@@ -282,7 +379,7 @@ module ame_match_unlink
 
       UL_UNLINK_C: begin
         if (store_ready_i) begin
-          store_push_o        = 1'b1;
+          store_push_o        = !replace_q;
           store_req_o.op      = STORE_FREE;
           store_req_o.handle  = order_q;
           store_req_o.session = order_rsp_q.body.session;
@@ -343,15 +440,20 @@ module ame_match_unlink
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= UL_IDLE;
-      mass_q  <= 1'b0;
+      state_q   <= UL_IDLE;
+      mass_q    <= 1'b0;
+      replace_q <= 1'b0;
+      missing_q <= 1'b0;
     end else begin
-      state_q <= state_d;
-      mass_q  <= mass_d;
+      missing_q <= missing_d;
+      state_q   <= state_d;
+      mass_q    <= mass_d;
+      replace_q <= replace_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    reduce_q       <= reduce_d;
     mass_session_q <= mass_session_d;
     mass_reason_q  <= mass_reason_d;
     mass_bound_q   <= mass_bound_d;
@@ -366,7 +468,10 @@ module ame_match_unlink
   end
 
   `AME_ASSERT(StartWhenIdle, (cancel_i || mass_i) |-> state_q == UL_IDLE, clk_i, rst_ni)
-  `AME_ASSERT(OneStart, !(cancel_i && mass_i), clk_i, rst_ni)
+  `AME_ASSERT(StartWhenIdle_Replace, replace_i |-> state_q == UL_IDLE, clk_i, rst_ni)
+  `AME_ASSERT(OneStart, $onehot0({cancel_i, replace_i, mass_i}), clk_i, rst_ni)
+  `AME_ASSERT(VerdictInHold, (replace_go_i || replace_drop_i) |-> state_q == UL_HOLD, clk_i,
+              rst_ni)
   `AME_ASSERT(
       OwnFindHonoursBound,
       (state_q == UL_MASS_WAIT && store_got_i && store_rsp_i.found) |-> store_rsp_i.handle >= mass_bound_q,

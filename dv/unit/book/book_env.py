@@ -7,7 +7,7 @@ from cocotb.triggers import FallingEdge
 
 import ame_tb
 from book_model import (
-    BookModel, COMPARED, MSG_CANCEL, MSG_MASS_CANCEL, MSG_NEW_ORDER, OC_ACCEPTED,
+    BookModel, COMPARED, MSG_CANCEL, MSG_MASS_CANCEL, MSG_NEW_ORDER, MSG_REPLACE, OC_ACCEPTED,
     OC_CANCELLED, OC_FILL, OC_INPUT, OC_LEVEL, RSN_NONE, s32,
 )
 
@@ -131,6 +131,14 @@ class Stream:
     def cancel(self, port, orig, instrument=0, verdict=RSN_NONE):
         self.clordid += 1
         msg = OrderMsg(MSG_CANCEL, instrument, 0, 0, 0, self.clordid, orig)
+        return Req(self._next(), port, msg=msg, verdict=verdict)
+
+    def replace(self, port, orig, instrument, side, price, quantity, clordid=None,
+                verdict=RSN_NONE):
+        if clordid is None:
+            self.clordid += 1
+            clordid = self.clordid
+        msg = OrderMsg(MSG_REPLACE, instrument, side, price, quantity, clordid, orig)
         return Req(self._next(), port, msg=msg, verdict=verdict)
 
     def mass(self, port, instrument=None, side=None):

@@ -30,7 +30,7 @@ RSN_MAP_FULL, RSN_LEVEL_FULL, RSN_LEVEL_TOTAL, RSN_STORE_FULL = 36, 37, 38, 39
 RSN_MASS_CANCEL, RSN_DISCONNECT, RSN_SESSION_KILL = 41, 42, 43
 RSN_BAND_BREACH = 45
 
-OC_INPUT, OC_ACCEPTED, OC_REJECTED, OC_FILL, OC_CANCELLED = 0, 1, 2, 3, 4
+OC_INPUT, OC_ACCEPTED, OC_REJECTED, OC_FILL, OC_CANCELLED, OC_REPLACED = 0, 1, 2, 3, 4, 5
 OC_MASS_DONE, OC_SESSION, OC_STATE, OC_LEVEL = 6, 7, 8, 11
 
 ORD_LIMIT, ORD_MARKET = 0, 1
@@ -52,6 +52,8 @@ COMPARED = {
     OC_CANCELLED: ("reason", "session", "instrument", "side", "clordid", "handle_valid",
                    "handle", "price", "quantity", "leaves", "md_valid", "md_side", "md_price",
                    "md_qty"),
+    OC_REPLACED: ("session", "instrument", "side", "clordid", "handle_valid", "handle", "price",
+                  "quantity", "leaves", "md_valid", "md_side", "md_price", "md_qty"),
     OC_LEVEL: ("session", "instrument", "side", "handle", "price", "quantity", "md_valid",
                "md_side", "md_price", "md_qty"),
     OC_MASS_DONE: ("reason", "session", "quantity"),
@@ -157,6 +159,8 @@ class BookModel:
             self.new_order(req.msg, req.port, out)
         elif req.msg.msg_type == MSG_CANCEL:
             self.cancel(req.msg, req.port, out)
+        elif req.msg.msg_type == MSG_REPLACE:
+            self.replace(req.msg, req.port, out)
         elif req.msg.msg_type == MSG_MASS_CANCEL:
             msg = req.msg
             self.mass_cancel(req.port, RSN_MASS_CANCEL, out,
@@ -185,13 +189,17 @@ class BookModel:
             return True
         return best <= price if msg.side == BUY else best >= price
 
-    def entry_reason(self, msg, port):
+    def state_reason(self, msg):
         rec = self.instruments[msg.instrument]
-        price = s32(msg.price)
-        market = msg.ord_type == ORD_MARKET
         takes = (CONTINUOUS, PREOPEN, VOLATILITY) if self.feat_auction else (CONTINUOUS, PREOPEN)
         if rec.state not in takes or self.halt:
             return RSN_INSTR_STATE
+        return RSN_NONE
+
+    def price_reason(self, msg):
+        rec = self.instruments[msg.instrument]
+        price = s32(msg.price)
+        market = msg.msg_type == MSG_NEW_ORDER and msg.ord_type == ORD_MARKET
         if not market and price & ((1 << rec.tick_shift) - 1):
             return RSN_TICK
         if not market and rec.static_band and abs(price - rec.ref_price) > rec.static_band:
@@ -200,6 +208,15 @@ class BookModel:
             return RSN_MAX_QTY
         if not market and not rec.base <= price <= rec.base + WINDOW - 1:
             return RSN_WINDOW
+        return RSN_NONE
+
+    def entry_reason(self, msg, port):
+        rec = self.instruments[msg.instrument]
+        price = s32(msg.price)
+        market = msg.ord_type == ORD_MARKET
+        reason = self.state_reason(msg) or self.price_reason(msg)
+        if reason:
+            return reason
         if msg.orig and msg.quantity > msg.orig << rec.iceberg_shift:
             return RSN_ICEBERG_PEAK
         if (port, msg.clordid) in self.map:
@@ -234,6 +251,13 @@ class BookModel:
                     handle_valid=int(handle is not None),
                     handle=handle if handle is not None else 0, price=0 if market else price)
         out.append(dict(base, kind=OC_ACCEPTED, quantity=msg.quantity))
+        self.aggress(msg, port, base, handle, end_reason, False, out)
+
+    def aggress(self, msg, port, base, handle, end_reason, kept, out):
+        """Matching and the remainder of an accepted order, or of a replaced one that runs again."""
+        rec = self.instruments[msg.instrument]
+        market = msg.msg_type == MSG_NEW_ORDER and msg.ord_type == ORD_MARKET
+        price = s32(msg.price)
         remaining = msg.quantity
         reference = rec.last_price
         last_fill = None
@@ -291,7 +315,9 @@ class BookModel:
                 reason = end_reason
             elif handle is None:
                 reason = RSN_STORE_FULL
-            elif self.map_cap is not None and len(self.map) >= self.map_cap:
+            elif kept and self.map_cap is not None and len(self.map) >= self.map_cap:
+                reason = RSN_MAP_FULL
+            elif not kept and self.map_cap is not None and len(self.map) >= self.map_cap:
                 reason = RSN_MAP_FULL
             elif key not in self.levels and len(self.levels) >= self.level_cap:
                 reason = RSN_LEVEL_FULL
@@ -303,8 +329,9 @@ class BookModel:
                 out.append(dict(base, kind=OC_CANCELLED, reason=reason, quantity=remaining,
                                 leaves=0, md_valid=0, md_side=0, md_price=0, md_qty=0))
             else:
-                got = self.alloc()
-                assert got == handle
+                if not kept:
+                    got = self.alloc()
+                    assert got == handle
                 self.orders[handle] = Order(handle, port, msg.clordid, msg.instrument, msg.side,
                                             price, remaining)
                 self.map[(port, msg.clordid)] = handle
@@ -316,8 +343,57 @@ class BookModel:
                                 side=msg.side, handle=handle, price=price, quantity=remaining,
                                 md_valid=1, md_side=msg.side, md_price=price,
                                 md_qty=level.total))
+            if reason != RSN_NONE and kept:
+                self.free.append(handle)
+        elif kept:
+            self.free.append(handle)
         if last_fill is not None:
             rec.last_price = last_fill
+
+    def replace(self, msg, port, out):
+        reason = self.state_reason(msg)
+        handle = self.map.get((port, msg.orig))
+        order = self.orders.get(handle)
+        if reason == RSN_NONE and order is None:
+            reason = RSN_UNKNOWN_ORDER
+        if reason == RSN_NONE and (order.instrument != msg.instrument or order.side != msg.side):
+            reason = RSN_BAD_FIELD
+        if reason == RSN_NONE:
+            reason = self.price_reason(msg)
+        if reason == RSN_NONE and msg.clordid != msg.orig and (port, msg.clordid) in self.map:
+            reason = RSN_DUPLICATE_ID
+        if reason != RSN_NONE:
+            out.append(self.order_reject(msg, port, reason))
+            return
+        price = s32(msg.price)
+        key = (order.instrument, order.side, order.price)
+        level = self.levels[key]
+        replaced = dict(kind=OC_REPLACED, session=port, instrument=msg.instrument, side=msg.side,
+                        clordid=msg.clordid, handle_valid=1, handle=handle, price=price,
+                        quantity=msg.quantity, leaves=msg.quantity, md_valid=1,
+                        md_side=order.side, md_price=order.price)
+        del self.map[(port, msg.orig)]
+
+        # Same price and less quantity keeps the place
+        if price == order.price and msg.quantity < order.qty:
+            level.total -= order.qty - msg.quantity
+            order.qty = msg.quantity
+            order.clordid = msg.clordid
+            self.map[(port, msg.clordid)] = handle
+            out.append(dict(replaced, md_qty=level.total))
+            return
+
+        # Otherwise out of the level, keeping the handle, and in again as a limit day order
+        level.orders.remove(handle)
+        level.total -= order.qty
+        if not level.orders:
+            del self.levels[key]
+            self.prices[key[:2]].discard(key[2])
+        del self.orders[handle]
+        out.append(dict(replaced, md_qty=self.level_qty(key)))
+        base = dict(session=port, instrument=msg.instrument, side=msg.side, clordid=msg.clordid,
+                    handle_valid=1, handle=handle, price=price)
+        self.aggress(msg, port, base, handle, RSN_NONE, True, out)
 
     def cancel_record(self, order, reason, clordid):
         self.remove_order(order)

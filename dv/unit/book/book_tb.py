@@ -356,6 +356,60 @@ async def test_fok_pass(dut):
 
 
 @cocotb.test()
+async def test_replace(dut):
+    env = await setup(dut, "replace", instruments=(17,))
+    s = env.stream
+    e = s.event
+    a = s.new(0, 17, BUY, 100, 10)
+    b = s.new(1, 17, BUY, 100, 5)
+    c = s.new(2, 17, BUY, 99, 4)
+    lone = s.new(2, 17, BUY, 95, 4)
+    await env.run([a, b, c, lone, s.new(3, 17, SELL, 110, 6), s.new(3, 17, SELL, 111, 6)])
+    a2 = s.replace(0, a.msg.clordid, 17, BUY, 100, 7)
+    a3 = s.replace(0, a2.msg.clordid, 17, BUY, 100, 6, clordid=a2.msg.clordid)
+    b2 = s.replace(1, b.msg.clordid, 17, BUY, 100, 9)
+    a4 = s.replace(0, a3.msg.clordid, 17, BUY, 110, 8)
+    c2 = s.replace(2, c.msg.clordid, 17, BUY, 111, 3)
+    await env.run([
+        a2,                                                   # keeps its place, new ID
+        a3,                                                   # keeps its place, same ID
+        b2,                                                   # more quantity, to the tail
+        a4,                                                   # crosses, fills, rests at 110
+        c2,                                                   # fills in full
+        s.replace(2, lone.msg.clordid, 17, BUY, 95, 4),       # same quantity, alone at 95
+        s.replace(2, lone.msg.clordid, 17, BUY, 96, 1),       # moves to a new level
+        s.cancel(0, a.msg.clordid),                           # the old ID is gone
+        s.replace(0, a.msg.clordid, 17, BUY, 100, 1),         # unknown
+        s.replace(2, c.msg.clordid, 17, BUY, 100, 1),         # ended by its fill
+        s.replace(1, b2.msg.clordid, 18, BUY, 100, 1),        # other instrument
+        s.replace(1, b2.msg.clordid, 17, SELL, 100, 1),       # other side
+        s.replace(1, b2.msg.clordid, 17, BUY, 100, 5, clordid=a4.msg.clordid),
+        s.replace(1, b2.msg.clordid, 17, BUY, 100, 5, clordid=lone.msg.clordid),
+        s.replace(1, b2.msg.clordid, 17, BUY, 600, 5),        # window
+        e(CMD_SET_TICK, instrument=17, arg=1),
+        s.replace(1, b2.msg.clordid, 17, BUY, 101, 5),        # tick
+        s.replace(1, 4242, 17, BUY, 101, 5),                  # tick comes after unknown
+        e(CMD_INSTR_STATE, instrument=17, arg=STATE_HALT),
+        s.replace(1, 4242, 17, BUY, 100, 5),                  # state comes first
+        s.replace(1, b2.msg.clordid, 17, BUY, 100, 5),
+        e(CMD_INSTR_STATE, instrument=17, arg=STATE_RESUME),
+        s.cancel(0, a4.msg.clordid),
+        s.cancel(1, b2.msg.clordid),
+    ], out_prob=0.7)
+    # In pre-open a replace rests without matching
+    await env.run([
+        e(CMD_INSTR_STATE, instrument=17, arg=STATE_HALT),
+        e(CMD_INSTR_STATE, instrument=17, arg=STATE_CLOSE),
+        e(CMD_INSTR_STATE, instrument=17, arg=STATE_PREOPEN),
+        s.new(4, 17, BUY, 104, 2, clordid=70),
+        s.replace(4, 70, 17, BUY, 112, 2, clordid=71),
+        s.replace(4, 71, 17, BUY, 112, 1, clordid=72),
+        s.cancel(4, 72),
+    ])
+    env.assert_clean()
+
+
+@cocotb.test()
 async def test_random(dut):
     instruments = (10, 11, 12, 13)
     env = await setup(dut, "random", instruments=instruments)
