@@ -22,6 +22,8 @@ rtl/ame_match_entry.sv
 rtl/ame_match_sweep.sv
 rtl/ame_match_unlink.sv
 rtl/ame_match_rest.sv
+rtl/ame_match_cmd.sv
+rtl/ame_match_order.sv
 rtl/ame_match_ctrl.sv
 rtl/ame_match.sv
 rtl/ame_book.sv

@@ -166,11 +166,9 @@ module ame_match
   next_rsp_t next_rsp[1];
 
   // Request control
-  logic ctrl_emit, ctrl_map_push, ctrl_map_capture, ctrl_lx_push;
-  logic [1:0] ctrl_lx_capture;
+  logic ctrl_emit, ctrl_map_push, ctrl_map_capture;
   outcome_t ctrl_oc;
   map_req_t ctrl_map_req;
-  lx_req_t ctrl_lx_req;
   logic ctrl_tc_read_valid;
   instr_t ctrl_tc_read_instr;
 
@@ -192,8 +190,18 @@ module ame_match
   qty_t unlink_open;
   level_key_t unlink_key;
   logic rest_keep;
-  logic ctrl_store_push;
-  store_req_t ctrl_store_req;
+  logic cmd_start, cmd_busy, cmd_done, cmd_emit, cmd_lx_push, cmd_lx_capture;
+  outcome_t cmd_oc;
+  lx_req_t cmd_lx_req;
+  logic order_start, order_busy, order_done, order_kick, order_emit;
+  outcome_t order_emit_oc;
+  logic order_map_push, order_map_capture, order_store_push, order_lx_push;
+  logic [1:0] order_lx_capture;
+  map_req_t order_map_req;
+  store_req_t order_store_req;
+  lx_req_t order_lx_req;
+  session_t session;
+  stp_action_e stp_action;
   logic unlink_cancel, unlink_mass, unlink_busy, unlink_done, unlink_unknown, unlink_session;
   session_t unlink_session_id;
   reason_e  unlink_reason;
@@ -306,8 +314,7 @@ module ame_match
 
 
   ame_match_ctrl #(
-      .FeatAuction(FeatAuction),
-      .FeatStp    (FeatStp)
+      .FeatStp(FeatStp)
   ) u_ctrl (
       .clk_i,
       .rst_ni,
@@ -319,42 +326,84 @@ module ame_match
       .emit_o               (ctrl_emit),
       .emit_oc_o            (ctrl_oc),
       .msg_o                (msg),
+      .session_o            (session),
       .is_event_o           (is_event),
-      .is_buy_o             (is_buy),
-      .order_key_o          (order_key),
-      .own_key_o            (own_key),
-      .order_oc_o           (order_oc),
-      .remaining_o          (remaining),
-      .handle_o             (handle),
-      .own_found_o          (own_found),
-      .own_level_o          (own_level),
-      .base_o               (base),
-      .dynamic_on_o         (dynamic_on),
-      .level_o              (level),
-      .level_price_o        (level_price),
-      .band_low_o           (band_low),
-      .band_high_o          (band_high),
-      .limit_o              (limit),
-      .sweep_req_o          (sweep_req),
       .stp_group_o          (stp_group),
+      .stp_action_o         (stp_action),
       .map_ready_i          (map_ready),
-      .map_got_i            (map_got[0]),
-      .map_status_i         (map_rsp[0].status),
       .map_push_o           (ctrl_map_push),
       .map_capture_o        (ctrl_map_capture),
       .map_req_o            (ctrl_map_req),
-      .store_idle_i         (store_idle),
-      .store_ready_i        (store_ready),
-      .store_push_o         (ctrl_store_push),
-      .store_req_o          (ctrl_store_req),
-      .lx_ready_i           (lx_ready),
       .lx_idle_i            (lx_idle),
-      .lx_got_i             (lx_got[OwnSlot]),
-      .lx_ok_i              (lx_rsp[OwnSlot].ok),
-      .lx_level_i           (lx_rsp[OwnSlot].level),
-      .lx_push_o            (ctrl_lx_push),
-      .lx_capture_o         (ctrl_lx_capture),
-      .lx_req_o             (ctrl_lx_req),
+      .order_start_o        (order_start),
+      .order_busy_i         (order_busy),
+      .order_done_i         (order_done),
+      .order_kick_i         (order_kick),
+      .unlink_cancel_o      (unlink_cancel),
+      .unlink_mass_o        (unlink_mass),
+      .unlink_session_o     (unlink_session_id),
+      .unlink_reason_o      (unlink_reason),
+      .unlink_done_i        (unlink_done),
+      .unlink_unknown_i     (unlink_unknown),
+      .unlink_session_done_i(unlink_session),
+      .cmd_start_o          (cmd_start),
+      .cmd_busy_i           (cmd_busy),
+      .cmd_done_i           (cmd_done),
+      .tc_read_valid_o      (ctrl_tc_read_valid),
+      .tc_read_instr_o      (ctrl_tc_read_instr),
+      .tc_halt_set_o,
+      .tc_halt_clear_o
+  );
+
+  ame_match_order #(
+      .FeatAuction(FeatAuction)
+  ) u_order (
+      .clk_i,
+      .rst_ni,
+      .start_i          (order_start),
+      .msg_i            (msg),
+      .session_i        (session),
+      .stp_group_i      (stp_group[session]),
+      .stp_action_i     (stp_action),
+      .busy_o           (order_busy),
+      .done_o           (order_done),
+      .kick_o           (order_kick),
+      .out_free_i       (out_free),
+      .emit_o           (order_emit),
+      .emit_oc_o        (order_emit_oc),
+      .is_buy_o         (is_buy),
+      .order_key_o      (order_key),
+      .own_key_o        (own_key),
+      .order_oc_o       (order_oc),
+      .remaining_o      (remaining),
+      .handle_o         (handle),
+      .own_found_o      (own_found),
+      .own_level_o      (own_level),
+      .base_o           (base),
+      .dynamic_on_o     (dynamic_on),
+      .level_o          (level),
+      .level_price_o    (level_price),
+      .band_low_o       (band_low),
+      .band_high_o      (band_high),
+      .limit_o          (limit),
+      .sweep_req_o      (sweep_req),
+      .map_ready_i      (map_ready),
+      .map_got_i        (map_got[0]),
+      .map_status_i     (map_rsp[0].status),
+      .map_push_o       (order_map_push),
+      .map_capture_o    (order_map_capture),
+      .map_req_o        (order_map_req),
+      .store_idle_i     (store_idle),
+      .store_ready_i    (store_ready),
+      .store_push_o     (order_store_push),
+      .store_req_o      (order_store_req),
+      .lx_ready_i       (lx_ready),
+      .lx_got_i         (lx_got[OwnSlot]),
+      .lx_ok_i          (lx_rsp[OwnSlot].ok),
+      .lx_level_i       (lx_rsp[OwnSlot].level),
+      .lx_push_o        (order_lx_push),
+      .lx_capture_o     (order_lx_capture),
+      .lx_req_o         (order_lx_req),
       .free_avail_i,
       .free_head_i,
       .tob_instr_o,
@@ -362,43 +411,55 @@ module ame_match
       .tob_valid_i,
       .tob_slot_i,
       .tob_level_i,
-      .sweep_start_o        (sweep_start),
-      .sweep_busy_i         (sweep_busy),
-      .sweep_done_i         (sweep_done),
-      .sweep_rest_i         (sweep_rest),
-      .sweep_breach_i       (sweep_breach),
-      .sweep_remaining_i    (sweep_remaining),
-      .sweep_filled_i       (sweep_filled),
-      .sweep_last_fill_i    (sweep_last_fill),
-      .unlink_cancel_o      (unlink_cancel),
-      .unlink_replace_o     (unlink_replace),
-      .unlink_go_o          (unlink_go),
-      .unlink_keep_o        (unlink_keep),
-      .unlink_drop_o        (unlink_drop),
-      .unlink_price_o       (unlink_price),
-      .unlink_hold_i        (unlink_hold),
-      .unlink_missing_i     (unlink_missing),
-      .unlink_order_i       (unlink_order),
-      .unlink_open_i        (unlink_open),
-      .unlink_key_i         (unlink_key),
-      .unlink_mass_o        (unlink_mass),
-      .unlink_session_o     (unlink_session_id),
-      .unlink_reason_o      (unlink_reason),
-      .unlink_busy_i        (unlink_busy),
-      .unlink_done_i        (unlink_done),
-      .unlink_unknown_i     (unlink_unknown),
-      .unlink_session_done_i(unlink_session),
-      .rest_start_o         (rest_start),
-      .rest_keep_o          (rest_keep),
-      .rest_busy_i          (rest_busy),
-      .rest_done_i          (rest_done),
-      .rest_cancel_i        (rest_cancel),
-      .rest_reason_i        (rest_reason),
-      .rest_kick_i          (rest_kick),
-      .tc_read_valid_o      (ctrl_tc_read_valid),
-      .tc_read_instr_o      (ctrl_tc_read_instr),
+      .sweep_start_o    (sweep_start),
+      .sweep_busy_i     (sweep_busy),
+      .sweep_done_i     (sweep_done),
+      .sweep_rest_i     (sweep_rest),
+      .sweep_breach_i   (sweep_breach),
+      .sweep_remaining_i(sweep_remaining),
+      .sweep_filled_i   (sweep_filled),
+      .sweep_last_fill_i(sweep_last_fill),
+      .unlink_replace_o (unlink_replace),
+      .unlink_go_o      (unlink_go),
+      .unlink_keep_o    (unlink_keep),
+      .unlink_drop_o    (unlink_drop),
+      .unlink_price_o   (unlink_price),
+      .unlink_busy_i    (unlink_busy),
+      .unlink_hold_i    (unlink_hold),
+      .unlink_missing_i (unlink_missing),
+      .unlink_order_i   (unlink_order),
+      .unlink_open_i    (unlink_open),
+      .unlink_key_i     (unlink_key),
+      .rest_start_o     (rest_start),
+      .rest_keep_o      (rest_keep),
+      .rest_busy_i      (rest_busy),
+      .rest_done_i      (rest_done),
+      .rest_cancel_i    (rest_cancel),
+      .rest_reason_i    (rest_reason),
+      .rest_kick_i      (rest_kick),
       .tc_read_rec_i,
       .tc_halt_i,
+      .tc_last_valid_o,
+      .tc_last_instr_o,
+      .tc_last_price_o
+  );
+
+  ame_match_cmd u_cmd (
+      .clk_i,
+      .rst_ni,
+      .start_i      (cmd_start),
+      .event_i      (event_msg_t'(msg)),
+      .busy_o       (cmd_busy),
+      .done_o       (cmd_done),
+      .out_free_i   (out_free),
+      .emit_o       (cmd_emit),
+      .emit_oc_o    (cmd_oc),
+      .lx_ready_i   (lx_ready),
+      .lx_got_i     (lx_got[OwnSlot]),
+      .lx_ok_i      (lx_rsp[OwnSlot].ok),
+      .lx_push_o    (cmd_lx_push),
+      .lx_capture_o (cmd_lx_capture),
+      .lx_req_o     (cmd_lx_req),
       .tc_cmd_valid_o,
       .tc_cmd_code_o,
       .tc_cmd_instr_o,
@@ -410,12 +471,7 @@ module ame_match
       .tc_cmd_ref_price_i,
       .tc_cmd_base_i,
       .tc_cmd_old_base_i,
-      .tc_cmd_commit_o,
-      .tc_halt_set_o,
-      .tc_halt_clear_o,
-      .tc_last_valid_o,
-      .tc_last_instr_o,
-      .tc_last_price_o
+      .tc_cmd_commit_o
   );
 
   ame_match_sweep u_sweep (
@@ -553,20 +609,25 @@ module ame_match
   );
 
   // Channel and output sharing
-  assign map_push = ctrl_map_push || sweep_map_push || unlink_map_push || rest_map_push;
-  assign map_capture = ctrl_map_capture || rest_map_capture;
+  assign map_push = ctrl_map_push || order_map_push || sweep_map_push || unlink_map_push ||
+      rest_map_push;
+  assign map_capture = ctrl_map_capture || order_map_capture || rest_map_capture;
   assign map_push_req = sweep_map_push ? sweep_map_req : unlink_map_push ? unlink_map_req :
-      rest_map_push ? rest_map_req : ctrl_map_req;
-  assign store_push = sweep_store_push || unlink_store_push || rest_store_push || ctrl_store_push;
+      rest_map_push ? rest_map_req : order_map_push ? order_map_req : ctrl_map_req;
+  assign store_push = sweep_store_push || unlink_store_push || rest_store_push ||
+      order_store_push;
   assign store_capture = sweep_store_capture | {1'b0, unlink_store_capture};
   assign store_push_req = sweep_store_push ? sweep_store_req : unlink_store_push ?
-      unlink_store_req : rest_store_push ? rest_store_req : ctrl_store_req;
-  assign lx_push = ctrl_lx_push || sweep_lx_push || unlink_lx_push || rest_lx_push;
-  assign lx_capture = ctrl_lx_capture | {1'b0, unlink_lx_capture} | {1'b0, rest_lx_capture};
+      unlink_store_req : rest_store_push ? rest_store_req : order_store_req;
+  assign lx_push = order_lx_push || sweep_lx_push || unlink_lx_push || rest_lx_push ||
+      cmd_lx_push;
+  assign lx_capture = order_lx_capture | {1'b0, unlink_lx_capture} | {1'b0, rest_lx_capture} |
+      {1'b0, cmd_lx_capture};
   assign lx_push_req = sweep_lx_push ? sweep_lx_req : unlink_lx_push ? unlink_lx_req :
-      rest_lx_push ? rest_lx_req : ctrl_lx_req;
-  assign emit = ctrl_emit || sweep_emit || unlink_emit || rest_emit;
-  assign emit_oc = sweep_emit ? sweep_oc : unlink_emit ? unlink_oc : rest_emit ? rest_oc : ctrl_oc;
+      rest_lx_push ? rest_lx_req : cmd_lx_push ? cmd_lx_req : order_lx_req;
+  assign emit = ctrl_emit || order_emit || sweep_emit || unlink_emit || rest_emit || cmd_emit;
+  assign emit_oc = sweep_emit ? sweep_oc : unlink_emit ? unlink_oc : rest_emit ? rest_oc :
+      cmd_emit ? cmd_oc : order_emit ? order_emit_oc : ctrl_oc;
   assign tc_read_valid_o = ctrl_tc_read_valid || unlink_tc_read_valid;
   assign tc_read_instr_o = unlink_tc_read_valid ? unlink_tc_read_instr : ctrl_tc_read_instr;
 
@@ -599,13 +660,15 @@ module ame_match
   end
 
   `AME_ASSERT_HANDSHAKE(OutHeld, out_valid_o, out_ready_i, out_o, clk_i, rst_ni)
-  `AME_ASSERT(OneEmitter, $onehot0({ctrl_emit, sweep_emit, unlink_emit, rest_emit}), clk_i, rst_ni)
-  `AME_ASSERT(OneMapPusher, $onehot0({ctrl_map_push, sweep_map_push, unlink_map_push, rest_map_push
-                                       }), clk_i, rst_ni)
+  `AME_ASSERT(OneEmitter, $onehot0({ctrl_emit, order_emit, sweep_emit, unlink_emit, rest_emit,
+                                     cmd_emit}), clk_i, rst_ni)
+  `AME_ASSERT(OneMapPusher, $onehot0({ctrl_map_push, order_map_push, sweep_map_push,
+                                       unlink_map_push, rest_map_push}), clk_i, rst_ni)
   `AME_ASSERT(OneStorePusher, $onehot0({sweep_store_push, unlink_store_push, rest_store_push,
-                                         ctrl_store_push}),
+                                         order_store_push}),
               clk_i, rst_ni)
-  `AME_ASSERT(OneLxPusher, $onehot0({ctrl_lx_push, sweep_lx_push, unlink_lx_push, rest_lx_push}),
+  `AME_ASSERT(OneLxPusher, $onehot0({order_lx_push, sweep_lx_push, unlink_lx_push, rest_lx_push,
+                                      cmd_lx_push}),
               clk_i, rst_ni)
   `AME_ASSERT(EnginesApart, $onehot0({sweep_busy, unlink_busy, rest_busy}), clk_i, rst_ni)
 

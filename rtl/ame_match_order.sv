@@ -1,0 +1,720 @@
+// Order path of the match engine: new orders and cancel-replaces, from entry to remainder.
+//
+// A new order goes through the entry checks while its map lookup, own-level find and the read of
+// the best opposite level are in flight, and is then handed to the sweep engine and the rest
+// engine. A cancel-replace has the unlink engine read the live order and hold, is checked against
+// it, and then either shrinks in place or runs again as a limit day order with its own handle.
+// The request control starts us in the cycle it writes the input record.
+
+`include "ame_assert.svh"
+
+module ame_match_order
+  import ame_pkg::*;
+#(
+    parameter bit FeatAuction = DefFeatAuction
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic        start_i,
+    input  order_msg_t  msg_i,
+    input  session_t    session_i,
+    input  logic  [7:0] stp_group_i,
+    input  stp_action_e stp_action_i,
+    output logic        busy_o,
+    output logic        done_o,
+    output logic        kick_o,
+    input  logic        out_free_i,
+    output logic        emit_o,
+    output outcome_t    emit_oc_o,
+
+    // Request fields for the engines
+    output logic              is_buy_o,
+    output map_key_t          order_key_o,
+    output level_key_t        own_key_o,
+    output outcome_t          order_oc_o,
+    output qty_t              remaining_o,
+    output handle_t           handle_o,
+    output logic              own_found_o,
+    output level_id_t         own_level_o,
+    output price_t            base_o,
+    output logic              dynamic_on_o,
+    output level_id_t         level_o,
+    output price_t            level_price_o,
+    output logic       [33:0] band_low_o,
+    output logic       [33:0] band_high_o,
+    output price_t            limit_o,
+    output sweep_req_t        sweep_req_o,
+
+    // Structure channels
+    input  logic              map_ready_i,
+    input  logic              map_got_i,
+    input  map_status_e       map_status_i,
+    output logic              map_push_o,
+    output logic              map_capture_o,
+    output map_req_t          map_req_o,
+    input  logic              store_idle_i,
+    input  logic              store_ready_i,
+    output logic              store_push_o,
+    output store_req_t        store_req_o,
+    input  logic              lx_ready_i,
+    input  logic              lx_got_i,
+    input  logic              lx_ok_i,
+    input  level_id_t         lx_level_i,
+    output logic              lx_push_o,
+    output logic        [1:0] lx_capture_o,
+    output lx_req_t           lx_req_o,
+    input  logic              free_avail_i,
+    input  handle_t           free_head_i,
+
+    output instr_t    tob_instr_o,
+    output side_e     tob_side_o,
+    input  logic      tob_valid_i,
+    input  slot_t     tob_slot_i,
+    input  level_id_t tob_level_i,
+
+    // Sweep, unlink and rest engines
+    output logic       sweep_start_o,
+    input  logic       sweep_busy_i,
+    input  logic       sweep_done_i,
+    input  logic       sweep_rest_i,
+    input  logic       sweep_breach_i,
+    input  qty_t       sweep_remaining_i,
+    input  logic       sweep_filled_i,
+    input  price_t     sweep_last_fill_i,
+    output logic       unlink_replace_o,
+    output logic       unlink_go_o,
+    output logic       unlink_keep_o,
+    output logic       unlink_drop_o,
+    output price_t     unlink_price_o,
+    input  logic       unlink_busy_i,
+    input  logic       unlink_hold_i,
+    input  logic       unlink_missing_i,
+    input  handle_t    unlink_order_i,
+    input  qty_t       unlink_open_i,
+    input  level_key_t unlink_key_i,
+    output logic       rest_start_o,
+    output logic       rest_keep_o,
+    input  logic       rest_busy_i,
+    input  logic       rest_done_i,
+    input  logic       rest_cancel_i,
+    input  reason_e    rest_reason_i,
+    input  logic       rest_kick_i,
+
+    // Trading controller
+    input  instr_rec_t tc_read_rec_i,
+    input  logic       tc_halt_i,
+    output logic       tc_last_valid_o,
+    output instr_t     tc_last_instr_o,
+    output price_t     tc_last_price_o
+);
+
+  typedef enum logic [4:0] {
+    S_IDLE,
+    S_REJECT,
+    S_DONE,
+    S_CHECK1,
+    S_CHECK2,
+    S_CHECK3,
+    S_CHECK4,
+    S_ACCEPT,
+    S_SWEEP,
+    S_REST_START,
+    S_REST,
+    S_CANCEL_REM,
+    S_R_CHECK1,
+    S_R_CHECK2,
+    S_R_WAIT,
+    S_R_DUP,
+    S_R_GO,
+    S_R_MAP,
+    S_R_MAP_INSERT,
+    S_R_KEEP,
+    S_R_UNLINK,
+    S_R_FIND,
+    S_R_FOUND,
+    S_R_RUN,
+    S_R_FREE
+  } state_e;
+
+  // Capture slots: own level and rest on 0, the best opposite level on 1
+  localparam int unsigned OwnSlot = 0;
+  localparam int unsigned TopSlot = 1;
+
+  state_e state_q, state_d;
+  instr_rec_t irec_q, irec_d;
+  reason_e reason_q, reason_d;
+
+  // Entry checks
+  reason_e late_reason_q, late_reason_d;
+  logic match_q, match_d;
+  logic breach_q, breach_d;
+
+  // Aggressor
+  qty_t remaining_q, remaining_d;
+  logic handle_valid_q, handle_valid_d;
+  handle_t handle_q, handle_d;
+  logic filled_q, filled_d;
+  price_t last_fill_q, last_fill_d;
+
+  // Best opposite level at the start of the message, and whether its read has gone out
+  logic tob_valid_q, tob_valid_d;
+  level_id_t level_q, level_d;
+  price_t level_price_q, level_price_d;
+  logic top_read_q, top_read_d;
+
+  // Aggressor's own level
+  logic own_found_q, own_found_d;
+  level_id_t own_level_q, own_level_d;
+
+  // verilator lint_off UNUSEDSIGNAL
+  order_msg_t msg;
+  // verilator lint_on UNUSEDSIGNAL
+  session_t   session;
+  instr_t     instr;
+  logic       is_buy;
+  map_key_t   order_key;
+  level_key_t own_key;
+  outcome_t   order_oc;
+  logic       is_market;
+  logic       is_ioc;
+  logic       is_fok;
+  logic       is_replace;
+  map_key_t   orig_key;
+  reason_e    end_reason;
+  logic       entry_step;
+  reason_e    entry_reason;
+  reason_e    entry_late_reason;
+  logic       entry_match;
+  logic       entry_breach;
+
+  ame_match_entry #(
+      .FeatAuction(FeatAuction)
+  ) u_entry (
+      .clk_i,
+      .step_i       (entry_step),
+      .rec_i        (irec_q),
+      .halt_i       (tc_halt_i),
+      .price_i      (msg.price),
+      .quantity_i   (msg.quantity),
+      .display_i    (is_replace ? '0 : msg.orig_or_display),
+      .is_buy_i     (is_buy),
+      .market_i     (is_market),
+      .day_i        (msg.tif == TIF_DAY),
+      .post_only_i  (msg.post_only),
+      .tob_valid_i  (tob_valid_q),
+      .level_price_i(level_price_q),
+      .reason_o     (entry_reason),
+      .late_reason_o(entry_late_reason),
+      .match_o      (entry_match),
+      .breach_o     (entry_breach),
+      .band_low_o   (band_low_o),
+      .band_high_o  (band_high_o)
+  );
+
+  // Price of a slot in a window, without a carry chain behind the subtract
+  function automatic price_t level_price(price_t base, slot_t slot);
+    logic [31-SlotW:0] upper;
+    upper = base[31:SlotW];
+    if (slot < base[SlotW-1:0]) begin
+      upper = upper + 1'b1;
+    end
+    return price_t'({upper, slot});
+  endfunction
+
+  // Request fields
+  assign msg = msg_i;
+  assign session = session_i;
+  assign instr = instr_t'(msg.instrument);
+  assign is_buy = msg.side == SIDE_BUY;
+  assign is_market = msg.msg_type == MSG_NEW_ORDER && msg.ord_type == ORD_MARKET;
+  assign is_ioc = msg.tif == TIF_IOC;
+  assign is_fok = msg.tif == TIF_FOK;
+  assign is_replace = msg.msg_type == MSG_REPLACE;
+  assign orig_key = '{session: session, clordid: msg.orig_or_display};
+  assign order_key = '{session: session, clordid: msg.clordid};
+  assign own_key = '{instrument: instr, side: msg.side, slot: price_slot(msg.price)};
+  assign busy_o = state_q != S_IDLE;
+
+  assign tob_instr_o = instr;
+  assign tob_side_o = is_buy ? SIDE_SELL : SIDE_BUY;
+
+  // Request fields for the engines
+  assign is_buy_o = is_buy;
+  assign order_key_o = order_key;
+  assign own_key_o = own_key;
+  assign order_oc_o = order_oc;
+  assign remaining_o = remaining_q;
+  // The rest that starts in S_ACCEPT must use the handle promised in that cycle, so the engines
+  // get the next-state value.
+  assign handle_o = handle_d;
+  assign own_found_o = own_found_q;
+  assign own_level_o = own_level_q;
+  assign base_o = irec_q.base;
+  assign dynamic_on_o = irec_q.dynamic_band != '0;
+  assign level_o = level_q;
+  assign level_price_o = level_price_q;
+  assign rest_keep_o = is_replace;
+  assign tc_last_instr_o = instr;
+  assign tc_last_price_o = last_fill_q;
+
+  // Price of the replaced order, for the update of the level it leaves
+  assign unlink_price_o = level_price(irec_q.base, unlink_key_i.slot);
+
+  // A market order sweeps with the widest limit and reports price 0
+  always_comb begin
+    limit_o = msg.price;
+    if (is_market) begin
+      limit_o = is_buy ? price_t'(32'h7fff_ffff) : price_t'(32'h8000_0000);
+    end
+  end
+
+  // Sweep request
+  always_comb begin
+    sweep_req_o            = '0;
+    sweep_req_o.market     = is_market;
+    sweep_req_o.fok        = is_fok;
+    sweep_req_o.side       = msg.side;
+    sweep_req_o.limit      = msg.price;
+    sweep_req_o.quantity   = remaining_q;
+    sweep_req_o.stp_group  = stp_group_i;
+    sweep_req_o.stp_action = stp_action_i;
+    sweep_req_o.band_on    = irec_q.dynamic_band != '0;
+    sweep_req_o.band_ref   = irec_q.last_price;
+    sweep_req_o.band       = irec_q.dynamic_band;
+  end
+
+  // Why an order that stops matching with quantity left does not rest
+  always_comb begin
+    end_reason = RSN_NONE;
+    if (is_fok) begin
+      end_reason = RSN_FOK_KILL;
+    end else if (is_market) begin
+      end_reason = RSN_MARKET_REMAINDER;
+    end else if (is_ioc) begin
+      end_reason = RSN_IOC_REMAINDER;
+    end
+  end
+
+  // Order outcome template
+  always_comb begin
+    order_oc              = '0;
+    order_oc.session      = session;
+    order_oc.instrument   = instr;
+    order_oc.side         = msg.side;
+    order_oc.clordid      = msg.clordid;
+    order_oc.handle_valid = handle_valid_q;
+    order_oc.handle       = handle_valid_q ? handle_q : '0;
+    order_oc.price        = is_market ? '0 : msg.price;
+    order_oc.quantity     = msg.quantity;
+  end
+
+  // Control
+  always_comb begin
+    state_d          = state_q;
+    irec_d           = irec_q;
+    reason_d         = reason_q;
+    late_reason_d    = late_reason_q;
+    match_d          = match_q;
+    breach_d         = breach_q;
+    remaining_d      = remaining_q;
+    handle_valid_d   = handle_valid_q;
+    handle_d         = handle_q;
+    filled_d         = filled_q;
+    last_fill_d      = last_fill_q;
+    tob_valid_d      = tob_valid_q;
+    level_d          = level_q;
+    level_price_d    = level_price_q;
+    top_read_d       = top_read_q;
+    own_found_d      = own_found_q;
+    own_level_d      = own_level_q;
+
+    done_o           = 1'b0;
+    kick_o           = 1'b0;
+    emit_o           = 1'b0;
+    emit_oc_o        = order_oc;
+
+    map_push_o       = 1'b0;
+    map_capture_o    = 1'b0;
+    map_req_o        = '{op: MAP_LOOKUP, key: order_key, handle: '0};
+    lx_push_o        = 1'b0;
+    lx_capture_o     = '0;
+    lx_req_o         = '0;
+    store_push_o     = 1'b0;
+    store_req_o      = '0;
+
+    sweep_start_o    = 1'b0;
+    unlink_replace_o = 1'b0;
+    unlink_go_o      = 1'b0;
+    unlink_keep_o    = 1'b0;
+    unlink_drop_o    = 1'b0;
+    rest_start_o     = 1'b0;
+
+    entry_step       = 1'b0;
+    tc_last_valid_o  = 1'b0;
+
+    unique case (state_q)
+      // The request control has checked that the map and level channels can take these
+      S_IDLE: begin
+        if (start_i) begin
+          remaining_d    = msg.quantity;
+          irec_d         = tc_read_rec_i;
+          tob_valid_d    = tob_valid_i;
+          level_d        = tob_level_i;
+          level_price_d  = level_price(tc_read_rec_i.base, tob_slot_i);
+          top_read_d     = 1'b0;
+          filled_d       = 1'b0;
+          handle_valid_d = 1'b0;
+        end
+        if (start_i && is_replace) begin
+          map_push_o       = 1'b1;
+          map_capture_o    = 1'b1;
+          map_req_o        = '{op: MAP_LOOKUP, key: orig_key, handle: '0};
+          unlink_replace_o = 1'b1;
+          state_d          = S_R_CHECK1;
+        end else if (start_i) begin
+          map_push_o    = 1'b1;
+          map_capture_o = 1'b1;
+          lx_push_o     = 1'b1;
+          lx_capture_o  = 2'(1 << OwnSlot);
+          lx_req_o.op   = LX_FIND;
+          lx_req_o.key  = own_key;
+          state_d       = S_CHECK1;
+        end
+      end
+
+      S_REJECT: begin
+        emit_o           = out_free_i;
+        emit_oc_o.kind   = OC_REJECTED;
+        emit_oc_o.reason = reason_q;
+        emit_oc_o.last   = 1'b1;
+        state_d          = out_free_i ? S_DONE : S_REJECT;
+      end
+
+      // The request control sends the MAP_KICK
+      S_DONE: begin
+        done_o          = 1'b1;
+        kick_o          = 1'b1;
+        tc_last_valid_o = filled_q;
+        state_d         = S_IDLE;
+      end
+
+      // Entry checks
+      S_CHECK1: begin
+        entry_step = 1'b1;
+        state_d    = S_CHECK2;
+      end
+
+      S_CHECK2: begin
+        reason_d      = entry_reason;
+        late_reason_d = entry_late_reason;
+        match_d       = entry_match;
+        breach_d      = entry_breach;
+        state_d      = S_CHECK3;
+      end
+
+      S_CHECK3: begin
+        if (lx_got_i) begin
+          own_found_d = lx_ok_i;
+          own_level_d = lx_level_i;
+          state_d     = S_CHECK4;
+        end
+      end
+
+      S_CHECK4: begin
+        if (map_got_i) begin
+          if (reason_q != RSN_NONE) begin
+            state_d = S_REJECT;
+          end else if (map_status_i == MAP_OK) begin
+            reason_d = RSN_DUPLICATE_ID;
+            state_d  = S_REJECT;
+          end else if (late_reason_q != RSN_NONE) begin
+            reason_d = late_reason_q;
+            state_d  = S_REJECT;
+          end else begin
+            state_d = S_ACCEPT;
+          end
+        end
+      end
+
+      // The handle promised here is the free-list head, which is what the rest will allocate
+      S_ACCEPT: begin
+        if (out_free_i && store_idle_i && map_ready_i && lx_ready_i && (top_read_q || !match_q))
+        begin
+          emit_o                 = 1'b1;
+          emit_oc_o.kind         = OC_ACCEPTED;
+          emit_oc_o.handle_valid = free_avail_i && end_reason == RSN_NONE;
+          emit_oc_o.handle       = emit_oc_o.handle_valid ? free_head_i : '0;
+          emit_oc_o.leaves       = msg.quantity;
+          handle_valid_d         = emit_oc_o.handle_valid;
+          handle_d               = free_head_i;
+          if (match_q && breach_q) begin
+            reason_d = RSN_BAND_BREACH;
+            state_d  = S_CANCEL_REM;
+          end else if (match_q) begin
+            sweep_start_o = 1'b1;
+            state_d       = S_SWEEP;
+          end else if (end_reason != RSN_NONE) begin
+            reason_d = end_reason;
+            state_d  = S_CANCEL_REM;
+          end else if (!free_avail_i) begin
+            reason_d = RSN_STORE_FULL;
+            state_d  = S_CANCEL_REM;
+          end else begin
+            rest_start_o = 1'b1;
+            state_d      = S_REST;
+          end
+        end
+      end
+
+      S_SWEEP: begin
+        if (sweep_done_i) begin
+          remaining_d = sweep_remaining_i;
+          filled_d    = sweep_filled_i;
+          last_fill_d = sweep_last_fill_i;
+          if (sweep_rest_i && end_reason != RSN_NONE) begin
+            reason_d = end_reason;
+            state_d  = S_CANCEL_REM;
+          end else if (sweep_rest_i) begin
+            state_d = S_REST_START;
+          end else if (sweep_breach_i) begin
+            reason_d = RSN_BAND_BREACH;
+            state_d  = S_CANCEL_REM;
+          end else begin
+            state_d = is_replace ? S_R_FREE : S_DONE;
+          end
+        end
+      end
+
+      S_REST_START: begin
+        if (!handle_valid_q) begin
+          reason_d = RSN_STORE_FULL;
+          state_d  = S_CANCEL_REM;
+        end else if (map_ready_i && lx_ready_i) begin
+          rest_start_o = 1'b1;
+          state_d      = S_REST;
+        end
+      end
+
+      // The rest engine sends the MAP_KICK itself, unless it cancels the remainder
+      S_REST: begin
+        tc_last_valid_o = rest_kick_i && filled_q;
+        if (rest_done_i) begin
+          if (rest_cancel_i) begin
+            reason_d = rest_reason_i;
+            state_d  = S_CANCEL_REM;
+          end else begin
+            done_o  = 1'b1;
+            state_d = S_IDLE;
+          end
+        end
+      end
+
+      S_CANCEL_REM: begin
+        emit_o             = out_free_i;
+        emit_oc_o.kind     = OC_CANCELLED;
+        emit_oc_o.reason   = reason_q;
+        emit_oc_o.quantity = remaining_q;
+        emit_oc_o.leaves   = '0;
+        emit_oc_o.last     = 1'b1;
+        if (out_free_i) begin
+          state_d = is_replace ? S_R_FREE : S_DONE;
+        end
+      end
+
+      // Cancel-replace checks, while the unlink engine reads the order and its level
+      S_R_CHECK1: begin
+        entry_step = 1'b1;
+        state_d    = S_R_CHECK2;
+      end
+
+      S_R_CHECK2: begin
+        reason_d = entry_reason;
+        match_d  = entry_match;
+        breach_d = entry_breach;
+        state_d  = S_R_WAIT;
+      end
+
+      S_R_WAIT: begin
+        if (unlink_hold_i) begin
+          if (unlink_missing_i) begin
+            unlink_drop_o = 1'b1;
+            reason_d      = reason_q == RSN_INSTR_STATE ? RSN_INSTR_STATE : RSN_UNKNOWN_ORDER;
+            state_d       = S_REJECT;
+          end else if (reason_q == RSN_INSTR_STATE) begin
+            unlink_drop_o = 1'b1;
+            state_d       = S_REJECT;
+          end else if (unlink_key_i.instrument != instr || unlink_key_i.side != msg.side) begin
+            unlink_drop_o = 1'b1;
+            reason_d      = RSN_BAD_FIELD;
+            state_d       = S_REJECT;
+          end else if (reason_q != RSN_NONE) begin
+            unlink_drop_o = 1'b1;
+            state_d       = S_REJECT;
+          end else if (msg.clordid == msg.orig_or_display) begin
+            state_d = S_R_GO;
+          end else if (map_ready_i) begin
+            map_push_o    = 1'b1;
+            map_capture_o = 1'b1;
+            map_req_o     = '{op: MAP_LOOKUP, key: order_key, handle: '0};
+            state_d       = S_R_DUP;
+          end
+        end
+      end
+
+      S_R_DUP: begin
+        if (map_got_i) begin
+          if (map_status_i == MAP_OK) begin
+            unlink_drop_o = 1'b1;
+            reason_d      = RSN_DUPLICATE_ID;
+            state_d       = S_REJECT;
+          end else begin
+            state_d = S_R_GO;
+          end
+        end
+      end
+
+      // Same price and less quantity keeps the place, anything else runs again
+      S_R_GO: begin
+        unlink_go_o    = 1'b1;
+        unlink_keep_o  = unlink_key_i.slot == own_key.slot && msg.quantity < unlink_open_i;
+        handle_valid_d = 1'b1;
+        handle_d       = unlink_order_i;
+        if (unlink_keep_o) begin
+          state_d = msg.clordid == msg.orig_or_display ? S_R_KEEP : S_R_MAP;
+        end else begin
+          state_d = S_R_UNLINK;
+        end
+      end
+
+      S_R_MAP: begin
+        if (map_ready_i) begin
+          map_push_o = 1'b1;
+          map_req_o  = '{op: MAP_DELETE_KEY, key: orig_key, handle: '0};
+          state_d    = S_R_MAP_INSERT;
+        end
+      end
+
+      S_R_MAP_INSERT: begin
+        if (map_ready_i) begin
+          map_push_o = 1'b1;
+          map_req_o  = '{op: MAP_INSERT, key: order_key, handle: handle_q};
+          state_d    = S_R_KEEP;
+        end
+      end
+
+      S_R_KEEP: begin
+        if (!unlink_busy_i) begin
+          state_d = S_DONE;
+        end
+      end
+
+      // The rest engine puts the new ID in the map if the order rests
+      S_R_UNLINK: begin
+        if (!unlink_busy_i && map_ready_i) begin
+          map_push_o = 1'b1;
+          map_req_o  = '{op: MAP_DELETE_KEY, key: orig_key, handle: '0};
+          state_d    = S_R_FIND;
+        end
+      end
+
+      // The order may have been the last one of its level, so its own level is looked up now
+      S_R_FIND: begin
+        if (lx_ready_i) begin
+          lx_push_o    = 1'b1;
+          lx_capture_o = 2'(1 << OwnSlot);
+          lx_req_o.op  = LX_FIND;
+          lx_req_o.key = own_key;
+          state_d      = S_R_FOUND;
+        end
+      end
+
+      S_R_FOUND: begin
+        if (lx_got_i) begin
+          own_found_d = lx_ok_i;
+          own_level_d = lx_level_i;
+          state_d     = S_R_RUN;
+        end
+      end
+
+      S_R_RUN: begin
+        if (store_idle_i && map_ready_i && lx_ready_i && (top_read_q || !match_q)) begin
+          if (match_q && breach_q) begin
+            reason_d = RSN_BAND_BREACH;
+            state_d  = S_CANCEL_REM;
+          end else if (match_q) begin
+            sweep_start_o = 1'b1;
+            state_d       = S_SWEEP;
+          end else begin
+            rest_start_o = 1'b1;
+            state_d      = S_REST;
+          end
+        end
+      end
+
+      // A replaced order that does not rest gives its handle back
+      S_R_FREE: begin
+        if (store_ready_i) begin
+          store_push_o        = 1'b1;
+          store_req_o.op      = STORE_FREE;
+          store_req_o.handle  = handle_q;
+          store_req_o.session = session;
+          state_d             = S_DONE;
+        end
+      end
+
+      default: state_d = S_IDLE;
+    endcase
+
+    // Best opposite level, read while the checks run. A replace reads it only once the unlink
+    // engine has let go of the level channel.
+    if ((state_q inside {S_CHECK1, S_CHECK2, S_CHECK3, S_CHECK4, S_R_FOUND} ||
+        (state_q == S_R_RUN && match_q)) && tob_valid_q && !top_read_q && lx_ready_i) begin
+      lx_push_o      = 1'b1;
+      lx_capture_o   = 2'(1 << TopSlot);
+      lx_req_o       = '0;
+      lx_req_o.op    = LX_READ;
+      lx_req_o.level = level_q;
+      top_read_d     = 1'b1;
+    end
+  end
+
+  // Registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q    <= S_IDLE;
+      filled_q   <= 1'b0;
+      top_read_q <= 1'b0;
+    end else begin
+      state_q    <= state_d;
+      filled_q   <= filled_d;
+      top_read_q <= top_read_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    irec_q         <= irec_d;
+    reason_q       <= reason_d;
+    late_reason_q  <= late_reason_d;
+    match_q        <= match_d;
+    breach_q       <= breach_d;
+    remaining_q    <= remaining_d;
+    handle_valid_q <= handle_valid_d;
+    handle_q       <= handle_d;
+    last_fill_q    <= last_fill_d;
+    tob_valid_q    <= tob_valid_d;
+    level_q        <= level_d;
+    level_price_q  <= level_price_d;
+    own_found_q    <= own_found_d;
+    own_level_q    <= own_level_d;
+  end
+
+  `AME_ASSERT(StartWhenIdle, start_i |-> state_q == S_IDLE, clk_i, rst_ni)
+  `AME_ASSERT(SweepOnlyInSweep, sweep_busy_i |-> state_q == S_SWEEP, clk_i, rst_ni)
+  `AME_ASSERT(RestOnlyInRest, rest_busy_i |-> state_q == S_REST, clk_i, rst_ni)
+  `AME_ASSERT(ReplaceUnlinkInReplace, unlink_busy_i && busy_o |-> state_q inside {S_R_CHECK1,
+              S_R_CHECK2, S_R_WAIT, S_R_DUP, S_R_GO, S_R_MAP, S_R_MAP_INSERT, S_R_KEEP, S_R_UNLINK,
+              S_REJECT}, clk_i, rst_ni)
+  `AME_ASSERT(SweepStartsOnTopRead, sweep_start_o |-> top_read_q, clk_i, rst_ni)
+
+endmodule
