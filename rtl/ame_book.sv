@@ -35,6 +35,7 @@ module ame_book
   logic                store_rsp_valid;
   store_rsp_t          store_rsp;
   logic                free_avail;
+  logic                free_two;
   handle_t             free_head;
 
   logic                next_req_valid;
@@ -107,6 +108,7 @@ module ame_book
       .store_rsp_valid_i (store_rsp_valid),
       .store_rsp_i       (store_rsp),
       .free_avail_i      (free_avail),
+      .free_two_i        (free_two),
       .free_head_i       (free_head),
       .next_req_valid_o  (next_req_valid),
       .next_req_ready_i  (next_req_ready),
@@ -169,6 +171,7 @@ module ame_book
       .rsp_valid_o (store_rsp_valid),
       .rsp_o       (store_rsp),
       .free_avail_o(free_avail),
+      .free_two_o  (free_two),
       .free_head_o (free_head)
   );
 

@@ -11,9 +11,9 @@ module ame_match
   import ame_pkg::*;
 #(
     parameter bit FeatAuction  = DefFeatAuction,
-    // Icebergs and snapshots need the walking sweep and the snapshot engine
-    /* verilator lint_off UNUSEDPARAM */
     parameter bit FeatIceberg  = DefFeatIceberg,
+    // Snapshots need the snapshot engine
+    /* verilator lint_off UNUSEDPARAM */
     parameter bit FeatSnapshot = DefFeatSnapshot,
     /* verilator lint_on UNUSEDPARAM */
     parameter bit FeatStp      = DefFeatStp
@@ -41,6 +41,7 @@ module ame_match
     input  logic       store_rsp_valid_i,
     input  store_rsp_t store_rsp_i,
     input  logic       free_avail_i,
+    input  logic       free_two_i,
     input  handle_t    free_head_i,
 
     output logic       next_req_valid_o,
@@ -190,6 +191,9 @@ module ame_match
   qty_t unlink_open;
   level_key_t unlink_key;
   logic rest_keep;
+  logic rest_store_capture;
+  logic iceberg;
+  qty_t display;
   logic cmd_start, cmd_busy, cmd_done, cmd_emit, cmd_lx_push, cmd_lx_capture;
   outcome_t cmd_oc;
   lx_req_t cmd_lx_req;
@@ -356,7 +360,8 @@ module ame_match
   );
 
   ame_match_order #(
-      .FeatAuction(FeatAuction)
+      .FeatAuction(FeatAuction),
+      .FeatIceberg(FeatIceberg)
   ) u_order (
       .clk_i,
       .rst_ni,
@@ -405,7 +410,10 @@ module ame_match
       .lx_capture_o     (order_lx_capture),
       .lx_req_o         (order_lx_req),
       .free_avail_i,
+      .free_two_i,
       .free_head_i,
+      .iceberg_o        (iceberg),
+      .display_o        (display),
       .tob_instr_o,
       .tob_side_o,
       .tob_valid_i,
@@ -571,11 +579,15 @@ module ame_match
       .lx_req_o       (unlink_lx_req)
   );
 
-  ame_match_rest u_rest (
+  ame_match_rest #(
+      .FeatIceberg(FeatIceberg)
+  ) u_rest (
       .clk_i,
       .rst_ni,
       .start_i      (rest_start),
       .keep_handle_i(rest_keep),
+      .iceberg_i    (iceberg),
+      .display_i    (display),
       .order_key_i  (order_key),
       .own_key_i    (own_key),
       .handle_i     (handle),
@@ -598,7 +610,10 @@ module ame_match
       .map_capture_o(rest_map_capture),
       .map_req_o    (rest_map_req),
       .store_ready_i(store_ready),
+      .store_got_i  (store_got[0]),
+      .store_handle_i(store_rsp[0].handle),
       .store_push_o (rest_store_push),
+      .store_capture_o(rest_store_capture),
       .store_req_o  (rest_store_req),
       .lx_ready_i   (lx_ready),
       .lx_got_i     (lx_got[OwnSlot]),
@@ -616,7 +631,8 @@ module ame_match
       rest_map_push ? rest_map_req : order_map_push ? order_map_req : ctrl_map_req;
   assign store_push = sweep_store_push || unlink_store_push || rest_store_push ||
       order_store_push;
-  assign store_capture = sweep_store_capture | {1'b0, unlink_store_capture};
+  assign store_capture = sweep_store_capture | {1'b0, unlink_store_capture} |
+      {1'b0, rest_store_capture};
   assign store_push_req = sweep_store_push ? sweep_store_req : unlink_store_push ?
       unlink_store_req : rest_store_push ? rest_store_req : order_store_req;
   assign lx_push = order_lx_push || sweep_lx_push || unlink_lx_push || rest_lx_push ||

@@ -11,7 +11,8 @@
 module ame_match_order
   import ame_pkg::*;
 #(
-    parameter bit FeatAuction = DefFeatAuction
+    parameter bit FeatAuction = DefFeatAuction,
+    parameter bit FeatIceberg = DefFeatIceberg
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -65,7 +66,10 @@ module ame_match_order
     output logic        [1:0] lx_capture_o,
     output lx_req_t           lx_req_o,
     input  logic              free_avail_i,
+    input  logic              free_two_i,
     input  handle_t           free_head_i,
+    output logic              iceberg_o,
+    output qty_t              display_o,
 
     output instr_t    tob_instr_o,
     output side_e     tob_side_o,
@@ -180,6 +184,8 @@ module ame_match_order
   logic       is_ioc;
   logic       is_fok;
   logic       is_replace;
+  logic       is_iceberg;
+  logic       handle_free;
   map_key_t   orig_key;
   reason_e    end_reason;
   logic       entry_step;
@@ -231,6 +237,12 @@ module ame_match_order
   assign is_ioc = msg.tif == TIF_IOC;
   assign is_fok = msg.tif == TIF_FOK;
   assign is_replace = msg.msg_type == MSG_REPLACE;
+  assign is_iceberg = FeatIceberg && msg.msg_type == MSG_NEW_ORDER && msg.orig_or_display != '0;
+  assign iceberg_o = is_iceberg;
+  assign display_o = msg.orig_or_display;
+
+  // An iceberg rests only with two handles, main and extension
+  assign handle_free = (is_iceberg ? free_two_i : free_avail_i) && end_reason == RSN_NONE;
   assign orig_key = '{session: session, clordid: msg.orig_or_display};
   assign order_key = '{session: session, clordid: msg.clordid};
   assign own_key = '{instrument: instr, side: msg.side, slot: price_slot(msg.price)};
@@ -443,7 +455,7 @@ module ame_match_order
         begin
           emit_o                 = 1'b1;
           emit_oc_o.kind         = OC_ACCEPTED;
-          emit_oc_o.handle_valid = free_avail_i && end_reason == RSN_NONE;
+          emit_oc_o.handle_valid = handle_free;
           emit_oc_o.handle       = emit_oc_o.handle_valid ? free_head_i : '0;
           emit_oc_o.leaves       = msg.quantity;
           handle_valid_d         = emit_oc_o.handle_valid;
@@ -457,7 +469,7 @@ module ame_match_order
           end else if (end_reason != RSN_NONE) begin
             reason_d = end_reason;
             state_d  = S_CANCEL_REM;
-          end else if (!free_avail_i) begin
+          end else if (!handle_free) begin
             reason_d = RSN_STORE_FULL;
             state_d  = S_CANCEL_REM;
           end else begin

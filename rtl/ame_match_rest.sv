@@ -3,18 +3,24 @@
 // The map insert goes out with the read or create of the order's own level in the start cycle.
 // When both answer we either take back whichever step succeeded and report a cancel, or
 // allocate the handle, update an existing level and send the request's MAP_KICK. Then we write
-// the order body and, on an existing level, link the old tail to the new order.
+// the order body and, on an existing level, link the old tail to the new order. An iceberg also
+// allocates its extension record, whose handle we only learn from the store, so its level is
+// written once that handle is back and the extension becomes the level's tail.
 
 `include "ame_assert.svh"
 
 module ame_match_rest
   import ame_pkg::*;
-(
+#(
+    parameter bit FeatIceberg = DefFeatIceberg
+) (
     input logic clk_i,
     input logic rst_ni,
 
     input  logic       start_i,
     input  logic       keep_handle_i,
+    input  logic       iceberg_i,
+    input  qty_t       display_i,
     input  map_key_t   order_key_i,
     input  level_key_t own_key_i,
     input  handle_t    handle_i,
@@ -40,7 +46,10 @@ module ame_match_rest
     output map_req_t    map_req_o,
 
     input  logic       store_ready_i,
+    input  logic       store_got_i,
+    input  handle_t    store_handle_i,
     output logic       store_push_o,
+    output logic       store_capture_o,
     output store_req_t store_req_o,
 
     input  logic    lx_ready_i,
@@ -51,19 +60,29 @@ module ame_match_rest
     output lx_req_t lx_req_o
 );
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     RS_IDLE,
     RS_MAP,
     RS_BODY,
-    RS_LINK
+    RS_LINK,
+    RS_EXT_ALLOC,
+    RS_EXT_WAIT,
+    RS_LEVEL,
+    RS_EXT_BODY
   } rest_state_e;
 
   rest_state_e state_q, state_d;
   level_id_t level_q, level_d;
   level_rec_t own_rec_q, own_rec_d;
   qty_t own_display_q, own_display_d;
+  logic iceberg_q, iceberg_d;
+  qty_t shown_q, shown_d;
+  qty_t hidden_q;
+  handle_t ext_q;
 
   logic [32:0] own_total;
+  qty_t        own_total_q;
+  logic        last_emit;
 
   assign busy_o    = state_q != RS_IDLE;
   assign own_total = {1'b0, lx_rsp_i.rec.total_qty} + {1'b0, remaining_i};
@@ -73,6 +92,9 @@ module ame_match_rest
     level_d            = level_q;
     own_rec_d          = own_rec_q;
     own_display_d      = own_display_q;
+    iceberg_d          = iceberg_q;
+    shown_d            = shown_q;
+    last_emit          = 1'b0;
 
     done_o             = 1'b0;
     cancel_o           = 1'b0;
@@ -83,6 +105,7 @@ module ame_match_rest
     map_capture_o      = 1'b0;
     map_req_o          = '{op: MAP_KICK, key: order_key_i, handle: handle_i};
     store_push_o       = 1'b0;
+    store_capture_o    = 1'b0;
     store_req_o        = '0;
     lx_push_o          = 1'b0;
     lx_capture_o       = 1'b0;
@@ -101,6 +124,11 @@ module ame_match_rest
     unique case (state_q)
       // The map insert goes out with the own-level read or create
       RS_IDLE: begin
+        iceberg_d = FeatIceberg && iceberg_i;
+        shown_d   = remaining_i;
+        if (iceberg_d && display_i < remaining_i) begin
+          shown_d = display_i;
+        end
         if (start_i) begin
           map_push_o               = 1'b1;
           map_capture_o            = 1'b1;
@@ -112,7 +140,7 @@ module ame_match_rest
           lx_req_o.level           = own_level_i;
           lx_req_o.rec.key         = own_key_i;
           lx_req_o.rec.total_qty   = remaining_i;
-          lx_req_o.rec.display_qty = remaining_i;
+          lx_req_o.rec.display_qty = shown_d;
           lx_req_o.rec.head        = handle_i;
           lx_req_o.rec.tail        = handle_i;
           state_d                  = RS_MAP;
@@ -122,11 +150,11 @@ module ame_match_rest
       // Whichever step failed, the other one is taken back so nothing of the order stays
       RS_MAP: begin
         own_rec_d     = lx_rsp_i.rec;
-        own_display_d = lx_rsp_i.rec.display_qty + remaining_i;
+        own_display_d = lx_rsp_i.rec.display_qty + shown_q;
         level_d       = own_level_i;
         if (!own_found_i) begin
           level_d       = lx_rsp_i.level;
-          own_display_d = remaining_i;
+          own_display_d = shown_q;
         end
         if (map_got_i && lx_got_i && map_ready_i && lx_ready_i && store_ready_i) begin
           if (map_status_i != MAP_OK) begin
@@ -144,7 +172,7 @@ module ame_match_rest
             map_req_o  = '{op: MAP_DELETE_KEY, key: order_key_i, handle: '0};
             reason_o   = RSN_LEVEL_TOTAL;
           end else begin
-            if (own_found_i) begin
+            if (own_found_i && !iceberg_q) begin
               lx_push_o                = 1'b1;
               lx_req_o.op              = LX_WRITE;
               lx_req_o.level           = own_level_i;
@@ -162,33 +190,93 @@ module ame_match_rest
           end
           cancel_o = !kick_o;
           done_o   = cancel_o;
-          state_d  = kick_o ? RS_BODY : RS_IDLE;
+          if (kick_o) begin
+            state_d = iceberg_q ? RS_EXT_ALLOC : RS_BODY;
+          end else begin
+            state_d = RS_IDLE;
+          end
         end
       end
 
       // Allocation goes ahead of these writes, because the free list runs through the new link
       RS_BODY: begin
-        if (store_ready_i && (own_found_i || out_free_i)) begin
+        if (store_ready_i && (own_found_i || iceberg_q || out_free_i)) begin
           store_push_o                 = 1'b1;
           store_req_o.op               = STORE_WRITE;
           store_req_o.handle           = handle_i;
           store_req_o.we_prev          = own_found_i;
+          store_req_o.we_next          = iceberg_q;
           store_req_o.we_body          = 1'b1;
           store_req_o.prev             = own_rec_q.tail;
-          store_req_o.body.kind        = KIND_PLAIN;
-          store_req_o.body.display_qty = remaining_i;
+          store_req_o.next             = ext_q;
+          store_req_o.body.kind        = iceberg_q ? KIND_ICEBERG_MAIN : KIND_PLAIN;
+          store_req_o.body.display_qty = shown_q;
           store_req_o.body.session     = order_key_i.session;
           store_req_o.body.level       = level_q;
-          emit_o                       = !own_found_i;
-          done_o                       = !own_found_i;
-          state_d                      = own_found_i ? RS_LINK : RS_IDLE;
+          last_emit                    = !own_found_i && !iceberg_q;
+          if (iceberg_q) begin
+            state_d = RS_EXT_BODY;
+          end else begin
+            state_d = own_found_i ? RS_LINK : RS_IDLE;
+          end
+        end
+      end
+
+      // The extension takes the next handle, which the store tells us
+      RS_EXT_ALLOC: begin
+        if (store_ready_i) begin
+          store_push_o    = 1'b1;
+          store_capture_o = 1'b1;
+          store_req_o.op  = STORE_ALLOC_EXT;
+          state_d         = RS_EXT_WAIT;
+        end
+      end
+
+      RS_EXT_WAIT: begin
+        if (store_got_i) begin
+          state_d = RS_LEVEL;
+        end
+      end
+
+      // A new level was created with the main record as its tail
+      RS_LEVEL: begin
+        if (lx_ready_i) begin
+          lx_push_o                = 1'b1;
+          lx_req_o.op              = LX_WRITE;
+          lx_req_o.level           = level_q;
+          lx_req_o.rec             = own_rec_q;
+          lx_req_o.rec.tail        = ext_q;
+          lx_req_o.rec.total_qty   = own_total_q;
+          lx_req_o.rec.display_qty = own_display_q;
+          if (!own_found_i) begin
+            lx_req_o.rec.key  = own_key_i;
+            lx_req_o.rec.head = handle_i;
+          end
+          state_d = RS_BODY;
+        end
+      end
+
+      // The display quantity's upper bits go in the extension's previous link
+      RS_EXT_BODY: begin
+        if (store_ready_i && (own_found_i || out_free_i)) begin
+          store_push_o        = 1'b1;
+          store_req_o.op      = STORE_WRITE;
+          store_req_o.handle  = ext_q;
+          store_req_o.we_prev = 1'b1;
+          store_req_o.we_body = 1'b1;
+          store_req_o.prev    = handle_t'(display_i[31:ExtDisplayLowW]);
+          store_req_o.body    = order_body_t'(iceberg_ext_t'{
+              display_low: display_i[ExtDisplayLowW-1:0],
+              hidden_qty: hidden_q
+          });
+          last_emit           = !own_found_i;
+          state_d             = own_found_i ? RS_LINK : RS_IDLE;
         end
       end
 
       RS_LINK: begin
         if (store_ready_i && out_free_i) begin
-          emit_o              = 1'b1;
-          done_o              = 1'b1;
+          last_emit           = 1'b1;
           store_push_o        = 1'b1;
           store_req_o.op      = STORE_WRITE;
           store_req_o.handle  = own_rec_q.tail;
@@ -198,6 +286,11 @@ module ame_match_rest
         end
       end
     endcase
+
+    if (last_emit) begin
+      emit_o = 1'b1;
+      done_o = 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -212,6 +305,15 @@ module ame_match_rest
     level_q       <= level_d;
     own_rec_q     <= own_rec_d;
     own_display_q <= own_display_d;
+    iceberg_q     <= iceberg_d;
+    shown_q       <= shown_d;
+    hidden_q      <= remaining_i - shown_q;
+    if (state_q == RS_MAP) begin
+      own_total_q <= own_found_i ? own_total[31:0] : remaining_i;
+    end
+    if (state_q == RS_EXT_WAIT && store_got_i) begin
+      ext_q <= store_handle_i;
+    end
   end
 
   // The control starts us only once both request channels can take a push

@@ -85,7 +85,9 @@ module ame_match_unlink
     UL_MASS_DONE,
     UL_HOLD,
     UL_REDUCE,
-    UL_REDUCE_EMIT
+    UL_REDUCE_EMIT,
+    UL_EXT,
+    UL_FREE_EXT
   } unlink_state_e;
 
   unlink_state_e state_q, state_d;
@@ -104,6 +106,19 @@ module ame_match_unlink
   price_t level_price_q, level_price_d;
   logic level_gone_q, level_gone_d;
   logic middle_q, middle_d;
+
+  // An iceberg's extension follows its main record, so the order's run of records ends there
+  logic iceberg_q, iceberg_d;
+  handle_t last_q, last_d;
+  handle_t after_q, after_d;
+  qty_t open_q, open_d;
+  unlink_state_e freed_next;
+  // The extension's display bits matter only to the sweep
+  // verilator lint_off UNUSEDSIGNAL
+  iceberg_ext_t  ext_body;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign ext_body = iceberg_ext_t'(store_rsp_i.body);
 
   unlink_state_e unlink_next;
   instr_t        instr;
@@ -145,6 +160,8 @@ module ame_match_unlink
   assign order_key_o = level_rec_q.key;
   assign instr  = instr_t'(msg_i.instrument);
 
+  assign freed_next = iceberg_q ? UL_FREE_EXT : unlink_next;
+
   // After an unlink, a mass cancel moves on unless the last handle was just done
   always_comb begin
     if (!mass_q) begin
@@ -173,6 +190,10 @@ module ame_match_unlink
     level_price_d   = level_price_q;
     level_gone_d    = level_gone_q;
     middle_d        = middle_q;
+    iceberg_d       = iceberg_q;
+    last_d          = last_q;
+    after_d         = after_q;
+    open_d          = open_q;
 
     done_o          = 1'b0;
     done_unknown_o  = 1'b0;
@@ -228,13 +249,41 @@ module ame_match_unlink
       end
 
       UL_ORDER: begin
-        if (store_got_i && lx_ready_i) begin
+        iceberg_d = 1'b0;
+        last_d    = order_q;
+        after_d   = store_rsp_i.next;
+        open_d    = store_rsp_i.body.display_qty;
+        if (store_got_i && store_rsp_i.body.kind == KIND_ICEBERG_MAIN) begin
+          if (store_ready_i) begin
+            order_rsp_d        = store_rsp_i;
+            store_push_o       = 1'b1;
+            store_capture_o    = 1'b1;
+            store_req_o.op     = STORE_READ;
+            store_req_o.handle = store_rsp_i.next;
+            state_d            = UL_EXT;
+          end
+        end else if (store_got_i && lx_ready_i) begin
           order_rsp_d    = store_rsp_i;
           lx_push_o      = 1'b1;
           lx_capture_o   = 1'b1;
           lx_req_o.op    = LX_READ;
           lx_req_o.level = store_rsp_i.body.level;
           level_d        = store_rsp_i.body.level;
+          state_d        = UL_LEVEL;
+        end
+      end
+
+      UL_EXT: begin
+        iceberg_d = 1'b1;
+        last_d    = order_rsp_q.next;
+        after_d   = store_rsp_i.next;
+        open_d    = order_rsp_q.body.display_qty + ext_body.hidden_qty;
+        if (store_got_i && lx_ready_i) begin
+          lx_push_o      = 1'b1;
+          lx_capture_o   = 1'b1;
+          lx_req_o.op    = LX_READ;
+          lx_req_o.level = order_rsp_q.body.level;
+          level_d        = order_rsp_q.body.level;
           state_d        = UL_LEVEL;
         end
       end
@@ -297,14 +346,14 @@ module ame_match_unlink
       UL_UNLINK: begin
         level_price_d           = replace_q ? replace_price_i :
             level_price(tc_base_i, level_rec_q.key.slot);
-        level_gone_d            = order_q == level_rec_q.head && order_q == level_rec_q.tail;
-        middle_d                = order_q != level_rec_q.head && order_q != level_rec_q.tail;
+        level_gone_d            = order_q == level_rec_q.head && last_q == level_rec_q.tail;
+        middle_d                = order_q != level_rec_q.head && last_q != level_rec_q.tail;
         level_rec_d.display_qty = level_rec_q.display_qty - order_rsp_q.body.display_qty;
-        level_rec_d.total_qty   = level_rec_q.total_qty - order_rsp_q.body.display_qty;
+        level_rec_d.total_qty   = level_rec_q.total_qty - open_q;
         if (order_q == level_rec_q.head) begin
-          level_rec_d.head = order_rsp_q.next;
+          level_rec_d.head = after_q;
         end
-        if (order_q == level_rec_q.tail) begin
+        if (last_q == level_rec_q.tail) begin
           level_rec_d.tail = order_rsp_q.prev;
         end
         state_d = UL_UNLINK_A;
@@ -321,7 +370,7 @@ module ame_match_unlink
         emit_oc_o.handle_valid = 1'b1;
         emit_oc_o.handle       = order_q;
         emit_oc_o.price        = level_price_q;
-        emit_oc_o.quantity     = order_rsp_q.body.display_qty;
+        emit_oc_o.quantity     = open_q;
         emit_oc_o.md_valid     = 1'b1;
         emit_oc_o.md_side      = level_rec_q.key.side;
         emit_oc_o.md_price     = level_price_q;
@@ -352,7 +401,7 @@ module ame_match_unlink
             store_req_o.op      = STORE_WRITE;
             store_req_o.handle  = order_rsp_q.prev;
             store_req_o.we_next = 1'b1;
-            store_req_o.next    = order_rsp_q.next;
+            store_req_o.next    = after_q;
             state_d             = UL_UNLINK_B;
           end else begin
             // A replaced order keeps its handle
@@ -360,8 +409,8 @@ module ame_match_unlink
             store_req_o.op      = STORE_FREE;
             store_req_o.handle  = order_q;
             store_req_o.session = order_rsp_q.body.session;
-            state_d             = unlink_next;
-            done_o              = unlink_next == UL_IDLE;
+            state_d             = freed_next;
+            done_o              = freed_next == UL_IDLE;
           end
         end
       end
@@ -370,7 +419,7 @@ module ame_match_unlink
         if (store_ready_i) begin
           store_push_o        = 1'b1;
           store_req_o.op      = STORE_WRITE;
-          store_req_o.handle  = order_rsp_q.next;
+          store_req_o.handle  = after_q;
           store_req_o.we_prev = 1'b1;
           store_req_o.prev    = order_rsp_q.prev;
           state_d             = UL_UNLINK_C;
@@ -383,8 +432,19 @@ module ame_match_unlink
           store_req_o.op      = STORE_FREE;
           store_req_o.handle  = order_q;
           store_req_o.session = order_rsp_q.body.session;
-          state_d             = unlink_next;
-          done_o              = unlink_next == UL_IDLE;
+          state_d             = freed_next;
+          done_o              = freed_next == UL_IDLE;
+        end
+      end
+
+      // An iceberg frees its extension right after its main record
+      UL_FREE_EXT: begin
+        if (store_ready_i) begin
+          store_push_o       = !replace_q;
+          store_req_o.op     = STORE_FREE_EXT;
+          store_req_o.handle = last_q;
+          state_d            = unlink_next;
+          done_o             = unlink_next == UL_IDLE;
         end
       end
 
@@ -465,6 +525,10 @@ module ame_match_unlink
     level_price_q  <= level_price_d;
     level_gone_q   <= level_gone_d;
     middle_q       <= middle_d;
+    iceberg_q      <= iceberg_d;
+    last_q         <= last_d;
+    after_q        <= after_d;
+    open_q         <= open_d;
   end
 
   `AME_ASSERT(StartWhenIdle, (cancel_i || mass_i) |-> state_q == UL_IDLE, clk_i, rst_ni)

@@ -21,6 +21,7 @@ module ame_order_store
     output logic       rsp_valid_o,
     output store_rsp_t rsp_o,
     output logic       free_avail_o,
+    output logic       free_two_o,
     output handle_t    free_head_o
 );
 
@@ -113,6 +114,7 @@ module ame_order_store
   logic                              is_write;
   logic                              is_alloc;
   logic                              is_free;
+  logic                              own_skip;
   logic                              is_find;
   logic                              bump_mode;
   logic                              own_write_busy;
@@ -138,8 +140,9 @@ module ame_order_store
 
   assign is_read = req_i.op == STORE_READ;
   assign is_write = req_i.op == STORE_WRITE;
-  assign is_alloc = req_i.op == STORE_ALLOC;
-  assign is_free = req_i.op == STORE_FREE;
+  assign is_alloc = req_i.op == STORE_ALLOC || req_i.op == STORE_ALLOC_EXT;
+  assign is_free = req_i.op == STORE_FREE || req_i.op == STORE_FREE_EXT;
+  assign own_skip = req_i.op == STORE_ALLOC_EXT || req_i.op == STORE_FREE_EXT;
   assign is_find = req_i.op == STORE_OWN_FIND;
 
   // Request gating
@@ -171,6 +174,7 @@ module ame_order_store
   assign prefetch_pop = accept && is_alloc && !bump_mode && prefetch_valid;
 
   assign free_avail_o = bump_mode || prefetch_valid || list_count_q != '0;
+  assign free_two_o = live_count_q < HandleCount - count_t'(1);
   assign free_head_o = bump_mode ? handle_t'(bump_q) : (prefetch_valid ? prefetch_head :
       list_head_q);
 
@@ -315,10 +319,10 @@ module ame_order_store
         own_wdata = own_rdata & ~own_bit(s1_handle_q[BitW-1:0]);
       end
     end else if (accept && is_alloc) begin
-      own_req = alloc_found;
+      own_req = alloc_found && !own_skip;
       own_addr_sel = own_addr(req_i.session, word_of(alloc_handle));
     end else if (accept && is_free) begin
-      own_req = 1'b1;
+      own_req = !own_skip;
     end else if (accept && is_find) begin
       own_req = find_found;
       own_addr_sel = own_addr(req_i.session, find_word);
@@ -427,7 +431,7 @@ module ame_order_store
         s1_session_q <= req_i.session;
         s1_own_addr_q <= own_addr_sel;
         unique case (req_i.op)
-          STORE_ALLOC: begin
+          STORE_ALLOC, STORE_ALLOC_EXT: begin
             s1_handle_q <= alloc_handle;
             s1_found_q  <= alloc_found;
             s1_word_q   <= word_of(alloc_handle);

@@ -360,7 +360,10 @@ package ame_pkg;
     STORE_WRITE    = 3'd1,
     STORE_ALLOC    = 3'd2,
     STORE_FREE     = 3'd3,
-    STORE_OWN_FIND = 3'd4
+    STORE_OWN_FIND = 3'd4,
+    // Iceberg extension records, which the ownership bitmaps leave out
+    STORE_ALLOC_EXT = 3'd5,
+    STORE_FREE_EXT  = 3'd6
   } store_op_e;
 
   typedef struct packed {

@@ -86,6 +86,12 @@ class Order:
     side: int
     price: int
     qty: int
+    ext: int = None
+    shown: int = None
+
+    def __post_init__(self):
+        if self.shown is None:
+            self.shown = self.qty
 
 
 @dataclass
@@ -133,8 +139,14 @@ class BookModel:
             return None
         return max(prices) if side == BUY else min(prices)
 
+    def free_count(self):
+        return self.store_cap - self.bump + len(self.free)
+
     def level_qty(self, key):
-        return self.levels[key].total if key in self.levels else 0
+        """Displayed quantity of a level, for market data."""
+        if key not in self.levels:
+            return 0
+        return sum(self.orders[h].shown for h in self.levels[key].orders)
 
     def remove_order(self, order):
         key = (order.instrument, order.side, order.price)
@@ -147,6 +159,8 @@ class BookModel:
         del self.orders[order.handle]
         del self.map[(order.session, order.clordid)]
         self.free.append(order.handle)
+        if order.ext is not None:
+            self.free.append(order.ext)
 
     def process(self, req):
         """Outcomes of one book request, as a list of dicts of compared fields."""
@@ -246,7 +260,10 @@ class BookModel:
             end_reason = RSN_IOC_REMAINDER
         else:
             end_reason = RSN_NONE
+        iceberg = msg.orig != 0
         handle = self.free_head() if end_reason == RSN_NONE else None
+        if iceberg and self.free_count() < 2:
+            handle = None
         base = dict(session=port, instrument=msg.instrument, side=msg.side, clordid=msg.clordid,
                     handle_valid=int(handle is not None),
                     handle=handle if handle is not None else 0, price=0 if market else price)
@@ -291,13 +308,14 @@ class BookModel:
                 break
             key = (msg.instrument, other, best)
             passive = self.orders[self.levels[key].orders[0]]
-            fill = min(remaining, passive.qty)
+            fill = min(remaining, passive.shown)
             remaining -= fill
             passive_after = passive.qty - fill
             if passive_after == 0:
                 self.remove_order(passive)
             else:
                 passive.qty = passive_after
+                passive.shown -= fill
                 self.levels[key].total -= fill
             self.fills += 1
             last_fill = best
@@ -329,11 +347,15 @@ class BookModel:
                 out.append(dict(base, kind=OC_CANCELLED, reason=reason, quantity=remaining,
                                 leaves=0, md_valid=0, md_side=0, md_price=0, md_qty=0))
             else:
+                ext = None
                 if not kept:
                     got = self.alloc()
                     assert got == handle
+                    if msg.msg_type == MSG_NEW_ORDER and msg.orig:
+                        ext = self.alloc()
+                shown = min(msg.orig, remaining) if ext is not None else remaining
                 self.orders[handle] = Order(handle, port, msg.clordid, msg.instrument, msg.side,
-                                            price, remaining)
+                                            price, remaining, ext, shown)
                 self.map[(port, msg.clordid)] = handle
                 level = self.levels.setdefault(key, Level())
                 self.prices.setdefault(key[:2], set()).add(price)
@@ -342,7 +364,7 @@ class BookModel:
                 out.append(dict(kind=OC_LEVEL, session=port, instrument=msg.instrument,
                                 side=msg.side, handle=handle, price=price, quantity=remaining,
                                 md_valid=1, md_side=msg.side, md_price=price,
-                                md_qty=level.total))
+                                md_qty=self.level_qty(key)))
             if reason != RSN_NONE and kept:
                 self.free.append(handle)
         elif kept:
@@ -378,9 +400,10 @@ class BookModel:
         if price == order.price and msg.quantity < order.qty:
             level.total -= order.qty - msg.quantity
             order.qty = msg.quantity
+            order.shown = msg.quantity
             order.clordid = msg.clordid
             self.map[(port, msg.clordid)] = handle
-            out.append(dict(replaced, md_qty=level.total))
+            out.append(dict(replaced, md_qty=self.level_qty(key)))
             return
 
         # Otherwise out of the level, keeping the handle, and in again as a limit day order

@@ -410,6 +410,47 @@ async def test_replace(dut):
 
 
 @cocotb.test()
+async def test_iceberg_rest(dut):
+    env = await setup(dut, "iceberg", instruments=(24, 25))
+    s = env.stream
+    e = s.event
+    first = s.new(1, 24, BUY, 100, 20, orig=5)
+    whole = s.new(2, 24, BUY, 100, 4, orig=10)
+    await env.run([
+        e(CMD_SET_LIMITS, instrument=24, arg=3 << 32),
+        first,                                   # shows 5 of 20
+        s.new(2, 24, BUY, 100, 3),
+        whole,                                   # display above quantity, still two handles
+        s.new(3, 24, BUY, 100, 6),
+        s.new(3, 24, SELL, 105, 16, orig=2),
+        s.new(1, 24, SELL, 106, 9, orig=0x80001),
+        s.new(1, 25, BUY, 50, 7, orig=1),
+    ])
+    await env.run([
+        s.cancel(1, first.msg.clordid),          # head of its level
+        s.cancel(2, whole.msg.clordid),          # between two plain orders
+        s.new(4, 24, BUY, 100, 30, orig=7),      # tail
+        s.mass(1),                               # both records of every iceberg of session 1
+        s.new(1, 24, BUY, 99, 8, orig=3),
+        s.event(CMD_KILL_SESSION, port=1, mass_cancel=1, cancel_reason=RSN_SESSION_KILL),
+        s.event(CMD_UNKILL_SESSION, port=1),
+        s.mass(4),
+        s.mass(3),
+        s.mass(2),
+    ])
+    # With one handle left an iceberg cannot rest, a plain order still can
+    caps = env.model
+    if caps.store_cap <= 64:
+        reqs = []
+        while caps.free_count() - len(reqs) > 1:
+            reqs.append(s.new(len(reqs) % 8, 25, SELL, 200 + len(reqs) % 4, 1))
+        await env.run(reqs)
+        await env.run([s.new(5, 25, BUY, 60, 9, orig=3), s.new(5, 25, BUY, 60, 9),
+                       s.new(6, 25, BUY, 60, 9, orig=3)])
+    env.assert_clean()
+
+
+@cocotb.test()
 async def test_random(dut):
     instruments = (10, 11, 12, 13)
     env = await setup(dut, "random", instruments=instruments)

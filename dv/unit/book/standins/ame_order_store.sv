@@ -22,6 +22,7 @@ module ame_order_store
   output logic       rsp_valid_o,
   output store_rsp_t rsp_o,
   output logic       free_avail_o,
+  output logic       free_two_o,
   output handle_t    free_head_o
 );
 
@@ -29,6 +30,7 @@ module ame_order_store
   handle_t     prev_mem[NumOrders];
   order_body_t body_mem[NumOrders];
   logic        owned[NumOrders];
+  logic        ext[NumOrders];
   session_t    owner[NumOrders];
   handle_t     free_fifo[$];
   int unsigned bump;
@@ -43,6 +45,7 @@ module ame_order_store
   assign rsp_o        = pipe_rsp[Latency-1];
   always @* begin
     free_avail_o = bump < Capacity || free_fifo.size() != 0;
+    free_two_o   = Capacity - bump + free_fifo.size() >= 2;
     free_head_o  = '0;
     if (bump < Capacity) free_head_o = handle_t'(bump);
     else if (free_fifo.size() != 0) free_head_o = free_fifo[0];
@@ -67,21 +70,23 @@ module ame_order_store
         if (req.we_body) body_mem[req.handle] = req.body;
         rsp.found = 1'b1;
       end
-      STORE_ALLOC: begin
+      STORE_ALLOC, STORE_ALLOC_EXT: begin
         if (free_avail_o) begin
           rsp.found = 1'b1;
           rsp.handle = free_head_o;
           if (bump < Capacity) bump++;
           else void'(free_fifo.pop_front());
           owned[rsp.handle] = 1'b1;
+          ext[rsp.handle] = req.op == STORE_ALLOC_EXT;
           owner[rsp.handle] = req.session;
           // poison the links so a stale read shows up
           next_mem[rsp.handle] = handle_t'($urandom);
           prev_mem[rsp.handle] = handle_t'($urandom);
         end
       end
-      STORE_FREE: begin
-        if (!owned[req.handle] || owner[req.handle] != req.session)
+      STORE_FREE, STORE_FREE_EXT: begin
+        if (!owned[req.handle] || ext[req.handle] != (req.op == STORE_FREE_EXT) ||
+            (req.op == STORE_FREE && owner[req.handle] != req.session))
           $error("store stand-in: bad free of handle %0d", req.handle);
         owned[req.handle] = 1'b0;
         free_fifo.push_back(req.handle);
@@ -89,7 +94,7 @@ module ame_order_store
       end
       STORE_OWN_FIND: begin
         for (int h = int'(req.handle); h < NumOrders; h++) begin
-          if (owned[h] && owner[h] == req.session && !rsp.found) begin
+          if (owned[h] && !ext[h] && owner[h] == req.session && !rsp.found) begin
             rsp.found = 1'b1;
             rsp.handle = handle_t'(h);
           end
