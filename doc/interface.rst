@@ -382,13 +382,18 @@ code in bits 7:0, the session in bits 15:8 and the instrument in bits 23:16,
 and beat 2 is the 64-bit argument. Other bits are zero.
 
 Timer ticks are raised when ``time_i`` crosses one or more whole multiples of
-the tick interval. One tick is queued per crossing, stamped at the largest
-multiple not above ``time_i``. The tick interval is ``TICK_INTERVAL``, except
-that a non-zero value below 1,024 ns is used as 1,024 ns, which is the
-shortest interval at which the timer raises one tick per crossing. A zero
-interval stops the timer. Ticks drive
-every time-based action after the sequencer, so those actions land at fixed
-places in the sequence.
+the tick interval, stamped at the largest multiple not above ``time_i``.
+When ``time_i`` passes several multiples before a tick can be raised (a step
+of ``time_i``, or while the internal event queue is full), they give one tick,
+stamped at the largest multiple passed. A tick that waits for room keeps the
+release rule from passing its stamp. The tick interval is ``TICK_INTERVAL``, except
+that a non-zero value below 1,024 ns is used as 1,024 ns (a value of 100
+gives ticks at multiples of 1,024). The minimum leaves the timer time to
+raise one tick per crossing. When the interval changes, the first tick of the
+new interval is at its first multiple above ``time_i`` in the cycle in which
+the change takes effect. A zero interval stops the timer. Ticks drive every
+time-based action after the sequencer, so those actions land at fixed places
+in the sequence.
 
 Sequence numbers
 ~~~~~~~~~~~~~~~~
@@ -430,9 +435,10 @@ gives the reject reason:
 #. the build. A display quantity on a new order without the iceberg option
    gives ``FEATURE_ABSENT``.
 
-The order flags of a cancel or a mass cancel are not read, and neither is the
-display field of a cancel-replace, which carries the original client order
-ID. The reason code ``NOT_SUPPORTED`` (9) is reserved and never given.
+Apart from the ``tif`` 3 check above, the order flags of a cancel or a mass
+cancel are not read, and neither is the display field of a cancel-replace,
+which carries the original client order ID. The reason code ``NOT_SUPPORTED``
+(9) is reserved and never given.
 
 Books
 -----
@@ -538,8 +544,10 @@ order, each failure a reject:
 #. with a static band, ``|price - reference| <= band`` (``STATIC_BAND``),
 #. with a maximum quantity, ``quantity <= maximum`` (``MAX_QTY``),
 #. the price is inside the window ``[base, base + 511]`` (``WINDOW``),
-#. for an iceberg, ``quantity <= display << iceberg_shift``, computed without
-   overflow (``ICEBERG_PEAK``),
+#. for an iceberg, ``quantity <= display << min(iceberg_shift, 8)``,
+   computed without overflow (``ICEBERG_PEAK``). The shift is held at 8 so
+   that one iceberg gives at most 256 slices and one message a bounded number
+   of fills,
 #. no live order of the session has the same client order ID
    (``DUPLICATE_ID``),
 #. in a call phase the order is a limit day order, and without the auction
@@ -549,10 +557,11 @@ order, each failure a reject:
 
 A market order has no price. Checks 2, 3 and 5 are skipped for it, its price
 field is not read, and its reports carry price 0 where they would carry its
-limit. A display quantity at or above the quantity makes an iceberg whose
-whole quantity is displayed, which behaves as a plain order but still takes
-two handles. The check of the peak against zero in the iceberg rule cannot
-fail, because a zero display quantity means a plain order.
+limit. A reject is the exception, because it repeats the message's fields,
+price field included. A display quantity at or above the quantity makes an
+iceberg whose whole quantity is displayed, which behaves as a plain order but
+still takes two handles. The check of the peak against zero in the iceberg
+rule cannot fail, because a zero display quantity means a plain order.
 
 A passed order is accepted. The accept report gives the handle that the order
 will use if it rests: the next handle of the allocator (see handles below),
@@ -575,8 +584,9 @@ With a dynamic band set, a fill whose price is more than the band away from
 the instrument's last trade price is not done. The reference is the last
 trade price as it stood when the message started, and it is updated to the
 message's last fill price only when the message completes, so one sweep
-cannot walk the band along with it. A fill that is not done for the band
-starts a volatility interruption (see below).
+cannot walk the band along with it. The band is checked on the best level
+before self-trade prevention looks at its head order. A fill that is not done
+for the band starts a volatility interruption (see below).
 
 When matching stops, the remainder of the order is handled by its type:
 
@@ -587,9 +597,9 @@ When matching stops, the remainder of the order is handled by its type:
      - Remainder
    * - limit day, post-only, iceberg
      - rests at the tail of its price level
-   * - IOC
+   * - limit IOC
      - cancelled (``IOC_REMAINDER``)
-   * - market
+   * - market, day or IOC
      - cancelled (``MARKET_REMAINDER``)
    * - stopped by the band, limit day
      - rests in the volatility interruption that the breach started, or is
@@ -614,16 +624,26 @@ An FOK order (limit or market) is decided before any fill by a read-only pass
 over the opposite side, from the best level while a level crosses the limit
 and lies within the dynamic band of the latched reference. Without an STP
 group on the aggressor's session the pass adds up the level totals (hidden
-quantity included). With a group it visits the orders that matching would
-visit, in the same order, and counts what matching would fill: an order of
-the same group is not counted and, when the session's action is cancel
-aggressor or cancel both, it ends the pass. The pass stops as soon as the
-count reaches the order's quantity. When the count reaches the quantity the
+quantity included). With a group it visits each level's orders in FIFO
+order and counts what matching would fill. An order of the same group is not
+counted. When the session's action is cancel resting, every other order
+counts its whole open quantity, because matching stays in a level until it is
+empty. When the action is cancel aggressor or cancel both, the first order of
+the same group ends the pass, and the orders before it in that level count
+only their displayed quantity, because an iceberg's refreshed slice goes to
+the tail behind that order and is never reached. In a level that the pass
+crosses to its tail without meeting an order of the group, every order counts
+its whole open quantity. For example, a level holding
+an iceberg of another session displaying 10 of 100 and then an order of the
+aggressor's group gives a count of 10 under cancel aggressor and 100 under
+cancel resting. The pass stops as soon as the count reaches the order's
+quantity. When the count reaches the quantity the
 order executes in full exactly as an ordinary order would, including the
 self-trade cancels that the pass met. Otherwise its accept report is followed
 by one cancel of the whole quantity (``FOK_KILL``), and the book is unchanged.
 The pass runs inside the FOK's own message and holds the sequence behind it
-for at most 4 cycles per level or per order that it visits, plus 16.
+for at most 16 cycles plus 4 cycles per level it visits, or, with an STP
+group, 4 cycles per order it visits.
 
 Post-only orders
 ~~~~~~~~~~~~~~~~
@@ -669,12 +689,19 @@ book engine checks it in this order:
 #. for an iceberg, the new quantity against the order's own display quantity
    as for a new iceberg (``ICEBERG_PEAK``),
 #. when the new client order ID differs from the original, no other live
-   order of the session has it (``DUPLICATE_ID``).
+   order of the session has it (``DUPLICATE_ID``),
+#. in a call phase without the auction option, the new price would not cross
+   the best opposite level (``CALL_PHASE``).
 
 A rejected replace leaves the order as it was. An accepted one gives a
 replaced report (new client order ID, the order's handle, new price, new
 quantity, leaves equal to the new quantity). The order keeps its handles, and
-its map entry moves to the new client order ID.
+its map entry moves to the new client order ID: the old entry is removed at
+once, and the new one is placed by the rules of the order-ID map, right away
+when the order keeps its place, or when its remainder rests when it loses its
+place. When the map has no room for it in the first case, the order is
+cancelled whole with ``MAP_FULL`` (its new client order ID, with a level
+message) after the replaced report.
 
 When the price is the same and the new quantity is below the open quantity,
 the order keeps its place. Its open quantity and its level total drop by the
@@ -762,13 +789,20 @@ the call, where it may leave the book crossed, and a market or IOC remainder
 is cancelled.
 
 The interruption lasts ``vi_ticks`` timer ticks (set limits, ``arg[47:40]``,
-0 counts as 1). Each tick while the instrument is in the interruption and the
-global halt is clear counts one, and the tick that reaches ``vi_ticks`` ends
-it: the book is uncrossed and the instrument returns to continuous trading,
-with a state message. A halt during the interruption remembers it and keeps
-the count, and a resume returns to it. Instruments whose interruption ends on
-one tick are handled in ascending instrument order, within that tick's
-processing.
+0 counts as 1). The count starts at 0 on every entry. Each tick while the
+instrument is in the interruption and the global halt is clear counts one,
+and the tick that brings the count to ``vi_ticks`` or beyond ends it: the book
+is uncrossed and the instrument returns to continuous trading, with a state
+message. A set limits command during the interruption takes effect from the
+next tick, so a length at or below the count ends the interruption on the
+next tick. Instruments whose interruption ends on one tick are handled in
+ascending instrument order, within that tick's processing.
+
+A halt or a kill during the interruption remembers it and keeps the count, and
+a resume returns to it. Ticks do not count while the instrument is halted. For
+example, with ``vi_ticks`` of 3, an instrument that is halted after the first
+tick of its interruption and resumed five ticks later ends it on the second
+tick after the resume. A close ends the interruption without an uncross.
 
 Without the auction option a breach cancels every remainder
 (``BAND_BREACH``), and the volatility interruption takes cancels only: new
@@ -797,34 +831,78 @@ the rule before it left:
 #. the higher price.
 
 For example, bids of 10 at 102 and 5 at 100 and asks of 8 at 99 and 6 at
-101 give candidates 99, 100, 101 and 102 with volumes 8, 8, 10 and 10 and
-surpluses 7, 1, 4 and 4. Volume leaves 101 and 102, surplus leaves both, and
-both have a buy surplus, so the price is 102.
+101 give the candidates below. Volume leaves 101 and 102, surplus leaves both,
+and both have a sell surplus, so the price is 101.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Price
+     - ``B(p)``
+     - ``A(p)``
+     - Volume
+     - Surplus
+   * - 99
+     - 15
+     - 8
+     - 8
+     - 7 (buy)
+   * - 100
+     - 15
+     - 8
+     - 8
+     - 7 (buy)
+   * - 101
+     - 10
+     - 14
+     - 10
+     - 4 (sell)
+   * - 102
+     - 10
+     - 14
+     - 10
+     - 4 (sell)
 
 The uncross executes ``V`` at that one price in price-time priority on both
 sides: each fill is between the head order of the best bid level and the head
 order of the best ask level, for the smallest of their displayed quantities
 and the volume still to execute, with iceberg refreshes as in continuous
 trading and without self-trade prevention or the dynamic band. The buy order
-takes the aggressor's part of every record, with the aggressor bit clear and
-client order ID 0 in every report, and a fill between two orders of one
-session gives one self-fill report. Each fill gives a trade message. A level
+takes the aggressor's part of every record, with the aggressor bit clear, and
+a fill between two orders of one session gives one self-fill report. The
+client order ID field of every uncross report and journal trade record
+carries the buy order's handle, so that every record names both orders. Each fill gives a trade message. A level
 message follows a fill that empties a level, bid side first, and the levels
 still holding quantity that the uncross filled get one level message each at
 the end, bid side first. Then come one auction message (price, executed
 volume, saturated to 32 bits), the move to continuous trading, and its state
 message. The uncross price becomes the last trade price, so it is the
-dynamic band's new reference. The search takes at most 2 cycles per
-candidate price plus 40, and the execution at most 4 cycles per fill.
+dynamic band's new reference.
+
+The search reads the ask levels from the best ask up to the best bid once to
+total them, and then reads every candidate's levels once more in a descending
+merge of the two sides, at one level a cycle. It therefore takes at most
+2 cycles per candidate price plus 40, and a book crossed over the whole window
+on both sides (512 candidates) takes at most 1,064 cycles. A book that turns
+out not to be crossed costs only the read of the two best levels. The
+execution takes at most 4 cycles per fill in the engine. A fill that empties a
+level on each side gives three market data messages (6 beats), so in that
+book shape the market data port holds the uncross to 6 cycles per fill.
 
 Instrument kill
 ~~~~~~~~~~~~~~~
 
-The kill instrument command halts the instrument and cancels every resting
-order of it, bids from the best level down and then asks from the best level
-up, each level from head to tail. Each cancel (``INSTR_KILL``) goes to the
+The kill instrument command is taken in every state, also while the global
+halt is set. It halts the instrument, remembering the state it was in, and an
+instrument that is already halted keeps the state it remembers. A later resume
+returns to that state, so a kill of a closed instrument followed by a resume
+leaves it closed.
+
+The kill cancels every resting order of the instrument, bids from the best
+level down and then asks from the best level up, each level from head to tail. Each cancel (``INSTR_KILL``) goes to the
 order's session with client order ID 0 and is followed by its level message.
-The state report and state message follow the last cancel. The engine
+The state report and state message follow the last cancel, also when the
+instrument was halted already. The engine
 cancels at most one order every four cycles, as for a mass cancel.
 
 Handles
@@ -851,7 +929,10 @@ its outcomes. The response rules are:
   mass-cancel-done report),
 * every accepted order ends with exactly one terminal report: a fill with no
   quantity left, or a cancel,
-* for every order, quantity equals filled plus resting plus cancelled.
+* for every order, quantity equals filled plus resting plus cancelled,
+* no book of an instrument in continuous trading is crossed after an item
+  completes. Books in a call phase, and books closed or halted from one, may
+  be crossed.
 
 .. list-table:: Outcomes of one item
    :header-rows: 1
@@ -867,8 +948,8 @@ its outcomes. The response rules are:
        its remainder, then a state report if the band started a volatility
        interruption. An FOK that is killed gives accept and cancel only.
    * - cancel-replace
-     - replaced report, a level update for the level it leaves or changes,
-       then as a new order after its accept
+     - replaced report, a level update for the level it leaves or whose
+       displayed quantity it changes, then as a new order after its accept
    * - cancel
      - cancel (reason ``USER_CANCEL``) with a level update
    * - mass cancel
@@ -986,6 +1067,34 @@ Unlisted bits are zero.
 
 Match numbers count fills from 1 after reset and appear on both sides' reports.
 
+.. list-table:: Reason codes
+   :header-rows: 1
+
+   * - Codes
+     - Reasons
+   * - 0
+     - none
+   * - 1 to 9
+     - ``SESSION_DISABLED``, ``SESSION_KILLED``, ``SEQ_DUPLICATE``,
+       ``SEQ_GAP``, ``THROTTLED``, ``BAD_FIELD``, ``ZERO_QTY``,
+       ``FEATURE_ABSENT``, ``NOT_SUPPORTED`` (reserved)
+   * - 16 to 27
+     - ``INSTR_STATE``, ``TICK``, ``STATIC_BAND``, ``MAX_QTY``, ``WINDOW``,
+       ``DUPLICATE_ID``, ``UNKNOWN_ORDER``, ``POST_ONLY_CROSS``,
+       ``ICEBERG_PEAK``, ``CALL_PHASE``, ``RECENTER_REFUSED``,
+       ``BAD_COMMAND``
+   * - 32 to 45
+     - ``USER_CANCEL``, ``IOC_REMAINDER``, ``FOK_KILL``,
+       ``MARKET_REMAINDER``, ``MAP_FULL``, ``LEVEL_FULL``, ``LEVEL_TOTAL``,
+       ``STORE_FULL``, ``STP``, ``MASS_CANCEL``, ``DISCONNECT``,
+       ``SESSION_KILL``, ``INSTR_KILL``, ``BAND_BREACH``
+
+Codes run in the order listed within each group.
+
+An uncross fill takes a match number like any other fill. Its journal trade
+record has the aggressor bit clear and the buy order's handle in the client
+order ID field, as its reports do.
+
 Report sequence numbers start at 1 and are given when a report enters the
 session's egress queue. A port-up event empties the session's queue and
 restarts its numbering, and the session report for that port-up is number 1.
@@ -1037,15 +1146,55 @@ Each market data message is 16 bytes in two beats, ``tlast`` on the second.
      - 63:32
      - quantity
 
-A fill gives a trade message (aggressor side, price, quantity) and then a
-level message with the resting level's new displayed quantity. An accept that
-rests, a cancel and every order of a mass cancel give a level message. A zero
-quantity means the level is gone. A state change gives a state message with
-the new state in the quantity field and the reference price in the price
-field. Rebuilding each book from the level messages gives the displayed book
-after every message. An uncross gives trade messages (side buy) and level
-messages as described under the auction uncross, and an auction message with
-the uncross price and the executed volume.
+Every message carries its instrument. The other fields depend on the type,
+and a field that a type does not use is zero.
+
+.. list-table:: Market data contents
+   :header-rows: 1
+
+   * - Type
+     - Side
+     - Price
+     - Quantity
+   * - 1 level
+     - level side
+     - level price
+     - displayed quantity after the change, 0 when the level is gone
+   * - 2 trade
+     - aggressor side, buy in the uncross
+     - fill price
+     - fill quantity
+   * - 3 state
+     - 0
+     - reference price
+     - new state
+   * - 4 auction
+     - 0
+     - uncross price
+     - executed volume, saturated to 32 bits
+   * - 5 snapshot begin
+     - 0
+     - last trade price
+     - state
+   * - 6 snapshot level
+     - level side
+     - level price
+     - displayed quantity
+   * - 7 snapshot end
+     - 0
+     - 0
+     - number of snapshot level messages
+
+A fill in continuous trading gives a trade message and then a level message
+with the resting level's new displayed quantity, after any iceberg refresh
+that the fill caused. An accept that rests, a
+replace, a cancel and every order cancelled by a mass cancel, a kill or
+self-trade prevention give a level message. Rebuilding each book from the
+level messages gives the displayed book after every message. Every state
+change gives a state message, including the start and end of a volatility
+interruption and the halt of a kill. An uncross gives its trade and level
+messages as described under the auction uncross, then one auction message,
+and then the state message of the move to continuous trading.
 
 Depth snapshots
 ~~~~~~~~~~~~~~~
@@ -1064,13 +1213,20 @@ The snapshot is made during the tick's own processing, after any
 interruption that the tick ends, so it shows the book exactly as the
 incremental stream has left it at the begin message's sequence number. A
 consumer rebuilds the top levels of a book from the snapshot and then
-applies the level messages that follow it. The engine reads at most one level
-every 4 cycles for a snapshot and holds the sequence behind it meanwhile, so a
-snapshot of depth ``d`` takes at most ``8 d + 24`` cycles while the market
-data port is ready. When the port is not ready the snapshot waits with the
-rest of the engine, and a tick that comes in the meantime waits in the
-internal event queue. Snapshot messages are not journaled, because replay
-rebuilds them.
+applies the level messages that follow it. Snapshot messages are not
+journaled, because replay rebuilds them.
+
+The book engine holds the sequence behind a snapshot. It starts reading both
+sides from the level index together and sends the bid levels first, and each
+level read takes at most 4 cycles. A side is read for at most ``d``
+levels, because a side with fewer levels than the depth ends with one read
+past its last level. A snapshot of depth ``d`` therefore takes at most
+``8 d + 24`` cycles while the market data port is ready, with the 24 cycles
+covering the start of the level reads and the begin and end messages. For
+example, a depth of 10 takes at most 104 cycles, and a full depth of 255 at
+most 2,064. When the port is not ready the snapshot waits with the rest of
+the engine, and a tick that comes in the meantime waits in the internal event
+queue.
 
 Journal
 ~~~~~~~
@@ -1354,7 +1510,8 @@ bucket 1278 with tag 0xc318ea in table 2.
 A new entry goes into the first empty way of its three buckets, table 0 first
 and way 0 first. When all nine are full it goes into the lowest free stash
 entry, and when the stash is full as well the order cannot rest
-(``MAP_FULL``). Every book request ends with up to two relocation steps,
+(``MAP_FULL``). Every book request (every sequenced item except a message
+rejected by the session checks) ends with up to two relocation steps,
 made only while the stash holds an entry, on the oldest stash entry. A step
 moves it into its first empty way if it has one. Otherwise a kick counter
 (0 to 8, 0 after reset, moved only by evictions) picks table ``v / 3`` and
@@ -1390,8 +1547,10 @@ engine kicks. A global 2-bit kick counter, 0 after reset, picks the victim way
 in the key's table-0 bucket, the new entry takes that way and the counter
 moves on by one. The victim then tries its bucket in the other table, taking
 the lowest empty way if there is one. Otherwise it evicts the way the counter
-points at there, and so on, for at most two kick steps. Whatever is still
-homeless then goes into the lowest empty stash entry. When both buckets are
+points at there (the second kick step, after which the counter moves on
+again), and the second victim tries its bucket in table 0 in the same way.
+There are never more than two kick steps, so an entry that is still homeless
+then goes into the lowest empty stash entry. When both buckets are
 full and the stash is full too, the level cannot be created
 (``LEVEL_FULL``). Removing a level refills its way from the lowest stash entry
 that maps to the same bucket of the same table, if any.

@@ -1,5 +1,6 @@
 rtl/ame_pkg.sv
 rtl/ame_ram_sp.sv
+rtl/ame_init_counter.sv
 rtl/ame_fifo.sv
 rtl/ame_reset_sync.sv
 rtl/ame_ingress.sv
@@ -24,7 +25,9 @@ rtl/ame_match_unlink.sv
 rtl/ame_match_rest.sv
 rtl/ame_match_cmd.sv
 rtl/ame_match_order.sv
+rtl/ame_match_snapshot.sv
 rtl/ame_match_ctrl.sv
+rtl/ame_auction.sv
 rtl/ame_match.sv
 rtl/ame_book.sv
 rtl/ame_report.sv
