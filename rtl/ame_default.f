@@ -15,6 +15,7 @@ rtl/ame_order_map.sv
 rtl/ame_order_store.sv
 rtl/ame_level_dir.sv
 rtl/ame_level_pool.sv
+rtl/ame_level_stream.sv
 rtl/ame_level_index.sv
 rtl/ame_trading_ctrl.sv
 rtl/ame_match_chan.sv

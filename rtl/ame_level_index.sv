@@ -3,10 +3,10 @@
 // Requests run down a three-stage pipeline (RAM issue, RAM data, decide) and answer in order
 // three cycles after acceptance. FIND, READ and WRITE go back to back. CREATE, REMOVE and
 // RECENTER modify state, so we accept nothing behind them until their writes have issued, which
-// keeps every RAM access in request order and needs no forwarding. A next-level request on its
-// own port runs the same search as a REMOVE of the best level (the best slot strictly worse than a
-// given one) and answers with the level record. We keep its last two answers, so a REMOVE of the
-// best level that was asked about earlier takes the new best from there and skips the search.
+// keeps every RAM access in request order and needs no forwarding. The level stream borrows the
+// leaf RAM, directory and pool in cycles where no request is taken. A REMOVE of the best level
+// takes the new best from a best-first walk over that side when one has it, and otherwise
+// searches the summary and leaf word for it.
 
 `include "ame_assert.svh"
 
@@ -23,13 +23,12 @@ module ame_level_index
     input  lx_req_t    req_i,
     output logic       rsp_valid_o,
     output lx_rsp_t    rsp_o,
-    input  logic       next_valid_i,
-    output logic       next_ready_o,
-    input  level_key_t next_key_i,
-    output logic       next_rsp_valid_o,
-    output logic       next_rsp_found_o,
-    output level_id_t  next_rsp_level_o,
-    output level_rec_t next_rsp_rec_o,
+    input  logic        [NumWalks-1:0] walk_start_i,
+    input  walk_req_t                  walk_req_i    [NumWalks],
+    output logic        [NumWalks-1:0] walk_valid_o,
+    input  logic        [NumWalks-1:0] walk_ready_i,
+    output walk_level_t                walk_o        [NumWalks],
+    input  logic        [NumWalks-1:0] walk_stop_i,
     input  instr_t     tob_instr_i,
     input  side_e      tob_side_i,
     output logic       tob_valid_o,
@@ -63,21 +62,8 @@ module ame_level_index
     RC_WAIT,
     RC_ENCODE,
     RC_FIND,
-    RC_DIR,
-    RC_RECORD
+    RC_DIR
   } recompute_state_e;
-
-  // Answer of a next-level search, kept for a later REMOVE of the slot it was asked about
-  typedef struct packed {
-    logic      valid;
-    pair_t     pair;
-    slot_t     slot;
-    logic      found;
-    slot_t     best_slot;
-    level_id_t best_level;
-  } answer_t;
-
-  localparam int unsigned NumAnswers = 2;
 
   function automatic pair_t pair_of(instr_t instrument, side_e side);
     return {instrument, side};
@@ -101,13 +87,11 @@ module ame_level_index
   leaf_addr_t                  leaf_init_addr_q;
 
   logic                        s1_valid_q;
-  logic                        s1_next_q;
   lx_req_t                     s1_req_q;
   logic                        s1_avail_q;
   level_id_t                   s1_alloc_q;
 
   logic                        s2_valid_q;
-  logic                        s2_next_q;
   lx_req_t                     s2_req_q;
   logic                        s2_avail_q;
   level_id_t                   s2_alloc_q;
@@ -120,23 +104,12 @@ module ame_level_index
   price_t                      s2_delta_q;
 
   recompute_state_e            rc_state_q;
-  logic                        rc_next_q;
   pair_t                       rc_pair_q;
-  slot_t                       rc_from_q;
   word_t                       rc_start_q;
   word_t                       rc_bound_q;
   word_t                       rc_word_index_q;
   leaf_word_t                  rc_word_q;
   slot_t                       rc_slot_q;
-  level_id_t                   rc_level_q;
-
-  answer_t                     answer_q         [NumAnswers];
-  logic                        answer_ptr_q;
-
-  logic                        next_rsp_valid_q;
-  logic                        next_rsp_found_q;
-  level_id_t                   next_rsp_level_q;
-  level_rec_t                  next_rsp_rec_q;
 
   logic                        rsp_valid_q;
   lx_rsp_t                     rsp_q;
@@ -170,6 +143,22 @@ module ame_level_index
   leaf_addr_t                  leaf_addr;
   leaf_word_t                  leaf_wdata;
   leaf_word_t                  leaf_rdata;
+
+  level_key_t                  walk_pair        [  NumWalks];
+  summary_t                    walk_summary     [  NumWalks];
+  logic                        stream_leaf_req;
+  level_key_t                  stream_leaf_key;
+  logic                        stream_leaf_grant;
+  logic                        stream_find_req;
+  level_key_t                  stream_find_key;
+  logic                        stream_find_grant;
+  logic                        stream_pool_read;
+  level_id_t                   stream_pool_level;
+  logic                        stream_take;
+  logic                        known;
+  logic                        known_found;
+  slot_t                       known_slot;
+  level_id_t                   known_level;
 
   ame_level_dir #(
       .DirKickSteps(DirKickSteps)
@@ -218,10 +207,9 @@ module ame_level_index
   );
 
   // Acceptance
-  // A next-level request goes ahead of the main port, because the sweep waits on its answer while
-  // the main port mostly carries write-backs.
+  // The stream goes ahead of the request port. It only asks while a walk's queue has room, so the
+  // request port gets every other cycle at worst.
   logic accept;
-  logic next_accept;
   logic modify_pending;
   logic block;
 
@@ -233,26 +221,71 @@ module ame_level_index
       s1_req_q.op
   )) || (s2_valid_q && modifies(
       s2_req_q.op
-  )) || s1_next_q || s2_next_q;
+  ));
   assign block = modify_pending || rc_state_q != RC_IDLE || dir_busy;
   assign init_done_o = dir_init_done && !leaf_init_busy_q;
-  assign req_ready_o = init_done_o && !block && !next_valid_i;
+  assign req_ready_o = init_done_o && !block && !stream_take;
   assign accept = req_valid_i && req_ready_o;
-  assign next_ready_o = init_done_o && !block;
-  assign next_accept = next_valid_i && next_ready_o;
+
+  // Stream grants
+  // Search states own the directory until their answer is back, so the stream waits them out.
+  assign stream_leaf_grant = init_done_o && rc_state_q == RC_IDLE && !(create_done || s2_remove);
+  assign stream_find_grant = init_done_o && rc_state_q == RC_IDLE && !dir_busy;
+  assign stream_take = (stream_leaf_req && stream_leaf_grant) ||
+      (stream_find_req && stream_find_grant) || stream_pool_read;
+
+  always_comb begin
+    for (int w = 0; w < NumWalks; w++) begin
+      walk_summary[w] = summary_q[pair_of(walk_pair[w].instrument, walk_pair[w].side)];
+    end
+  end
+
+  ame_level_stream u_stream (
+      .clk_i,
+      .rst_ni,
+      .walk_start_i,
+      .walk_req_i,
+      .walk_valid_o,
+      .walk_ready_i,
+      .walk_o,
+      .walk_stop_i,
+      .walk_pair_o    (walk_pair),
+      .summary_i      (walk_summary),
+      .leaf_req_o     (stream_leaf_req),
+      .leaf_key_o     (stream_leaf_key),
+      .leaf_grant_i   (stream_leaf_grant),
+      .leaf_rdata_i   (leaf_rdata),
+      .find_req_o     (stream_find_req),
+      .find_key_o     (stream_find_key),
+      .find_grant_i   (stream_find_grant),
+      .dir_level_i    (dir_rsp_level),
+      .pool_read_o    (stream_pool_read),
+      .pool_level_o   (stream_pool_level),
+      .pool_rec_i     (pool_rrec),
+      .pending_valid_i({s2_create || s2_remove, s1_valid_q && (s1_req_q.op == LX_CREATE ||
+                                                 s1_req_q.op == LX_REMOVE)}),
+      .pending_key_i  ('{s1_req_q.key, s2_req_q.key}),
+      .change_valid_i (create_done || s2_remove),
+      .change_create_i(create_done),
+      .change_key_i   (s2_req_q.key),
+      .write_valid_i  (accept && req_i.op == LX_WRITE),
+      .write_level_i  (req_i.level),
+      .write_rec_i    (req_i.rec),
+      .known_key_i    (s2_req_q.key),
+      .known_o        (known),
+      .known_found_o  (known_found),
+      .known_slot_o   (known_slot),
+      .known_level_o  (known_level)
+  );
 
   // Stage 1: RAM data
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
-      s1_next_q  <= 1'b0;
-      s2_next_q  <= 1'b0;
     end else begin
       s1_valid_q <= accept;
       s2_valid_q <= s1_valid_q;
-      s1_next_q  <= next_accept;
-      s2_next_q  <= s1_next_q;
     end
   end
 
@@ -261,10 +294,6 @@ module ame_level_index
       s1_req_q   <= req_i;
       s1_avail_q <= pool_avail;
       s1_alloc_q <= pool_alloc_level;
-    end else if (next_accept) begin
-      s1_req_q     <= '0;
-      s1_req_q.op  <= LX_FIND;
-      s1_req_q.key <= next_key_i;
     end
   end
 
@@ -276,7 +305,7 @@ module ame_level_index
   assign s1_delta = (s1_req_q.new_base >>> BitW) - (s1_req_q.old_base >>> BitW);
 
   always_ff @(posedge clk_i) begin
-    if (s1_valid_q || s1_next_q) begin
+    if (s1_valid_q) begin
       s2_req_q <= s1_req_q;
       s2_avail_q <= s1_avail_q;
       s2_alloc_q <= s1_alloc_q;
@@ -359,7 +388,7 @@ module ame_level_index
   end
 
   // Best-level search
-  // A search looks for the best slot strictly worse than rc_from_q, first in the masked word of
+  // A search looks for the best slot strictly worse than the removed one, first in the masked word of
   // that slot itself and then in the worse words that the summary marks. The best level was the
   // best slot, so after its removal the same search gives the new best.
   summary_t       rc_summary;
@@ -417,13 +446,9 @@ module ame_level_index
   end
 
   // Search start
-  leaf_word_t                  own_worse;
-  logic       [NumAnswers-1:0] answer_hit;
-  logic                        used_found;
-  slot_t                       used_slot;
-  level_id_t                   used_level;
-  logic                        remove_known;
-  logic                        search_start;
+  leaf_word_t own_worse;
+  logic       remove_known;
+  logic       search_start;
 
   always_comb begin
     if (s2_req_q.key.side == SIDE_BUY) begin
@@ -431,22 +456,10 @@ module ame_level_index
     end else begin
       own_worse = s2_leaf_q & ~((s2_bit << 1) - leaf_word_t'(1));
     end
-    used_found = 1'b0;
-    used_slot  = '0;
-    used_level = '0;
-    for (int i = 0; i < NumAnswers; i++) begin
-      answer_hit[i] = answer_q[i].valid && answer_q[i].pair == s2_pair &&
-          answer_q[i].slot == s2_req_q.key.slot;
-      if (answer_hit[i]) begin
-        used_found = answer_q[i].found;
-        used_slot  = answer_q[i].best_slot;
-        used_level = answer_q[i].best_level;
-      end
-    end
   end
 
-  assign remove_known = remove_top && |answer_hit;
-  assign search_start = (remove_top && !remove_known) || s2_next_q;
+  assign remove_known = remove_top && known;
+  assign search_start = remove_top && !remove_known;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -459,8 +472,7 @@ module ame_level_index
         RC_WAIT:   rc_state_q <= RC_ENCODE;
         RC_ENCODE: rc_state_q <= RC_FIND;
         RC_FIND:   rc_state_q <= RC_DIR;
-        RC_DIR:    if (dir_rsp_valid) rc_state_q <= rc_next_q ? RC_RECORD : RC_IDLE;
-        RC_RECORD: rc_state_q <= RC_IDLE;
+        RC_DIR:    if (dir_rsp_valid) rc_state_q <= RC_IDLE;
         default:   rc_state_q <= RC_IDLE;
       endcase
     end
@@ -468,9 +480,7 @@ module ame_level_index
 
   always_ff @(posedge clk_i) begin
     if (search_start) begin
-      rc_next_q       <= s2_next_q;
       rc_pair_q       <= s2_pair;
-      rc_from_q       <= s2_req_q.key.slot;
       rc_start_q      <= s2_start_q;
       rc_bound_q      <= s2_word;
       rc_word_index_q <= s2_word;
@@ -484,56 +494,6 @@ module ame_level_index
     end
     if (rc_state_q == RC_ENCODE) begin
       rc_slot_q <= {rc_word_index_q, rc_bit};
-    end
-    if (rc_state_q == RC_DIR) begin
-      rc_level_q <= dir_rsp_level;
-    end
-  end
-
-  // Kept answers
-  // Any change that could move an answer drops it: a new level on the pair, the removal of the
-  // slot it names or was asked about, and a recenter of the instrument.
-  logic next_done;
-  logic next_found;
-
-  assign next_done = rc_next_q && ((rc_state_q == RC_SCAN && !rc_found) || rc_state_q == RC_RECORD);
-  assign next_found = rc_state_q == RC_RECORD;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int i = 0; i < NumAnswers; i++) begin
-        answer_q[i] <= '0;
-      end
-      answer_ptr_q <= 1'b0;
-    end else begin
-      for (int i = 0; i < NumAnswers; i++) begin
-        if (create_done && answer_q[i].pair == s2_pair) begin
-          answer_q[i].valid <= 1'b0;
-        end
-        if (s2_remove && answer_q[i].pair == s2_pair && (answer_q[i].slot == s2_req_q.key.slot ||
-            (answer_q[i].found && answer_q[i].best_slot == s2_req_q.key.slot))) begin
-          answer_q[i].valid <= 1'b0;
-        end
-        if (s2_recenter && answer_q[i].pair[PairW-1:1] == s2_req_q.key.instrument) begin
-          answer_q[i].valid <= 1'b0;
-        end
-      end
-      if (next_done) begin
-        for (int i = 0; i < NumAnswers; i++) begin
-          if (answer_q[i].pair == rc_pair_q && answer_q[i].slot == rc_from_q) begin
-            answer_q[i].valid <= 1'b0;
-          end
-        end
-        answer_q[answer_ptr_q] <= '{
-            valid: 1'b1,
-            pair: rc_pair_q,
-            slot: rc_from_q,
-            found: next_found,
-            best_slot: rc_slot_q,
-            best_level: rc_level_q
-        };
-        answer_ptr_q <= !answer_ptr_q;
-      end
     end
   end
 
@@ -558,12 +518,12 @@ module ame_level_index
         summary_q[s2_pair][s2_word] <= |removed_word;
       end
       if (remove_known) begin
-        tob_q[s2_pair] <= '{valid: used_found, slot: used_slot, level: used_level};
+        tob_q[s2_pair] <= '{valid: known_found, slot: known_slot, level: known_level};
       end
-      if (rc_state_q == RC_SCAN && !rc_found && !rc_next_q) begin
+      if (rc_state_q == RC_SCAN && !rc_found) begin
         tob_q[rc_pair_q] <= '0;
       end
-      if (rc_state_q == RC_DIR && dir_rsp_valid && !rc_next_q) begin
+      if (rc_state_q == RC_DIR && dir_rsp_valid) begin
         tob_q[rc_pair_q] <= '{valid: 1'b1, slot: rc_slot_q, level: dir_rsp_level};
       end
       if (s2_recenter && recenter_ok) begin
@@ -589,6 +549,10 @@ module ame_level_index
           side: side_e'(rc_pair_q[0]),
           slot: rc_slot_q
       };
+    end else if (stream_find_req && stream_find_grant) begin
+      dir_cmd_valid = 1'b1;
+      dir_cmd_op = LX_FIND;
+      dir_cmd_key = stream_find_key;
     end else if (accept) begin
       unique case (req_i.op)
         LX_FIND, LX_REMOVE: dir_cmd_valid = 1'b1;
@@ -599,14 +563,10 @@ module ame_level_index
   end
 
   // Level pool
-  // A next-level search reads the record in the cycle the directory answers, from the registered
-  // bucket words through the tag compare.
-  logic pool_next_read;
-
-  assign pool_next_read = rc_state_q == RC_DIR && dir_rsp_valid && rc_next_q;
-
+  // The stream reads the record in the cycle the directory answers, from the registered bucket
+  // words through the tag compare.
   always_comb begin
-    pool_read = (accept && req_i.op == LX_READ) || pool_next_read;
+    pool_read = (accept && req_i.op == LX_READ) || stream_pool_read;
     pool_write = accept && req_i.op == LX_WRITE;
     pool_link_read = accept && req_i.op == LX_CREATE;
     pool_alloc = create_done;
@@ -616,8 +576,8 @@ module ame_level_index
     if (pool_alloc || pool_free) begin
       pool_level = s2_req_q.level;
       pool_wrec  = create_rec;
-    end else if (pool_next_read) begin
-      pool_level = dir_rsp_level;
+    end else if (stream_pool_read) begin
+      pool_level = stream_pool_level;
     end
   end
 
@@ -652,11 +612,11 @@ module ame_level_index
     end else if (rc_state_q == RC_READ) begin
       leaf_req  = 1'b1;
       leaf_addr = {rc_pair_q, rc_word_index_q};
+    end else if (stream_leaf_req && stream_leaf_grant) begin
+      leaf_req  = 1'b1;
+      leaf_addr = leaf_addr_of(stream_leaf_key);
     end else if (accept && (req_i.op == LX_CREATE || req_i.op == LX_REMOVE)) begin
       leaf_req = 1'b1;
-    end else if (next_accept) begin
-      leaf_req  = 1'b1;
-      leaf_addr = leaf_addr_of(next_key_i);
     end
   end
 
@@ -666,8 +626,7 @@ module ame_level_index
       rsp_valid_q <= 1'b0;
     end else begin
       rsp_valid_q <= (s2_valid_q && !(remove_top && !remove_known)) ||
-          (rc_state_q == RC_SCAN && !rc_found && !rc_next_q) ||
-          (rc_state_q == RC_DIR && dir_rsp_valid && !rc_next_q);
+          (rc_state_q == RC_SCAN && !rc_found) || (rc_state_q == RC_DIR && dir_rsp_valid);
     end
   end
 
@@ -697,27 +656,6 @@ module ame_level_index
   assign rsp_valid_o = rsp_valid_q;
   assign rsp_o = rsp_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      next_rsp_valid_q <= 1'b0;
-    end else begin
-      next_rsp_valid_q <= next_done;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (next_done) begin
-      next_rsp_found_q <= next_found;
-      next_rsp_level_q <= rc_level_q;
-      next_rsp_rec_q   <= pool_rrec;
-    end
-  end
-
-  assign next_rsp_valid_o = next_rsp_valid_q;
-  assign next_rsp_found_o = next_rsp_found_q;
-  assign next_rsp_level_o = next_rsp_level_q;
-  assign next_rsp_rec_o   = next_rsp_rec_q;
-
   // Checks
   logic       [2:0] outstanding_q;
   logic             leaf_written_q;
@@ -744,15 +682,15 @@ module ame_level_index
   `AME_ASSERT(RspHasReq_A, rsp_valid_q |-> outstanding_q != '0, clk_i, rst_ni)
   `AME_ASSERT(OutstandingBound_A, outstanding_q <= 3'd3, clk_i, rst_ni)
   `AME_ASSERT(OneRspSource_A, $onehot0({s2_valid_q && !(remove_top && !remove_known),
-                                        rc_state_q == RC_SCAN && !rc_found && !rc_next_q,
-                                        rc_state_q == RC_DIR && dir_rsp_valid && !rc_next_q}),
+                                        rc_state_q == RC_SCAN && !rc_found,
+                                        rc_state_q == RC_DIR && dir_rsp_valid}),
               clk_i, rst_ni)
-  `AME_ASSERT_HANDSHAKE(NextHandshake_A, next_valid_i, next_ready_o, next_key_i, clk_i, rst_ni)
-  `AME_ASSERT(OneAccept_A, !(accept && next_accept), clk_i, rst_ni)
+  `AME_ASSERT(StreamApart_A, !(accept && stream_take), clk_i, rst_ni)
   `AME_ASSERT(SearchAlone_A, search_start |-> rc_state_q == RC_IDLE && !s1_valid_q, clk_i, rst_ni)
-  `AME_ASSERT(KnownBestAfter_A, remove_known |-> !used_found || used_slot != s2_req_q.key.slot,
+  `AME_ASSERT(KnownBestAfter_A, remove_known |-> !known_found || known_slot != s2_req_q.key.slot,
               clk_i, rst_ni)
-  `AME_ASSERT(OneAnswerHit_A, $onehot0(answer_hit), clk_i, rst_ni)
+  `AME_ASSERT(StreamDirQuiet_A, rc_state_q == RC_DIR |-> !$past(stream_find_req && stream_find_grant),
+              clk_i, rst_ni)
   `AME_ASSERT(DirAnswersInStage_A,
               s2_valid_q && (s2_req_q.op == LX_FIND || s2_req_q.op == LX_REMOVE) |-> dir_rsp_valid,
               clk_i, rst_ni)

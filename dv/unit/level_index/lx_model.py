@@ -187,17 +187,12 @@ def block_of(base):
 class LevelIndex:
     """Answers and top of book after each request, in request order."""
 
-    ANSWERS = 2
-
     def __init__(self, kick_steps=2):
         self.dir = Directory(kick_steps)
         self.pool = Pool()
         self.slots = {}  # (instrument, side) -> set of slots
         self.levels = {}  # key -> level
         self.start = [0] * NUM_INSTR
-        # Kept next-level answers: (instrument, side, slot, best slot or None), round robin
-        self.answers = [None] * self.ANSWERS
-        self.answer_ptr = 0
 
     def next_after(self, instrument, side, slot):
         """Best slot strictly worse than slot on the pair, or None."""
@@ -207,24 +202,6 @@ class LevelIndex:
             return max(worse, key=lambda s: self.offset(instrument, s)) if worse else None
         worse = [s for s in self.pair_slots(instrument, side) if self.offset(instrument, s) > here]
         return min(worse, key=lambda s: self.offset(instrument, s)) if worse else None
-
-    def next_level(self, key):
-        """Next-level request: (found, level, rec) with None for don't-care fields."""
-        instrument, side, slot = split_key(key)
-        best = self.next_after(instrument, side, slot)
-        self._drop_answers(lambda a: a[:3] != (instrument, side, slot))
-        self.answers[self.answer_ptr] = (instrument, side, slot, best)
-        self.answer_ptr = (self.answer_ptr + 1) % self.ANSWERS
-        if best is None:
-            return (0, None, None)
-        level = self.levels[key_of(instrument, side, best)]
-        return (1, level, self.pool.records[level])
-
-    def answer_known(self, instrument, side, slot):
-        return any(a is not None and a[:3] == (instrument, side, slot) for a in self.answers)
-
-    def _drop_answers(self, keep):
-        self.answers = [a if a is not None and keep(a) else None for a in self.answers]
 
     def pair_slots(self, instrument, side):
         return self.slots.setdefault((instrument, side), set())
@@ -269,14 +246,12 @@ class LevelIndex:
             new_level = self.pool.alloc()
             assert self.dir.insert(key, new_level)
             self.pool.records[new_level] = rec_with_key(rec, key)
-            self._drop_answers(lambda a: a[:2] != (instrument, side))
             self.pair_slots(instrument, side).add(slot)
             self.levels[key] = new_level
             return (1, 0, new_level, None)
         if op == OP_REMOVE:
             assert self.levels.get(key) == level
             assert self.dir.remove(key)
-            self._drop_answers(lambda a: a[:2] != (instrument, side) or slot not in (a[2], a[3]))
             self.pair_slots(instrument, side).discard(slot)
             del self.levels[key]
             self.pool.free(level)
@@ -289,8 +264,33 @@ class LevelIndex:
             return (1, 0, None, None)
         if op == OP_RECENTER:
             allowed = self.recenter_allowed(instrument, old_base, new_base)
-            self._drop_answers(lambda a: a[0] != instrument)
             if allowed:
                 self.start[instrument] = (new_base >> 6) % WORDS
             return (int(allowed), 0, None, None)
         raise ValueError(op)
+
+
+def walk_order(slots, side, reverse, base):
+    """Slots of a pair in walk order for a window base: best first unless reversed."""
+    start = (base >> 6) % WORDS
+
+    def offset(slot):
+        return (slot - start * 64) % WINDOW
+
+    descending = (side == BUY) != bool(reverse)
+    return sorted(slots, key=offset, reverse=descending)
+
+
+def walk_next(slots, side, reverse, base, after=None, inclusive=False):
+    """First slot in walk order at or past a position, or None past the end of the window."""
+    start = (base >> 6) % WORDS
+    descending = (side == BUY) != bool(reverse)
+    for slot in walk_order(slots, side, reverse, base):
+        if after is None:
+            return slot
+        here, there = (slot - start * 64) % WINDOW, (after - start * 64) % WINDOW
+        if here == there and inclusive:
+            return slot
+        if (here < there) if descending else (here > there):
+            return slot
+    return None

@@ -1,4 +1,4 @@
-"""ame_level_index against lx_model under random and directed request streams."""
+"""ame_level_index against lx_model under random and directed request streams, with walks."""
 
 from collections import deque
 
@@ -7,11 +7,11 @@ from cocotb.triggers import FallingEdge, Timer
 
 import ame_tb
 from lx_model import (BUY, NUM_INSTR, NUM_LEVELS, OP_CREATE, OP_FIND, OP_NAMES, OP_READ,
-                      OP_RECENTER, OP_REMOVE, OP_WRITE, SELL, LevelIndex, bucket_of, dir_hash,
-                      key_of, rec_pack, split_key)
+                      OP_RECENTER, OP_REMOVE, OP_WRITE, SELL, WINDOW, LevelIndex, bucket_of,
+                      dir_hash, key_of, rec_pack, rec_with_key, split_key, walk_next)
 
 INIT_BOUND = 1100
-OP_NEXT = 6  # next-level request, on its own port
+NUM_WALKS = 2
 M32 = (1 << 32) - 1
 
 
@@ -21,6 +21,141 @@ def pack_req(op, key=0, level=0, rec=0, new_base=0, old_base=0):
                          (32, old_base & M32)):
         value = (value << width) | (field & ((1 << width) - 1))
     return value
+
+
+def pack_walk(instrument, side, reverse, from_slot, base):
+    value = instrument
+    for width, field in ((1, side), (1, reverse), (1, from_slot is not None),
+                         (9, from_slot or 0), (32, base & M32)):
+        value = (value << width) | (field & ((1 << width) - 1))
+    return value
+
+
+def unpack_walk(value):
+    rec = value & ((1 << 108) - 1)
+    level = (value >> 108) & 0xFFF
+    price = (value >> 120) & M32
+    slot = (value >> 152) & 0x1FF
+    last = (value >> 161) & 1
+    return last, slot, price, level, rec
+
+
+def set_bit(signal, index, bit):
+    value = int(signal.value)
+    signal.value = (value & ~(1 << index)) | (int(bit) << index)
+
+
+class Walker:
+    """Drives the level stream's walks and checks every pop against the requests taken so far."""
+
+    def __init__(self, dut, rng, shadow):
+        self.dut = dut
+        self.rng = rng
+        self.shadow = shadow
+        self.walks = [None] * NUM_WALKS
+        self.ready_chance = 0.6
+        self.pops = 0
+        self.lasts = 0
+        self.restarts = 0
+        self.popped = [[] for _ in range(NUM_WALKS)]
+        self.plan = [None] * NUM_WALKS
+        self.gate = None
+
+    def finished(self):
+        return all(p is None for p in self.plan) and all(
+            w is None or w["done"] for w in self.walks)
+
+    def running(self, instrument, side):
+        return any(w is not None and w["pair"] == (instrument, side) for w in self.walks)
+
+    def start(self, index, instrument, side, reverse=0, from_slot=None, base=0):
+        self.plan[index] = ("start", instrument, side, reverse, from_slot, base)
+
+    def stop(self, index):
+        self.plan[index] = ("stop",)
+
+    async def step(self):
+        """Called at every falling edge, after the requests taken at the last rising edge."""
+        dut = self.dut
+        starts = 0
+        stops = 0
+        ready = 0
+        for index in range(NUM_WALKS):
+            plan, self.plan[index] = self.plan[index], None
+            if plan and plan[0] == "start":
+                _, instrument, side, reverse, from_slot, base = plan
+                self.walks[index] = {"pair": (instrument, side), "reverse": reverse, "base": base,
+                                     "after": from_slot, "inclusive": from_slot is not None,
+                                     "done": False}
+                dut.walk_req_i[index].value = pack_walk(instrument, side, reverse, from_slot, base)
+                starts |= 1 << index
+                self.restarts += 1
+            elif plan:
+                self.walks[index] = None
+                stops |= 1 << index
+            elif self.walks[index] is not None and self.rng.random() < self.ready_chance:
+                if self.gate is None or self.gate(index):
+                    ready |= 1 << index
+        dut.walk_start_i.value = starts
+        dut.walk_stop_i.value = stops
+        dut.walk_ready_i.value = ready
+        await Timer(1, unit="ps")
+        valid = int(dut.walk_valid_o.value)
+        for index in range(NUM_WALKS):
+            walk = self.walks[index]
+            if walk is None or starts >> index & 1 or not valid >> index & 1:
+                continue
+            assert not walk["done"], f"walk {index} gave an entry after its last one"
+            if not ready >> index & 1:
+                continue
+            self.check_pop(index, walk, unpack_walk(int(dut.walk_o[index].value)))
+
+    def check_pop(self, index, walk, got):
+        instrument, side = walk["pair"]
+        slots = self.shadow.slots.setdefault((instrument, side), set())
+        slot = walk_next(slots, side, walk["reverse"], walk["base"], walk["after"],
+                         walk["inclusive"])
+        self.pops += 1
+        if slot is None:
+            assert got[0] == 1, f"walk {index} on {walk['pair']}: got slot {got[1]}, expected last"
+            walk["done"] = True
+            self.lasts += 1
+            self.popped[index].append(None)
+            return
+        key = key_of(instrument, side, slot)
+        level = self.shadow.levels[key]
+        price = (walk["base"] + (slot - walk["base"]) % WINDOW) & M32
+        want = (0, slot, price, level, self.shadow.records[level])
+        names = ("last", "slot", "price", "level", "rec")
+        for name, expect, have in zip(names, want, got):
+            assert expect == have, (
+                f"walk {index} on {walk['pair']} after {walk['after']}: {name} {have:#x} "
+                f"expected {expect:#x}")
+        walk["after"] = slot
+        walk["inclusive"] = False
+        self.popped[index].append(slot)
+
+
+class Shadow:
+    """Levels as left by the requests taken so far."""
+
+    def __init__(self):
+        self.slots = {}
+        self.levels = {}
+        self.records = {}
+        self.base = [0] * NUM_INSTR
+
+    def apply(self, op, key, level, rec, answer):
+        instrument, side, slot = split_key(key)
+        if op == OP_CREATE and answer[0]:
+            self.slots.setdefault((instrument, side), set()).add(slot)
+            self.levels[key] = answer[2]
+            self.records[answer[2]] = rec_with_key(rec, key)
+        elif op == OP_REMOVE:
+            self.slots[(instrument, side)].discard(slot)
+            del self.levels[key]
+        elif op == OP_WRITE:
+            self.records[level] = rec
 
 
 def unpack_rsp(value):
@@ -37,9 +172,11 @@ class Harness:
         self.rng = rng
         self.model = LevelIndex()
         self.expected = deque()
-        self.next_expected = deque()
-        self.next_accept_cycles = deque()
-        self.next_answered = 0
+        self.issued = deque()
+        self.shadow = Shadow()
+        self.walker = Walker(dut, rng, self.shadow)
+        self.walks_on = False
+        self.known_removes = 0
         self.base = [0] * NUM_INSTR
         self.cycle = 0
         self.accepted = 0
@@ -48,13 +185,18 @@ class Harness:
         self.results = {}
         self.accept_cycles = deque()
         self.latency = {}
+        self.on_cycle = None
+        self.base_of_recenter = {}
 
     async def reset(self):
         dut = self.dut
         dut.req_valid_i.value = 0
         dut.req_i.value = 0
-        dut.next_valid_i.value = 0
-        dut.next_key_i.value = 0
+        dut.walk_start_i.value = 0
+        dut.walk_stop_i.value = 0
+        dut.walk_ready_i.value = 0
+        for index in range(NUM_WALKS):
+            dut.walk_req_i[index].value = 0
         dut.tob_instr_i.value = 0
         dut.tob_side_i.value = 0
         await ame_tb.start(dut)
@@ -70,14 +212,16 @@ class Harness:
     # Request generation, applied to the model in issue order
     def issue(self, op, key=0, level=0, rec=0, new_base=0, old_base=0):
         instrument, side, slot = split_key(key)
-        latency = 3
-        if (op == OP_REMOVE and self.model.top(instrument, side)[1] == slot
-                and not self.model.answer_known(instrument, side, slot)):
-            latency = None
+        latency = (3,)
+        remove_top = op == OP_REMOVE and self.model.top(instrument, side)[1] == slot
         answer = self.model.apply(op, key, level, rec, new_base, old_base)
-        if latency is None:
+        self.issued.append((op, key, level, rec, answer))
+        if remove_top:
+            # A best-first walk over the pair may know the new best, which saves the search
             valid, best, _ = self.model.top(instrument, side)
-            latency = 4 if not valid else 7 if best >> 6 == slot >> 6 else 10
+            latency = (4 if not valid else 7 if best >> 6 == slot >> 6 else 10,)
+            if self.walks_on:
+                latency += (3,)
         pairs = []
         if op in (OP_CREATE, OP_REMOVE):
             pairs = [(instrument, side)]
@@ -90,33 +234,6 @@ class Harness:
         self.results.setdefault((op, answer[0], answer[1]), 0)
         self.results[(op, answer[0], answer[1])] += 1
         return pack_req(op, key, level, rec, new_base, old_base), answer
-
-    def issue_next(self, key):
-        """Next-level request on its own port, applied to the model in issue order."""
-        instrument, side, slot = split_key(key)
-        answer = self.model.next_level(key)
-        best = self.model.next_after(instrument, side, slot)
-        latency = 4 if best is None else 8 if best >> 6 == slot >> 6 else 11
-        self.next_expected.append((key, answer, latency))
-        self.results.setdefault((OP_NEXT, answer[0], 0), 0)
-        self.results[(OP_NEXT, answer[0], 0)] += 1
-        return ("next", key)
-
-    async def check_next_response(self):
-        dut = self.dut
-        if not int(dut.next_rsp_valid_o.value):
-            return
-        assert self.next_expected, f"next-level answer without a request at cycle {self.cycle}"
-        key, answer, expect_latency = self.next_expected.popleft()
-        latency = self.cycle - self.next_accept_cycles.popleft()
-        assert latency == expect_latency, (
-            f"NEXT key {key:#06x} answered after {latency} cycles, expected {expect_latency}")
-        got = (int(dut.next_rsp_found_o.value), int(dut.next_rsp_level_o.value),
-               int(dut.next_rsp_rec_o.value))
-        for name, want, have in zip(("found", "level", "rec"), answer, got):
-            assert want is None or want == have, (
-                f"NEXT key {key:#06x}: {name} {have:#x} expected {want:#x} at cycle {self.cycle}")
-        self.next_answered += 1
 
     async def check_tob(self, instrument, side, expect):
         dut = self.dut
@@ -137,9 +254,11 @@ class Harness:
         assert self.expected, f"response without a request at cycle {self.cycle}"
         op, key, level, answer, tops, expect_latency = self.expected.popleft()
         latency = self.cycle - self.accept_cycles.popleft()
-        assert latency == expect_latency, (
+        assert latency in expect_latency, (
             f"{OP_NAMES[op]} key {key:#06x} answered after {latency} cycles, expected "
             f"{expect_latency}")
+        if op == OP_REMOVE and len(expect_latency) > 1 and latency == 3:
+            self.known_removes += 1
         self.latency[OP_NAMES[op]] = max(self.latency.get(OP_NAMES[op], 0), latency)
         got = unpack_rsp(int(dut.rsp_o.value))
         for name, want, have in zip(("ok", "full", "level", "rec"), answer, got):
@@ -161,11 +280,22 @@ class Harness:
         while True:
             await FallingEdge(dut.clk_i)
             self.cycle += 1
-            await self.check_next_response()
             await self.check_response()
             if taken:
                 driven = None
                 self.accepted += 1
+                issued = self.issued.popleft()
+                self.shadow.apply(*issued)
+                if issued[0] == OP_RECENTER and issued[4][0]:
+                    instrument = split_key(issued[1])[0]
+                    self.shadow.base[instrument] = self.base_of_recenter.pop(id(issued), 0)
+                    for index, walk in enumerate(self.walker.walks):
+                        if walk is not None and walk["pair"][0] == instrument:
+                            self.walker.stop(index)
+            if self.walks_on:
+                await self.walker.step()
+            if self.on_cycle:
+                self.on_cycle(self)
             if driven is None and not exhausted:
                 if gap and self.rng.random() < gap:
                     dut.req_valid_i.value = 0
@@ -175,21 +305,13 @@ class Harness:
                     except StopIteration:
                         exhausted = True
             dut.req_valid_i.value = 0
-            dut.next_valid_i.value = 0
             if driven is None:
-                if exhausted and not self.expected and not self.next_expected:
+                if exhausted and not self.expected:
                     break
                 if exhausted:
                     idle += 1
                     assert idle < drain_bound, "answers missing after the last request"
                 taken = False
-            elif isinstance(driven, tuple):
-                dut.next_valid_i.value = 1
-                dut.next_key_i.value = driven[1]
-                await Timer(1, unit="ps")
-                taken = bool(int(dut.next_ready_o.value))
-                if taken:
-                    self.next_accept_cycles.append(self.cycle)
             else:
                 dut.req_valid_i.value = 1
                 dut.req_i.value = driven
@@ -197,7 +319,6 @@ class Harness:
                 if taken:
                     self.accept_cycles.append(self.cycle)
         dut.req_valid_i.value = 0
-        dut.next_valid_i.value = 0
 
     async def sweep_tob(self):
         for instrument in range(NUM_INSTR):
@@ -229,8 +350,29 @@ class Harness:
         return self.issue(OP_WRITE, level=level, rec=self.random_rec(self.rng.getrandbits(16)))[0]
 
     def recenter(self, instrument, new_base):
-        return self.issue(OP_RECENTER, key_of(instrument, 0, 0), new_base=new_base,
-                          old_base=self.base[instrument])[0]
+        packed = self.issue(OP_RECENTER, key_of(instrument, 0, 0), new_base=new_base,
+                            old_base=self.base[instrument])[0]
+        self.base_of_recenter[id(self.issued[-1])] = new_base
+        return packed
+
+    def random_walks(self, instruments, chance=0.02):
+        """Per-cycle hook that starts and stops walks at random on the given instruments."""
+        r = self.rng
+
+        def hook(h):
+            for index in range(NUM_WALKS):
+                if h.walker.plan[index] is not None:
+                    continue
+                if r.random() < chance:
+                    instrument = r.choice(instruments)
+                    side = r.randrange(2)
+                    from_slot = r.randrange(512) if r.random() < 0.3 else None
+                    reverse = int(r.random() < 0.3)
+                    h.walker.start(index, instrument, side, reverse, from_slot,
+                                   h.shadow.base[instrument])
+                elif r.random() < chance / 4:
+                    h.walker.stop(index)
+        return hook
 
     def random_new_key(self, instruments):
         r = self.rng
@@ -250,9 +392,6 @@ def random_stream(h, count, instruments, weights, max_live=NUM_LEVELS):
     ops = [OP_FIND, OP_CREATE, OP_REMOVE, OP_READ, OP_WRITE, OP_RECENTER]
     for _ in range(count):
         live = h.live()
-        if live and r.random() < 0.15:
-            key = r.choice(live)[0]
-            yield h.issue_next(h.top_key(key) if r.random() < 0.6 else key)
         op = r.choices(ops, weights)[0]
         if op in (OP_REMOVE, OP_READ, OP_WRITE) and not live:
             op = OP_CREATE
@@ -291,15 +430,20 @@ async def random_mix(dut):
     """Random requests over a few instruments, with gaps and back to back."""
     h = await setup(dut, "random_mix")
     instruments = [0, 1, 17, 63]
+    h.walks_on = True
+    h.on_cycle = h.random_walks(instruments)
     await h.run(random_stream(h, 3000, instruments, [3, 4, 3, 2, 2, 2], max_live=24), gap=0.2)
     await h.run(random_stream(h, 3000, instruments, [2, 4, 4, 2, 1, 1]))
     await h.sweep_tob()
     dut._log.info("answers %d, top-of-book checks %d, results %s", h.answered, h.tob_checks,
                   sorted(h.results.items()))
     dut._log.info("worst latency in cycles %s", h.latency)
+    dut._log.info("walk pops %d, last entries %d, walk starts %d, removes of the best level "
+                  "known from a walk %d", h.walker.pops, h.walker.lasts, h.walker.restarts,
+                  h.known_removes)
     assert all(h.latency[name] <= 3 for name in ("FIND", "CREATE", "READ", "WRITE", "RECENTER"))
     assert h.latency["REMOVE"] <= 10
-    assert h.results.get((OP_NEXT, 1, 0), 0) > 100 and h.results.get((OP_NEXT, 0, 0), 0) > 20
+    assert h.walker.pops > 1000 and h.walker.lasts > 20
     assert h.results.get((OP_REMOVE, 1, 0), 0) > 500
     assert h.results.get((OP_RECENTER, 1, 0), 0) > 20
     assert h.results.get((OP_RECENTER, 0, 0), 0) > 20
@@ -319,19 +463,21 @@ async def wrap_around(dut):
             for side in (BUY, SELL):
                 for slot in dict.fromkeys(slots):
                     yield h.create(key_of(instrument, side, slot))
-            # Half the removals follow a next-level request about the same slot, as in a sweep
+            # Removals of the best level, half of them behind a best-first walk as in a sweep
             for side in (BUY, SELL):
+                walking = r.random() < 0.5
+                if walking:
+                    h.walker.start(0, instrument, side, 0, None, h.base[instrument])
                 while h.model.pair_slots(instrument, side):
                     valid, slot, _ = h.model.top(instrument, side)
-                    if r.random() < 0.5:
-                        yield h.issue_next(key_of(instrument, side, slot))
-                        best = h.model.next_after(instrument, side, slot)
-                        if best is not None and r.random() < 0.5:
-                            yield h.issue_next(key_of(instrument, side, best))
                     yield h.remove(key_of(instrument, side, slot))
+                if walking:
+                    h.walker.stop(0)
 
+    h.walks_on = True
     await h.run(stream())
     await h.sweep_tob()
+    dut._log.info("removes of the best level known from a walk %d", h.known_removes)
     assert h.tob_checks > 700
 
 
@@ -468,3 +614,132 @@ async def directory_stress(dut):
     assert h.model.dir.kicks > 50
     assert h.model.dir.stashed > 10
     assert h.results.get((OP_CREATE, 0, 1), 0) > 10
+
+
+async def idle_until(h, done, bound=4000):
+    """Let cycles pass with no requests until done() holds."""
+    for _ in range(bound):
+        if done():
+            return
+        await h.run(iter(()))
+    raise AssertionError("walks did not finish")
+
+
+@cocotb.test()
+async def walk_order_cases(dut):
+    """Walks within a word, across words, to the window's end, reversed and from a slot."""
+    h = await setup(dut, "walk_order_cases")
+    r = h.rng
+    h.walks_on = True
+    h.walker.ready_chance = 1.0
+    layouts = {
+        (2, BUY): list(range(128, 150)),                  # one word, successive slots
+        (2, SELL): [3, 64, 130, 200, 255, 256, 400, 511],  # every word but two, with gaps
+        (3, BUY): [(64 * 5 + d) % 512 for d in (0, 1, 63, 64, 511, 448, 300)],
+        (3, SELL): [(64 * 5 + d) % 512 for d in (0, 63, 64, 200, 447, 448, 511)],
+        (4, BUY): [r.randrange(512) for _ in range(120)],
+        (4, SELL): list(range(0, 512, 9)),
+    }
+    bases = {2: 64 * 16, 3: 64 * (5 - 8 * 3), 4: 64 * 7}
+
+    def build():
+        for instrument, base in bases.items():
+            yield h.recenter(instrument, base)
+        for (instrument, side), slots in layouts.items():
+            for slot in dict.fromkeys(slots):
+                yield h.create(key_of(instrument, side, slot))
+
+    await h.run(build())
+    cases = []
+    for (instrument, side), slots in layouts.items():
+        for reverse in (0, 1):
+            cases.append((instrument, side, reverse, None))
+            for from_slot in r.sample(sorted(set(slots)), 3) + [r.randrange(512), slots[0]]:
+                cases.append((instrument, side, reverse, from_slot))
+    for number, (instrument, side, reverse, from_slot) in enumerate(cases):
+        index = number % NUM_WALKS
+        h.walker.start(index, instrument, side, reverse, from_slot, bases[instrument])
+        if index == NUM_WALKS - 1 or number == len(cases) - 1:
+            await idle_until(h, h.walker.finished)
+    # Slow consumer with both walks at once
+    h.walker.ready_chance = 0.2
+    h.walker.start(0, 4, BUY, 0, None, bases[4])
+    h.walker.start(1, 4, SELL, 1, None, bases[4])
+    await idle_until(h, h.walker.finished)
+    dut._log.info("walk pops %d, last entries %d", h.walker.pops, h.walker.lasts)
+    assert h.walker.lasts == len(cases) + 2
+
+
+@cocotb.test()
+async def walk_coherence(dut):
+    """Levels written, emptied and created around running walks, and a sweep-like consumer."""
+    h = await setup(dut, "walk_coherence")
+    r = h.rng
+    h.walks_on = True
+    instrument = 6
+    base = 64 * 3
+
+    def build(side, slots):
+        for slot in slots:
+            if key_of(instrument, side, slot) not in h.model.levels:
+                yield h.create(key_of(instrument, side, slot))
+
+    await h.run(h.recenter(instrument, base) for _ in range(1))
+    for rounds in range(40):
+        side = r.randrange(2)
+        await h.run(build(side, r.sample(range(512), 30)))
+        h.walker.ready_chance = r.choice([0.1, 0.3, 1.0])
+        h.walker.start(0, instrument, side, int(r.random() < 0.3),
+                       r.randrange(512) if r.random() < 0.3 else None, base)
+        if r.random() < 0.5:
+            h.walker.start(1, instrument, side, 0, None, base)
+
+        def churn():
+            for _ in range(60):
+                live = [k for k in h.model.levels if split_key(k)[:2] == (instrument, side)]
+                choice = r.random()
+                if choice < 0.3 and live:
+                    yield h.write(h.model.levels[r.choice(live)])
+                elif choice < 0.55 and live:
+                    yield h.remove(r.choice(live))
+                elif choice < 0.8:
+                    yield h.create(h.random_new_key([instrument]))
+                elif live:
+                    yield h.find(r.choice(live))
+
+        await h.run(churn(), gap=0.3)
+        await idle_until(h, h.walker.finished)
+
+        # Sweep-like consumer: pop the best level, write it, then remove it
+        h.walker.ready_chance = 1.0
+        h.walker.start(0, instrument, side, 0, None, base)
+        h.walker.start(1, instrument, 1 - side, 0, None, base)
+
+        def sweep():
+            while True:
+                popped = [s for s in h.walker.popped[0] if s is not None]
+                done = h.walker.walks[0] is None or h.walker.walks[0]["done"]
+                pending = [s for s in popped if key_of(instrument, side, s) in h.model.levels]
+                if not pending:
+                    if done:
+                        return
+                    yield h.find(key_of(instrument, side, 0))
+                    continue
+                key = key_of(instrument, side, pending[0])
+                yield h.write(h.model.levels[key])
+                yield h.remove(key)
+
+        def one_ahead(index):
+            return index != 0 or sum(key_of(instrument, side, s) in h.model.levels
+                                     for s in h.walker.popped[0] if s is not None) < 2
+
+        h.walker.popped = [[] for _ in range(NUM_WALKS)]
+        h.walker.gate = one_ahead
+        await h.run(sweep())
+        h.walker.gate = None
+        await idle_until(h, h.walker.finished)
+    await h.sweep_tob()
+    dut._log.info("walk pops %d, last entries %d, walk starts %d, removes of the best level "
+                  "known from a walk %d", h.walker.pops, h.walker.lasts, h.walker.restarts,
+                  h.known_removes)
+    assert h.known_removes > 100

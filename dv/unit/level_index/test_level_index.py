@@ -3,6 +3,7 @@
 import ame_sim
 
 TESTS = ["random_mix", "wrap_around", "recenter_cases", "pool_fill", "same_bucket_and_word",
+         "walk_order_cases", "walk_coherence",
          "directory_stress"]
 
 
@@ -10,7 +11,8 @@ def test_level_index():
     ame_sim.run(
         "lx_tb",
         "ame_level_index",
-        ame_sim.rtl("ame_pkg", "ame_ram_sp", "ame_level_pool", "ame_level_dir", "ame_level_index"),
+        ame_sim.rtl("ame_pkg", "ame_ram_sp", "ame_level_pool", "ame_level_dir", "ame_level_stream",
+                    "ame_level_index"),
         max_cycles=400_000,
         expect_tests=len(TESTS),
     )

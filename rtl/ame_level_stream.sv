@@ -1,0 +1,602 @@
+// Level stream: two independent walks over the levels of one instrument side, in price order.
+//
+// Each walk holds the leaf word it is scanning and takes one occupied slot per cycle from it,
+// looking the next word up in the side's summary when the word runs dry. Every slot goes through
+// a directory lookup and a level record read, three cycles in all, into a small queue that runs
+// ahead of the consumer. Record writes are forwarded into the queued copies, and a level created
+// or removed ahead of the consumer restarts the walk just behind the last entry popped, so every
+// entry is exact when popped.
+
+`include "ame_assert.svh"
+
+module ame_level_stream
+  import ame_pkg::*;
+#(
+    parameter int unsigned Depth = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic        [NumWalks-1:0] walk_start_i,
+    input  walk_req_t                  walk_req_i    [NumWalks],
+    output logic        [NumWalks-1:0] walk_valid_o,
+    input  logic        [NumWalks-1:0] walk_ready_i,
+    output walk_level_t                walk_o        [NumWalks],
+    input  logic        [NumWalks-1:0] walk_stop_i,
+
+    // Side summary of each walk's pair
+    output level_key_t             walk_pair_o [NumWalks],
+    input  logic       [WindowWords-1:0] summary_i   [NumWalks],
+
+    // Leaf RAM read, data in the cycle after the grant
+    output logic                   leaf_req_o,
+    output level_key_t             leaf_key_o,
+    input  logic                   leaf_grant_i,
+    input  logic       [63:0]      leaf_rdata_i,
+
+    // Directory lookup, answered two cycles after the grant, then the record read
+    output logic       find_req_o,
+    output level_key_t find_key_o,
+    input  logic       find_grant_i,
+    input  level_id_t  dir_level_i,
+    output logic       pool_read_o,
+    output level_id_t  pool_level_o,
+    input  level_rec_t pool_rec_i,
+
+    // Committed changes on the request channel
+    input logic       [1:0] pending_valid_i,
+    input level_key_t       pending_key_i [2],
+    input logic       change_valid_i,
+    input logic       change_create_i,
+    input level_key_t change_key_i,
+    input logic       write_valid_i,
+    input level_id_t  write_level_i,
+    input level_rec_t write_rec_i,
+
+    // Best level after a removal of the given best slot, when a walk knows it
+    input  level_key_t known_key_i,
+    output logic       known_o,
+    output logic       known_found_o,
+    output slot_t      known_slot_o,
+    output level_id_t  known_level_o
+);
+
+  localparam int unsigned WordW = $clog2(WindowWords);
+  localparam int unsigned BitW = SlotW - WordW;
+  localparam int unsigned PtrW = $clog2(Depth);
+  localparam int unsigned EpochW = 2;
+  localparam int unsigned Kept = 3;
+
+  typedef logic [WordW-1:0] word_t;
+  typedef logic [2**BitW-1:0] leaf_word_t;
+  typedef logic [WindowWords-1:0] summary_t;
+  typedef logic [EpochW-1:0] epoch_t;
+  typedef logic [PtrW:0] count_t;
+
+  typedef enum logic [2:0] {
+    SCAN_IDLE,
+    SCAN_WORD_PICK,
+    SCAN_LEAF_WAIT,
+    SCAN_BITS,
+    SCAN_LAST,
+    SCAN_END
+  } scan_state_e;
+
+  // Lookup in flight, one per stage
+  typedef struct packed {
+    logic  valid;
+    logic  walk;
+    epoch_t epoch;
+    slot_t slot;
+    price_t price;
+    level_id_t level;
+  } lookup_t;
+
+  // Price of a slot in a window, without a carry chain behind the subtract
+  function automatic price_t level_price(price_t base, slot_t slot);
+    logic [31-SlotW:0] upper;
+    upper = base[31:SlotW];
+    if (slot < base[SlotW-1:0]) begin
+      upper = upper + 1'b1;
+    end
+    return price_t'({upper, slot});
+  endfunction
+
+  // Walk state
+  logic        [NumWalks-1:0] active_q;
+  walk_req_t                  req_q          [NumWalks];
+  logic        [NumWalks-1:0] descending_q;
+  epoch_t                     epoch_q        [NumWalks];
+
+  scan_state_e                scan_q         [NumWalks];
+  word_t                      cursor_q       [NumWalks];
+  leaf_word_t                 limit_q        [NumWalks];
+  word_t                      word_q         [NumWalks];
+  leaf_word_t                 bits_q         [NumWalks];
+
+  // Where a restart resumes: the whole window, from a slot inclusive, or after a popped slot
+  logic        [NumWalks-1:0] resume_all_q;
+  logic        [NumWalks-1:0] resume_inclusive_q;
+  slot_t                      resume_slot_q  [NumWalks];
+
+  // The last entries popped, newest first, for the best level after a removal. The consumer
+  // may pop two levels past the one whose removal is still on its way.
+  logic        [NumWalks-1:0] history_q;
+  logic        [    Kept-1:0] kept_valid_q   [NumWalks];
+  logic        [    Kept-1:0] kept_end_q     [NumWalks];
+  logic        [    Kept-1:0] kept_gone_q    [NumWalks];
+  slot_t                      kept_slot_q    [NumWalks] [Kept];
+  level_id_t                  kept_level_q   [NumWalks] [Kept];
+
+  walk_level_t                queue_q        [NumWalks] [Depth];
+  logic        [    PtrW-1:0] read_ptr_q     [NumWalks];
+  logic        [    PtrW-1:0] write_ptr_q    [NumWalks];
+  count_t                     count_q        [NumWalks];
+
+  lookup_t                    stage1_q;
+  lookup_t                    stage2_q;
+  lookup_t                    stage3_q;
+
+  // Offsets in the window, so that price order is offset order
+  function automatic slot_t offset_of(slot_t slot, word_t start);
+    return slot - {start, {BitW{1'b0}}};
+  endfunction
+
+  function automatic leaf_word_t beyond_mask(logic descending, logic [BitW-1:0] bit_index,
+                                             logic inclusive);
+    leaf_word_t one;
+    one = leaf_word_t'(1) << bit_index;
+    if (descending) begin
+      return inclusive ? (one - 1'b1) | one : one - 1'b1;
+    end
+    return inclusive ? ~(one - 1'b1) : ~((one - 1'b1) | one);
+  endfunction
+
+  // Per-walk requests
+  logic     [NumWalks-1:0] pop;
+  logic     [NumWalks-1:0] restart;
+  logic     [NumWalks-1:0] leaf_want;
+  logic     [NumWalks-1:0] find_want;
+  logic     [NumWalks-1:0] last_want;
+  logic     [NumWalks-1:0] credit;
+  word_t                   pick_word      [NumWalks];
+  logic     [NumWalks-1:0] pick_found;
+  logic     [BitW-1:0]     pick_bit       [NumWalks];
+  count_t                  in_flight      [NumWalks];
+  summary_t                summary_rel    [NumWalks];
+  logic                    leaf_walk;
+  logic                    find_walk;
+  logic                    turn_q;
+  logic     [NumWalks-1:0] leaf_take;
+  logic     [NumWalks-1:0] find_take;
+
+  for (genvar w = 0; w < NumWalks; w++) begin : g_pair
+    assign walk_pair_o[w] = '{instrument: req_q[w].instrument, side: req_q[w].side, slot: '0};
+    assign pop[w] = walk_valid_o[w] && walk_ready_i[w];
+  end
+
+  always_comb begin
+    for (int w = 0; w < NumWalks; w++) begin
+      // Summary in offset order, and the nearest word at or beyond the cursor
+      summary_rel[w] = summary_t'({summary_i[w], summary_i[w]} >> req_q[w].base[SlotW-1:BitW]);
+      pick_found[w] = 1'b0;
+      pick_word[w] = '0;
+      if (descending_q[w]) begin
+        for (int i = 0; i < WindowWords; i++) begin
+          if (summary_rel[w][i] && word_t'(i) <= cursor_q[w]) begin
+            pick_found[w] = 1'b1;
+            pick_word[w] = word_t'(i);
+          end
+        end
+      end else begin
+        for (int i = WindowWords - 1; i >= 0; i--) begin
+          if (summary_rel[w][i] && word_t'(i) >= cursor_q[w]) begin
+            pick_found[w] = 1'b1;
+            pick_word[w] = word_t'(i);
+          end
+        end
+      end
+
+      pick_bit[w] = '0;
+      if (descending_q[w]) begin
+        for (int i = 0; i < 2 ** BitW; i++) begin
+          if (bits_q[w][i]) begin
+            pick_bit[w] = BitW'(i);
+          end
+        end
+      end else begin
+        for (int i = 2 ** BitW - 1; i >= 0; i--) begin
+          if (bits_q[w][i]) begin
+            pick_bit[w] = BitW'(i);
+          end
+        end
+      end
+
+      in_flight[w] = count_t'(stage1_q.valid && stage1_q.walk == 1'(w))
+                   + count_t'(stage2_q.valid && stage2_q.walk == 1'(w))
+                   + count_t'(stage3_q.valid && stage3_q.walk == 1'(w));
+      credit[w] = count_q[w] + in_flight[w] < count_t'(Depth);
+
+      leaf_want[w] = active_q[w] && scan_q[w] == SCAN_WORD_PICK && pick_found[w];
+      find_want[w] = active_q[w] && scan_q[w] == SCAN_BITS && bits_q[w] != '0 && credit[w];
+      last_want[w] = active_q[w] && scan_q[w] == SCAN_LAST && in_flight[w] == '0 &&
+          count_q[w] != count_t'(Depth);
+    end
+  end
+
+  // Shared ports, the walks taking turns
+  always_comb begin
+    leaf_walk = leaf_want[turn_q] ? turn_q : !turn_q;
+    find_walk = find_want[turn_q] ? turn_q : !turn_q;
+    leaf_req_o = |leaf_want;
+    find_req_o = |find_want;
+    leaf_key_o = '{
+        instrument: req_q[leaf_walk].instrument,
+        side: req_q[leaf_walk].side,
+        slot: {pick_word[leaf_walk] + req_q[leaf_walk].base[SlotW-1:BitW], {BitW{1'b0}}}
+    };
+    find_key_o = '{
+        instrument: req_q[find_walk].instrument,
+        side: req_q[find_walk].side,
+        slot: {word_q[find_walk] + req_q[find_walk].base[SlotW-1:BitW], pick_bit[find_walk]}
+    };
+    for (int w = 0; w < NumWalks; w++) begin
+      leaf_take[w] = leaf_req_o && leaf_grant_i && leaf_walk == 1'(w);
+      find_take[w] = find_req_o && find_grant_i && find_walk == 1'(w);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_q <= 1'b0;
+    end else if ((leaf_req_o && leaf_grant_i) || (find_req_o && find_grant_i)) begin
+      turn_q <= !turn_q;
+    end
+  end
+
+  // Lookup pipeline: directory at stage 2, record at stage 3
+  assign pool_read_o  = stage2_q.valid;
+  assign pool_level_o = dir_level_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage1_q <= '0;
+      stage2_q <= '0;
+      stage3_q <= '0;
+    end else begin
+      stage1_q.valid <= find_req_o && find_grant_i;
+      stage1_q.walk <= find_walk;
+      stage1_q.epoch <= epoch_q[find_walk];
+      stage1_q.slot <= find_key_o.slot;
+      stage1_q.price <= level_price(req_q[find_walk].base, find_key_o.slot);
+      stage2_q <= stage1_q;
+      stage3_q <= stage2_q;
+      stage3_q.level <= dir_level_i;
+    end
+  end
+
+  // Changes ahead of the consumer restart the walk, and one still on its way holds it
+  logic [NumWalks-1:0] change_on_pair;
+  logic [NumWalks-1:0] finished;
+  logic [NumWalks-1:0] hold;
+
+  // The pair's slot field is left zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic ahead(logic all, logic inclusive, logic descending, word_t start,
+                                 slot_t resume, level_key_t key, level_key_t pair);
+    slot_t key_offset;
+    slot_t resume_offset;
+    key_offset = offset_of(key.slot, start);
+    resume_offset = offset_of(resume, start);
+    if (key.instrument != pair.instrument || key.side != pair.side) begin
+      return 1'b0;
+    end else if (all) begin
+      return 1'b1;
+    end else if (key_offset == resume_offset) begin
+      return inclusive;
+    end
+    return descending ? key_offset < resume_offset : key_offset > resume_offset;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int w = 0; w < NumWalks; w++) begin
+      change_on_pair[w] = change_valid_i && change_key_i.instrument == req_q[w].instrument &&
+          change_key_i.side == req_q[w].side;
+      restart[w] = active_q[w] && change_valid_i && !finished[w] &&
+          !(pop[w] && walk_o[w].last) &&
+          ahead(resume_all_q[w], resume_inclusive_q[w], descending_q[w],
+                req_q[w].base[SlotW-1:BitW], resume_slot_q[w], change_key_i, walk_pair_o[w]);
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < NumWalks; w++) begin
+      hold[w] = 1'b0;
+      for (int p = 0; p < 2; p++) begin
+        if (pending_valid_i[p] && ahead(resume_all_q[w], resume_inclusive_q[w], descending_q[w],
+                                        req_q[w].base[SlotW-1:BitW], resume_slot_q[w],
+                                        pending_key_i[p], walk_pair_o[w])) begin
+          hold[w] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Walks
+  for (genvar w = 0; w < NumWalks; w++) begin : g_walk
+    logic        landing;
+    logic        done;
+    walk_level_t landed;
+    walk_level_t ending;
+    logic        start_descending;
+    word_t       start_base;
+    slot_t       start_offset;
+    word_t       start_cursor;
+    leaf_word_t  start_limit;
+    slot_t       resume_from;
+    logic        resume_inclusive;
+    logic        resume_all;
+    leaf_word_t  bits_left;
+    logic        word_done;
+
+    assign landing = stage3_q.valid && stage3_q.walk == 1'(w) && stage3_q.epoch == epoch_q[w];
+    assign done = kept_valid_q[w][0] && kept_end_q[w][0];
+    assign bits_left = bits_q[w] & ~(leaf_word_t'(1) << pick_bit[w]);
+    assign word_done = bits_q[w] == '0 || (find_take[w] && bits_left == '0);
+
+    always_comb begin
+      landed = '{
+          last: 1'b0,
+          slot: stage3_q.slot,
+          price: stage3_q.price,
+          level: stage3_q.level,
+          rec: pool_rec_i
+      };
+      if (write_valid_i && write_level_i == stage3_q.level) begin
+        landed.rec = write_rec_i;
+      end
+      ending = '0;
+      ending.last = 1'b1;
+
+      // Resume point after a start, a pop or neither
+      if (walk_start_i[w]) begin
+        resume_all = !walk_req_i[w].from_valid;
+        resume_inclusive = 1'b1;
+        resume_from = walk_req_i[w].from_slot;
+      end else if (pop[w] && !walk_o[w].last) begin
+        resume_all = 1'b0;
+        resume_inclusive = 1'b0;
+        resume_from = walk_o[w].slot;
+      end else begin
+        resume_all = resume_all_q[w];
+        resume_inclusive = resume_inclusive_q[w];
+        resume_from = resume_slot_q[w];
+      end
+
+      // Cursor and bit limit of a (re)start
+      start_descending = walk_start_i[w] ? (walk_req_i[w].side == SIDE_BUY) ^
+          walk_req_i[w].reverse : descending_q[w];
+      start_base = walk_start_i[w] ? walk_req_i[w].base[SlotW-1:BitW]
+                                   : req_q[w].base[SlotW-1:BitW];
+      start_offset = offset_of(resume_from, start_base);
+      if (resume_all) begin
+        start_cursor = start_descending ? word_t'(WindowWords - 1) : '0;
+        start_limit  = '1;
+      end else begin
+        start_cursor = start_offset[SlotW-1:BitW];
+        start_limit  = beyond_mask(start_descending, start_offset[BitW-1:0], resume_inclusive);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        active_q[w] <= 1'b0;
+        epoch_q[w] <= '0;
+        scan_q[w] <= SCAN_IDLE;
+        count_q[w] <= '0;
+        read_ptr_q[w] <= '0;
+        write_ptr_q[w] <= '0;
+      end else if (walk_start_i[w] || restart[w]) begin
+        active_q[w] <= 1'b1;
+        epoch_q[w] <= epoch_q[w] + 1'b1;
+        scan_q[w] <= SCAN_WORD_PICK;
+        count_q[w] <= '0;
+        read_ptr_q[w] <= '0;
+        write_ptr_q[w] <= '0;
+      end else if (walk_stop_i[w]) begin
+        active_q[w] <= 1'b0;
+        epoch_q[w] <= epoch_q[w] + 1'b1;
+        scan_q[w] <= SCAN_IDLE;
+        count_q[w] <= '0;
+        read_ptr_q[w] <= '0;
+        write_ptr_q[w] <= '0;
+      end else begin
+        unique case (scan_q[w])
+          SCAN_WORD_PICK: begin
+            if (!pick_found[w]) begin
+              scan_q[w] <= SCAN_LAST;
+            end else if (leaf_take[w]) begin
+              scan_q[w] <= SCAN_LEAF_WAIT;
+            end
+          end
+          SCAN_LEAF_WAIT: scan_q[w] <= SCAN_BITS;
+          SCAN_BITS: begin
+            if (word_done) begin
+              if (descending_q[w] ? word_q[w] == '0 : word_q[w] == word_t'(WindowWords - 1)) begin
+                scan_q[w] <= SCAN_LAST;
+              end else begin
+                scan_q[w] <= SCAN_WORD_PICK;
+              end
+            end
+          end
+          SCAN_LAST: if (last_want[w]) scan_q[w] <= SCAN_END;
+          default: ;
+        endcase
+
+        if (landing || last_want[w]) begin
+          write_ptr_q[w] <= write_ptr_q[w] + 1'b1;
+        end
+        if (pop[w]) begin
+          read_ptr_q[w] <= read_ptr_q[w] + 1'b1;
+        end
+        count_q[w] <= count_q[w] + count_t'(landing || last_want[w]) - count_t'(pop[w]);
+      end
+    end
+
+    // Popped entries. A level created on the pair may fall between two of them.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        history_q[w] <= 1'b0;
+        kept_valid_q[w] <= '0;
+        kept_gone_q[w] <= '0;
+      end else if (walk_start_i[w]) begin
+        history_q[w] <= 1'b1;
+        kept_valid_q[w] <= '0;
+        kept_gone_q[w] <= '0;
+      end else begin
+        if (walk_stop_i[w] || (change_on_pair[w] && change_create_i)) begin
+          history_q[w] <= 1'b0;
+        end
+        if (pop[w]) begin
+          kept_valid_q[w] <= {kept_valid_q[w][Kept-2:0], 1'b1};
+          kept_gone_q[w]  <= {kept_gone_q[w][Kept-2:0] | removed[w][Kept-2:0], 1'b0};
+        end else begin
+          kept_gone_q[w] <= kept_gone_q[w] | removed[w];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (walk_start_i[w]) begin
+        req_q[w] <= walk_req_i[w];
+        descending_q[w] <= start_descending;
+      end
+      resume_all_q[w] <= resume_all;
+      resume_inclusive_q[w] <= resume_inclusive;
+      resume_slot_q[w] <= resume_from;
+
+      if (walk_start_i[w] || restart[w]) begin
+        cursor_q[w] <= start_cursor;
+        limit_q[w]  <= start_limit;
+      end else begin
+        if (scan_q[w] == SCAN_WORD_PICK && leaf_take[w]) begin
+          word_q[w] <= pick_word[w];
+        end
+        if (scan_q[w] == SCAN_LEAF_WAIT) begin
+          bits_q[w] <= word_q[w] == cursor_q[w] ? leaf_rdata_i & limit_q[w] : leaf_rdata_i;
+        end
+        if (scan_q[w] == SCAN_BITS) begin
+          if (find_take[w]) begin
+            bits_q[w] <= bits_left;
+          end
+          if (word_done) begin
+            cursor_q[w] <= descending_q[w] ? word_q[w] - 1'b1 : word_q[w] + 1'b1;
+            limit_q[w]  <= '1;
+          end
+        end
+      end
+
+      if (pop[w]) begin
+        kept_end_q[w] <= {kept_end_q[w][Kept-2:0], walk_o[w].last};
+        for (int k = Kept - 1; k > 0; k--) begin
+          kept_slot_q[w][k]  <= kept_slot_q[w][k-1];
+          kept_level_q[w][k] <= kept_level_q[w][k-1];
+        end
+        kept_slot_q[w][0]  <= walk_o[w].slot;
+        kept_level_q[w][0] <= walk_o[w].level;
+      end
+
+      // Writes land in every queued copy
+      for (int i = 0; i < Depth; i++) begin
+        if (write_valid_i && queue_q[w][i].level == write_level_i && !queue_q[w][i].last) begin
+          queue_q[w][i].rec <= write_rec_i;
+        end
+      end
+      if (landing) begin
+        queue_q[w][write_ptr_q[w]] <= landed;
+      end else if (last_want[w]) begin
+        queue_q[w][write_ptr_q[w]] <= ending;
+      end
+    end
+
+    assign walk_valid_o[w] = active_q[w] && count_q[w] != '0 && !hold[w];
+    assign walk_o[w] = queue_q[w][read_ptr_q[w]];
+    assign finished[w] = done;
+
+    // A held walk may drop valid for a pending change, but never shows another level meanwhile
+    logic  waiting_q;
+    slot_t waiting_slot_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        waiting_q <= 1'b0;
+      end else begin
+        waiting_q <= walk_valid_o[w] && !walk_ready_i[w] && !walk_start_i[w] && !walk_stop_i[w];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      waiting_slot_q <= walk_o[w].slot;
+    end
+
+    `AME_ASSERT(WalkHeld_A, waiting_q && walk_valid_o[w] |-> walk_o[w].slot == waiting_slot_q,
+                clk_i, rst_ni)
+    `AME_ASSERT(QueueBound_A, count_q[w] <= count_t'(Depth), clk_i, rst_ni)
+    `AME_ASSERT(NoLandWhenFull_A, landing |-> count_q[w] != count_t'(Depth), clk_i, rst_ni)
+  end
+
+  // Best level after removing the best slot of a best-first walk's pair: the entry popped after
+  // it, or the queue head when it was the newest popped
+  logic [Kept-1:0] removed[NumWalks];
+  logic            newer_found;
+  slot_t           newer_slot;
+  level_id_t       newer_level;
+  logic            newer_end;
+
+  always_comb begin
+    for (int w = 0; w < NumWalks; w++) begin
+      for (int k = 0; k < Kept; k++) begin
+        removed[w][k] = change_on_pair[w] && !change_create_i &&
+            kept_slot_q[w][k] == change_key_i.slot;
+      end
+    end
+  end
+
+  always_comb begin
+    newer_found = 1'b0;
+    newer_end = 1'b0;
+    newer_slot = '0;
+    newer_level = '0;
+    known_o = 1'b0;
+    known_found_o = 1'b0;
+    known_slot_o = '0;
+    known_level_o = '0;
+    for (int w = 0; w < NumWalks; w++) begin
+      if (active_q[w] && history_q[w] && !req_q[w].reverse &&
+          req_q[w].instrument == known_key_i.instrument && req_q[w].side == known_key_i.side) begin
+        // The nearest newer entry still in the book, else the queue head
+        newer_found = walk_valid_o[w];
+        newer_end   = walk_o[w].last;
+        newer_slot  = walk_o[w].slot;
+        newer_level = walk_o[w].level;
+        for (int k = 0; k < Kept; k++) begin
+          if (kept_valid_q[w][k] && !kept_end_q[w][k] && !kept_gone_q[w][k] &&
+              kept_slot_q[w][k] == known_key_i.slot && newer_found) begin
+            known_o = 1'b1;
+            known_found_o = !newer_end;
+            known_slot_o = newer_slot;
+            known_level_o = newer_level;
+          end
+          if (kept_valid_q[w][k] && !kept_gone_q[w][k]) begin
+            newer_found = 1'b1;
+            newer_end   = kept_end_q[w][k];
+            newer_slot  = kept_slot_q[w][k];
+            newer_level = kept_level_q[w][k];
+          end
+        end
+      end
+    end
+  end
+
+endmodule
