@@ -37,13 +37,12 @@ module ame_book
   logic                free_avail;
   handle_t             free_head;
 
-  logic                next_req_valid;
-  logic                next_req_ready;
-  level_key_t          next_req;
-  logic                next_rsp_valid;
-  logic                next_rsp_found;
-  level_id_t           next_rsp_level;
-  level_rec_t          next_rsp_rec;
+  logic        [NumWalks-1:0] walk_start;
+  walk_req_t                  walk_req          [NumWalks];
+  logic        [NumWalks-1:0] walk_valid;
+  logic        [NumWalks-1:0] walk_ready;
+  walk_level_t                walk              [NumWalks];
+  logic        [NumWalks-1:0] walk_stop;
 
   logic                lx_init_done;
   logic                lx_req_valid;
@@ -79,13 +78,17 @@ module ame_book
   instr_t              tc_last_instr;
   price_t              tc_last_price;
 
-  // Book features other than limit orders are rejected ahead of the book in this release
+  // Snapshots are rejected ahead of the book in this release
   logic                unused_features;
-  assign unused_features = FeatAuction ^ FeatIceberg ^ FeatStp ^ FeatSnapshot;
+  assign unused_features = FeatSnapshot;
 
   assign init_done_o = map_init_done && store_init_done && lx_init_done;
 
-  ame_match u_match (
+  ame_match #(
+      .FeatAuction(FeatAuction),
+      .FeatIceberg(FeatIceberg),
+      .FeatStp    (FeatStp)
+  ) u_match (
       .clk_i,
       .rst_ni,
       .init_done_i       (init_done_o),
@@ -107,13 +110,12 @@ module ame_book
       .store_rsp_i       (store_rsp),
       .free_avail_i      (free_avail),
       .free_head_i       (free_head),
-      .next_req_valid_o  (next_req_valid),
-      .next_req_ready_i  (next_req_ready),
-      .next_req_o        (next_req),
-      .next_rsp_valid_i  (next_rsp_valid),
-      .next_rsp_found_i  (next_rsp_found),
-      .next_rsp_level_i  (next_rsp_level),
-      .next_rsp_rec_i    (next_rsp_rec),
+      .walk_start_o      (walk_start),
+      .walk_req_o        (walk_req),
+      .walk_valid_i      (walk_valid),
+      .walk_ready_o      (walk_ready),
+      .walk_i            (walk),
+      .walk_stop_o       (walk_stop),
       .lx_req_valid_o    (lx_req_valid),
       .lx_req_ready_i    (lx_req_ready),
       .lx_req_o          (lx_req),
@@ -180,13 +182,12 @@ module ame_book
       .req_i           (lx_req),
       .rsp_valid_o     (lx_rsp_valid),
       .rsp_o           (lx_rsp),
-      .next_valid_i    (next_req_valid),
-      .next_ready_o    (next_req_ready),
-      .next_key_i      (next_req),
-      .next_rsp_valid_o(next_rsp_valid),
-      .next_rsp_found_o(next_rsp_found),
-      .next_rsp_level_o(next_rsp_level),
-      .next_rsp_rec_o  (next_rsp_rec),
+      .walk_start_i    (walk_start),
+      .walk_req_i      (walk_req),
+      .walk_valid_o    (walk_valid),
+      .walk_ready_i    (walk_ready),
+      .walk_o          (walk),
+      .walk_stop_i     (walk_stop),
       .tob_instr_i     (tob_instr),
       .tob_side_i      (tob_side),
       .tob_valid_o     (tob_valid),

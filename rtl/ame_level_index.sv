@@ -227,57 +227,6 @@ module ame_level_index
   assign req_ready_o = init_done_o && !block && !stream_take;
   assign accept = req_valid_i && req_ready_o;
 
-  // Stream grants
-  // Search states own the directory until their answer is back, so the stream waits them out.
-  assign stream_leaf_grant = init_done_o && rc_state_q == RC_IDLE && !(create_done || s2_remove);
-  assign stream_find_grant = init_done_o && rc_state_q == RC_IDLE && !dir_busy;
-  assign stream_take = (stream_leaf_req && stream_leaf_grant) ||
-      (stream_find_req && stream_find_grant) || stream_pool_read;
-
-  always_comb begin
-    for (int w = 0; w < NumWalks; w++) begin
-      walk_summary[w] = summary_q[pair_of(walk_pair[w].instrument, walk_pair[w].side)];
-    end
-  end
-
-  ame_level_stream u_stream (
-      .clk_i,
-      .rst_ni,
-      .walk_start_i,
-      .walk_req_i,
-      .walk_valid_o,
-      .walk_ready_i,
-      .walk_o,
-      .walk_stop_i,
-      .walk_pair_o    (walk_pair),
-      .summary_i      (walk_summary),
-      .leaf_req_o     (stream_leaf_req),
-      .leaf_key_o     (stream_leaf_key),
-      .leaf_grant_i   (stream_leaf_grant),
-      .leaf_rdata_i   (leaf_rdata),
-      .find_req_o     (stream_find_req),
-      .find_key_o     (stream_find_key),
-      .find_grant_i   (stream_find_grant),
-      .dir_level_i    (dir_rsp_level),
-      .pool_read_o    (stream_pool_read),
-      .pool_level_o   (stream_pool_level),
-      .pool_rec_i     (pool_rrec),
-      .pending_valid_i({s2_create || s2_remove, s1_valid_q && (s1_req_q.op == LX_CREATE ||
-                                                 s1_req_q.op == LX_REMOVE)}),
-      .pending_key_i  ('{s1_req_q.key, s2_req_q.key}),
-      .change_valid_i (create_done || s2_remove),
-      .change_create_i(create_done),
-      .change_key_i   (s2_req_q.key),
-      .write_valid_i  (accept && req_i.op == LX_WRITE),
-      .write_level_i  (req_i.level),
-      .write_rec_i    (req_i.rec),
-      .known_key_i    (s2_req_q.key),
-      .known_o        (known),
-      .known_found_o  (known_found),
-      .known_slot_o   (known_slot),
-      .known_level_o  (known_level)
-  );
-
   // Stage 1: RAM data
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -496,6 +445,57 @@ module ame_level_index
       rc_slot_q <= {rc_word_index_q, rc_bit};
     end
   end
+
+  // Stream grants
+  // Search states own the directory until their answer is back, so the stream waits them out.
+  assign stream_leaf_grant = init_done_o && rc_state_q == RC_IDLE && !(create_done || s2_remove);
+  assign stream_find_grant = init_done_o && rc_state_q == RC_IDLE && !dir_busy;
+  assign stream_take = (stream_leaf_req && stream_leaf_grant) ||
+      (stream_find_req && stream_find_grant) || stream_pool_read;
+
+  always_comb begin
+    for (int w = 0; w < NumWalks; w++) begin
+      walk_summary[w] = summary_q[pair_of(walk_pair[w].instrument, walk_pair[w].side)];
+    end
+  end
+
+  ame_level_stream u_stream (
+      .clk_i,
+      .rst_ni,
+      .walk_start_i,
+      .walk_req_i,
+      .walk_valid_o,
+      .walk_ready_i,
+      .walk_o,
+      .walk_stop_i,
+      .walk_pair_o    (walk_pair),
+      .summary_i      (walk_summary),
+      .leaf_req_o     (stream_leaf_req),
+      .leaf_key_o     (stream_leaf_key),
+      .leaf_grant_i   (stream_leaf_grant),
+      .leaf_rdata_i   (leaf_rdata),
+      .find_req_o     (stream_find_req),
+      .find_key_o     (stream_find_key),
+      .find_grant_i   (stream_find_grant),
+      .dir_level_i    (dir_rsp_level),
+      .pool_read_o    (stream_pool_read),
+      .pool_level_o   (stream_pool_level),
+      .pool_rec_i     (pool_rrec),
+      .pending_valid_i({s2_create || s2_remove, s1_valid_q && (s1_req_q.op == LX_CREATE ||
+                                                 s1_req_q.op == LX_REMOVE)}),
+      .pending_key_i  ('{s1_req_q.key, s2_req_q.key}),
+      .change_valid_i (create_done || s2_remove),
+      .change_create_i(create_done),
+      .change_key_i   (s2_req_q.key),
+      .write_valid_i  (accept && req_i.op == LX_WRITE),
+      .write_level_i  (req_i.level),
+      .write_rec_i    (req_i.rec),
+      .known_key_i    (s2_req_q.key),
+      .known_o        (known),
+      .known_found_o  (known_found),
+      .known_slot_o   (known_slot),
+      .known_level_o  (known_level)
+  );
 
   // Summary, top of book and window start
   always_ff @(posedge clk_i or negedge rst_ni) begin

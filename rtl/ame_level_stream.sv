@@ -65,7 +65,7 @@ module ame_level_stream
   localparam int unsigned BitW = SlotW - WordW;
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned EpochW = 2;
-  localparam int unsigned Kept = 3;
+  localparam int unsigned Kept = 4;
 
   typedef logic [WordW-1:0] word_t;
   typedef logic [2**BitW-1:0] leaf_word_t;
@@ -120,7 +120,7 @@ module ame_level_stream
   slot_t                      resume_slot_q  [NumWalks];
 
   // The last entries popped, newest first, for the best level after a removal. The consumer
-  // may pop two levels past the one whose removal is still on its way.
+  // may pop three levels past the one whose removal is still on its way.
   logic        [NumWalks-1:0] history_q;
   logic        [    Kept-1:0] kept_valid_q   [NumWalks];
   logic        [    Kept-1:0] kept_end_q     [NumWalks];

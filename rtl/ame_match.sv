@@ -9,7 +9,11 @@
 
 module ame_match
   import ame_pkg::*;
-(
+#(
+    parameter bit FeatAuction = DefFeatAuction,
+    parameter bit FeatIceberg = DefFeatIceberg,
+    parameter bit FeatStp     = DefFeatStp
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic init_done_i,
@@ -35,13 +39,12 @@ module ame_match
     input  logic       free_avail_i,
     input  handle_t    free_head_i,
 
-    output logic       next_req_valid_o,
-    input  logic       next_req_ready_i,
-    output level_key_t next_req_o,
-    input  logic       next_rsp_valid_i,
-    input  logic       next_rsp_found_i,
-    input  level_id_t  next_rsp_level_i,
-    input  level_rec_t next_rsp_rec_i,
+    output logic        [NumWalks-1:0] walk_start_o,
+    output walk_req_t                  walk_req_o   [NumWalks],
+    input  logic        [NumWalks-1:0] walk_valid_i,
+    output logic        [NumWalks-1:0] walk_ready_o,
+    input  walk_level_t                walk_i       [NumWalks],
+    output logic        [NumWalks-1:0] walk_stop_o,
 
     output logic      lx_req_valid_o,
     input  logic      lx_req_ready_i,
@@ -77,9 +80,8 @@ module ame_match
     output price_t              tc_last_price_o
 );
 
-  // Capture slots: own level and rest on 0, the best opposite level on 1
+  // Capture slot of the own level and rest
   localparam int unsigned OwnSlot = 0;
-  localparam int unsigned TopSlot = 1;
 
   // Output register
   logic out_valid_q, out_valid_d;
@@ -93,7 +95,9 @@ module ame_match
   order_msg_t        msg;
   // verilator lint_on UNUSEDSIGNAL
   logic              is_event;
+  // verilator lint_off UNUSEDSIGNAL
   logic              is_buy;
+  // verilator lint_on UNUSEDSIGNAL
   map_key_t          order_key;
   level_key_t        own_key;
   outcome_t          order_oc;
@@ -102,11 +106,14 @@ module ame_match
   logic              own_found;
   level_id_t         own_level;
   price_t            base;
+  // The sweep takes its first level from its walk and its band from the sweep request
+  // verilator lint_off UNUSEDSIGNAL
   logic              dynamic_on;
   level_id_t         level;
   price_t            level_price;
   logic       [33:0] band_low;
   logic       [33:0] band_high;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Channels to the structure units, driven by us or by the engine that is running
   logic map_push, map_ready;
@@ -129,27 +136,13 @@ module ame_match
   store_rsp_t store_rsp[2];
   logic lx_push, lx_ready, lx_idle;
   logic [1:0] lx_capture, lx_got;
-  // Own-level and top reads are never started with one still pending
+  // Own-level and top reads are never started with one still pending, and the top read is no
+  // longer used by the sweep
   // verilator lint_off UNUSEDSIGNAL
   logic [1:0] lx_pending;
+  lx_rsp_t lx_rsp[2];
   // verilator lint_on UNUSEDSIGNAL
   lx_req_t lx_push_req;
-  lx_rsp_t lx_rsp[2];
-  logic next_push, next_ready, next_idle;
-  logic [0:0] next_got;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [0:0] next_pending;
-  // verilator lint_on UNUSEDSIGNAL
-  level_key_t next_push_key;
-
-  typedef struct packed {
-    logic       found;
-    level_id_t  level;
-    level_rec_t rec;
-  } next_rsp_t;
-
-  next_rsp_t next_rsp_in;
-  next_rsp_t next_rsp[1];
 
   // Request control
   logic ctrl_emit, ctrl_map_push, ctrl_map_capture, ctrl_lx_push;
@@ -161,9 +154,10 @@ module ame_match
   instr_t ctrl_tc_read_instr;
 
   // Sweep engine
-  logic sweep_start, sweep_busy, sweep_done, sweep_rest, sweep_breach, sweep_filled;
-  qty_t   sweep_remaining;
-  price_t sweep_last_fill;
+  logic sweep_start, sweep_busy, sweep_done;
+  sweep_req_t sweep_req;
+  sweep_rsp_t sweep_rsp;
+  logic [7:0] stp_group[NumPorts];
   logic sweep_emit, sweep_map_push, sweep_store_push, sweep_lx_push;
   logic [1:0] sweep_store_capture;
   outcome_t sweep_oc;
@@ -258,30 +252,12 @@ module ame_match
       .rsp_i            (lx_rsp_i)
   );
 
-  assign next_rsp_in = '{found: next_rsp_found_i, level: next_rsp_level_i, rec: next_rsp_rec_i};
-
-  ame_match_chan #(
-      .req_t(level_key_t),
-      .rsp_t(next_rsp_t),
-      .Depth(4)
-  ) u_next_chan (
-      .clk_i,
-      .rst_ni,
-      .push_i           (next_push),
-      .push_req_i       (next_push_key),
-      .push_capture_i   (next_push),
-      .push_ready_o     (next_ready),
-      .idle_o           (next_idle),
-      .capture_pending_o(next_pending),
-      .capture_valid_o  (next_got),
-      .capture_o        (next_rsp),
-      .req_valid_o      (next_req_valid_o),
-      .req_ready_i      (next_req_ready_i),
-      .req_o            (next_req_o),
-      .rsp_valid_i      (next_rsp_valid_i),
-      .rsp_i            (next_rsp_in)
-  );
-
+  // Session STP groups are not tracked yet, so no aggressor has one
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      stp_group[p] = '0;
+    end
+  end
 
   ame_match_ctrl u_ctrl (
       .clk_i,
@@ -332,13 +308,10 @@ module ame_match
       .tob_slot_i,
       .tob_level_i,
       .sweep_start_o        (sweep_start),
+      .sweep_req_o          (sweep_req),
       .sweep_busy_i         (sweep_busy),
       .sweep_done_i         (sweep_done),
-      .sweep_rest_i         (sweep_rest),
-      .sweep_breach_i       (sweep_breach),
-      .sweep_remaining_i    (sweep_remaining),
-      .sweep_filled_i       (sweep_filled),
-      .sweep_last_fill_i    (sweep_last_fill),
+      .sweep_rsp_i          (sweep_rsp),
       .unlink_cancel_o      (unlink_cancel),
       .unlink_mass_o        (unlink_mass),
       .unlink_session_o     (unlink_session_id),
@@ -376,27 +349,21 @@ module ame_match
       .tc_last_price_o
   );
 
-  ame_match_sweep u_sweep (
+  ame_match_sweep #(
+      .FeatAuction(FeatAuction),
+      .FeatIceberg(FeatIceberg),
+      .FeatStp    (FeatStp)
+  ) u_sweep (
       .clk_i,
       .rst_ni,
       .start_i        (sweep_start),
-      .remaining_i    (remaining),
-      .price_i        (msg.price),
-      .is_buy_i       (is_buy),
+      .req_i          (sweep_req),
       .base_i         (base),
-      .level_i        (level),
-      .level_price_i  (level_price),
-      .dynamic_on_i   (dynamic_on),
-      .band_low_i     (band_low),
-      .band_high_i    (band_high),
       .fill_oc_i      (order_oc),
+      .stp_group_i    (stp_group),
       .busy_o         (sweep_busy),
       .done_o         (sweep_done),
-      .done_rest_o    (sweep_rest),
-      .done_breach_o  (sweep_breach),
-      .remaining_o    (sweep_remaining),
-      .filled_o       (sweep_filled),
-      .last_fill_o    (sweep_last_fill),
+      .rsp_o          (sweep_rsp),
       .out_free_i     (out_free),
       .emit_o         (sweep_emit),
       .emit_oc_o      (sweep_oc),
@@ -411,18 +378,14 @@ module ame_match
       .store_capture_o(sweep_store_capture),
       .store_req_o    (sweep_store_req),
       .lx_ready_i     (lx_ready),
-      .lx_got_i       (lx_got[TopSlot]),
-      .lx_rec_i       (lx_rsp[TopSlot].rec),
       .lx_push_o      (sweep_lx_push),
       .lx_req_o       (sweep_lx_req),
-      .next_ready_i   (next_ready),
-      .next_idle_i    (next_idle),
-      .next_got_i     (next_got[0]),
-      .next_found_i   (next_rsp[0].found),
-      .next_level_i   (next_rsp[0].level),
-      .next_rec_i     (next_rsp[0].rec),
-      .next_push_o    (next_push),
-      .next_key_o     (next_push_key)
+      .walk_start_o,
+      .walk_req_o,
+      .walk_valid_i,
+      .walk_ready_o,
+      .walk_i,
+      .walk_stop_o
   );
 
   ame_match_unlink u_unlink (

@@ -65,14 +65,14 @@ module ame_match_ctrl
     input  level_id_t tob_level_i,
 
     // Sweep, unlink and rest engines
-    output logic     sweep_start_o,
-    input  logic     sweep_busy_i,
-    input  logic     sweep_done_i,
-    input  logic     sweep_rest_i,
-    input  logic     sweep_breach_i,
-    input  qty_t     sweep_remaining_i,
-    input  logic     sweep_filled_i,
-    input  price_t   sweep_last_fill_i,
+    output logic       sweep_start_o,
+    output sweep_req_t sweep_req_o,
+    input  logic       sweep_busy_i,
+    input  logic       sweep_done_i,
+    // The executed volume is for the uncross
+    // verilator lint_off UNUSEDSIGNAL
+    input  sweep_rsp_t sweep_rsp_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic     unlink_cancel_o,
     output logic     unlink_mass_o,
     output session_t unlink_session_o,
@@ -252,6 +252,19 @@ module ame_match_ctrl
     end
     return price_t'({upper, slot});
   endfunction
+
+  // Sweep request of a limit order
+  always_comb begin
+    sweep_req_o            = '0;
+    sweep_req_o.market     = msg.ord_type == ORD_MARKET;
+    sweep_req_o.side       = msg.side;
+    sweep_req_o.limit      = msg.price;
+    sweep_req_o.quantity   = remaining_q;
+    sweep_req_o.stp_action = req_q.cfg.stp_action;
+    sweep_req_o.band_on    = irec_q.dynamic_band != '0;
+    sweep_req_o.band_ref   = irec_q.last_price;
+    sweep_req_o.band       = irec_q.dynamic_band;
+  end
 
   // Order outcome template
   always_comb begin
@@ -487,12 +500,12 @@ module ame_match_ctrl
 
       S_SWEEP: begin
         if (sweep_done_i) begin
-          remaining_d = sweep_remaining_i;
-          filled_d    = sweep_filled_i;
-          last_fill_d = sweep_last_fill_i;
-          if (sweep_rest_i) begin
+          remaining_d = sweep_rsp_i.remaining;
+          filled_d    = sweep_rsp_i.filled;
+          last_fill_d = sweep_rsp_i.last_fill;
+          if (sweep_rsp_i.end_cause == SWEEP_NO_CROSS) begin
             state_d = S_REST_START;
-          end else if (sweep_breach_i) begin
+          end else if (sweep_rsp_i.end_cause == SWEEP_BREACH) begin
             reason_d = RSN_BAND_BREACH;
             state_d  = S_CANCEL_REM;
           end else begin

@@ -1,38 +1,30 @@
-// Matching of one aggressor against the opposite side, from its best level down.
+// Matching of one aggressor against the opposite side, level by level from the level stream.
 //
 // Inside a level we keep a working copy of the level record and read the next order while the
-// current fill is written back. When we enter a level we ask the level index for the next worse
-// level, and read that level's head order as soon as the answer is back, so a level move costs no
-// more than a move inside a level. An emptied level is written back or removed once, when we
-// leave it, and the index takes its new best from the answer we asked for.
+// current fill is written back. Alongside, we pop the next level from our walk and read its head
+// order, so a level move costs no more than a move inside a level. An emptied level is removed
+// once, when we leave it, and a level we stop in is written back once at the end.
 
 `include "ame_assert.svh"
 
 module ame_match_sweep
   import ame_pkg::*;
-(
+#(
+    parameter bit FeatAuction = DefFeatAuction,
+    parameter bit FeatIceberg = DefFeatIceberg,
+    parameter bit FeatStp     = DefFeatStp
+) (
     input logic clk_i,
     input logic rst_ni,
 
-    // Start on the best opposite level, whose record read is already on its way
-    input  logic             start_i,
-    input  qty_t             remaining_i,
-    input  price_t           price_i,
-    input  logic             is_buy_i,
-    input  price_t           base_i,
-    input  level_id_t        level_i,
-    input  price_t           level_price_i,
-    input  logic             dynamic_on_i,
-    input  logic      [33:0] band_low_i,
-    input  logic      [33:0] band_high_i,
-    input  outcome_t         fill_oc_i,
-    output logic             busy_o,
-    output logic             done_o,
-    output logic             done_rest_o,
-    output logic             done_breach_o,
-    output qty_t             remaining_o,
-    output logic             filled_o,
-    output price_t           last_fill_o,
+    input  logic                     start_i,
+    input  sweep_req_t               req_i,
+    input  price_t                   base_i,
+    input  outcome_t                 fill_oc_i,
+    input  logic       [        7:0] stp_group_i[NumPorts],
+    output logic                     busy_o,
+    output logic                     done_o,
+    output sweep_rsp_t               rsp_o,
 
     input  logic     out_free_i,
     output logic     emit_o,
@@ -51,24 +43,22 @@ module ame_match_sweep
     output store_req_t       store_req_o,
 
     input  logic    lx_ready_i,
-    input  logic    lx_got_i,
-    input  level_rec_t lx_rec_i,
     output logic    lx_push_o,
     output lx_req_t lx_req_o,
 
-    input  logic       next_ready_i,
-    input  logic       next_idle_i,
-    input  logic       next_got_i,
-    input  logic       next_found_i,
-    input  level_id_t  next_level_i,
-    input  level_rec_t next_rec_i,
-    output logic       next_push_o,
-    output level_key_t next_key_o
+    // Walk 1 is for the other side of an uncross
+    // verilator lint_off UNUSEDSIGNAL
+    output logic        [NumWalks-1:0] walk_start_o,
+    output walk_req_t                  walk_req_o  [NumWalks],
+    input  logic        [NumWalks-1:0] walk_valid_i,
+    output logic        [NumWalks-1:0] walk_ready_o,
+    input  walk_level_t                walk_i      [NumWalks],
+    output logic        [NumWalks-1:0] walk_stop_o
+    // verilator lint_on UNUSEDSIGNAL
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     SW_IDLE,
-    SW_LEVEL,
     SW_ORDER,
     SW_EMIT,
     SW_MOVE
@@ -76,11 +66,10 @@ module ame_match_sweep
 
   typedef enum logic [2:0] {
     PF_IDLE,
-    PF_NEXT,
-    PF_HEAD_READ,
-    PF_HEAD,
+    PF_READ,
+    PF_WAIT,
     PF_READY,
-    PF_NONE
+    PF_END
   } prefetch_state_e;
 
   // Aggressor
@@ -88,12 +77,13 @@ module ame_match_sweep
   qty_t remaining_q, remaining_d;
   logic filled_q, filled_d;
   price_t last_fill_q, last_fill_d;
-  price_t        limit_q;
-  logic          is_buy_q;
-  price_t        base_q;
-  logic          dynamic_on_q;
-  logic   [33:0] band_low_q;
-  logic   [33:0] band_high_q;
+  logic [45:0] volume_q, volume_d;
+  // The band fields are read from the request at the start
+  // verilator lint_off UNUSEDSIGNAL
+  sweep_req_t          req_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic       [  33:0] band_low_q;
+  logic       [  33:0] band_high_q;
 
   // Level and order being matched
   level_id_t level_q, level_d;
@@ -108,46 +98,90 @@ module ame_match_sweep
 
   // Next level
   prefetch_state_e prefetch_q, prefetch_d;
-  level_id_t  next_level_q;
-  level_rec_t next_rec_q;
-  price_t     next_price_q;
-  logic       next_cross_q;
-  logic       next_breach_q;
-  store_rsp_t next_head_q;
+  level_id_t             next_level_q;
+  level_rec_t            next_rec_q;
+  price_t                next_price_q;
+  sweep_end_e            next_end_q;
+  store_rsp_t            next_head_q;
 
-  store_rsp_t order_in;
-  logic       order_ready;
-  logic       fill_store_push;
-  logic       move;
-  logic       move_fire;
-  logic       prefetch_push;
+  store_rsp_t            order_in;
+  logic                  order_ready;
+  logic                  fill_store_push;
+  logic                  move;
+  logic                  move_fire;
+  logic                  prefetch_push;
+  logic                  pop;
+  logic                  entry_cross;
+  logic                  entry_breach;
+  // verilator lint_off UNUSEDSIGNAL
+  walk_level_t           entry;
+  // verilator lint_on UNUSEDSIGNAL
+  sweep_end_e            end_cause;
 
-  // Price of a slot in a window, without a carry chain behind the subtract
-  function automatic price_t level_price(price_t base, slot_t slot);
-    logic [31-SlotW:0] upper;
-    upper = base[31:SlotW];
-    if (slot < base[SlotW-1:0]) begin
-      upper = upper + 1'b1;
+  // Options this engine does not use yet
+  logic                  unused_options;
+  logic        [7:0]     unused_groups;
+
+  always_comb begin
+    unused_groups = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      unused_groups = unused_groups | stp_group_i[p];
     end
-    return price_t'({upper, slot});
-  endfunction
+    unused_options = FeatAuction ^ FeatIceberg ^ FeatStp ^ ^unused_groups ^ req_q.uncross ^
+        req_q.fok ^ ^req_q.stp_group ^ ^req_q.stp_action ^ ^req_q.quantity;
+  end
 
-  assign busy_o      = state_q != SW_IDLE;
-  assign remaining_o = remaining_q;
-  assign filled_o    = filled_d;
-  assign last_fill_o = last_fill_d;
-  assign order_in    = from_prefetch_q ? next_head_q : store_rsp_i[0];
+  assign busy_o = state_q != SW_IDLE;
+  assign order_in = from_prefetch_q ? next_head_q : store_rsp_i[0];
   assign order_ready = from_prefetch_q || store_got_i[0];
-  assign next_key_o  = state_q == SW_LEVEL ? lx_rec_i.key : next_rec_q.key;
+  assign entry = walk_i[0];
 
-  // A level move waits for the next level's head order, or for the answer that there is none
-  assign move        = prefetch_q == PF_READY || prefetch_q == PF_NONE;
+  // Walk over the opposite side
+  always_comb begin
+    walk_start_o = '0;
+    walk_stop_o = '0;
+    walk_ready_o = '0;
+    for (int w = 0; w < NumWalks; w++) begin
+      walk_req_o[w] = '0;
+    end
+    walk_start_o[0] = state_q == SW_IDLE && start_i;
+    walk_req_o[0].instrument = fill_oc_i.instrument;
+    walk_req_o[0].side = req_i.side == SIDE_BUY ? SIDE_SELL : SIDE_BUY;
+    walk_req_o[0].base = base_i;
+    walk_stop_o[0] = done_o;
+    walk_ready_o[0] = pop;
+  end
+
+  // Level tests on the popped entry
+  always_comb begin
+    if (req_q.market) begin
+      entry_cross = 1'b1;
+    end else if (req_q.side == SIDE_BUY) begin
+      entry_cross = $signed(entry.price) <= $signed(req_q.limit);
+    end else begin
+      entry_cross = $signed(entry.price) >= $signed(req_q.limit);
+    end
+    entry_breach = req_q.band_on && ($signed(
+        {{2{entry.price[31]}}, entry.price}
+    ) < $signed(
+        band_low_q
+    ) || $signed(
+        {{2{entry.price[31]}}, entry.price}
+    ) > $signed(
+        band_high_q
+    ));
+  end
+
+  // A level move waits for the next level's head order, or for the news that there is none
+  assign move = prefetch_q == PF_READY || prefetch_q == PF_END ||
+      (prefetch_q == PF_WAIT && store_got_i[1]);
 
   always_comb begin
     state_d         = state_q;
     remaining_d     = remaining_q;
     filled_d        = filled_q;
     last_fill_d     = last_fill_q;
+    volume_d        = volume_q;
     level_d         = level_q;
     level_rec_d     = level_rec_q;
     level_price_d   = level_price_q;
@@ -160,8 +194,7 @@ module ame_match_sweep
     prefetch_d      = prefetch_q;
 
     done_o          = 1'b0;
-    done_rest_o     = 1'b0;
-    done_breach_o   = 1'b0;
+    end_cause       = SWEEP_FILLED;
     emit_o          = 1'b0;
     emit_oc_o       = fill_oc_i;
     map_push_o      = 1'b0;
@@ -171,33 +204,16 @@ module ame_match_sweep
     store_req_o     = '0;
     lx_push_o       = 1'b0;
     lx_req_o        = '0;
-    next_push_o     = 1'b0;
     move_fire       = 1'b0;
 
     unique case (state_q)
       SW_IDLE: begin
         if (start_i) begin
-          remaining_d     = remaining_i;
-          filled_d        = 1'b0;
-          level_d         = level_i;
-          level_price_d   = level_price_i;
-          from_prefetch_d = 1'b0;
-          prefetch_d      = PF_IDLE;
-          state_d         = SW_LEVEL;
-        end
-      end
-
-      // First level: head order read and next-level request go out together
-      SW_LEVEL: begin
-        if (lx_got_i && store_ready_i && next_ready_i && next_idle_i && !store_pending_i) begin
-          level_rec_d        = lx_rec_i;
-          fill_store_push    = 1'b1;
-          store_capture_o    = 2'b01;
-          store_req_o.op     = STORE_READ;
-          store_req_o.handle = lx_rec_i.head;
-          next_push_o        = 1'b1;
-          prefetch_d         = PF_NEXT;
-          state_d            = SW_ORDER;
+          remaining_d = req_i.quantity;
+          filled_d    = 1'b0;
+          volume_d    = '0;
+          prefetch_d  = PF_IDLE;
+          state_d     = SW_MOVE;
         end
       end
 
@@ -234,7 +250,7 @@ module ame_match_sweep
       end
 
       SW_EMIT: begin
-        if (out_free_i && map_ready_i && store_ready_i && lx_ready_i && next_ready_i) begin
+        if (out_free_i && map_ready_i && store_ready_i && lx_ready_i) begin
           emit_o                    = 1'b1;
           emit_oc_o.kind            = OC_FILL;
           emit_oc_o.price           = level_price_q;
@@ -245,11 +261,12 @@ module ame_match_sweep
           emit_oc_o.passive_handle  = order_q;
           emit_oc_o.passive_leaves  = order_rsp_q.body.display_qty;
           emit_oc_o.md_valid        = 1'b1;
-          emit_oc_o.md_side         = is_buy_q ? SIDE_SELL : SIDE_BUY;
+          emit_oc_o.md_side         = req_q.side == SIDE_BUY ? SIDE_SELL : SIDE_BUY;
           emit_oc_o.md_price        = level_price_q;
           emit_oc_o.md_qty          = level_gone_q ? '0 : level_rec_q.display_qty;
           filled_d                  = 1'b1;
           last_fill_d               = level_price_q;
+          volume_d                  = volume_q + 46'(fill_q);
 
           fill_store_push           = 1'b1;
           if (passive_done_q) begin
@@ -277,9 +294,9 @@ module ame_match_sweep
           end
 
           if (remaining_q == '0) begin
-            done_o     = 1'b1;
-            prefetch_d = PF_IDLE;
-            state_d    = SW_IDLE;
+            done_o          = 1'b1;
+            prefetch_d      = PF_IDLE;
+            state_d         = SW_IDLE;
           end else if (level_gone_q) begin
             state_d   = SW_MOVE;
             move_fire = move;
@@ -289,63 +306,69 @@ module ame_match_sweep
         end
       end
 
-      SW_MOVE: move_fire = move && next_ready_i;
+      SW_MOVE: move_fire = move;
 
       default: state_d = SW_IDLE;
     endcase
 
     // Level move, straight from the last fill of a level when the next one is ready
     if (move_fire) begin
-      if (prefetch_q == PF_NONE || !next_cross_q) begin
-        done_o      = 1'b1;
-        done_rest_o = 1'b1;
-        prefetch_d  = PF_IDLE;
-        state_d     = SW_IDLE;
-      end else if (next_breach_q) begin
-        done_o        = 1'b1;
-        done_breach_o = 1'b1;
-        prefetch_d    = PF_IDLE;
-        state_d       = SW_IDLE;
+      if (prefetch_q == PF_END) begin
+        done_o          = 1'b1;
+        end_cause       = next_end_q;
+        prefetch_d      = PF_IDLE;
+        state_d         = SW_IDLE;
       end else begin
         level_d         = next_level_q;
         level_rec_d     = next_rec_q;
         level_price_d   = next_price_q;
         from_prefetch_d = 1'b1;
-        next_push_o     = 1'b1;
-        prefetch_d      = PF_NEXT;
+        prefetch_d      = PF_IDLE;
         state_d         = SW_ORDER;
       end
     end
 
-    // Next level, dropped when the sweep ends
+    // Next level: pop it, then read its head order if it is one to fill
+    pop = 1'b0;
     prefetch_push = 1'b0;
-    unique case (done_o ? PF_IDLE : prefetch_q)
-      // The head read goes out with the answer if the store channel is free then
-      PF_NEXT, PF_HEAD_READ: begin
-        if (prefetch_q == PF_HEAD_READ || (next_got_i && next_found_i)) begin
-          prefetch_d = PF_HEAD_READ;
-          if (!fill_store_push && store_ready_i) begin
-            prefetch_push      = 1'b1;
-            store_capture_o    = 2'b10;
-            store_req_o        = '0;
-            store_req_o.op     = STORE_READ;
-            store_req_o.handle = prefetch_q == PF_NEXT ? next_rec_i.head : next_rec_q.head;
-            prefetch_d         = PF_HEAD;
-          end
-        end else if (next_got_i) begin
-          prefetch_d = PF_NONE;
+    if (state_q != SW_IDLE && !done_o) begin
+      if ((prefetch_q == PF_IDLE || (move_fire && prefetch_q != PF_END)) && walk_valid_i[0]) begin
+        pop = 1'b1;
+        if (entry.last || !entry_cross) begin
+          prefetch_d = PF_END;
+        end else if (entry_breach) begin
+          prefetch_d = PF_END;
+        end else if (!fill_store_push && store_ready_i && !store_pending_i) begin
+          prefetch_push = 1'b1;
+          prefetch_d    = PF_WAIT;
+        end else begin
+          prefetch_d = PF_READ;
         end
+      end else if (prefetch_q == PF_READ && !fill_store_push && store_ready_i &&
+                   !store_pending_i) begin
+        prefetch_push = 1'b1;
+        prefetch_d    = PF_WAIT;
+      end else if (prefetch_q == PF_WAIT && store_got_i[1] && !move_fire) begin
+        prefetch_d = PF_READY;
       end
-      PF_HEAD: begin
-        if (store_got_i[1]) begin
-          prefetch_d = PF_READY;
-        end
-      end
-      default: ;
-    endcase
+    end
+    if (prefetch_push) begin
+      store_capture_o    = 2'b10;
+      store_req_o        = '0;
+      store_req_o.op     = STORE_READ;
+      store_req_o.handle = pop ? entry.rec.head : next_rec_q.head;
+    end
   end
 
   assign store_push_o = fill_store_push || prefetch_push;
+
+  assign rsp_o = '{
+          end_cause: end_cause,
+          remaining: remaining_d,
+          filled: filled_d,
+          last_fill: last_fill_d,
+          volume: volume_d
+      };
 
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -365,6 +388,7 @@ module ame_match_sweep
   always_ff @(posedge clk_i) begin
     remaining_q    <= remaining_d;
     last_fill_q    <= last_fill_d;
+    volume_q       <= volume_d;
     level_q        <= level_d;
     level_rec_q    <= level_rec_d;
     level_price_q  <= level_price_d;
@@ -374,47 +398,31 @@ module ame_match_sweep
     passive_done_q <= passive_done_d;
     level_gone_q   <= level_gone_d;
     if (state_q == SW_IDLE && start_i) begin
-      limit_q      <= price_i;
-      is_buy_q     <= is_buy_i;
-      base_q       <= base_i;
-      dynamic_on_q <= dynamic_on_i;
-      band_low_q   <= band_low_i;
-      band_high_q  <= band_high_i;
+      req_q       <= req_i;
+      band_low_q  <= {{2{req_i.band_ref[31]}}, req_i.band_ref} - {2'b00, req_i.band};
+      band_high_q <= {{2{req_i.band_ref[31]}}, req_i.band_ref} + {2'b00, req_i.band};
     end
-    if (prefetch_q == PF_NEXT && next_got_i) begin
-      next_level_q <= next_level_i;
-      next_rec_q   <= next_rec_i;
-      next_price_q <= level_price(base_q, next_rec_i.key.slot);
+    if (pop) begin
+      next_level_q <= entry.level;
+      next_rec_q   <= entry.rec;
+      next_price_q <= entry.price;
+      next_end_q   <= entry.last || !entry_cross ? SWEEP_NO_CROSS : SWEEP_BREACH;
     end
-    if (prefetch_q == PF_HEAD_READ || prefetch_q == PF_HEAD) begin
-      next_cross_q <= is_buy_q ? next_price_q <= limit_q : next_price_q >= limit_q;
-      next_breach_q <= dynamic_on_q && ($signed(
-          {{2{next_price_q[31]}}, next_price_q}
-      ) < $signed(
-          band_low_q
-      ) || $signed(
-          {{2{next_price_q[31]}}, next_price_q}
-      ) > $signed(
-          band_high_q
-      ));
-    end
-    if (prefetch_q == PF_HEAD && store_got_i[1]) begin
+    if (store_got_i[1] && (prefetch_q == PF_WAIT)) begin
       next_head_q <= store_rsp_i[1];
     end
   end
 
-  `AME_ASSERT(StartWhenIdle, start_i |-> state_q == SW_IDLE, clk_i, rst_ni)
-  `AME_ASSERT(OneStorePush, !(fill_store_push && prefetch_push), clk_i, rst_ni)
-  `AME_ASSERT(MoveFromReadyLevel,
-              (move_fire && prefetch_q == PF_READY && next_cross_q) |-> next_level_q != level_q,
+  `AME_ASSERT(StartWhenIdle_A, start_i |-> state_q == SW_IDLE, clk_i, rst_ni)
+  `AME_ASSERT(OneStorePush_A, !(fill_store_push && prefetch_push), clk_i, rst_ni)
+  `AME_ASSERT(PopOnValid_A, pop |-> walk_valid_i[0], clk_i, rst_ni)
+  `AME_ASSERT(NextLevelWorse_A,
+              prefetch_q == PF_READY && state_q inside {SW_ORDER, SW_EMIT} |->
+              (req_q.side == SIDE_BUY ? $signed(next_price_q) > $signed(level_price_q)
+                                      : $signed(next_price_q) < $signed(level_price_q)),
               clk_i, rst_ni)
-  `AME_ASSERT(NextLevelWorse,
-              prefetch_q == PF_READY |-> (is_buy_q ? $signed(next_price_q) > $signed(level_price_q)
-              : $signed(next_price_q) < $signed(level_price_q)), clk_i, rst_ni)
-  `AME_ASSERT(NoPrefetchWhenIdle, state_q == SW_IDLE |-> !store_push_o && !next_push_o, clk_i,
-              rst_ni)
+  `AME_ASSERT(NoPushWhenIdle_A, state_q == SW_IDLE |-> !store_push_o && !pop, clk_i, rst_ni)
 
-  `AME_COVER(LevelMove_C, move_fire && prefetch_q == PF_READY && next_cross_q && !next_breach_q,
-             clk_i, rst_ni)
+  `AME_COVER(LevelMove_C, move_fire && prefetch_q != PF_END, clk_i, rst_ni)
 
 endmodule

@@ -444,7 +444,60 @@ def write_perf(name, lines):
 
 @pyuvm.test()
 class PerfTest(AmeTest):
-    """Sequencer rate, fill spacing in a sweep and release-to-report latency, reported against the targets."""
+    """Sequencer rate, fill spacing in sweeps of several book shapes and release-to-report latency, reported
+    against the targets."""
+
+    OC_FILL = 3
+
+    def watch_fills(self, env):
+        """Cycles of every fill outcome that leaves the book engine."""
+        valid, ready, outcome = env.dut.outcome_valid, env.dut.outcome_ready, env.dut.outcome
+        shift = len(outcome) - 4
+        self.book_fills = []
+
+        async def watch():
+            while True:
+                await RisingEdge(env.dut.clk_i)
+                if int(valid.value) and int(ready.value) and int(outcome.value) >> shift == self.OC_FILL:
+                    self.book_fills.append(env.time.edge - 1)
+        cocotb.start_soon(watch())
+
+    async def sweep_shape(self, env, instrument, resting, quantity, price):
+        """Rest the (price, quantity) orders from port 2, sweep them with one buy from port 3, and return the
+        worst and mean cycles between further fills at the book output and in the journal."""
+        gateway = env.gateways[2]
+        gateway.gap = (0, 0)
+        for index, (rest_price, rest_quantity) in enumerate(resting):
+            gateway.post(OrderMsg(msg_type=Msg.NEW_ORDER, instrument=instrument, side=Side.SELL, price=rest_price,
+                                  quantity=rest_quantity, clordid=instrument * 10000 + index))
+        await wait_sent(env, (2,))
+        await env.quiesce()
+        journal_start = len(env.jnl.frames)
+        book_start = len(self.book_fills)
+        env.gateways[3].post(OrderMsg(msg_type=Msg.NEW_ORDER, instrument=instrument, side=Side.BUY, price=price,
+                                      quantity=quantity, clordid=instrument * 10000 + 9999))
+        await wait_sent(env, (3,))
+
+        # The drain check samples the outputs every 16 cycles, which a long sweep can slip past, so we wait
+        # for the trades first
+        def trades():
+            return [f.first for f in env.jnl.frames[journal_start:]
+                    if JournalRecord.from_beats(f.beats).report.rtype == Rtype.JNL_TRADE]
+        for _ in range(len(resting) * 4):
+            if len(trades()) >= len(resting):
+                break
+            await env.cycles(16)
+        await env.quiesce()
+        trades = trades()
+        book = self.book_fills[book_start:]
+        assert len(trades) == len(resting) and len(book) == len(resting), (
+            f"instrument {instrument}: {len(book)} fills out of the book and {len(trades)} in the journal, "
+            f"expected {len(resting)}")
+        figures = []
+        for times in (book, trades):
+            gaps = [b - a for a, b in zip(times, times[1:])]
+            figures.append((max(gaps), sum(gaps) / len(gaps)))
+        return figures
 
     async def watch_release(self, env):
         try:
@@ -466,7 +519,8 @@ class PerfTest(AmeTest):
         source = "seq_valid/seq_ready" if have_seq else "journal input records"
         ports = list(range(NUM_PORTS))
         await env.join(*ports)
-        await self.open_instruments(env, (1, 2, 3, 4, 5, 6))
+        await self.open_instruments(env, (1, 2, 3, 4, 5, 6, 7, 8, 9))
+        self.watch_fills(env)
         for port in ports:
             gateway = env.gateways[port]
             gateway.gap = (0, 0)
@@ -525,6 +579,22 @@ class PerfTest(AmeTest):
                    ("sweep_cycles_between_fills_md", f"{md_gap} target<=4"),
                    ("release_to_first_report_cycles", f"{latency} target<=48"),
                    ("release_measured_from", source.replace(" ", "_"))]
+
+        # Sweep shapes: one order on each of the 512 ticks, four orders on each of 16 levels, and four levels
+        # with gaps in each of the eight leaf words
+        shapes = [("thin_window", 7, [(price, 1) for price in range(512)], 511),
+                  ("deep_levels", 8, [(100 + level, 1 + order) for level in range(16) for order in range(4)], 115),
+                  ("spread_words", 9, [(64 * word + offset, 2) for word in range(8) for offset in (3, 17, 40, 61)],
+                   511)]
+        for name, instrument, resting, price in shapes:
+            quantity = sum(q for _, q in resting)
+            (book_worst, book_mean), (journal_worst, journal_mean) = await self.sweep_shape(
+                env, instrument, resting, quantity, price)
+            figures += [(f"sweep_{name}_fills", str(len(resting))),
+                        (f"sweep_{name}_book_cycles_per_fill_worst", f"{book_worst} target<=4"),
+                        (f"sweep_{name}_book_cycles_per_fill_mean", f"{book_mean:.2f}"),
+                        (f"sweep_{name}_journal_cycles_per_fill_worst", f"{journal_worst} target<=4"),
+                        (f"sweep_{name}_journal_cycles_per_fill_mean", f"{journal_mean:.2f}")]
         path = write_perf(type(self).__name__, figures)
         for key, value in figures:
             env.log.info("perf %s %s", key, value)

@@ -21,13 +21,12 @@ module ame_level_index
   input  lx_req_t   req_i,
   output logic      rsp_valid_o,
   output lx_rsp_t   rsp_o,
-  input  logic       next_valid_i,
-  output logic       next_ready_o,
-  input  level_key_t next_key_i,
-  output logic       next_rsp_valid_o,
-  output logic       next_rsp_found_o,
-  output level_id_t  next_rsp_level_o,
-  output level_rec_t next_rsp_rec_o,
+  input  logic        [NumWalks-1:0] walk_start_i,
+  input  walk_req_t                  walk_req_i [NumWalks],
+  output logic        [NumWalks-1:0] walk_valid_o,
+  input  logic        [NumWalks-1:0] walk_ready_i,
+  output walk_level_t                walk_o     [NumWalks],
+  input  logic        [NumWalks-1:0] walk_stop_i,
   input  instr_t    tob_instr_i,
   input  side_e     tob_side_i,
   output logic      tob_valid_o,
@@ -45,19 +44,16 @@ module ame_level_index
   lx_rsp_t     pipe_rsp[Latency];
   logic [7:0]  init_count;
   logic [15:0] lfsr;
-  localparam int unsigned NextLatency = 6;
-  logic        next_pipe_valid[NextLatency];
-  logic        next_pipe_found[NextLatency];
-  level_id_t   next_pipe_level[NextLatency];
-  level_rec_t  next_pipe_rec[NextLatency];
+  // Walks: the next entry is worked out afresh every cycle, so it is always exact
+  logic        walk_active[NumWalks];
+  logic        walk_done[NumWalks];
+  walk_req_t   walk_req[NumWalks];
+  logic        walk_after_valid[NumWalks];
+  logic        walk_inclusive[NumWalks];
+  slot_t       walk_after[NumWalks];
 
   assign init_done_o = init_count == 8'hff;
   assign req_ready_o = init_done_o && (lfsr[7:0] & StallMask[7:0]) != 8'hff;
-  assign next_ready_o = init_done_o && !req_valid_i && lfsr[9:8] != 2'b11;
-  assign next_rsp_valid_o = next_pipe_valid[NextLatency-1];
-  assign next_rsp_found_o = next_pipe_found[NextLatency-1];
-  assign next_rsp_level_o = next_pipe_level[NextLatency-1];
-  assign next_rsp_rec_o   = next_pipe_rec[NextLatency-1];
   assign rsp_valid_o = pipe_valid[Latency-1];
   assign rsp_o       = pipe_rsp[Latency-1];
 
@@ -153,53 +149,69 @@ module ame_level_index
     return rsp;
   endfunction
 
-  // Best slot strictly worse than the given one
-  task automatic next_after(input level_key_t key, output logic found, output level_id_t level,
-                            output level_rec_t rec);
-    int row;
-    int from;
-    int best;
-    level_key_t best_key;
-    row = int'(key.instrument) * 2 + int'(key.side);
-    from = (int'(key.slot) - int'(start_word[key.instrument]) * 64 + WindowTicks) % WindowTicks;
-    best = -1;
-    for (int offset = 0; offset < WindowTicks; offset++) begin
-      int slot;
-      slot = (int'(start_word[key.instrument]) * 64 + offset) % WindowTicks;
-      if (leaf[row][slot]) begin
-        if (key.side == SIDE_SELL && offset > from && best < 0) best = slot;
-        if (key.side == SIDE_BUY && offset < from) best = slot;
+  // Next entry of a walk, in offsets from the walk's own base
+  /* verilator lint_off LATCH */
+  always @* begin
+    for (int w = 0; w < NumWalks; w++) begin
+      int row;
+      int start;
+      int from;
+      int found;
+      logic descending;
+      row = int'(walk_req[w].instrument) * 2 + int'(walk_req[w].side);
+      start = int'(walk_req[w].base[8:6]) * 64;
+      descending = (walk_req[w].side == SIDE_BUY) ^ walk_req[w].reverse;
+      from = (int'(walk_after[w]) - start + WindowTicks) % WindowTicks;
+      found = -1;
+      for (int step = 0; step < WindowTicks; step++) begin
+        int offset;
+        offset = descending ? WindowTicks - 1 - step : step;
+        if (found < 0 && leaf[row][(start + offset) % WindowTicks]) begin
+          if (!walk_after_valid[w] || (walk_inclusive[w] && offset == from) ||
+              (descending ? offset < from : offset > from)) begin
+            found = offset;
+          end
+        end
       end
+      walk_o[w] = '0;
+      if (found < 0) begin
+        walk_o[w].last = 1'b1;
+      end else begin
+        level_key_t key;
+        walk_o[w].slot = slot_t'((start + found) % WindowTicks);
+        walk_o[w].price = walk_req[w].base + price_t'(found);
+        key = '{instrument: walk_req[w].instrument, side: walk_req[w].side, slot: walk_o[w].slot};
+        walk_o[w].level = directory[key];
+        walk_o[w].rec = pool[directory[key]];
+      end
+      walk_valid_o[w] = walk_active[w] && !walk_done[w] && lfsr[11 + w] == 1'b0;
     end
-    found = best >= 0;
-    level = '0;
-    rec = '0;
-    if (found) begin
-      best_key = '{instrument: key.instrument, side: key.side, slot: slot_t'(best)};
-      level = directory[best_key];
-      rec = pool[level];
-    end
-  endtask
+  end
+  /* verilator lint_on LATCH */
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int i = 0; i < NextLatency; i++) next_pipe_valid[i] <= 1'b0;
-    end else begin
-      for (int i = NextLatency - 1; i > 0; i--) begin
-        next_pipe_valid[i] <= next_pipe_valid[i-1];
-        next_pipe_found[i] <= next_pipe_found[i-1];
-        next_pipe_level[i] <= next_pipe_level[i-1];
-        next_pipe_rec[i] <= next_pipe_rec[i-1];
+      for (int w = 0; w < NumWalks; w++) begin
+        walk_active[w] <= 1'b0;
+        walk_done[w] <= 1'b0;
       end
-      next_pipe_valid[0] <= next_valid_i && next_ready_o;
-      if (next_valid_i && next_ready_o) begin
-        logic found;
-        level_id_t level;
-        level_rec_t rec;
-        next_after(next_key_i, found, level, rec);
-        next_pipe_found[0] <= found;
-        next_pipe_level[0] <= level;
-        next_pipe_rec[0] <= rec;
+    end else begin
+      for (int w = 0; w < NumWalks; w++) begin
+        if (walk_start_i[w]) begin
+          walk_active[w] <= 1'b1;
+          walk_done[w] <= 1'b0;
+          walk_req[w] <= walk_req_i[w];
+          walk_after_valid[w] <= walk_req_i[w].from_valid;
+          walk_inclusive[w] <= 1'b1;
+          walk_after[w] <= walk_req_i[w].from_slot;
+        end else if (walk_stop_i[w]) begin
+          walk_active[w] <= 1'b0;
+        end else if (walk_valid_o[w] && walk_ready_i[w]) begin
+          walk_done[w] <= walk_o[w].last;
+          walk_after_valid[w] <= 1'b1;
+          walk_inclusive[w] <= 1'b0;
+          walk_after[w] <= walk_o[w].slot;
+        end
       end
     end
   end
