@@ -38,13 +38,12 @@ module ame_book
   logic                free_two;
   handle_t             free_head;
 
-  logic                next_req_valid;
-  logic                next_req_ready;
-  level_key_t          next_req;
-  logic                next_rsp_valid;
-  logic                next_rsp_found;
-  level_id_t           next_rsp_level;
-  level_rec_t          next_rsp_rec;
+  logic        [NumWalks-1:0] walk_start;
+  walk_req_t                  walk_req          [NumWalks];
+  logic        [NumWalks-1:0] walk_valid;
+  logic        [NumWalks-1:0] walk_ready;
+  walk_level_t                walk              [NumWalks];
+  logic        [NumWalks-1:0] walk_stop;
 
   logic                lx_init_done;
   logic                lx_req_valid;
@@ -79,6 +78,7 @@ module ame_book
   logic                tc_last_valid;
   instr_t              tc_last_instr;
   price_t              tc_last_price;
+  logic                vi_enter;
 
   assign init_done_o = map_init_done && store_init_done && lx_init_done;
 
@@ -110,13 +110,12 @@ module ame_book
       .free_avail_i      (free_avail),
       .free_two_i        (free_two),
       .free_head_i       (free_head),
-      .next_req_valid_o  (next_req_valid),
-      .next_req_ready_i  (next_req_ready),
-      .next_req_o        (next_req),
-      .next_rsp_valid_i  (next_rsp_valid),
-      .next_rsp_found_i  (next_rsp_found),
-      .next_rsp_level_i  (next_rsp_level),
-      .next_rsp_rec_i    (next_rsp_rec),
+      .walk_start_o      (walk_start),
+      .walk_req_o        (walk_req),
+      .walk_valid_i      (walk_valid),
+      .walk_ready_o      (walk_ready),
+      .walk_i            (walk),
+      .walk_stop_o       (walk_stop),
       .lx_req_valid_o    (lx_req_valid),
       .lx_req_ready_i    (lx_req_ready),
       .lx_req_o          (lx_req),
@@ -147,7 +146,8 @@ module ame_book
       .tc_halt_clear_o   (tc_halt_clear),
       .tc_last_valid_o   (tc_last_valid),
       .tc_last_instr_o   (tc_last_instr),
-      .tc_last_price_o   (tc_last_price)
+      .tc_last_price_o   (tc_last_price),
+      .vi_enter_o        (vi_enter)
   );
 
   ame_order_map u_order_map (
@@ -184,13 +184,12 @@ module ame_book
       .req_i           (lx_req),
       .rsp_valid_o     (lx_rsp_valid),
       .rsp_o           (lx_rsp),
-      .next_valid_i    (next_req_valid),
-      .next_ready_o    (next_req_ready),
-      .next_key_i      (next_req),
-      .next_rsp_valid_o(next_rsp_valid),
-      .next_rsp_found_o(next_rsp_found),
-      .next_rsp_level_o(next_rsp_level),
-      .next_rsp_rec_o  (next_rsp_rec),
+      .walk_start_i    (walk_start),
+      .walk_req_i      (walk_req),
+      .walk_valid_o    (walk_valid),
+      .walk_ready_i    (walk_ready),
+      .walk_o          (walk),
+      .walk_stop_i     (walk_stop),
       .tob_instr_i     (tob_instr),
       .tob_side_i      (tob_side),
       .tob_valid_o     (tob_valid),
@@ -229,9 +228,9 @@ module ame_book
       .last_instr_i   (tc_last_instr),
       .last_price_i   (tc_last_price),
       .cmd_to_continuous_o(tc_to_continuous),
-      .vi_enter_i     (1'b0),
+      .vi_enter_i     (vi_enter),
       .vi_end_commit_i(1'b0),
-      .vi_instr_i     ('0),
+      .vi_instr_i     (tc_last_instr),
       .tick_i         (1'b0),
       .vi_end_o       (tc_vi_end)
   );

@@ -119,8 +119,7 @@ module ame_match_ctrl
     msg_oc.instrument = instr_t'(msg.instrument);
     msg_oc.side       = msg.side;
     msg_oc.clordid    = msg.clordid;
-    msg_oc.price      = msg.msg_type == MSG_NEW_ORDER && msg.ord_type == ORD_MARKET ? '0 :
-        msg.price;
+    msg_oc.price      = msg.price;
     msg_oc.quantity   = msg.quantity;
   end
 
@@ -224,9 +223,12 @@ module ame_match_ctrl
         end
       end
 
+      // A message the session stage rejected ends without a MAP_KICK
       S_REJECT: begin
-        emit_o  = out_free_i;
-        state_d = out_free_i ? S_KICK : S_REJECT;
+        emit_o = out_free_i;
+        if (out_free_i) begin
+          state_d = req_q.verdict != RSN_NONE ? S_IDLE : S_KICK;
+        end
       end
 
       // The order path's rest sends the MAP_KICK itself

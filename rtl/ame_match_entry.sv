@@ -1,4 +1,4 @@
-// Entry checks of a new order, and the band limits used while it matches.
+// Entry checks of a new order or a cancel-replace.
 //
 // The first stage does every subtraction and the iceberg shift in parallel and the second one
 // turns them into the first failing reason, so the request control spends two cycles here. The
@@ -14,7 +14,8 @@ module ame_match_entry
     input logic clk_i,
 
     input logic       step_i,
-    // The halt origin and the interruption counts play no part in entry
+    // The halt origin, the last price, the dynamic band and the interruption counts play no
+    // part in entry
     // verilator lint_off UNUSEDSIGNAL
     input instr_rec_t rec_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -29,12 +30,9 @@ module ame_match_entry
     input logic       tob_valid_i,
     input price_t     level_price_i,
 
-    output reason_e        reason_o,
-    output reason_e        late_reason_o,
-    output logic           match_o,
-    output logic           breach_o,
-    output logic    [33:0] band_low_o,
-    output logic    [33:0] band_high_o
+    output reason_e reason_o,
+    output reason_e late_reason_o,
+    output logic    match_o
 );
 
   logic            state_ok_q;
@@ -56,14 +54,11 @@ module ame_match_entry
   // verilator lint_off UNUSEDSIGNAL
   logic [    32:0] base_delta;
   // verilator lint_on UNUSEDSIGNAL
-  logic            dynamic_on_q;
-  logic [    33:0] band_low_q;
-  logic [    33:0] band_high_q;
   logic            cross_q;
-  logic [    33:0] level_price_q;
   logic            takes_orders;
   logic            static_fail;
   logic            peak_fail;
+  logic [     4:0] peak_shift;
 
   assign base_delta = {price_i[31], price_i} - {rec_i.base[31], rec_i.base};
 
@@ -74,6 +69,9 @@ module ame_match_entry
       takes_orders = 1'b1;
     end
   end
+
+  // The ratio is held at 8 so that one iceberg gives at most 256 slices
+  assign peak_shift = rec_i.iceberg_shift > 5'd8 ? 5'd8 : rec_i.iceberg_shift;
 
   // Subtractions
   always_ff @(posedge clk_i) begin
@@ -91,14 +89,10 @@ module ame_match_entry
       ref_down_q <= {rec_i.ref_price[31], rec_i.ref_price} - {price_i[31], price_i};
       window_offset_q <= base_delta[32:SlotW];
       iceberg_q <= display_i != '0;
-      peak_q <= {31'b0, display_i} << rec_i.iceberg_shift;
+      peak_q <= {31'b0, display_i} << peak_shift;
       quantity_q <= quantity_i;
-      dynamic_on_q <= rec_i.dynamic_band != '0;
-      band_low_q <= {{2{rec_i.last_price[31]}}, rec_i.last_price} - {2'b00, rec_i.dynamic_band};
-      band_high_q <= {{2{rec_i.last_price[31]}}, rec_i.last_price} + {2'b00, rec_i.dynamic_band};
       cross_q <= tob_valid_i && (market_i ||
           (is_buy_i ? level_price_i <= price_i : level_price_i >= price_i));
-      level_price_q <= {{2{level_price_i[31]}}, level_price_i};
     end
   end
 
@@ -135,9 +129,5 @@ module ame_match_entry
   end
 
   assign match_o = continuous_q && cross_q && !post_only_q;
-  assign breach_o = dynamic_on_q &&
-      ($signed(level_price_q) < $signed(band_low_q) || $signed(level_price_q) > $signed(band_high_q));
-  assign band_low_o = band_low_q;
-  assign band_high_o = band_high_q;
 
 endmodule

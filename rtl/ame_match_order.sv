@@ -30,7 +30,6 @@ module ame_match_order
     output outcome_t    emit_oc_o,
 
     // Request fields for the engines
-    output logic              is_buy_o,
     output map_key_t          order_key_o,
     output level_key_t        own_key_o,
     output outcome_t          order_oc_o,
@@ -39,12 +38,6 @@ module ame_match_order
     output logic              own_found_o,
     output level_id_t         own_level_o,
     output price_t            base_o,
-    output logic              dynamic_on_o,
-    output level_id_t         level_o,
-    output price_t            level_price_o,
-    output logic       [33:0] band_low_o,
-    output logic       [33:0] band_high_o,
-    output price_t            limit_o,
     output sweep_req_t        sweep_req_o,
 
     // Structure channels
@@ -75,17 +68,15 @@ module ame_match_order
     output side_e     tob_side_o,
     input  logic      tob_valid_i,
     input  slot_t     tob_slot_i,
-    input  level_id_t tob_level_i,
 
     // Sweep, unlink and rest engines
     output logic       sweep_start_o,
     input  logic       sweep_busy_i,
     input  logic       sweep_done_i,
-    input  logic       sweep_rest_i,
-    input  logic       sweep_breach_i,
-    input  qty_t       sweep_remaining_i,
-    input  logic       sweep_filled_i,
-    input  price_t     sweep_last_fill_i,
+    // The executed volume is for the uncross
+    // verilator lint_off UNUSEDSIGNAL
+    input  sweep_rsp_t sweep_rsp_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic       unlink_replace_o,
     output logic       unlink_go_o,
     output logic       unlink_keep_o,
@@ -109,6 +100,8 @@ module ame_match_order
     input  instr_rec_t tc_read_rec_i,
     input  logic       tc_halt_i,
     output logic       tc_last_valid_o,
+    output logic       vi_enter_o,
+    output logic       more_o,
     output instr_t     tc_last_instr_o,
     output price_t     tc_last_price_o
 );
@@ -130,6 +123,7 @@ module ame_match_order
     S_R_CHECK2,
     S_R_WAIT,
     S_R_DUP,
+    S_R_CALL,
     S_R_GO,
     S_R_MAP,
     S_R_MAP_INSERT,
@@ -138,12 +132,12 @@ module ame_match_order
     S_R_FIND,
     S_R_FOUND,
     S_R_RUN,
-    S_R_FREE
+    S_R_FREE,
+    S_VI
   } state_e;
 
-  // Capture slots: own level and rest on 0, the best opposite level on 1
+  // Capture slot of the own level and rest
   localparam int unsigned OwnSlot = 0;
-  localparam int unsigned TopSlot = 1;
 
   state_e state_q, state_d;
   instr_rec_t irec_q, irec_d;
@@ -152,7 +146,6 @@ module ame_match_order
   // Entry checks
   reason_e late_reason_q, late_reason_d;
   logic match_q, match_d;
-  logic breach_q, breach_d;
 
   // Aggressor
   qty_t remaining_q, remaining_d;
@@ -160,12 +153,12 @@ module ame_match_order
   handle_t handle_q, handle_d;
   logic filled_q, filled_d;
   price_t last_fill_q, last_fill_d;
+  logic vi_q, vi_d;
+  logic rested_q, rested_d;
 
-  // Best opposite level at the start of the message, and whether its read has gone out
+  // Best opposite level at the start of the message, from the top-of-book cache
   logic tob_valid_q, tob_valid_d;
-  level_id_t level_q, level_d;
   price_t level_price_q, level_price_d;
-  logic top_read_q, top_read_d;
 
   // Aggressor's own level
   logic own_found_q, own_found_d;
@@ -192,7 +185,6 @@ module ame_match_order
   reason_e    entry_reason;
   reason_e    entry_late_reason;
   logic       entry_match;
-  logic       entry_breach;
 
   ame_match_entry #(
       .FeatAuction(FeatAuction)
@@ -212,10 +204,7 @@ module ame_match_order
       .level_price_i(level_price_q),
       .reason_o     (entry_reason),
       .late_reason_o(entry_late_reason),
-      .match_o      (entry_match),
-      .breach_o     (entry_breach),
-      .band_low_o   (band_low_o),
-      .band_high_o  (band_high_o)
+      .match_o      (entry_match)
   );
 
   // Price of a slot in a window, without a carry chain behind the subtract
@@ -252,7 +241,6 @@ module ame_match_order
   assign tob_side_o = is_buy ? SIDE_SELL : SIDE_BUY;
 
   // Request fields for the engines
-  assign is_buy_o = is_buy;
   assign order_key_o = order_key;
   assign own_key_o = own_key;
   assign order_oc_o = order_oc;
@@ -263,23 +251,13 @@ module ame_match_order
   assign own_found_o = own_found_q;
   assign own_level_o = own_level_q;
   assign base_o = irec_q.base;
-  assign dynamic_on_o = irec_q.dynamic_band != '0;
-  assign level_o = level_q;
-  assign level_price_o = level_price_q;
   assign rest_keep_o = is_replace;
+  assign more_o = vi_q;
   assign tc_last_instr_o = instr;
   assign tc_last_price_o = last_fill_q;
 
   // Price of the replaced order, for the update of the level it leaves
   assign unlink_price_o = level_price(irec_q.base, unlink_key_i.slot);
-
-  // A market order sweeps with the widest limit and reports price 0
-  always_comb begin
-    limit_o = msg.price;
-    if (is_market) begin
-      limit_o = is_buy ? price_t'(32'h7fff_ffff) : price_t'(32'h8000_0000);
-    end
-  end
 
   // Sweep request
   always_comb begin
@@ -328,16 +306,15 @@ module ame_match_order
     reason_d         = reason_q;
     late_reason_d    = late_reason_q;
     match_d          = match_q;
-    breach_d         = breach_q;
     remaining_d      = remaining_q;
     handle_valid_d   = handle_valid_q;
     handle_d         = handle_q;
     filled_d         = filled_q;
+    vi_d             = vi_q;
+    rested_d         = rested_q;
     last_fill_d      = last_fill_q;
     tob_valid_d      = tob_valid_q;
-    level_d          = level_q;
     level_price_d    = level_price_q;
-    top_read_d       = top_read_q;
     own_found_d      = own_found_q;
     own_level_d      = own_level_q;
 
@@ -364,6 +341,7 @@ module ame_match_order
 
     entry_step       = 1'b0;
     tc_last_valid_o  = 1'b0;
+    vi_enter_o       = 1'b0;
 
     unique case (state_q)
       // The request control has checked that the map and level channels can take these
@@ -372,10 +350,10 @@ module ame_match_order
           remaining_d    = msg.quantity;
           irec_d         = tc_read_rec_i;
           tob_valid_d    = tob_valid_i;
-          level_d        = tob_level_i;
           level_price_d  = level_price(tc_read_rec_i.base, tob_slot_i);
-          top_read_d     = 1'b0;
           filled_d       = 1'b0;
+          vi_d           = 1'b0;
+          rested_d       = 1'b0;
           handle_valid_d = 1'b0;
         end
         if (start_i && is_replace) begin
@@ -395,10 +373,12 @@ module ame_match_order
         end
       end
 
+      // A reject repeats the message's price, also for a market order
       S_REJECT: begin
         emit_o           = out_free_i;
         emit_oc_o.kind   = OC_REJECTED;
         emit_oc_o.reason = reason_q;
+        emit_oc_o.price  = msg.price;
         emit_oc_o.last   = 1'b1;
         state_d          = out_free_i ? S_DONE : S_REJECT;
       end
@@ -421,7 +401,6 @@ module ame_match_order
         reason_d      = entry_reason;
         late_reason_d = entry_late_reason;
         match_d       = entry_match;
-        breach_d      = entry_breach;
         state_d      = S_CHECK3;
       end
 
@@ -451,8 +430,7 @@ module ame_match_order
 
       // The handle promised here is the free-list head, which is what the rest will allocate
       S_ACCEPT: begin
-        if (out_free_i && store_idle_i && map_ready_i && lx_ready_i && (top_read_q || !match_q))
-        begin
+        if (out_free_i && store_idle_i && map_ready_i && lx_ready_i) begin
           emit_o                 = 1'b1;
           emit_oc_o.kind         = OC_ACCEPTED;
           emit_oc_o.handle_valid = handle_free;
@@ -460,10 +438,7 @@ module ame_match_order
           emit_oc_o.leaves       = msg.quantity;
           handle_valid_d         = emit_oc_o.handle_valid;
           handle_d               = free_head_i;
-          if (match_q && breach_q) begin
-            reason_d = RSN_BAND_BREACH;
-            state_d  = S_CANCEL_REM;
-          end else if (match_q) begin
+          if (match_q) begin
             sweep_start_o = 1'b1;
             state_d       = S_SWEEP;
           end else if (end_reason != RSN_NONE) begin
@@ -479,22 +454,36 @@ module ame_match_order
         end
       end
 
+      // A band breach starts the interruption, in which only a limit day remainder rests
       S_SWEEP: begin
         if (sweep_done_i) begin
-          remaining_d = sweep_remaining_i;
-          filled_d    = sweep_filled_i;
-          last_fill_d = sweep_last_fill_i;
-          if (sweep_rest_i && end_reason != RSN_NONE) begin
-            reason_d = end_reason;
-            state_d  = S_CANCEL_REM;
-          end else if (sweep_rest_i) begin
-            state_d = S_REST_START;
-          end else if (sweep_breach_i) begin
-            reason_d = RSN_BAND_BREACH;
-            state_d  = S_CANCEL_REM;
-          end else begin
-            state_d = is_replace ? S_R_FREE : S_DONE;
-          end
+          remaining_d = sweep_rsp_i.remaining;
+          filled_d    = sweep_rsp_i.filled;
+          last_fill_d = sweep_rsp_i.last_fill;
+          vi_d        = sweep_rsp_i.end_cause == SWEEP_BREACH;
+          unique case (sweep_rsp_i.end_cause)
+            SWEEP_FILLED: state_d = is_replace ? S_R_FREE : S_DONE;
+            SWEEP_NO_CROSS, SWEEP_BREACH: begin
+              if (end_reason != RSN_NONE && sweep_rsp_i.end_cause == SWEEP_NO_CROSS) begin
+                reason_d = end_reason;
+                state_d  = S_CANCEL_REM;
+              end else if (sweep_rsp_i.end_cause == SWEEP_BREACH &&
+                           (!FeatAuction || end_reason != RSN_NONE)) begin
+                reason_d = RSN_BAND_BREACH;
+                state_d  = S_CANCEL_REM;
+              end else begin
+                state_d = S_REST_START;
+              end
+            end
+            SWEEP_STP: begin
+              reason_d = RSN_STP;
+              state_d  = S_CANCEL_REM;
+            end
+            default: begin
+              reason_d = RSN_FOK_KILL;
+              state_d  = S_CANCEL_REM;
+            end
+          endcase
         end
       end
 
@@ -515,6 +504,9 @@ module ame_match_order
           if (rest_cancel_i) begin
             reason_d = rest_reason_i;
             state_d  = S_CANCEL_REM;
+          end else if (vi_q) begin
+            rested_d = 1'b1;
+            state_d  = S_VI;
           end else begin
             done_o  = 1'b1;
             state_d = S_IDLE;
@@ -528,9 +520,26 @@ module ame_match_order
         emit_oc_o.reason   = reason_q;
         emit_oc_o.quantity = remaining_q;
         emit_oc_o.leaves   = '0;
-        emit_oc_o.last     = 1'b1;
+        emit_oc_o.last     = !vi_q;
         if (out_free_i) begin
-          state_d = is_replace ? S_R_FREE : S_DONE;
+          state_d = is_replace ? S_R_FREE : vi_q ? S_VI : S_DONE;
+        end
+      end
+
+      // The state message of the interruption follows the message's other outcomes
+      S_VI: begin
+        emit_o               = out_free_i;
+        emit_oc_o            = '0;
+        emit_oc_o.kind       = OC_STATE;
+        emit_oc_o.instrument = instr;
+        emit_oc_o.quantity   = qty_t'(INSTR_VOLATILITY);
+        emit_oc_o.price      = irec_q.ref_price;
+        emit_oc_o.last       = 1'b1;
+        vi_enter_o           = out_free_i;
+        if (out_free_i) begin
+          done_o          = rested_q;
+          tc_last_valid_o = rested_q && filled_q;
+          state_d         = rested_q ? S_IDLE : S_DONE;
         end
       end
 
@@ -541,9 +550,9 @@ module ame_match_order
       end
 
       S_R_CHECK2: begin
-        reason_d = entry_reason;
-        match_d  = entry_match;
-        breach_d = entry_breach;
+        reason_d      = entry_reason;
+        late_reason_d = entry_late_reason;
+        match_d       = entry_match;
         state_d  = S_R_WAIT;
       end
 
@@ -564,7 +573,7 @@ module ame_match_order
             unlink_drop_o = 1'b1;
             state_d       = S_REJECT;
           end else if (msg.clordid == msg.orig_or_display) begin
-            state_d = S_R_GO;
+            state_d = S_R_CALL;
           end else if (map_ready_i) begin
             map_push_o    = 1'b1;
             map_capture_o = 1'b1;
@@ -581,8 +590,19 @@ module ame_match_order
             reason_d      = RSN_DUPLICATE_ID;
             state_d       = S_REJECT;
           end else begin
-            state_d = S_R_GO;
+            state_d = S_R_CALL;
           end
+        end
+      end
+
+      // Without the auction a replace may not cross the book in a call phase
+      S_R_CALL: begin
+        if (late_reason_q == RSN_CALL_PHASE) begin
+          unlink_drop_o = 1'b1;
+          reason_d      = RSN_CALL_PHASE;
+          state_d       = S_REJECT;
+        end else begin
+          state_d = S_R_GO;
         end
       end
 
@@ -650,11 +670,8 @@ module ame_match_order
       end
 
       S_R_RUN: begin
-        if (store_idle_i && map_ready_i && lx_ready_i && (top_read_q || !match_q)) begin
-          if (match_q && breach_q) begin
-            reason_d = RSN_BAND_BREACH;
-            state_d  = S_CANCEL_REM;
-          end else if (match_q) begin
+        if (store_idle_i && map_ready_i && lx_ready_i) begin
+          if (match_q) begin
             sweep_start_o = 1'b1;
             state_d       = S_SWEEP;
           end else begin
@@ -671,36 +688,27 @@ module ame_match_order
           store_req_o.op      = STORE_FREE;
           store_req_o.handle  = handle_q;
           store_req_o.session = session;
-          state_d             = S_DONE;
+          state_d             = vi_q ? S_VI : S_DONE;
         end
       end
 
       default: state_d = S_IDLE;
     endcase
 
-    // Best opposite level, read while the checks run. A replace reads it only once the unlink
-    // engine has let go of the level channel.
-    if ((state_q inside {S_CHECK1, S_CHECK2, S_CHECK3, S_CHECK4, S_R_FOUND} ||
-        (state_q == S_R_RUN && match_q)) && tob_valid_q && !top_read_q && lx_ready_i) begin
-      lx_push_o      = 1'b1;
-      lx_capture_o   = 2'(1 << TopSlot);
-      lx_req_o       = '0;
-      lx_req_o.op    = LX_READ;
-      lx_req_o.level = level_q;
-      top_read_d     = 1'b1;
-    end
   end
 
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= S_IDLE;
-      filled_q   <= 1'b0;
-      top_read_q <= 1'b0;
+      state_q  <= S_IDLE;
+      filled_q <= 1'b0;
+      vi_q     <= 1'b0;
+      rested_q <= 1'b0;
     end else begin
-      state_q    <= state_d;
-      filled_q   <= filled_d;
-      top_read_q <= top_read_d;
+      state_q  <= state_d;
+      filled_q <= filled_d;
+      vi_q     <= vi_d;
+      rested_q <= rested_d;
     end
   end
 
@@ -709,13 +717,11 @@ module ame_match_order
     reason_q       <= reason_d;
     late_reason_q  <= late_reason_d;
     match_q        <= match_d;
-    breach_q       <= breach_d;
     remaining_q    <= remaining_d;
     handle_valid_q <= handle_valid_d;
     handle_q       <= handle_d;
     last_fill_q    <= last_fill_d;
     tob_valid_q    <= tob_valid_d;
-    level_q        <= level_d;
     level_price_q  <= level_price_d;
     own_found_q    <= own_found_d;
     own_level_q    <= own_level_d;
@@ -725,8 +731,8 @@ module ame_match_order
   `AME_ASSERT(SweepOnlyInSweep, sweep_busy_i |-> state_q == S_SWEEP, clk_i, rst_ni)
   `AME_ASSERT(RestOnlyInRest, rest_busy_i |-> state_q == S_REST, clk_i, rst_ni)
   `AME_ASSERT(ReplaceUnlinkInReplace, unlink_busy_i && busy_o |-> state_q inside {S_R_CHECK1,
-              S_R_CHECK2, S_R_WAIT, S_R_DUP, S_R_GO, S_R_MAP, S_R_MAP_INSERT, S_R_KEEP, S_R_UNLINK,
+              S_R_CHECK2, S_R_WAIT, S_R_DUP, S_R_CALL, S_R_GO, S_R_MAP, S_R_MAP_INSERT, S_R_KEEP, S_R_UNLINK,
               S_REJECT}, clk_i, rst_ni)
-  `AME_ASSERT(SweepStartsOnTopRead, sweep_start_o |-> top_read_q, clk_i, rst_ni)
+  `AME_ASSERT(EnterOnBreach, vi_enter_o |-> vi_q, clk_i, rst_ni)
 
 endmodule

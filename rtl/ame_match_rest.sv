@@ -20,6 +20,7 @@ module ame_match_rest
     input  logic       start_i,
     input  logic       keep_handle_i,
     input  logic       iceberg_i,
+    input  logic       more_i,
     input  qty_t       display_i,
     input  map_key_t   order_key_i,
     input  level_key_t own_key_i,
@@ -119,7 +120,7 @@ module ame_match_rest
     emit_oc_o.md_side  = order_oc_i.side;
     emit_oc_o.md_price = order_oc_i.price;
     emit_oc_o.md_qty   = own_display_q;
-    emit_oc_o.last     = 1'b1;
+    emit_oc_o.last     = !more_i;
 
     unique case (state_q)
       // The map insert goes out with the own-level read or create

@@ -75,6 +75,7 @@ class Instrument:
     iceberg_shift: int = 0
     ref_price: int = 0
     last_price: int = 0
+    vi_count: int = 0
 
 
 @dataclass
@@ -189,10 +190,9 @@ class BookModel:
 
     @staticmethod
     def order_reject(msg, port, reason):
-        market = msg.msg_type == MSG_NEW_ORDER and msg.ord_type == ORD_MARKET
         return dict(kind=OC_REJECTED, reason=reason, session=port, instrument=msg.instrument & 63,
                     side=msg.side, clordid=msg.clordid, handle_valid=0,
-                    price=0 if market else s32(msg.price), quantity=msg.quantity)
+                    price=s32(msg.price), quantity=msg.quantity)
 
     def crosses(self, msg, price):
         """Whether the best opposite level crosses the order's limit."""
@@ -231,7 +231,7 @@ class BookModel:
         reason = self.state_reason(msg) or self.price_reason(msg)
         if reason:
             return reason
-        if msg.orig and msg.quantity > msg.orig << rec.iceberg_shift:
+        if msg.orig and msg.quantity > msg.orig << min(rec.iceberg_shift, 8):
             return RSN_ICEBERG_PEAK
         if (port, msg.clordid) in self.map:
             return RSN_DUPLICATE_ID
@@ -327,7 +327,7 @@ class BookModel:
         # Rest the remainder, or cancel it with the first resource that fails
         if remaining:
             key = (msg.instrument, msg.side, price)
-            if breach:
+            if breach and (not self.feat_auction or end_reason != RSN_NONE):
                 reason = RSN_BAND_BREACH
             elif end_reason != RSN_NONE:
                 reason = end_reason
@@ -371,6 +371,11 @@ class BookModel:
             self.free.append(handle)
         if last_fill is not None:
             rec.last_price = last_fill
+        if breach:
+            rec.state = VOLATILITY
+            rec.vi_count = 0
+            out.append(dict(kind=OC_STATE, instrument=msg.instrument, quantity=VOLATILITY,
+                            price=rec.ref_price))
 
     def replace(self, msg, port, out):
         reason = self.state_reason(msg)
@@ -384,6 +389,10 @@ class BookModel:
             reason = self.price_reason(msg)
         if reason == RSN_NONE and msg.clordid != msg.orig and (port, msg.clordid) in self.map:
             reason = RSN_DUPLICATE_ID
+        rec = self.instruments[msg.instrument]
+        if (reason == RSN_NONE and not self.feat_auction and rec.state != CONTINUOUS
+                and self.crosses(msg, s32(msg.price))):
+            reason = RSN_CALL_PHASE
         if reason != RSN_NONE:
             out.append(self.order_reject(msg, port, reason))
             return
