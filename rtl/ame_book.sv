@@ -18,7 +18,9 @@ module ame_book
     input  book_req_t in_i,
     output logic      out_valid_o,
     input  logic      out_ready_i,
-    output outcome_t  out_o
+    output outcome_t  out_o,
+
+    input logic [7:0] snapshot_depth_i
 );
 
   logic                map_init_done;
@@ -147,7 +149,12 @@ module ame_book
       .tc_last_valid_o   (tc_last_valid),
       .tc_last_instr_o   (tc_last_instr),
       .tc_last_price_o   (tc_last_price),
-      .vi_enter_o        (vi_enter)
+      .vi_enter_o        (vi_enter),
+      .vi_end_commit_o   (tc_vi_end_commit),
+      .vi_instr_o        (tc_vi_instr),
+      .tc_tick_o         (tc_tick),
+      .vi_end_i          (tc_vi_end),
+      .snapshot_depth_i
   );
 
   ame_order_map u_order_map (
@@ -197,11 +204,14 @@ module ame_book
       .tob_level_o     (tob_level)
   );
 
-  // Interruption and continuous-trading ports, wired once the request control uses them
+  // The uncross on a move into continuous trading is not driven yet
   // verilator lint_off UNUSEDSIGNAL
   logic                tc_to_continuous;
-  logic [NumInstr-1:0] tc_vi_end;
   // verilator lint_on UNUSEDSIGNAL
+  logic [NumInstr-1:0] tc_vi_end;
+  logic                tc_vi_end_commit;
+  logic                tc_tick;
+  instr_t              tc_vi_instr;
 
   ame_trading_ctrl u_trading_ctrl (
       .clk_i,
@@ -229,9 +239,9 @@ module ame_book
       .last_price_i   (tc_last_price),
       .cmd_to_continuous_o(tc_to_continuous),
       .vi_enter_i     (vi_enter),
-      .vi_end_commit_i(1'b0),
-      .vi_instr_i     (tc_last_instr),
-      .tick_i         (1'b0),
+      .vi_end_commit_i(tc_vi_end_commit),
+      .vi_instr_i     (tc_vi_instr),
+      .tick_i         (tc_tick),
       .vi_end_o       (tc_vi_end)
   );
 

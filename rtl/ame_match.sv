@@ -12,10 +12,7 @@ module ame_match
 #(
     parameter bit FeatAuction  = DefFeatAuction,
     parameter bit FeatIceberg  = DefFeatIceberg,
-    // Snapshots need the snapshot engine
-    /* verilator lint_off UNUSEDPARAM */
     parameter bit FeatSnapshot = DefFeatSnapshot,
-    /* verilator lint_on UNUSEDPARAM */
     parameter bit FeatStp      = DefFeatStp
 ) (
     input logic clk_i,
@@ -86,7 +83,12 @@ module ame_match
     output logic                tc_last_valid_o,
     output instr_t              tc_last_instr_o,
     output price_t              tc_last_price_o,
-    output logic                vi_enter_o
+    output logic                vi_enter_o,
+    output logic                vi_end_commit_o,
+    output instr_t              vi_instr_o,
+    output logic                tc_tick_o,
+    input  logic [NumInstr-1:0] vi_end_i,
+    input  logic [         7:0] snapshot_depth_i
 );
 
   // Capture slots: own level and rest on 0, the best opposite level on 1
@@ -167,6 +169,20 @@ module ame_match
   qty_t unlink_open;
   level_key_t unlink_key;
   logic rest_keep;
+  logic cmd_tick, cmd_tc_read_valid;
+  instr_t cmd_tc_read_instr, cmd_vi_instr;
+  outcome_t input_oc;
+  logic snap_start, snap_busy, snap_done, snap_emit, snap_walks;
+  instr_t snap_instr;
+  // The snapshot reads the state, base and last price of the record
+  // verilator lint_off UNUSEDSIGNAL
+  instr_rec_t snap_rec;
+  // verilator lint_on UNUSEDSIGNAL
+  outcome_t snap_oc;
+  logic [NumWalks-1:0] snap_walk_start, snap_walk_ready, snap_walk_stop;
+  logic [NumWalks-1:0] sweep_walk_start, sweep_walk_ready, sweep_walk_stop;
+  walk_req_t snap_walk_req[NumWalks];
+  walk_req_t sweep_walk_req[NumWalks];
   logic rest_more;
   logic rest_store_capture;
   logic iceberg;
@@ -305,6 +321,8 @@ module ame_match
       .unlink_unknown_i     (unlink_unknown),
       .unlink_session_done_i(unlink_session),
       .cmd_start_o          (cmd_start),
+      .cmd_tick_o           (cmd_tick),
+      .input_oc_o           (input_oc),
       .cmd_busy_i           (cmd_busy),
       .cmd_done_i           (cmd_done),
       .tc_read_valid_o      (ctrl_tc_read_valid),
@@ -396,10 +414,14 @@ module ame_match
       .more_o           (rest_more)
   );
 
-  ame_match_cmd u_cmd (
+  ame_match_cmd #(
+      .FeatSnapshot(FeatSnapshot)
+  ) u_cmd (
       .clk_i,
       .rst_ni,
       .start_i      (cmd_start),
+      .tick_i       (cmd_tick),
+      .input_oc_i   (input_oc),
       .event_i      (event_msg_t'(msg)),
       .busy_o       (cmd_busy),
       .done_o       (cmd_done),
@@ -423,8 +445,67 @@ module ame_match
       .tc_cmd_ref_price_i,
       .tc_cmd_base_i,
       .tc_cmd_old_base_i,
-      .tc_cmd_commit_o
+      .tc_cmd_commit_o,
+      .tc_read_valid_o(cmd_tc_read_valid),
+      .tc_read_instr_o(cmd_tc_read_instr),
+      .tc_read_rec_i,
+      .tc_tick_o,
+      .vi_end_i,
+      .vi_end_commit_o,
+      .vi_instr_o     (cmd_vi_instr),
+      .snap_depth_i   (snapshot_depth_i),
+      .snap_start_o   (snap_start),
+      .snap_instr_o   (snap_instr),
+      .snap_rec_o     (snap_rec),
+      .snap_done_i    (snap_done)
   );
+
+  assign vi_instr_o = vi_end_commit_o ? cmd_vi_instr : tc_last_instr_o;
+
+  // Depth snapshots, which borrow the walks while the sweep is idle
+  if (FeatSnapshot) begin : gen_snapshot
+    ame_match_snapshot u_snapshot (
+        .clk_i,
+        .rst_ni,
+        .start_i     (snap_start),
+        .instrument_i(snap_instr),
+        .base_i      (snap_rec.base),
+        .last_price_i(snap_rec.last_price),
+        .state_i     (snap_rec.state),
+        .depth_i     (snapshot_depth_i),
+        .busy_o      (snap_busy),
+        .done_o      (snap_done),
+        .walk_start_o(snap_walk_start),
+        .walk_req_o  (snap_walk_req),
+        .walk_valid_i,
+        .walk_ready_o(snap_walk_ready),
+        .walk_i,
+        .walk_stop_o (snap_walk_stop),
+        .out_free_i  (out_free),
+        .emit_o      (snap_emit),
+        .emit_oc_o   (snap_oc)
+    );
+  end else begin : gen_no_snapshot
+    assign snap_busy = 1'b0;
+    assign snap_done = snap_start;
+    assign snap_emit = 1'b0;
+    assign snap_oc = '0;
+    assign snap_walk_start = '0;
+    assign snap_walk_ready = '0;
+    assign snap_walk_stop = '0;
+    for (genvar w = 0; w < NumWalks; w++) begin : gen_walk
+      assign snap_walk_req[w] = '0;
+    end
+  end
+
+  // Walk ports go to the engine that is running
+  assign snap_walks = snap_busy || snap_start;
+  assign walk_start_o = snap_walks ? snap_walk_start : sweep_walk_start;
+  assign walk_ready_o = snap_walks ? snap_walk_ready : sweep_walk_ready;
+  assign walk_stop_o = snap_walks ? snap_walk_stop : sweep_walk_stop;
+  for (genvar w = 0; w < NumWalks; w++) begin : gen_walk_req
+    assign walk_req_o[w] = snap_walks ? snap_walk_req[w] : sweep_walk_req[w];
+  end
 
   ame_match_sweep #(
       .FeatAuction(FeatAuction),
@@ -457,12 +538,12 @@ module ame_match
       .lx_ready_i     (lx_ready),
       .lx_push_o      (sweep_lx_push),
       .lx_req_o       (sweep_lx_req),
-      .walk_start_o,
-      .walk_req_o,
+      .walk_start_o   (sweep_walk_start),
+      .walk_req_o     (sweep_walk_req),
       .walk_valid_i,
-      .walk_ready_o,
+      .walk_ready_o   (sweep_walk_ready),
       .walk_i,
-      .walk_stop_o
+      .walk_stop_o    (sweep_walk_stop)
   );
 
   ame_match_unlink u_unlink (
@@ -576,11 +657,13 @@ module ame_match
       {1'b0, cmd_lx_capture};
   assign lx_push_req = sweep_lx_push ? sweep_lx_req : unlink_lx_push ? unlink_lx_req :
       rest_lx_push ? rest_lx_req : cmd_lx_push ? cmd_lx_req : order_lx_req;
-  assign emit = ctrl_emit || order_emit || sweep_emit || unlink_emit || rest_emit || cmd_emit;
+  assign emit = ctrl_emit || order_emit || sweep_emit || unlink_emit || rest_emit || cmd_emit ||
+      snap_emit;
   assign emit_oc = sweep_emit ? sweep_oc : unlink_emit ? unlink_oc : rest_emit ? rest_oc :
-      cmd_emit ? cmd_oc : order_emit ? order_emit_oc : ctrl_oc;
-  assign tc_read_valid_o = ctrl_tc_read_valid || unlink_tc_read_valid;
-  assign tc_read_instr_o = unlink_tc_read_valid ? unlink_tc_read_instr : ctrl_tc_read_instr;
+      cmd_emit ? cmd_oc : order_emit ? order_emit_oc : snap_emit ? snap_oc : ctrl_oc;
+  assign tc_read_valid_o = ctrl_tc_read_valid || unlink_tc_read_valid || cmd_tc_read_valid;
+  assign tc_read_instr_o = unlink_tc_read_valid ? unlink_tc_read_instr : cmd_tc_read_valid ?
+      cmd_tc_read_instr : ctrl_tc_read_instr;
 
   // Output register
   assign out_free = !out_valid_q || out_ready_i;
@@ -612,7 +695,8 @@ module ame_match
 
   `AME_ASSERT_HANDSHAKE(OutHeld, out_valid_o, out_ready_i, out_o, clk_i, rst_ni)
   `AME_ASSERT(OneEmitter, $onehot0({ctrl_emit, order_emit, sweep_emit, unlink_emit, rest_emit,
-                                     cmd_emit}), clk_i, rst_ni)
+                                     cmd_emit, snap_emit}), clk_i, rst_ni)
+  `AME_ASSERT(WalksApart, !(snap_busy && sweep_busy), clk_i, rst_ni)
   `AME_ASSERT(OneMapPusher, $onehot0({ctrl_map_push, order_map_push, sweep_map_push,
                                        unlink_map_push, rest_map_push}), clk_i, rst_ni)
   `AME_ASSERT(OneStorePusher, $onehot0({sweep_store_push, unlink_store_push, rest_store_push,

@@ -1,15 +1,19 @@
-// Instrument commands of the match engine: evaluation, recenter and commit.
+// Instrument commands and timer ticks of the match engine.
 //
-// The trading controller evaluates the command against the instrument record and tells us the
+// The trading controller evaluates a command against the instrument record and tells us the
 // result. A recenter asks the level index whether the window may move before anything is
 // committed. We then write either the reject or the state report and commit the command in the
-// same cycle, so the record and the report can never disagree.
+// same cycle, so the record and the report can never disagree. A tick counts the interruptions
+// in the trading controller, ends those it completes in ascending instrument order and then
+// starts the depth snapshot of the next instrument in turn.
 
 `include "ame_assert.svh"
 
 module ame_match_cmd
   import ame_pkg::*;
-(
+#(
+    parameter bit FeatSnapshot = DefFeatSnapshot
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -18,6 +22,8 @@ module ame_match_cmd
     // verilator lint_off UNUSEDSIGNAL
     input  event_msg_t event_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic       tick_i,
+    input  outcome_t   input_oc_i,
     output logic       busy_o,
     output logic       done_o,
 
@@ -43,20 +49,67 @@ module ame_match_cmd
     input  price_t              tc_cmd_ref_price_i,
     input  price_t              tc_cmd_base_i,
     input  price_t              tc_cmd_old_base_i,
-    output logic                tc_cmd_commit_o
+    output logic                tc_cmd_commit_o,
+
+    // Ticks, interruptions and snapshots
+    output logic                   tc_read_valid_o,
+    output instr_t                 tc_read_instr_o,
+    input  instr_rec_t             tc_read_rec_i,
+    output logic                   tc_tick_o,
+    input  logic    [NumInstr-1:0] vi_end_i,
+    output logic                   vi_end_commit_o,
+    output instr_t                 vi_instr_o,
+    input  logic    [         7:0] snap_depth_i,
+    output logic                   snap_start_o,
+    output instr_t                 snap_instr_o,
+    output instr_rec_t             snap_rec_o,
+    input  logic                   snap_done_i
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     CM_IDLE,
     CM_WAIT,
     CM_RECENTER,
     CM_RECENTER_WAIT,
     CM_COMMIT,
-    CM_REJECT
+    CM_REJECT,
+    CM_TICK_SETTLE,
+    CM_TICK_INPUT,
+    CM_SCAN,
+    CM_END_READ,
+    CM_END,
+    CM_SNAP_READ,
+    CM_SNAP_START,
+    CM_SNAP_WAIT
   } cmd_state_e;
 
   cmd_state_e state_q, state_d;
   reason_e reason_q, reason_d;
+
+  // Tick processing
+  logic [NumInstr-1:0] pending_q, pending_d;
+  instr_t instr_q, instr_d;
+  instr_t snap_next_q, snap_next_d;
+  price_t ref_price_q, ref_price_d;
+  instr_rec_t snap_rec_q, snap_rec_d;
+  instr_t lowest;
+  logic snap_on;
+
+  // Lowest instrument whose interruption ends
+  always_comb begin
+    lowest = '0;
+    for (int i = NumInstr - 1; i >= 0; i--) begin
+      if (pending_q[i]) begin
+        lowest = instr_t'(i);
+      end
+    end
+  end
+
+  assign snap_on = FeatSnapshot && snap_depth_i != '0;
+  assign tc_tick_o = tick_i;
+  assign vi_instr_o = instr_q;
+  assign snap_instr_o = snap_next_q;
+  assign snap_rec_o = snap_rec_q;
 
   assign busy_o         = state_q != CM_IDLE;
   assign tc_cmd_valid_o = start_i;
@@ -76,11 +129,90 @@ module ame_match_cmd
     lx_capture_o         = 1'b0;
     lx_req_o             = '0;
     tc_cmd_commit_o      = 1'b0;
+    pending_d            = pending_q;
+    instr_d              = instr_q;
+    snap_next_d          = snap_next_q;
+    ref_price_d          = ref_price_q;
+    snap_rec_d           = snap_rec_q;
+    tc_read_valid_o      = 1'b0;
+    tc_read_instr_o      = instr_q;
+    vi_end_commit_o      = 1'b0;
+    snap_start_o         = 1'b0;
 
     unique case (state_q)
       CM_IDLE: begin
         if (start_i) begin
           state_d = CM_WAIT;
+        end else if (tick_i) begin
+          state_d = CM_TICK_SETTLE;
+        end
+      end
+
+      // The interruptions that end on this tick are known from the cycle after it
+      CM_TICK_SETTLE: begin
+        pending_d = vi_end_i;
+        state_d   = CM_TICK_INPUT;
+      end
+
+      CM_TICK_INPUT: begin
+        emit_o         = out_free_i;
+        emit_oc_o      = input_oc_i;
+        emit_oc_o.last = pending_q == '0 && !snap_on;
+        if (out_free_i) begin
+          state_d = emit_oc_o.last ? CM_IDLE : CM_SCAN;
+          done_o  = emit_oc_o.last;
+        end
+      end
+
+      CM_SCAN: begin
+        if (pending_q != '0) begin
+          instr_d         = lowest;
+          pending_d       = pending_q & ~(NumInstr'(1) << lowest);
+          tc_read_valid_o = 1'b1;
+          tc_read_instr_o = lowest;
+          state_d         = CM_END_READ;
+        end else begin
+          tc_read_valid_o = 1'b1;
+          tc_read_instr_o = snap_next_q;
+          state_d         = CM_SNAP_READ;
+        end
+      end
+
+      CM_END_READ: begin
+        ref_price_d = tc_read_rec_i.ref_price;
+        state_d     = CM_END;
+      end
+
+      CM_END: begin
+        emit_o               = out_free_i;
+        emit_oc_o.kind       = OC_STATE;
+        emit_oc_o.instrument = instr_q;
+        emit_oc_o.quantity   = qty_t'(INSTR_CONTINUOUS);
+        emit_oc_o.price      = ref_price_q;
+        emit_oc_o.last       = pending_q == '0 && !snap_on;
+        vi_end_commit_o      = out_free_i;
+        if (out_free_i) begin
+          done_o  = emit_oc_o.last;
+          state_d = emit_oc_o.last ? CM_IDLE : CM_SCAN;
+        end
+      end
+
+      CM_SNAP_READ: begin
+        snap_rec_d = tc_read_rec_i;
+        state_d    = CM_SNAP_START;
+      end
+
+      // The counter moves on with every snapshot, whatever the instrument's state
+      CM_SNAP_START: begin
+        snap_start_o = 1'b1;
+        snap_next_d  = snap_next_q + 1'b1;
+        state_d      = CM_SNAP_WAIT;
+      end
+
+      CM_SNAP_WAIT: begin
+        if (snap_done_i) begin
+          done_o  = 1'b1;
+          state_d = CM_IDLE;
         end
       end
 
@@ -144,14 +276,21 @@ module ame_match_cmd
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= CM_IDLE;
+      state_q     <= CM_IDLE;
+      snap_next_q <= '0;
+      pending_q   <= '0;
     end else begin
-      state_q <= state_d;
+      state_q     <= state_d;
+      snap_next_q <= snap_next_d;
+      pending_q   <= pending_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    reason_q <= reason_d;
+    reason_q    <= reason_d;
+    instr_q     <= instr_d;
+    ref_price_q <= ref_price_d;
+    snap_rec_q  <= snap_rec_d;
   end
 
   `AME_ASSERT(StartWhenIdle_A, start_i |-> state_q == CM_IDLE, clk_i, rst_ni)

@@ -50,6 +50,8 @@ module ame_match_ctrl
     input  logic     unlink_unknown_i,
     input  logic     unlink_session_done_i,
     output logic     cmd_start_o,
+    output logic     cmd_tick_o,
+    output outcome_t input_oc_o,
     input  logic     cmd_busy_i,
     input  logic     cmd_done_i,
 
@@ -109,6 +111,14 @@ module ame_match_ctrl
   assign stp_group_o = stp_group_q;
   assign stp_action_o = stp_action_q[session];
 
+  // Input record
+  always_comb begin
+    input_oc_o         = '0;
+    input_oc_o.kind    = OC_INPUT;
+    input_oc_o.session = session;
+    input_oc_o.item    = req_q.item;
+  end
+
   // Reject of a message by the session stage
   always_comb begin
     msg_oc            = '0;
@@ -142,6 +152,7 @@ module ame_match_ctrl
     unlink_session_o = session;
     unlink_reason_o  = req_q.item.is_event ? req_q.cancel_reason : RSN_MASS_CANCEL;
     cmd_start_o      = 1'b0;
+    cmd_tick_o       = 1'b0;
 
     tc_read_valid_o  = 1'b0;
     tc_read_instr_o  = instr_t'(msg.instrument);
@@ -165,10 +176,7 @@ module ame_match_ctrl
 
       // Input record, then dispatch
       S_START: begin
-        emit_oc_o         = '0;
-        emit_oc_o.kind    = OC_INPUT;
-        emit_oc_o.session = session;
-        emit_oc_o.item    = req_q.item;
+        emit_oc_o = input_oc_o;
 
         if (!req_q.item.is_event) begin
           if (req_q.verdict != RSN_NONE) begin
@@ -210,6 +218,10 @@ module ame_match_ctrl
           if (out_free_i) begin
             state_d = req_q.mass_cancel ? S_UNLINK : S_SESSION;
           end
+        end else if (event_msg.code == EV_TICK) begin
+          // The command engine writes the tick's input record once it knows what follows
+          cmd_tick_o = 1'b1;
+          state_d    = S_CMD;
         end else if (instr_command) begin
           emit_o      = out_free_i;
           cmd_start_o = out_free_i;

@@ -381,7 +381,8 @@ module ame_top
     .in_i       (book_req),
     .out_valid_o(outcome_valid),
     .out_ready_i(outcome_ready),
-    .out_o      (outcome)
+    .out_o      (outcome),
+    .snapshot_depth_i(snapshot_depth)
   );
 
   // Reports, market data and journal records
@@ -449,10 +450,5 @@ module ame_top
   // Top-level invariants
   `AME_ASSERT(seq_item_known, seq_valid |-> !$isunknown(seq_item), clk_i, rst_n)
   `AME_ASSERT(outcome_known, outcome_valid |-> !$isunknown(outcome.kind), clk_i, rst_n)
-
-  // snapshot_depth goes to snapshot_depth_i of u_book, which the book does
-  // not have yet, so it ends here until that input is connected.
-  logic unused_snapshot_depth;
-  assign unused_snapshot_depth = ^snapshot_depth;
 
 endmodule

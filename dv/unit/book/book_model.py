@@ -27,11 +27,12 @@ RSN_POST_ONLY_CROSS, RSN_ICEBERG_PEAK, RSN_CALL_PHASE = 23, 24, 25
 RSN_RECENTER_REFUSED, RSN_BAD_COMMAND = 26, 27
 RSN_USER_CANCEL, RSN_IOC_REMAINDER, RSN_FOK_KILL, RSN_MARKET_REMAINDER = 32, 33, 34, 35
 RSN_MAP_FULL, RSN_LEVEL_FULL, RSN_LEVEL_TOTAL, RSN_STORE_FULL = 36, 37, 38, 39
-RSN_MASS_CANCEL, RSN_DISCONNECT, RSN_SESSION_KILL = 41, 42, 43
+RSN_MASS_CANCEL, RSN_DISCONNECT, RSN_SESSION_KILL, RSN_INSTR_KILL = 41, 42, 43, 44
 RSN_BAND_BREACH = 45
 
 OC_INPUT, OC_ACCEPTED, OC_REJECTED, OC_FILL, OC_CANCELLED, OC_REPLACED = 0, 1, 2, 3, 4, 5
-OC_MASS_DONE, OC_SESSION, OC_STATE, OC_LEVEL = 6, 7, 8, 11
+OC_MASS_DONE, OC_SESSION, OC_STATE, OC_SNAPSHOT, OC_LEVEL = 6, 7, 8, 10, 11
+SNAP_BEGIN, SNAP_LEVEL, SNAP_END = 1, 2, 3
 
 ORD_LIMIT, ORD_MARKET = 0, 1
 TIF_DAY, TIF_IOC, TIF_FOK = 0, 1, 2
@@ -59,6 +60,7 @@ COMPARED = {
     OC_MASS_DONE: ("reason", "session", "quantity"),
     OC_SESSION: ("session", "item"),
     OC_STATE: ("instrument", "quantity", "price"),
+    OC_SNAPSHOT: ("snap_part", "instrument", "side", "price", "quantity"),
 }
 COMMAND_REJECT = ("reason", "session", "instrument")
 
@@ -76,6 +78,7 @@ class Instrument:
     ref_price: int = 0
     last_price: int = 0
     vi_count: int = 0
+    vi_ticks: int = 0
 
 
 @dataclass
@@ -109,6 +112,8 @@ def s32(value):
 class BookModel:
     def __init__(self, store_cap=16384, map_cap=None, level_cap=4096, feat_auction=True):
         self.feat_auction = feat_auction
+        self.snap_depth = 0
+        self.snap_next = 0
         self.store_cap = store_cap
         self.map_cap = map_cap
         self.level_cap = level_cap
@@ -465,10 +470,38 @@ class BookModel:
             out.append(dict(kind=OC_SESSION, session=req.port, item=req.item_key()))
         elif code in INSTR_COMMANDS:
             self.command(req, out)
+        elif code == EV_TICK:
+            self.tick(out)
         elif code == EV_JOURNAL_STALL:
             self.halt = True
         elif code == CMD_RESUME_ALL:
             self.halt = False
+
+    def tick(self, out):
+        """Interruption counts and ends, then the snapshot of the next instrument."""
+        for instrument, rec in enumerate(self.instruments):
+            if rec.state != VOLATILITY or self.halt:
+                continue
+            rec.vi_count = min(rec.vi_count + 1, 255)
+            if rec.vi_count >= rec.vi_ticks:
+                rec.state = CONTINUOUS
+                out.append(dict(kind=OC_STATE, instrument=instrument, quantity=CONTINUOUS,
+                                price=rec.ref_price))
+        if not self.snap_depth:
+            return
+        instrument = self.snap_next
+        self.snap_next = (self.snap_next + 1) % 64
+        rec = self.instruments[instrument]
+        snap = dict(kind=OC_SNAPSHOT, instrument=instrument, side=0)
+        out.append(dict(snap, snap_part=SNAP_BEGIN, price=rec.last_price, quantity=rec.state))
+        count = 0
+        for side in (BUY, SELL):
+            prices = sorted(self.prices.get((instrument, side), ()), reverse=side == BUY)
+            for price in prices[:self.snap_depth]:
+                out.append(dict(snap, snap_part=SNAP_LEVEL, side=side, price=price,
+                                quantity=self.level_qty((instrument, side, price))))
+                count += 1
+        out.append(dict(snap, snap_part=SNAP_END, price=0, quantity=count))
 
     def command(self, req, out):
         code, instrument, arg = req.code, req.instrument, req.arg
@@ -488,17 +521,24 @@ class BookModel:
                 ok = rec.state == CLOSED
                 new.state = PREOPEN
             elif action == STATE_OPEN:
-                ok = rec.state in (CLOSED, PREOPEN)
+                ok = rec.state in (CLOSED, PREOPEN) and not self.halt
                 new.state = CONTINUOUS
             elif action == STATE_HALT:
                 ok = rec.state in (PREOPEN, CONTINUOUS, VOLATILITY)
                 new.state = HALTED
                 new.halted_from = rec.state
             elif action == STATE_RESUME:
-                ok = rec.state == HALTED
+                ok = rec.state == HALTED and not self.halt
                 new.state = rec.halted_from
             else:
                 ok = False
+        elif code == CMD_KILL_INSTR:
+            new.state = HALTED
+            new.halted_from = rec.halted_from if rec.state == HALTED else rec.state
+            for side in (BUY, SELL):
+                for price in sorted(self.prices.get((instrument, side), ()), reverse=side == BUY):
+                    for handle in list(self.levels[(instrument, side, price)].orders):
+                        out.append(self.cancel_record(self.orders[handle], RSN_INSTR_KILL, 0))
         elif code == CMD_SET_TICK:
             new.tick_shift = arg & 31
         elif code == CMD_SET_BANDS:
@@ -507,6 +547,7 @@ class BookModel:
         elif code == CMD_SET_LIMITS:
             new.max_qty = arg & 0xFFFFFFFF
             new.iceberg_shift = (arg >> 32) & 31
+            new.vi_ticks = (arg >> 40) & 0xFF
         elif code == CMD_SET_REF_PRICE:
             new.ref_price = new.last_price = s32(arg)
         elif code == CMD_RECENTER:

@@ -451,6 +451,46 @@ async def test_iceberg_rest(dut):
 
 
 @cocotb.test()
+async def test_interruption_ticks(dut):
+    env = await setup(dut, "ticks", instruments=(26, 27))
+    s = env.stream
+    e = s.event
+    market = dict(ord_type=ORD_MARKET)
+    await env.run([
+        e(CMD_SET_REF_PRICE, instrument=26, arg=500),
+        e(CMD_SET_BANDS, instrument=26, arg=5 << 32),
+        e(CMD_SET_LIMITS, instrument=26, arg=2 << 40),
+        s.new(1, 26, SELL, 504, 2),
+        s.new(1, 26, SELL, 508, 2),
+        s.new(2, 26, BUY, 510, 10, tif=TIF_IOC),   # 504 fills, 508 breaches
+        s.new(3, 26, BUY, 507, 1),                 # rests in the interruption
+        s.new(3, 26, BUY, 0, 1, **market),         # call phase
+        e(EV_TICK),                                # first of two
+        e(EV_TICK),                                # ends it
+        s.new(1, 26, SELL, 512, 3),
+        s.new(2, 26, BUY, 515, 5, clordid=300),    # 508 fills, 512 breaches, rests
+        s.cancel(2, 300),
+        e(CMD_INSTR_STATE, instrument=26, arg=STATE_HALT),
+        e(EV_TICK),                                # no count while halted
+        e(EV_TICK),
+        e(CMD_INSTR_STATE, instrument=26, arg=STATE_RESUME),
+        e(EV_TICK),
+        e(EV_TICK),
+    ])
+    # Snapshots in turn from instrument 0, one per tick
+    await env.run([s.new(4, 27, side, price, 3 + price % 5)
+                   for side, prices in ((BUY, (90, 91, 92)), (SELL, (95, 96)))
+                   for price in prices])
+    env.set_depth(2)
+    await env.run([e(EV_TICK) for _ in range(30)], out_prob=0.7)
+    env.set_depth(9)
+    await env.run([e(EV_TICK)])
+    env.set_depth(0)
+    await env.run([e(EV_TICK), e(CMD_KILL_INSTR, instrument=28)])
+    env.assert_clean()
+
+
+@cocotb.test()
 async def test_random(dut):
     instruments = (10, 11, 12, 13)
     env = await setup(dut, "random", instruments=instruments)
