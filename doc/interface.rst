@@ -732,7 +732,10 @@ bitmap, and an extension record right behind it, which holds the hidden
 quantity in 32 bits of its body and the display quantity in the other 19
 bits of its body and 13 bits of its previous link, because the extension
 always follows its main record and needs no previous link. The extension is
-never the head of a level and never seen by the ports.
+linked into the level FIFO right after its main record (the main record's
+next link names it, and the order behind the iceberg links back to the
+extension), so it is the level's tail when the iceberg is the last order
+there. It is never the head of a level and never seen by the ports.
 
 A fill takes at most the displayed quantity. When the displayed quantity is
 used up and hidden quantity is left, the order refreshes: it displays

@@ -183,6 +183,10 @@ module ame_match
   logic [NumWalks-1:0] sweep_walk_start, sweep_walk_ready, sweep_walk_stop;
   walk_req_t snap_walk_req[NumWalks];
   walk_req_t sweep_walk_req[NumWalks];
+  logic [NumWalks-1:0] kill_walk_start, kill_walk_ready, kill_walk_stop;
+  walk_req_t kill_walk_req[NumWalks];
+  logic kill_walks, unlink_kill, unlink_gone;
+  handle_t unlink_kill_handle, unlink_after;
   logic rest_more;
   logic rest_store_capture;
   logic iceberg;
@@ -429,6 +433,7 @@ module ame_match
       .emit_o       (cmd_emit),
       .emit_oc_o    (cmd_oc),
       .lx_ready_i   (lx_ready),
+      .lx_idle_i    (lx_idle),
       .lx_got_i     (lx_got[OwnSlot]),
       .lx_ok_i      (lx_rsp[OwnSlot].ok),
       .lx_push_o    (cmd_lx_push),
@@ -457,7 +462,19 @@ module ame_match
       .snap_start_o   (snap_start),
       .snap_instr_o   (snap_instr),
       .snap_rec_o     (snap_rec),
-      .snap_done_i    (snap_done)
+      .snap_done_i    (snap_done),
+      .walk_start_o   (kill_walk_start),
+      .walk_req_o     (kill_walk_req),
+      .walk_valid_i,
+      .walk_ready_o   (kill_walk_ready),
+      .walk_i,
+      .walk_stop_o    (kill_walk_stop),
+      .kill_busy_o    (kill_walks),
+      .kill_o         (unlink_kill),
+      .kill_handle_o  (unlink_kill_handle),
+      .unlink_done_i  (unlink_done),
+      .unlink_gone_i  (unlink_gone),
+      .unlink_after_i (unlink_after)
   );
 
   assign vi_instr_o = vi_end_commit_o ? cmd_vi_instr : tc_last_instr_o;
@@ -500,11 +517,13 @@ module ame_match
 
   // Walk ports go to the engine that is running
   assign snap_walks = snap_busy || snap_start;
-  assign walk_start_o = snap_walks ? snap_walk_start : sweep_walk_start;
-  assign walk_ready_o = snap_walks ? snap_walk_ready : sweep_walk_ready;
-  assign walk_stop_o = snap_walks ? snap_walk_stop : sweep_walk_stop;
+  assign walk_start_o = snap_walks ? snap_walk_start : sweep_walk_start | kill_walk_start;
+  assign walk_ready_o = snap_walks ? snap_walk_ready : kill_walks ? kill_walk_ready :
+      sweep_walk_ready;
+  assign walk_stop_o = snap_walks ? snap_walk_stop : sweep_walk_stop | kill_walk_stop;
   for (genvar w = 0; w < NumWalks; w++) begin : gen_walk_req
-    assign walk_req_o[w] = snap_walks ? snap_walk_req[w] : sweep_walk_req[w];
+    assign walk_req_o[w] = snap_walks ? snap_walk_req[w] : kill_walk_start[w] || kill_walks ?
+        kill_walk_req[w] : sweep_walk_req[w];
   end
 
   ame_match_sweep #(
@@ -551,6 +570,10 @@ module ame_match
       .rst_ni,
       .cancel_i       (unlink_cancel),
       .replace_i      (unlink_replace),
+      .kill_i         (unlink_kill),
+      .kill_handle_i  (unlink_kill_handle),
+      .level_gone_o   (unlink_gone),
+      .after_o        (unlink_after),
       .replace_go_i   (unlink_go),
       .replace_keep_i (unlink_keep),
       .replace_drop_i (unlink_drop),

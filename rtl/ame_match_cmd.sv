@@ -32,6 +32,7 @@ module ame_match_cmd
     output outcome_t emit_oc_o,
 
     input  logic    lx_ready_i,
+    input  logic    lx_idle_i,
     input  logic    lx_got_i,
     input  logic    lx_ok_i,
     output logic    lx_push_o,
@@ -63,10 +64,24 @@ module ame_match_cmd
     output logic                   snap_start_o,
     output instr_t                 snap_instr_o,
     output instr_rec_t             snap_rec_o,
-    input  logic                   snap_done_i
+    input  logic                   snap_done_i,
+
+    // Instrument kill: the walks give the levels, the unlink engine cancels
+    output logic        [NumWalks-1:0] walk_start_o,
+    output walk_req_t                  walk_req_o      [NumWalks],
+    input  logic        [NumWalks-1:0] walk_valid_i,
+    output logic        [NumWalks-1:0] walk_ready_o,
+    input  walk_level_t                walk_i          [NumWalks],
+    output logic        [NumWalks-1:0] walk_stop_o,
+    output logic                       kill_busy_o,
+    output logic                       kill_o,
+    output handle_t                    kill_handle_o,
+    input  logic                       unlink_done_i,
+    input  logic                       unlink_gone_i,
+    input  handle_t                    unlink_after_i
 );
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     CM_IDLE,
     CM_WAIT,
     CM_RECENTER,
@@ -80,7 +95,10 @@ module ame_match_cmd
     CM_END,
     CM_SNAP_READ,
     CM_SNAP_START,
-    CM_SNAP_WAIT
+    CM_SNAP_WAIT,
+    CM_KILL_POP,
+    CM_KILL_CANCEL,
+    CM_KILL_WAIT
   } cmd_state_e;
 
   cmd_state_e state_q, state_d;
@@ -93,6 +111,12 @@ module ame_match_cmd
   price_t ref_price_q, ref_price_d;
   instr_rec_t snap_rec_q, snap_rec_d;
   instr_t lowest;
+  logic kill_side_q, kill_side_d;
+  handle_t kill_handle_q, kill_handle_d;
+  // The level entry's record gives the head order, the rest of it is for other engines
+  // verilator lint_off UNUSEDSIGNAL
+  walk_level_t kill_entry;
+  // verilator lint_on UNUSEDSIGNAL
   logic snap_on;
 
   // Lowest instrument whose interruption ends
@@ -110,6 +134,19 @@ module ame_match_cmd
   assign vi_instr_o = instr_q;
   assign snap_instr_o = snap_next_q;
   assign snap_rec_o = snap_rec_q;
+  assign kill_busy_o = state_q inside {CM_KILL_POP, CM_KILL_CANCEL, CM_KILL_WAIT};
+  assign kill_handle_o = kill_handle_q;
+  assign kill_entry = walk_i[kill_side_q];
+
+  // Bids on walk 0 and asks on walk 1, both best first
+  always_comb begin
+    for (int w = 0; w < NumWalks; w++) begin
+      walk_req_o[w]            = '0;
+      walk_req_o[w].instrument = instr_t'(event_i.instrument);
+      walk_req_o[w].side       = w == 0 ? SIDE_BUY : SIDE_SELL;
+      walk_req_o[w].base       = tc_cmd_base_i;
+    end
+  end
 
   assign busy_o         = state_q != CM_IDLE;
   assign tc_cmd_valid_o = start_i;
@@ -138,6 +175,12 @@ module ame_match_cmd
     tc_read_instr_o      = instr_q;
     vi_end_commit_o      = 1'b0;
     snap_start_o         = 1'b0;
+    kill_side_d          = kill_side_q;
+    kill_handle_d        = kill_handle_q;
+    kill_o               = 1'b0;
+    walk_start_o         = '0;
+    walk_ready_o         = '0;
+    walk_stop_o          = '0;
 
     unique case (state_q)
       CM_IDLE: begin
@@ -202,11 +245,15 @@ module ame_match_cmd
         state_d    = CM_SNAP_START;
       end
 
-      // The counter moves on with every snapshot, whatever the instrument's state
+      // The counter moves on with every snapshot, whatever the instrument's state. Level writes
+      // of the item before must have landed, because the stream would fold them into the
+      // entries it already holds for us.
       CM_SNAP_START: begin
-        snap_start_o = 1'b1;
-        snap_next_d  = snap_next_q + 1'b1;
-        state_d      = CM_SNAP_WAIT;
+        if (lx_idle_i) begin
+          snap_start_o = 1'b1;
+          snap_next_d  = snap_next_q + 1'b1;
+          state_d      = CM_SNAP_WAIT;
+        end
       end
 
       CM_SNAP_WAIT: begin
@@ -223,9 +270,40 @@ module ame_match_cmd
             state_d  = CM_REJECT;
           end else if (tc_cmd_recenter_i) begin
             state_d = CM_RECENTER;
+          end else if (event_i.code == CMD_KILL_INSTR) begin
+            walk_start_o = '1;
+            kill_side_d  = 1'b0;
+            state_d      = CM_KILL_POP;
           end else begin
             state_d = CM_COMMIT;
           end
+        end
+      end
+
+      // Each level from head to tail, the unlink engine telling us the next order
+      CM_KILL_POP: begin
+        walk_ready_o[kill_side_q] = 1'b1;
+        if (walk_valid_i[kill_side_q]) begin
+          kill_handle_d = kill_entry.rec.head;
+          if (!kill_entry.last) begin
+            state_d = CM_KILL_CANCEL;
+          end else if (kill_side_q == 1'b0) begin
+            kill_side_d = 1'b1;
+          end else begin
+            state_d = CM_COMMIT;
+          end
+        end
+      end
+
+      CM_KILL_CANCEL: begin
+        kill_o  = 1'b1;
+        state_d = CM_KILL_WAIT;
+      end
+
+      CM_KILL_WAIT: begin
+        if (unlink_done_i) begin
+          kill_handle_d = unlink_after_i;
+          state_d       = unlink_gone_i ? CM_KILL_POP : CM_KILL_CANCEL;
         end
       end
 
@@ -291,6 +369,8 @@ module ame_match_cmd
     instr_q     <= instr_d;
     ref_price_q <= ref_price_d;
     snap_rec_q  <= snap_rec_d;
+    kill_side_q <= kill_side_d;
+    kill_handle_q <= kill_handle_d;
   end
 
   `AME_ASSERT(StartWhenIdle_A, start_i |-> state_q == CM_IDLE, clk_i, rst_ni)

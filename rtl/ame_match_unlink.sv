@@ -27,6 +27,10 @@ module ame_match_unlink
     output handle_t    order_o,
     output qty_t       open_qty_o,
     output level_key_t order_key_o,
+    input  logic       kill_i,
+    input  handle_t    kill_handle_i,
+    output logic       level_gone_o,
+    output handle_t    after_o,
     input  logic       mass_i,
     input  session_t   mass_session_i,
     input  reason_e    mass_reason_i,
@@ -71,7 +75,7 @@ module ame_match_unlink
 
   localparam handle_t LastHandle = handle_t'(NumOrders - 1);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     UL_IDLE,
     UL_KEY,
     UL_ORDER,
@@ -87,12 +91,14 @@ module ame_match_unlink
     UL_REDUCE,
     UL_REDUCE_EMIT,
     UL_EXT,
-    UL_FREE_EXT
+    UL_FREE_EXT,
+    UL_KILL
   } unlink_state_e;
 
   unlink_state_e state_q, state_d;
   logic mass_q, mass_d;
   logic replace_q, replace_d;
+  logic kill_q, kill_d;
   logic missing_q, missing_d;
   qty_t reduce_q, reduce_d;
   session_t mass_session_q, mass_session_d;
@@ -158,6 +164,8 @@ module ame_match_unlink
   assign order_o     = order_q;
   assign open_qty_o  = order_rsp_q.body.display_qty;
   assign order_key_o = level_rec_q.key;
+  assign level_gone_o = level_gone_q;
+  assign after_o     = after_q;
   assign instr  = instr_t'(msg_i.instrument);
 
   assign freed_next = iceberg_q ? UL_FREE_EXT : unlink_next;
@@ -177,6 +185,7 @@ module ame_match_unlink
     state_d         = state_q;
     mass_d          = mass_q;
     replace_d       = replace_q;
+    kill_d          = kill_q;
     missing_d       = missing_q;
     reduce_d        = reduce_q;
     mass_session_d  = mass_session_q;
@@ -215,12 +224,16 @@ module ame_match_unlink
       UL_IDLE: begin
         mass_d         = mass_i;
         replace_d      = replace_i;
+        kill_d         = kill_i;
         missing_d      = 1'b0;
         mass_session_d = mass_session_i;
         mass_reason_d  = mass_reason_i;
         mass_bound_d   = '0;
         mass_count_d   = '0;
-        if (cancel_i || replace_i) begin
+        if (kill_i) begin
+          order_d = kill_handle_i;
+          state_d = UL_KILL;
+        end else if (cancel_i || replace_i) begin
           state_d = UL_KEY;
         end else if (mass_i) begin
           state_d = UL_MASS_FIND;
@@ -361,12 +374,12 @@ module ame_match_unlink
 
       UL_UNLINK_A: begin
         emit_oc_o.kind         = OC_CANCELLED;
-        emit_oc_o.reason       = mass_q ? mass_reason_q : RSN_USER_CANCEL;
-        emit_oc_o.last         = !mass_q;
+        emit_oc_o.reason       = kill_q ? RSN_INSTR_KILL : mass_q ? mass_reason_q : RSN_USER_CANCEL;
+        emit_oc_o.last         = !mass_q && !kill_q;
         emit_oc_o.session      = order_rsp_q.body.session;
         emit_oc_o.instrument   = level_rec_q.key.instrument;
         emit_oc_o.side         = level_rec_q.key.side;
-        emit_oc_o.clordid      = mass_q ? '0 : msg_i.orig_or_display;
+        emit_oc_o.clordid      = mass_q || kill_q ? '0 : msg_i.orig_or_display;
         emit_oc_o.handle_valid = 1'b1;
         emit_oc_o.handle       = order_q;
         emit_oc_o.price        = level_price_q;
@@ -391,8 +404,8 @@ module ame_match_unlink
             lx_req_o.level = level_q;
             lx_req_o.rec   = level_rec_q;
           end
+          map_push_o = mass_q || kill_q;
           if (mass_q) begin
-            map_push_o   = 1'b1;
             mass_count_d = mass_count_q + 1'b1;
             mass_bound_d = order_q + 1'b1;
           end
@@ -445,6 +458,17 @@ module ame_match_unlink
           store_req_o.handle = last_q;
           state_d            = unlink_next;
           done_o             = unlink_next == UL_IDLE;
+        end
+      end
+
+      // An instrument kill names the order by its handle
+      UL_KILL: begin
+        if (store_ready_i) begin
+          store_push_o       = 1'b1;
+          store_capture_o    = 1'b1;
+          store_req_o.op     = STORE_READ;
+          store_req_o.handle = order_q;
+          state_d            = UL_ORDER;
         end
       end
 
@@ -503,12 +527,14 @@ module ame_match_unlink
       state_q   <= UL_IDLE;
       mass_q    <= 1'b0;
       replace_q <= 1'b0;
+      kill_q    <= 1'b0;
       missing_q <= 1'b0;
     end else begin
       missing_q <= missing_d;
       state_q   <= state_d;
       mass_q    <= mass_d;
       replace_q <= replace_d;
+      kill_q    <= kill_d;
     end
   end
 
@@ -533,7 +559,8 @@ module ame_match_unlink
 
   `AME_ASSERT(StartWhenIdle, (cancel_i || mass_i) |-> state_q == UL_IDLE, clk_i, rst_ni)
   `AME_ASSERT(StartWhenIdle_Replace, replace_i |-> state_q == UL_IDLE, clk_i, rst_ni)
-  `AME_ASSERT(OneStart, $onehot0({cancel_i, replace_i, mass_i}), clk_i, rst_ni)
+  `AME_ASSERT(OneStart, $onehot0({cancel_i, replace_i, mass_i, kill_i}), clk_i, rst_ni)
+  `AME_ASSERT(StartWhenIdle_Kill, kill_i |-> state_q == UL_IDLE, clk_i, rst_ni)
   `AME_ASSERT(VerdictInHold, (replace_go_i || replace_drop_i) |-> state_q == UL_HOLD, clk_i,
               rst_ni)
   `AME_ASSERT(

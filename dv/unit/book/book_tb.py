@@ -491,6 +491,35 @@ async def test_interruption_ticks(dut):
 
 
 @cocotb.test()
+async def test_kill_instrument(dut):
+    env = await setup(dut, "kill", instruments=(29, 30))
+    s = env.stream
+    e = s.event
+    reqs = []
+    for port, (side, price, qty) in enumerate([(BUY, 100, 3), (BUY, 101, 4), (BUY, 100, 5),
+                                                (SELL, 110, 6), (SELL, 108, 7), (SELL, 110, 8),
+                                                (BUY, 99, 2), (SELL, 108, 1)]):
+        reqs.append(s.new(port, 29, side, price, qty))
+    reqs += [s.new(1, 29, BUY, 101, 12, orig=4), s.new(2, 30, BUY, 101, 3),
+             s.new(3, 29, SELL, 109, 9, orig=2)]
+    await env.run(reqs)
+    await env.run([
+        e(CMD_KILL_INSTR, instrument=29),
+        s.new(0, 29, BUY, 100, 1),                 # halted
+        e(CMD_KILL_INSTR, instrument=29),          # empty and halted already
+        e(CMD_INSTR_STATE, instrument=29, arg=STATE_RESUME),
+        s.new(0, 29, BUY, 100, 1),
+        e(EV_JOURNAL_STALL),
+        e(CMD_KILL_INSTR, instrument=30),          # taken under the global halt
+        e(CMD_INSTR_STATE, instrument=30, arg=STATE_RESUME),
+        e(CMD_RESUME_ALL),
+        e(CMD_INSTR_STATE, instrument=30, arg=STATE_RESUME),
+        s.mass(2),
+    ], out_prob=0.6)
+    env.assert_clean()
+
+
+@cocotb.test()
 async def test_random(dut):
     instruments = (10, 11, 12, 13)
     env = await setup(dut, "random", instruments=instruments)
