@@ -731,8 +731,8 @@ module ame_match_order
   `AME_ASSERT(SweepOnlyInSweep, sweep_busy_i |-> state_q == S_SWEEP, clk_i, rst_ni)
   `AME_ASSERT(RestOnlyInRest, rest_busy_i |-> state_q == S_REST, clk_i, rst_ni)
   `AME_ASSERT(ReplaceUnlinkInReplace, unlink_busy_i && busy_o |-> state_q inside {S_R_CHECK1,
-              S_R_CHECK2, S_R_WAIT, S_R_DUP, S_R_CALL, S_R_GO, S_R_MAP, S_R_MAP_INSERT, S_R_KEEP, S_R_UNLINK,
-              S_REJECT}, clk_i, rst_ni)
+              S_R_CHECK2, S_R_WAIT, S_R_DUP, S_R_CALL, S_R_GO, S_R_MAP, S_R_MAP_INSERT,
+              S_R_KEEP, S_R_UNLINK, S_REJECT}, clk_i, rst_ni)
   `AME_ASSERT(EnterOnBreach, vi_enter_o |-> vi_q, clk_i, rst_ni)
 
 endmodule

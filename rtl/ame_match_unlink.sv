@@ -374,7 +374,8 @@ module ame_match_unlink
 
       UL_UNLINK_A: begin
         emit_oc_o.kind         = OC_CANCELLED;
-        emit_oc_o.reason       = kill_q ? RSN_INSTR_KILL : mass_q ? mass_reason_q : RSN_USER_CANCEL;
+        emit_oc_o.reason       = kill_q ? RSN_INSTR_KILL :
+            mass_q ? mass_reason_q : RSN_USER_CANCEL;
         emit_oc_o.last         = !mass_q && !kill_q;
         emit_oc_o.session      = order_rsp_q.body.session;
         emit_oc_o.instrument   = level_rec_q.key.instrument;

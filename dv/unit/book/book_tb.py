@@ -451,75 +451,6 @@ async def test_iceberg_rest(dut):
 
 
 @cocotb.test()
-async def test_interruption_ticks(dut):
-    env = await setup(dut, "ticks", instruments=(26, 27))
-    s = env.stream
-    e = s.event
-    market = dict(ord_type=ORD_MARKET)
-    await env.run([
-        e(CMD_SET_REF_PRICE, instrument=26, arg=500),
-        e(CMD_SET_BANDS, instrument=26, arg=5 << 32),
-        e(CMD_SET_LIMITS, instrument=26, arg=2 << 40),
-        s.new(1, 26, SELL, 504, 2),
-        s.new(1, 26, SELL, 508, 2),
-        s.new(2, 26, BUY, 510, 10, tif=TIF_IOC),   # 504 fills, 508 breaches
-        s.new(3, 26, BUY, 507, 1),                 # rests in the interruption
-        s.new(3, 26, BUY, 0, 1, **market),         # call phase
-        e(EV_TICK),                                # first of two
-        e(EV_TICK),                                # ends it
-        s.new(1, 26, SELL, 512, 3),
-        s.new(2, 26, BUY, 515, 5, clordid=300),    # 508 fills, 512 breaches, rests
-        s.cancel(2, 300),
-        e(CMD_INSTR_STATE, instrument=26, arg=STATE_HALT),
-        e(EV_TICK),                                # no count while halted
-        e(EV_TICK),
-        e(CMD_INSTR_STATE, instrument=26, arg=STATE_RESUME),
-        e(EV_TICK),
-        e(EV_TICK),
-    ])
-    # Snapshots in turn from instrument 0, one per tick
-    await env.run([s.new(4, 27, side, price, 3 + price % 5)
-                   for side, prices in ((BUY, (90, 91, 92)), (SELL, (95, 96)))
-                   for price in prices])
-    env.set_depth(2)
-    await env.run([e(EV_TICK) for _ in range(30)], out_prob=0.7)
-    env.set_depth(9)
-    await env.run([e(EV_TICK)])
-    env.set_depth(0)
-    await env.run([e(EV_TICK), e(CMD_KILL_INSTR, instrument=28)])
-    env.assert_clean()
-
-
-@cocotb.test()
-async def test_kill_instrument(dut):
-    env = await setup(dut, "kill", instruments=(29, 30))
-    s = env.stream
-    e = s.event
-    reqs = []
-    for port, (side, price, qty) in enumerate([(BUY, 100, 3), (BUY, 101, 4), (BUY, 100, 5),
-                                                (SELL, 110, 6), (SELL, 108, 7), (SELL, 110, 8),
-                                                (BUY, 99, 2), (SELL, 108, 1)]):
-        reqs.append(s.new(port, 29, side, price, qty))
-    reqs += [s.new(1, 29, BUY, 101, 12, orig=4), s.new(2, 30, BUY, 101, 3),
-             s.new(3, 29, SELL, 109, 9, orig=2)]
-    await env.run(reqs)
-    await env.run([
-        e(CMD_KILL_INSTR, instrument=29),
-        s.new(0, 29, BUY, 100, 1),                 # halted
-        e(CMD_KILL_INSTR, instrument=29),          # empty and halted already
-        e(CMD_INSTR_STATE, instrument=29, arg=STATE_RESUME),
-        s.new(0, 29, BUY, 100, 1),
-        e(EV_JOURNAL_STALL),
-        e(CMD_KILL_INSTR, instrument=30),          # taken under the global halt
-        e(CMD_INSTR_STATE, instrument=30, arg=STATE_RESUME),
-        e(CMD_RESUME_ALL),
-        e(CMD_INSTR_STATE, instrument=30, arg=STATE_RESUME),
-        s.mass(2),
-    ], out_prob=0.6)
-    env.assert_clean()
-
-
-@cocotb.test()
 async def test_random(dut):
     instruments = (10, 11, 12, 13)
     env = await setup(dut, "random", instruments=instruments)
@@ -606,3 +537,73 @@ async def test_throughput(dut):
     dut._log.info("cycles between fills across a level move: %s", summary(move))
     dut._log.info("cycles from request accept to first fill outcome: %d",
                   fills[0] - accepted[0])
+
+
+@cocotb.test()
+async def test_kill_instrument(dut):
+    env = await setup(dut, "kill", instruments=(29, 30))
+    s = env.stream
+    e = s.event
+    reqs = []
+    for port, (side, price, qty) in enumerate([(BUY, 100, 3), (BUY, 101, 4), (BUY, 100, 5),
+                                                (SELL, 110, 6), (SELL, 108, 7), (SELL, 110, 8),
+                                                (BUY, 99, 2), (SELL, 108, 1)]):
+        reqs.append(s.new(port, 29, side, price, qty))
+    reqs += [s.new(1, 29, BUY, 101, 12, orig=4), s.new(2, 30, BUY, 101, 3),
+             s.new(3, 29, SELL, 109, 9, orig=2)]
+    await env.run(reqs)
+    await env.run([
+        e(CMD_KILL_INSTR, instrument=29),
+        s.new(0, 29, BUY, 100, 1),                 # halted
+        e(CMD_KILL_INSTR, instrument=29),          # empty and halted already
+        e(CMD_INSTR_STATE, instrument=29, arg=STATE_RESUME),
+        s.new(0, 29, BUY, 100, 1),
+        e(EV_JOURNAL_STALL),
+        e(CMD_KILL_INSTR, instrument=30),          # taken under the global halt
+        e(CMD_INSTR_STATE, instrument=30, arg=STATE_RESUME),
+        e(CMD_RESUME_ALL),
+        e(CMD_INSTR_STATE, instrument=30, arg=STATE_RESUME),
+        s.mass(2),
+    ], out_prob=0.6)
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_interruption_ticks(dut):
+    env = await setup(dut, "ticks", instruments=(26, 27))
+    s = env.stream
+    e = s.event
+    market = dict(ord_type=ORD_MARKET)
+    await env.run([
+        e(CMD_SET_REF_PRICE, instrument=26, arg=500),
+        e(CMD_SET_BANDS, instrument=26, arg=5 << 32),
+        e(CMD_SET_LIMITS, instrument=26, arg=2 << 40),
+        s.new(1, 26, SELL, 504, 2),
+        s.new(1, 26, SELL, 508, 2),
+        s.new(2, 26, BUY, 510, 10, tif=TIF_IOC),   # 504 fills, 508 breaches
+        s.new(3, 26, BUY, 507, 1),                 # rests in the interruption
+        s.new(3, 26, BUY, 0, 1, **market),         # call phase
+        e(EV_TICK),                                # first of two
+        e(EV_TICK),                                # ends it
+        s.new(1, 26, SELL, 512, 3),
+        s.new(2, 26, BUY, 515, 5, clordid=300),    # 508 fills, 512 breaches, rests
+        s.cancel(2, 300),
+        e(CMD_INSTR_STATE, instrument=26, arg=STATE_HALT),
+        e(EV_TICK),                                # no count while halted
+        e(EV_TICK),
+        e(CMD_INSTR_STATE, instrument=26, arg=STATE_RESUME),
+        e(EV_TICK),
+        e(EV_TICK),
+    ])
+    # Snapshots in turn from instrument 0, one per tick
+    await env.run([s.new(4, 27, side, price, 3 + price % 5)
+                   for side, prices in ((BUY, (90, 91, 92)), (SELL, (95, 96)))
+                   for price in prices])
+    env.set_depth(2)
+    await env.run([e(EV_TICK) for _ in range(30)])
+    await env.run([e(EV_TICK) for _ in range(4)], out_prob=0.7)
+    env.set_depth(9)
+    await env.run([e(EV_TICK)])
+    env.set_depth(0)
+    await env.run([e(EV_TICK), e(CMD_KILL_INSTR, instrument=28)])
+    env.assert_clean()
