@@ -81,6 +81,14 @@ module ame_book
   instr_t              tc_last_instr;
   price_t              tc_last_price;
   logic                vi_enter;
+  logic [NumInstr-1:0] tc_vi_end;
+  logic                tc_vi_end_commit;
+  logic                tc_tick;
+  instr_t              tc_vi_instr;
+  // The uncross on a move into continuous trading is not driven yet
+  // verilator lint_off UNUSEDSIGNAL
+  logic                tc_to_continuous;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign init_done_o = map_init_done && store_init_done && lx_init_done;
 
@@ -204,14 +212,6 @@ module ame_book
       .tob_level_o     (tob_level)
   );
 
-  // The uncross on a move into continuous trading is not driven yet
-  // verilator lint_off UNUSEDSIGNAL
-  logic                tc_to_continuous;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [NumInstr-1:0] tc_vi_end;
-  logic                tc_vi_end_commit;
-  logic                tc_tick;
-  instr_t              tc_vi_instr;
 
   ame_trading_ctrl u_trading_ctrl (
       .clk_i,

@@ -173,7 +173,10 @@ module ame_match
   instr_t cmd_tc_read_instr, cmd_vi_instr;
   outcome_t input_oc;
   logic snap_start, snap_busy, snap_done, snap_emit, snap_walks;
+  // Without the snapshot option nothing reads the snapshot instrument
+  // verilator lint_off UNUSEDSIGNAL
   instr_t snap_instr;
+  // verilator lint_on UNUSEDSIGNAL
   // The snapshot reads the state, base and last price of the record
   // verilator lint_off UNUSEDSIGNAL
   instr_rec_t snap_rec;
