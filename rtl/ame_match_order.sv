@@ -109,7 +109,6 @@ module ame_match_order
   typedef enum logic [4:0] {
     S_IDLE,
     S_REJECT,
-    S_DONE,
     S_CHECK1,
     S_CHECK2,
     S_CHECK3,
@@ -182,6 +181,7 @@ module ame_match_order
   map_key_t   orig_key;
   reason_e    end_reason;
   logic       entry_step;
+  logic       finish;
   reason_e    entry_reason;
   reason_e    entry_late_reason;
   logic       entry_match;
@@ -254,7 +254,7 @@ module ame_match_order
   assign rest_keep_o = is_replace;
   assign more_o = vi_q;
   assign tc_last_instr_o = instr;
-  assign tc_last_price_o = last_fill_q;
+  assign tc_last_price_o = last_fill_d;
 
   // Price of the replaced order, for the update of the level it leaves
   assign unlink_price_o = level_price(irec_q.base, unlink_key_i.slot);
@@ -340,6 +340,7 @@ module ame_match_order
     rest_start_o     = 1'b0;
 
     entry_step       = 1'b0;
+    finish           = 1'b0;
     tc_last_valid_o  = 1'b0;
     vi_enter_o       = 1'b0;
 
@@ -380,15 +381,7 @@ module ame_match_order
         emit_oc_o.reason = reason_q;
         emit_oc_o.price  = msg.price;
         emit_oc_o.last   = 1'b1;
-        state_d          = out_free_i ? S_DONE : S_REJECT;
-      end
-
-      // The request control sends the MAP_KICK
-      S_DONE: begin
-        done_o          = 1'b1;
-        kick_o          = 1'b1;
-        tc_last_valid_o = filled_q;
-        state_d         = S_IDLE;
+        finish           = out_free_i;
       end
 
       // Entry checks
@@ -462,7 +455,13 @@ module ame_match_order
           last_fill_d = sweep_rsp_i.last_fill;
           vi_d        = sweep_rsp_i.end_cause == SWEEP_BREACH;
           unique case (sweep_rsp_i.end_cause)
-            SWEEP_FILLED: state_d = is_replace ? S_R_FREE : S_DONE;
+            SWEEP_FILLED: begin
+              if (is_replace) begin
+                state_d = S_R_FREE;
+              end else begin
+                finish = 1'b1;
+              end
+            end
             SWEEP_NO_CROSS, SWEEP_BREACH: begin
               if (end_reason != RSN_NONE && sweep_rsp_i.end_cause == SWEEP_NO_CROSS) begin
                 reason_d = end_reason;
@@ -522,7 +521,11 @@ module ame_match_order
         emit_oc_o.leaves   = '0;
         emit_oc_o.last     = !vi_q;
         if (out_free_i) begin
-          state_d = is_replace ? S_R_FREE : vi_q ? S_VI : S_DONE;
+          if (is_replace || vi_q) begin
+            state_d = is_replace ? S_R_FREE : S_VI;
+          end else begin
+            finish = 1'b1;
+          end
         end
       end
 
@@ -536,10 +539,12 @@ module ame_match_order
         emit_oc_o.price      = irec_q.ref_price;
         emit_oc_o.last       = 1'b1;
         vi_enter_o           = out_free_i;
-        if (out_free_i) begin
-          done_o          = rested_q;
-          tc_last_valid_o = rested_q && filled_q;
-          state_d         = rested_q ? S_IDLE : S_DONE;
+        if (out_free_i && rested_q) begin
+          done_o          = 1'b1;
+          tc_last_valid_o = filled_q;
+          state_d         = S_IDLE;
+        end else if (out_free_i) begin
+          finish = 1'b1;
         end
       end
 
@@ -637,7 +642,7 @@ module ame_match_order
 
       S_R_KEEP: begin
         if (!unlink_busy_i) begin
-          state_d = S_DONE;
+          finish = 1'b1;
         end
       end
 
@@ -688,13 +693,21 @@ module ame_match_order
           store_req_o.op      = STORE_FREE;
           store_req_o.handle  = handle_q;
           store_req_o.session = session;
-          state_d             = vi_q ? S_VI : S_DONE;
+          state_d             = S_VI;
+          finish              = !vi_q;
         end
       end
 
       default: state_d = S_IDLE;
     endcase
 
+    // The request control sends the MAP_KICK, and the last price goes out with the end
+    if (finish) begin
+      done_o          = 1'b1;
+      kick_o          = 1'b1;
+      tc_last_valid_o = filled_d;
+      state_d         = S_IDLE;
+    end
   end
 
   // Registers
