@@ -607,3 +607,44 @@ async def test_interruption_ticks(dut):
     env.set_depth(0)
     await env.run([e(EV_TICK), e(CMD_KILL_INSTR, instrument=28)])
     env.assert_clean()
+
+
+@cocotb.test()
+async def test_random_types(dut):
+    instruments = (40, 41)
+    env = await setup(dut, "random types", instruments=instruments)
+    s = env.stream
+    rng = env.rng
+    live = []
+    for _ in range(int(os.environ.get("BOOK_RANDOM_ROUNDS", "4"))):
+        reqs = []
+        for _ in range(200):
+            roll = rng.random()
+            instrument = rng.choice(instruments)
+            side = rng.choice((BUY, SELL))
+            price = 250 + rng.randint(-4, 4)
+            port = rng.randrange(8)
+            if roll < 0.45:
+                req = s.new(port, instrument, side, price, rng.randint(1, 9),
+                            post_only=int(rng.random() < 0.1))
+                live.append((port, req.msg.clordid, instrument, side))
+            elif roll < 0.55:
+                extra = rng.choice((dict(ord_type=ORD_MARKET), dict(tif=TIF_IOC),
+                                    dict(ord_type=ORD_MARKET, tif=TIF_IOC)))
+                req = s.new(port, instrument, side, price, rng.randint(1, 9), **extra)
+            elif roll < 0.7 and live:
+                port, clordid, instrument, side = live.pop(rng.randrange(len(live)))
+                req = s.replace(port, clordid, instrument, side, price, rng.randint(1, 9))
+                live.append((port, req.msg.clordid, instrument, side))
+            elif roll < 0.75:
+                req = s.replace(port, 77777, instrument, side, price, 3)
+            elif roll < 0.9 and live:
+                port, clordid, _, _ = live.pop(rng.randrange(len(live)))
+                req = s.cancel(port, clordid)
+            elif roll < 0.95:
+                req = s.event(EV_TICK)
+            else:
+                req = s.mass(port)
+            reqs.append(req)
+        await env.run(reqs, in_prob=0.8, out_prob=0.5)
+    env.assert_clean()
