@@ -9,7 +9,12 @@
 
 module ame_match
   import ame_pkg::*;
-(
+#(
+    parameter bit FeatAuction  = DefFeatAuction,
+    parameter bit FeatIceberg  = DefFeatIceberg,
+    parameter bit FeatSnapshot = DefFeatSnapshot,
+    parameter bit FeatStp      = DefFeatStp
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic init_done_i,
@@ -33,15 +38,15 @@ module ame_match
     input  logic       store_rsp_valid_i,
     input  store_rsp_t store_rsp_i,
     input  logic       free_avail_i,
+    input  logic       free_two_i,
     input  handle_t    free_head_i,
 
-    output logic       next_req_valid_o,
-    input  logic       next_req_ready_i,
-    output level_key_t next_req_o,
-    input  logic       next_rsp_valid_i,
-    input  logic       next_rsp_found_i,
-    input  level_id_t  next_rsp_level_i,
-    input  level_rec_t next_rsp_rec_i,
+    output logic        [NumWalks-1:0] walk_start_o,
+    output walk_req_t                  walk_req_o   [NumWalks],
+    input  logic        [NumWalks-1:0] walk_valid_i,
+    output logic        [NumWalks-1:0] walk_ready_o,
+    input  walk_level_t                walk_i       [NumWalks],
+    output logic        [NumWalks-1:0] walk_stop_o,
 
     output logic      lx_req_valid_o,
     input  logic      lx_req_ready_i,
@@ -52,7 +57,10 @@ module ame_match
     output side_e     tob_side_o,
     input  logic      tob_valid_i,
     input  slot_t     tob_slot_i,
+    // The sweep finds the best level through its own walk
+    // verilator lint_off UNUSEDSIGNAL
     input  level_id_t tob_level_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     output logic                tc_read_valid_o,
     output instr_t              tc_read_instr_o,
@@ -74,12 +82,17 @@ module ame_match
     output logic                tc_halt_clear_o,
     output logic                tc_last_valid_o,
     output instr_t              tc_last_instr_o,
-    output price_t              tc_last_price_o
+    output price_t              tc_last_price_o,
+    output logic                vi_enter_o,
+    output logic                vi_end_commit_o,
+    output instr_t              vi_instr_o,
+    output logic                tc_tick_o,
+    input  logic [NumInstr-1:0] vi_end_i,
+    input  logic [         7:0] snapshot_depth_i
 );
 
   // Capture slots: own level and rest on 0, the best opposite level on 1
   localparam int unsigned OwnSlot = 0;
-  localparam int unsigned TopSlot = 1;
 
   // Output register
   logic out_valid_q, out_valid_d;
@@ -93,7 +106,6 @@ module ame_match
   order_msg_t        msg;
   // verilator lint_on UNUSEDSIGNAL
   logic              is_event;
-  logic              is_buy;
   map_key_t          order_key;
   level_key_t        own_key;
   outcome_t          order_oc;
@@ -102,11 +114,8 @@ module ame_match
   logic              own_found;
   level_id_t         own_level;
   price_t            base;
-  logic              dynamic_on;
-  level_id_t         level;
-  price_t            level_price;
-  logic       [33:0] band_low;
-  logic       [33:0] band_high;
+  sweep_req_t        sweep_req;
+  logic       [ 7:0] stp_group  [NumPorts];
 
   // Channels to the structure units, driven by us or by the engine that is running
   logic map_push, map_ready;
@@ -135,35 +144,17 @@ module ame_match
   // verilator lint_on UNUSEDSIGNAL
   lx_req_t lx_push_req;
   lx_rsp_t lx_rsp[2];
-  logic next_push, next_ready, next_idle;
-  logic [0:0] next_got;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [0:0] next_pending;
-  // verilator lint_on UNUSEDSIGNAL
-  level_key_t next_push_key;
-
-  typedef struct packed {
-    logic       found;
-    level_id_t  level;
-    level_rec_t rec;
-  } next_rsp_t;
-
-  next_rsp_t next_rsp_in;
-  next_rsp_t next_rsp[1];
 
   // Request control
-  logic ctrl_emit, ctrl_map_push, ctrl_map_capture, ctrl_lx_push;
-  logic [1:0] ctrl_lx_capture;
+  logic ctrl_emit, ctrl_map_push, ctrl_map_capture;
   outcome_t ctrl_oc;
   map_req_t ctrl_map_req;
-  lx_req_t ctrl_lx_req;
   logic ctrl_tc_read_valid;
   instr_t ctrl_tc_read_instr;
 
   // Sweep engine
-  logic sweep_start, sweep_busy, sweep_done, sweep_rest, sweep_breach, sweep_filled;
-  qty_t   sweep_remaining;
-  price_t sweep_last_fill;
+  logic sweep_start, sweep_busy, sweep_done;
+  sweep_rsp_t sweep_rsp;
   logic sweep_emit, sweep_map_push, sweep_store_push, sweep_lx_push;
   logic [1:0] sweep_store_capture;
   outcome_t sweep_oc;
@@ -172,6 +163,49 @@ module ame_match
   lx_req_t sweep_lx_req;
 
   // Unlink engine
+  logic unlink_replace, unlink_go, unlink_keep, unlink_drop, unlink_hold, unlink_missing;
+  price_t unlink_price;
+  handle_t unlink_order;
+  qty_t unlink_open;
+  level_key_t unlink_key;
+  logic rest_keep;
+  logic cmd_tick, cmd_tc_read_valid;
+  instr_t cmd_tc_read_instr, cmd_vi_instr;
+  outcome_t input_oc;
+  logic snap_start, snap_busy, snap_done, snap_emit, snap_walks;
+  // Without the snapshot option nothing reads the snapshot instrument
+  // verilator lint_off UNUSEDSIGNAL
+  instr_t snap_instr;
+  // verilator lint_on UNUSEDSIGNAL
+  // The snapshot reads the state, base and last price of the record
+  // verilator lint_off UNUSEDSIGNAL
+  instr_rec_t snap_rec;
+  // verilator lint_on UNUSEDSIGNAL
+  outcome_t snap_oc;
+  logic [NumWalks-1:0] snap_walk_start, snap_walk_ready, snap_walk_stop;
+  logic [NumWalks-1:0] sweep_walk_start, sweep_walk_ready, sweep_walk_stop;
+  walk_req_t snap_walk_req[NumWalks];
+  walk_req_t sweep_walk_req[NumWalks];
+  logic [NumWalks-1:0] kill_walk_start, kill_walk_ready, kill_walk_stop;
+  walk_req_t kill_walk_req[NumWalks];
+  logic kill_walks, unlink_kill, unlink_gone;
+  handle_t unlink_kill_handle, unlink_after;
+  logic rest_more;
+  logic rest_store_capture;
+  logic iceberg;
+  qty_t display;
+  logic cmd_start, cmd_busy, cmd_done, cmd_emit, cmd_lx_push, cmd_lx_capture;
+  outcome_t cmd_oc;
+  lx_req_t cmd_lx_req;
+  logic order_start, order_busy, order_done, order_kick, order_emit;
+  outcome_t order_emit_oc;
+  logic order_map_push, order_map_capture, order_store_push, order_lx_push;
+  logic [1:0] order_lx_capture;
+  map_req_t order_map_req;
+  store_req_t order_store_req;
+  lx_req_t order_lx_req;
+  session_t session;
+  stp_action_e stp_action;
   logic unlink_cancel, unlink_mass, unlink_busy, unlink_done, unlink_unknown, unlink_session;
   session_t unlink_session_id;
   reason_e  unlink_reason;
@@ -258,32 +292,11 @@ module ame_match
       .rsp_i            (lx_rsp_i)
   );
 
-  assign next_rsp_in = '{found: next_rsp_found_i, level: next_rsp_level_i, rec: next_rsp_rec_i};
-
-  ame_match_chan #(
-      .req_t(level_key_t),
-      .rsp_t(next_rsp_t),
-      .Depth(4)
-  ) u_next_chan (
-      .clk_i,
-      .rst_ni,
-      .push_i           (next_push),
-      .push_req_i       (next_push_key),
-      .push_capture_i   (next_push),
-      .push_ready_o     (next_ready),
-      .idle_o           (next_idle),
-      .capture_pending_o(next_pending),
-      .capture_valid_o  (next_got),
-      .capture_o        (next_rsp),
-      .req_valid_o      (next_req_valid_o),
-      .req_ready_i      (next_req_ready_i),
-      .req_o            (next_req_o),
-      .rsp_valid_i      (next_rsp_valid_i),
-      .rsp_i            (next_rsp_in)
-  );
 
 
-  ame_match_ctrl u_ctrl (
+  ame_match_ctrl #(
+      .FeatStp(FeatStp)
+  ) u_ctrl (
       .clk_i,
       .rst_ni,
       .init_done_i,
@@ -294,69 +307,141 @@ module ame_match
       .emit_o               (ctrl_emit),
       .emit_oc_o            (ctrl_oc),
       .msg_o                (msg),
+      .session_o            (session),
       .is_event_o           (is_event),
-      .is_buy_o             (is_buy),
-      .order_key_o          (order_key),
-      .own_key_o            (own_key),
-      .order_oc_o           (order_oc),
-      .remaining_o          (remaining),
-      .handle_o             (handle),
-      .own_found_o          (own_found),
-      .own_level_o          (own_level),
-      .base_o               (base),
-      .dynamic_on_o         (dynamic_on),
-      .level_o              (level),
-      .level_price_o        (level_price),
-      .band_low_o           (band_low),
-      .band_high_o          (band_high),
+      .stp_group_o          (stp_group),
+      .stp_action_o         (stp_action),
       .map_ready_i          (map_ready),
-      .map_got_i            (map_got[0]),
-      .map_status_i         (map_rsp[0].status),
       .map_push_o           (ctrl_map_push),
       .map_capture_o        (ctrl_map_capture),
       .map_req_o            (ctrl_map_req),
-      .store_idle_i         (store_idle),
-      .lx_ready_i           (lx_ready),
       .lx_idle_i            (lx_idle),
-      .lx_got_i             (lx_got[OwnSlot]),
-      .lx_ok_i              (lx_rsp[OwnSlot].ok),
-      .lx_level_i           (lx_rsp[OwnSlot].level),
-      .lx_push_o            (ctrl_lx_push),
-      .lx_capture_o         (ctrl_lx_capture),
-      .lx_req_o             (ctrl_lx_req),
-      .free_avail_i,
-      .free_head_i,
-      .tob_instr_o,
-      .tob_side_o,
-      .tob_valid_i,
-      .tob_slot_i,
-      .tob_level_i,
-      .sweep_start_o        (sweep_start),
-      .sweep_busy_i         (sweep_busy),
-      .sweep_done_i         (sweep_done),
-      .sweep_rest_i         (sweep_rest),
-      .sweep_breach_i       (sweep_breach),
-      .sweep_remaining_i    (sweep_remaining),
-      .sweep_filled_i       (sweep_filled),
-      .sweep_last_fill_i    (sweep_last_fill),
+      .order_start_o        (order_start),
+      .order_busy_i         (order_busy),
+      .order_done_i         (order_done),
+      .order_kick_i         (order_kick),
       .unlink_cancel_o      (unlink_cancel),
       .unlink_mass_o        (unlink_mass),
       .unlink_session_o     (unlink_session_id),
       .unlink_reason_o      (unlink_reason),
-      .unlink_busy_i        (unlink_busy),
       .unlink_done_i        (unlink_done),
       .unlink_unknown_i     (unlink_unknown),
       .unlink_session_done_i(unlink_session),
-      .rest_start_o         (rest_start),
-      .rest_busy_i          (rest_busy),
-      .rest_done_i          (rest_done),
-      .rest_cancel_i        (rest_cancel),
-      .rest_reason_i        (rest_reason),
-      .rest_kick_i          (rest_kick),
+      .cmd_start_o          (cmd_start),
+      .cmd_tick_o           (cmd_tick),
+      .input_oc_o           (input_oc),
+      .cmd_busy_i           (cmd_busy),
+      .cmd_done_i           (cmd_done),
       .tc_read_valid_o      (ctrl_tc_read_valid),
       .tc_read_instr_o      (ctrl_tc_read_instr),
+      .tc_halt_set_o,
+      .tc_halt_clear_o
+  );
+
+  ame_match_order #(
+      .FeatAuction(FeatAuction),
+      .FeatIceberg(FeatIceberg)
+  ) u_order (
+      .clk_i,
+      .rst_ni,
+      .start_i          (order_start),
+      .msg_i            (msg),
+      .session_i        (session),
+      .stp_group_i      (stp_group[session]),
+      .stp_action_i     (stp_action),
+      .busy_o           (order_busy),
+      .done_o           (order_done),
+      .kick_o           (order_kick),
+      .out_free_i       (out_free),
+      .emit_o           (order_emit),
+      .emit_oc_o        (order_emit_oc),
+      .order_key_o      (order_key),
+      .own_key_o        (own_key),
+      .order_oc_o       (order_oc),
+      .remaining_o      (remaining),
+      .handle_o         (handle),
+      .own_found_o      (own_found),
+      .own_level_o      (own_level),
+      .base_o           (base),
+      .sweep_req_o      (sweep_req),
+      .map_ready_i      (map_ready),
+      .map_got_i        (map_got[0]),
+      .map_status_i     (map_rsp[0].status),
+      .map_push_o       (order_map_push),
+      .map_capture_o    (order_map_capture),
+      .map_req_o        (order_map_req),
+      .store_idle_i     (store_idle),
+      .store_ready_i    (store_ready),
+      .store_push_o     (order_store_push),
+      .store_req_o      (order_store_req),
+      .lx_ready_i       (lx_ready),
+      .lx_got_i         (lx_got[OwnSlot]),
+      .lx_ok_i          (lx_rsp[OwnSlot].ok),
+      .lx_level_i       (lx_rsp[OwnSlot].level),
+      .lx_push_o        (order_lx_push),
+      .lx_capture_o     (order_lx_capture),
+      .lx_req_o         (order_lx_req),
+      .free_avail_i,
+      .free_two_i,
+      .free_head_i,
+      .iceberg_o        (iceberg),
+      .display_o        (display),
+      .tob_instr_o,
+      .tob_side_o,
+      .tob_valid_i,
+      .tob_slot_i,
+      .sweep_start_o    (sweep_start),
+      .sweep_busy_i     (sweep_busy),
+      .sweep_done_i     (sweep_done),
+      .sweep_rsp_i      (sweep_rsp),
+      .unlink_replace_o (unlink_replace),
+      .unlink_go_o      (unlink_go),
+      .unlink_keep_o    (unlink_keep),
+      .unlink_drop_o    (unlink_drop),
+      .unlink_price_o   (unlink_price),
+      .unlink_busy_i    (unlink_busy),
+      .unlink_hold_i    (unlink_hold),
+      .unlink_missing_i (unlink_missing),
+      .unlink_order_i   (unlink_order),
+      .unlink_open_i    (unlink_open),
+      .unlink_key_i     (unlink_key),
+      .rest_start_o     (rest_start),
+      .rest_keep_o      (rest_keep),
+      .rest_busy_i      (rest_busy),
+      .rest_done_i      (rest_done),
+      .rest_cancel_i    (rest_cancel),
+      .rest_reason_i    (rest_reason),
+      .rest_kick_i      (rest_kick),
       .tc_read_rec_i,
       .tc_halt_i,
+      .tc_last_valid_o,
+      .tc_last_instr_o,
+      .tc_last_price_o,
+      .vi_enter_o       (vi_enter_o),
+      .more_o           (rest_more)
+  );
+
+  ame_match_cmd #(
+      .FeatSnapshot(FeatSnapshot)
+  ) u_cmd (
+      .clk_i,
+      .rst_ni,
+      .start_i      (cmd_start),
+      .tick_i       (cmd_tick),
+      .input_oc_i   (input_oc),
+      .event_i      (event_msg_t'(msg)),
+      .busy_o       (cmd_busy),
+      .done_o       (cmd_done),
+      .out_free_i   (out_free),
+      .emit_o       (cmd_emit),
+      .emit_oc_o    (cmd_oc),
+      .lx_ready_i   (lx_ready),
+      .lx_idle_i    (lx_idle),
+      .lx_got_i     (lx_got[OwnSlot]),
+      .lx_ok_i      (lx_rsp[OwnSlot].ok),
+      .lx_push_o    (cmd_lx_push),
+      .lx_capture_o (cmd_lx_capture),
+      .lx_req_o     (cmd_lx_req),
       .tc_cmd_valid_o,
       .tc_cmd_code_o,
       .tc_cmd_instr_o,
@@ -369,34 +454,96 @@ module ame_match
       .tc_cmd_base_i,
       .tc_cmd_old_base_i,
       .tc_cmd_commit_o,
-      .tc_halt_set_o,
-      .tc_halt_clear_o,
-      .tc_last_valid_o,
-      .tc_last_instr_o,
-      .tc_last_price_o
+      .tc_read_valid_o(cmd_tc_read_valid),
+      .tc_read_instr_o(cmd_tc_read_instr),
+      .tc_read_rec_i,
+      .tc_tick_o,
+      .vi_end_i,
+      .vi_end_commit_o,
+      .vi_instr_o     (cmd_vi_instr),
+      .snap_depth_i   (snapshot_depth_i),
+      .snap_start_o   (snap_start),
+      .snap_instr_o   (snap_instr),
+      .snap_rec_o     (snap_rec),
+      .snap_done_i    (snap_done),
+      .walk_start_o   (kill_walk_start),
+      .walk_req_o     (kill_walk_req),
+      .walk_valid_i,
+      .walk_ready_o   (kill_walk_ready),
+      .walk_i,
+      .walk_stop_o    (kill_walk_stop),
+      .kill_busy_o    (kill_walks),
+      .kill_o         (unlink_kill),
+      .kill_handle_o  (unlink_kill_handle),
+      .unlink_done_i  (unlink_done),
+      .unlink_gone_i  (unlink_gone),
+      .unlink_after_i (unlink_after)
   );
 
-  ame_match_sweep u_sweep (
+  assign vi_instr_o = vi_end_commit_o ? cmd_vi_instr : tc_last_instr_o;
+
+  // Depth snapshots, which borrow the walks while the sweep is idle
+  if (FeatSnapshot) begin : gen_snapshot
+    ame_match_snapshot u_snapshot (
+        .clk_i,
+        .rst_ni,
+        .start_i     (snap_start),
+        .instrument_i(snap_instr),
+        .base_i      (snap_rec.base),
+        .last_price_i(snap_rec.last_price),
+        .state_i     (snap_rec.state),
+        .depth_i     (snapshot_depth_i),
+        .busy_o      (snap_busy),
+        .done_o      (snap_done),
+        .walk_start_o(snap_walk_start),
+        .walk_req_o  (snap_walk_req),
+        .walk_valid_i,
+        .walk_ready_o(snap_walk_ready),
+        .walk_i,
+        .walk_stop_o (snap_walk_stop),
+        .out_free_i  (out_free),
+        .emit_o      (snap_emit),
+        .emit_oc_o   (snap_oc)
+    );
+  end else begin : gen_no_snapshot
+    assign snap_busy = 1'b0;
+    assign snap_done = snap_start;
+    assign snap_emit = 1'b0;
+    assign snap_oc = '0;
+    assign snap_walk_start = '0;
+    assign snap_walk_ready = '0;
+    assign snap_walk_stop = '0;
+    for (genvar w = 0; w < NumWalks; w++) begin : gen_walk
+      assign snap_walk_req[w] = '0;
+    end
+  end
+
+  // Walk ports go to the engine that is running
+  assign snap_walks = snap_busy || snap_start;
+  assign walk_start_o = snap_walks ? snap_walk_start : sweep_walk_start | kill_walk_start;
+  assign walk_ready_o = snap_walks ? snap_walk_ready : kill_walks ? kill_walk_ready :
+      sweep_walk_ready;
+  assign walk_stop_o = snap_walks ? snap_walk_stop : sweep_walk_stop | kill_walk_stop;
+  for (genvar w = 0; w < NumWalks; w++) begin : gen_walk_req
+    assign walk_req_o[w] = snap_walks ? snap_walk_req[w] : kill_walk_start[w] || kill_walks ?
+        kill_walk_req[w] : sweep_walk_req[w];
+  end
+
+  ame_match_sweep #(
+      .FeatAuction(FeatAuction),
+      .FeatIceberg(FeatIceberg),
+      .FeatStp    (FeatStp)
+  ) u_sweep (
       .clk_i,
       .rst_ni,
       .start_i        (sweep_start),
-      .remaining_i    (remaining),
-      .price_i        (msg.price),
-      .is_buy_i       (is_buy),
+      .req_i          (sweep_req),
       .base_i         (base),
-      .level_i        (level),
-      .level_price_i  (level_price),
-      .dynamic_on_i   (dynamic_on),
-      .band_low_i     (band_low),
-      .band_high_i    (band_high),
       .fill_oc_i      (order_oc),
+      .stp_group_i    (stp_group),
       .busy_o         (sweep_busy),
       .done_o         (sweep_done),
-      .done_rest_o    (sweep_rest),
-      .done_breach_o  (sweep_breach),
-      .remaining_o    (sweep_remaining),
-      .filled_o       (sweep_filled),
-      .last_fill_o    (sweep_last_fill),
+      .rsp_o          (sweep_rsp),
       .out_free_i     (out_free),
       .emit_o         (sweep_emit),
       .emit_oc_o      (sweep_oc),
@@ -411,24 +558,34 @@ module ame_match
       .store_capture_o(sweep_store_capture),
       .store_req_o    (sweep_store_req),
       .lx_ready_i     (lx_ready),
-      .lx_got_i       (lx_got[TopSlot]),
-      .lx_rec_i       (lx_rsp[TopSlot].rec),
       .lx_push_o      (sweep_lx_push),
       .lx_req_o       (sweep_lx_req),
-      .next_ready_i   (next_ready),
-      .next_idle_i    (next_idle),
-      .next_got_i     (next_got[0]),
-      .next_found_i   (next_rsp[0].found),
-      .next_level_i   (next_rsp[0].level),
-      .next_rec_i     (next_rsp[0].rec),
-      .next_push_o    (next_push),
-      .next_key_o     (next_push_key)
+      .walk_start_o   (sweep_walk_start),
+      .walk_req_o     (sweep_walk_req),
+      .walk_valid_i,
+      .walk_ready_o   (sweep_walk_ready),
+      .walk_i,
+      .walk_stop_o    (sweep_walk_stop)
   );
 
   ame_match_unlink u_unlink (
       .clk_i,
       .rst_ni,
       .cancel_i       (unlink_cancel),
+      .replace_i      (unlink_replace),
+      .kill_i         (unlink_kill),
+      .kill_handle_i  (unlink_kill_handle),
+      .level_gone_o   (unlink_gone),
+      .after_o        (unlink_after),
+      .replace_go_i   (unlink_go),
+      .replace_keep_i (unlink_keep),
+      .replace_drop_i (unlink_drop),
+      .replace_price_i(unlink_price),
+      .hold_o         (unlink_hold),
+      .missing_o      (unlink_missing),
+      .order_o        (unlink_order),
+      .open_qty_o     (unlink_open),
+      .order_key_o    (unlink_key),
       .mass_i         (unlink_mass),
       .mass_session_i (unlink_session_id),
       .mass_reason_i  (unlink_reason),
@@ -463,10 +620,16 @@ module ame_match
       .lx_req_o       (unlink_lx_req)
   );
 
-  ame_match_rest u_rest (
+  ame_match_rest #(
+      .FeatIceberg(FeatIceberg)
+  ) u_rest (
       .clk_i,
       .rst_ni,
       .start_i      (rest_start),
+      .keep_handle_i(rest_keep),
+      .iceberg_i    (iceberg),
+      .more_i       (rest_more),
+      .display_i    (display),
       .order_key_i  (order_key),
       .own_key_i    (own_key),
       .handle_i     (handle),
@@ -489,7 +652,10 @@ module ame_match
       .map_capture_o(rest_map_capture),
       .map_req_o    (rest_map_req),
       .store_ready_i(store_ready),
+      .store_got_i  (store_got[0]),
+      .store_handle_i(store_rsp[0].handle),
       .store_push_o (rest_store_push),
+      .store_capture_o(rest_store_capture),
       .store_req_o  (rest_store_req),
       .lx_ready_i   (lx_ready),
       .lx_got_i     (lx_got[OwnSlot]),
@@ -500,22 +666,30 @@ module ame_match
   );
 
   // Channel and output sharing
-  assign map_push = ctrl_map_push || sweep_map_push || unlink_map_push || rest_map_push;
-  assign map_capture = ctrl_map_capture || rest_map_capture;
+  assign map_push = ctrl_map_push || order_map_push || sweep_map_push || unlink_map_push ||
+      rest_map_push;
+  assign map_capture = ctrl_map_capture || order_map_capture || rest_map_capture;
   assign map_push_req = sweep_map_push ? sweep_map_req : unlink_map_push ? unlink_map_req :
-      rest_map_push ? rest_map_req : ctrl_map_req;
-  assign store_push = sweep_store_push || unlink_store_push || rest_store_push;
-  assign store_capture = sweep_store_capture | {1'b0, unlink_store_capture};
+      rest_map_push ? rest_map_req : order_map_push ? order_map_req : ctrl_map_req;
+  assign store_push = sweep_store_push || unlink_store_push || rest_store_push ||
+      order_store_push;
+  assign store_capture = sweep_store_capture | {1'b0, unlink_store_capture} |
+      {1'b0, rest_store_capture};
   assign store_push_req = sweep_store_push ? sweep_store_req : unlink_store_push ?
-      unlink_store_req : rest_store_req;
-  assign lx_push = ctrl_lx_push || sweep_lx_push || unlink_lx_push || rest_lx_push;
-  assign lx_capture = ctrl_lx_capture | {1'b0, unlink_lx_capture} | {1'b0, rest_lx_capture};
+      unlink_store_req : rest_store_push ? rest_store_req : order_store_req;
+  assign lx_push = order_lx_push || sweep_lx_push || unlink_lx_push || rest_lx_push ||
+      cmd_lx_push;
+  assign lx_capture = order_lx_capture | {1'b0, unlink_lx_capture} | {1'b0, rest_lx_capture} |
+      {1'b0, cmd_lx_capture};
   assign lx_push_req = sweep_lx_push ? sweep_lx_req : unlink_lx_push ? unlink_lx_req :
-      rest_lx_push ? rest_lx_req : ctrl_lx_req;
-  assign emit = ctrl_emit || sweep_emit || unlink_emit || rest_emit;
-  assign emit_oc = sweep_emit ? sweep_oc : unlink_emit ? unlink_oc : rest_emit ? rest_oc : ctrl_oc;
-  assign tc_read_valid_o = ctrl_tc_read_valid || unlink_tc_read_valid;
-  assign tc_read_instr_o = unlink_tc_read_valid ? unlink_tc_read_instr : ctrl_tc_read_instr;
+      rest_lx_push ? rest_lx_req : cmd_lx_push ? cmd_lx_req : order_lx_req;
+  assign emit = ctrl_emit || order_emit || sweep_emit || unlink_emit || rest_emit || cmd_emit ||
+      snap_emit;
+  assign emit_oc = sweep_emit ? sweep_oc : unlink_emit ? unlink_oc : rest_emit ? rest_oc :
+      cmd_emit ? cmd_oc : order_emit ? order_emit_oc : snap_emit ? snap_oc : ctrl_oc;
+  assign tc_read_valid_o = ctrl_tc_read_valid || unlink_tc_read_valid || cmd_tc_read_valid;
+  assign tc_read_instr_o = unlink_tc_read_valid ? unlink_tc_read_instr : cmd_tc_read_valid ?
+      cmd_tc_read_instr : ctrl_tc_read_instr;
 
   // Output register
   assign out_free = !out_valid_q || out_ready_i;
@@ -546,12 +720,16 @@ module ame_match
   end
 
   `AME_ASSERT_HANDSHAKE(OutHeld, out_valid_o, out_ready_i, out_o, clk_i, rst_ni)
-  `AME_ASSERT(OneEmitter, $onehot0({ctrl_emit, sweep_emit, unlink_emit, rest_emit}), clk_i, rst_ni)
-  `AME_ASSERT(OneMapPusher, $onehot0({ctrl_map_push, sweep_map_push, unlink_map_push, rest_map_push
-                                       }), clk_i, rst_ni)
-  `AME_ASSERT(OneStorePusher, $onehot0({sweep_store_push, unlink_store_push, rest_store_push}),
+  `AME_ASSERT(OneEmitter, $onehot0({ctrl_emit, order_emit, sweep_emit, unlink_emit, rest_emit,
+                                     cmd_emit, snap_emit}), clk_i, rst_ni)
+  `AME_ASSERT(WalksApart, !(snap_busy && sweep_busy), clk_i, rst_ni)
+  `AME_ASSERT(OneMapPusher, $onehot0({ctrl_map_push, order_map_push, sweep_map_push,
+                                       unlink_map_push, rest_map_push}), clk_i, rst_ni)
+  `AME_ASSERT(OneStorePusher, $onehot0({sweep_store_push, unlink_store_push, rest_store_push,
+                                         order_store_push}),
               clk_i, rst_ni)
-  `AME_ASSERT(OneLxPusher, $onehot0({ctrl_lx_push, sweep_lx_push, unlink_lx_push, rest_lx_push}),
+  `AME_ASSERT(OneLxPusher, $onehot0({order_lx_push, sweep_lx_push, unlink_lx_push, rest_lx_push,
+                                      cmd_lx_push}),
               clk_i, rst_ni)
   `AME_ASSERT(EnginesApart, $onehot0({sweep_busy, unlink_busy, rest_busy}), clk_i, rst_ni)
 

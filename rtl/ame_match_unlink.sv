@@ -1,9 +1,12 @@
-// Cancel and mass cancel: takes resting orders out of their levels and reports each one.
+// Cancel, mass cancel and the book side of a cancel-replace: takes resting orders out of their
+// levels and reports each one.
 //
 // A cancel starts from the handle its map delete returns, a mass cancel walks the session's
 // ownership bits in handle order. Either way we read the order and its level, unlink the order,
 // write the level back or remove it, and free the handle. A middle order needs both neighbour
-// links rewritten before the handle is freed.
+// links rewritten before the handle is freed. A replace starts from a map lookup and holds once
+// the order and its level are read, so that the request control can check it. It then either
+// shrinks the order in place or unlinks it and keeps the handle, and reports the replace.
 
 `include "ame_assert.svh"
 
@@ -14,6 +17,20 @@ module ame_match_unlink
     input logic rst_ni,
 
     input  logic       cancel_i,
+    input  logic       replace_i,
+    input  logic       replace_go_i,
+    input  logic       replace_keep_i,
+    input  logic       replace_drop_i,
+    input  price_t     replace_price_i,
+    output logic       hold_o,
+    output logic       missing_o,
+    output handle_t    order_o,
+    output qty_t       open_qty_o,
+    output level_key_t order_key_o,
+    input  logic       kill_i,
+    input  handle_t    kill_handle_i,
+    output logic       level_gone_o,
+    output handle_t    after_o,
     input  logic       mass_i,
     input  session_t   mass_session_i,
     input  reason_e    mass_reason_i,
@@ -58,7 +75,7 @@ module ame_match_unlink
 
   localparam handle_t LastHandle = handle_t'(NumOrders - 1);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     UL_IDLE,
     UL_KEY,
     UL_ORDER,
@@ -69,11 +86,21 @@ module ame_match_unlink
     UL_UNLINK_C,
     UL_MASS_FIND,
     UL_MASS_WAIT,
-    UL_MASS_DONE
+    UL_MASS_DONE,
+    UL_HOLD,
+    UL_REDUCE,
+    UL_REDUCE_EMIT,
+    UL_EXT,
+    UL_FREE_EXT,
+    UL_KILL
   } unlink_state_e;
 
   unlink_state_e state_q, state_d;
   logic mass_q, mass_d;
+  logic replace_q, replace_d;
+  logic kill_q, kill_d;
+  logic missing_q, missing_d;
+  qty_t reduce_q, reduce_d;
   session_t mass_session_q, mass_session_d;
   reason_e mass_reason_q, mass_reason_d;
   handle_t mass_bound_q, mass_bound_d;
@@ -86,8 +113,40 @@ module ame_match_unlink
   logic level_gone_q, level_gone_d;
   logic middle_q, middle_d;
 
+  // An iceberg's extension follows its main record, so the order's run of records ends there
+  logic iceberg_q, iceberg_d;
+  handle_t last_q, last_d;
+  handle_t after_q, after_d;
+  qty_t open_q, open_d;
+  unlink_state_e freed_next;
+  // The extension's display bits matter only to the sweep
+  // verilator lint_off UNUSEDSIGNAL
+  iceberg_ext_t  ext_body;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign ext_body = iceberg_ext_t'(store_rsp_i.body);
+
   unlink_state_e unlink_next;
   instr_t        instr;
+  outcome_t      replaced_oc;
+
+  // Replaced report, with the update of the level the order leaves or shrinks
+  always_comb begin
+    replaced_oc              = '0;
+    replaced_oc.kind         = OC_REPLACED;
+    replaced_oc.session      = order_rsp_q.body.session;
+    replaced_oc.instrument   = level_rec_q.key.instrument;
+    replaced_oc.side         = level_rec_q.key.side;
+    replaced_oc.clordid      = msg_i.clordid;
+    replaced_oc.handle_valid = 1'b1;
+    replaced_oc.handle       = order_q;
+    replaced_oc.price        = msg_i.price;
+    replaced_oc.quantity     = msg_i.quantity;
+    replaced_oc.leaves       = msg_i.quantity;
+    replaced_oc.md_valid     = 1'b1;
+    replaced_oc.md_side      = level_rec_q.key.side;
+    replaced_oc.md_price     = level_price_q;
+  end
 
   // Price of a slot in a window, without a carry chain behind the subtract
   function automatic price_t level_price(price_t base, slot_t slot);
@@ -99,8 +158,17 @@ module ame_match_unlink
     return price_t'({upper, slot});
   endfunction
 
-  assign busy_o = state_q != UL_IDLE;
+  assign busy_o      = state_q != UL_IDLE;
+  assign hold_o      = state_q == UL_HOLD;
+  assign missing_o   = missing_q;
+  assign order_o     = order_q;
+  assign open_qty_o  = order_rsp_q.body.display_qty;
+  assign order_key_o = level_rec_q.key;
+  assign level_gone_o = level_gone_q;
+  assign after_o     = after_q;
   assign instr  = instr_t'(msg_i.instrument);
+
+  assign freed_next = iceberg_q ? UL_FREE_EXT : unlink_next;
 
   // After an unlink, a mass cancel moves on unless the last handle was just done
   always_comb begin
@@ -116,6 +184,10 @@ module ame_match_unlink
   always_comb begin
     state_d         = state_q;
     mass_d          = mass_q;
+    replace_d       = replace_q;
+    kill_d          = kill_q;
+    missing_d       = missing_q;
+    reduce_d        = reduce_q;
     mass_session_d  = mass_session_q;
     mass_reason_d   = mass_reason_q;
     mass_bound_d    = mass_bound_q;
@@ -127,6 +199,10 @@ module ame_match_unlink
     level_price_d   = level_price_q;
     level_gone_d    = level_gone_q;
     middle_d        = middle_q;
+    iceberg_d       = iceberg_q;
+    last_d          = last_q;
+    after_d         = after_q;
+    open_d          = open_q;
 
     done_o          = 1'b0;
     done_unknown_o  = 1'b0;
@@ -147,11 +223,17 @@ module ame_match_unlink
     unique case (state_q)
       UL_IDLE: begin
         mass_d         = mass_i;
+        replace_d      = replace_i;
+        kill_d         = kill_i;
+        missing_d      = 1'b0;
         mass_session_d = mass_session_i;
         mass_reason_d  = mass_reason_i;
         mass_bound_d   = '0;
         mass_count_d   = '0;
-        if (cancel_i) begin
+        if (kill_i) begin
+          order_d = kill_handle_i;
+          state_d = UL_KILL;
+        end else if (cancel_i || replace_i) begin
           state_d = UL_KEY;
         end else if (mass_i) begin
           state_d = UL_MASS_FIND;
@@ -161,7 +243,10 @@ module ame_match_unlink
       // Cancel by client order id, whose map delete is already on its way
       UL_KEY: begin
         if (map_got_i) begin
-          if (map_rsp_i.status != MAP_OK) begin
+          if (map_rsp_i.status != MAP_OK && replace_q) begin
+            missing_d = 1'b1;
+            state_d   = UL_HOLD;
+          end else if (map_rsp_i.status != MAP_OK) begin
             done_o         = 1'b1;
             done_unknown_o = 1'b1;
             state_d        = UL_IDLE;
@@ -177,7 +262,20 @@ module ame_match_unlink
       end
 
       UL_ORDER: begin
-        if (store_got_i && lx_ready_i) begin
+        iceberg_d = 1'b0;
+        last_d    = order_q;
+        after_d   = store_rsp_i.next;
+        open_d    = store_rsp_i.body.display_qty;
+        if (store_got_i && store_rsp_i.body.kind == KIND_ICEBERG_MAIN) begin
+          if (store_ready_i) begin
+            order_rsp_d        = store_rsp_i;
+            store_push_o       = 1'b1;
+            store_capture_o    = 1'b1;
+            store_req_o.op     = STORE_READ;
+            store_req_o.handle = store_rsp_i.next;
+            state_d            = UL_EXT;
+          end
+        end else if (store_got_i && lx_ready_i) begin
           order_rsp_d    = store_rsp_i;
           lx_push_o      = 1'b1;
           lx_capture_o   = 1'b1;
@@ -188,13 +286,28 @@ module ame_match_unlink
         end
       end
 
+      UL_EXT: begin
+        iceberg_d = 1'b1;
+        last_d    = order_rsp_q.next;
+        after_d   = store_rsp_i.next;
+        open_d    = order_rsp_q.body.display_qty + ext_body.hidden_qty;
+        if (store_got_i && lx_ready_i) begin
+          lx_push_o      = 1'b1;
+          lx_capture_o   = 1'b1;
+          lx_req_o.op    = LX_READ;
+          lx_req_o.level = order_rsp_q.body.level;
+          level_d        = order_rsp_q.body.level;
+          state_d        = UL_LEVEL;
+        end
+      end
+
       // Mass cancel skips orders outside its filters and moves its bound past them
       UL_LEVEL: begin
         if (lx_got_i) begin
           level_rec_d     = lx_rec_i;
           tc_read_valid_o = 1'b1;
           tc_read_instr_o = lx_rec_i.key.instrument;
-          state_d         = UL_UNLINK;
+          state_d         = replace_q ? UL_HOLD : UL_UNLINK;
           if (mass_q && !is_event_i && ((msg_i.mc_instr_filter &&
               lx_rec_i.key.instrument != instr) || (msg_i.mc_side_filter &&
               lx_rec_i.key.side != msg_i.side))) begin
@@ -204,16 +317,56 @@ module ame_match_unlink
         end
       end
 
-      UL_UNLINK: begin
-        level_price_d           = level_price(tc_base_i, level_rec_q.key.slot);
-        level_gone_d            = order_q == level_rec_q.head && order_q == level_rec_q.tail;
-        middle_d                = order_q != level_rec_q.head && order_q != level_rec_q.tail;
-        level_rec_d.display_qty = level_rec_q.display_qty - order_rsp_q.body.display_qty;
-        level_rec_d.total_qty   = level_rec_q.total_qty - order_rsp_q.body.display_qty;
-        if (order_q == level_rec_q.head) begin
-          level_rec_d.head = order_rsp_q.next;
+      // The control checks the replace against the order while we wait here
+      UL_HOLD: begin
+        reduce_d = order_rsp_q.body.display_qty - msg_i.quantity;
+        if (replace_drop_i) begin
+          done_o  = 1'b1;
+          state_d = UL_IDLE;
+        end else if (replace_go_i) begin
+          state_d = replace_keep_i ? UL_REDUCE : UL_UNLINK;
         end
-        if (order_q == level_rec_q.tail) begin
+      end
+
+      UL_REDUCE: begin
+        level_rec_d.display_qty = level_rec_q.display_qty - reduce_q;
+        level_rec_d.total_qty   = level_rec_q.total_qty - reduce_q;
+        level_price_d           = replace_price_i;
+        state_d                 = UL_REDUCE_EMIT;
+      end
+
+      UL_REDUCE_EMIT: begin
+        emit_oc_o              = replaced_oc;
+        emit_oc_o.last         = 1'b1;
+        emit_oc_o.md_qty       = level_rec_q.display_qty;
+        if (out_free_i && store_ready_i && lx_ready_i) begin
+          emit_o                       = 1'b1;
+          store_push_o                 = 1'b1;
+          store_req_o.op               = STORE_WRITE;
+          store_req_o.handle           = order_q;
+          store_req_o.we_body          = 1'b1;
+          store_req_o.body             = order_rsp_q.body;
+          store_req_o.body.display_qty = msg_i.quantity;
+          lx_push_o                    = 1'b1;
+          lx_req_o.op                  = LX_WRITE;
+          lx_req_o.level               = level_q;
+          lx_req_o.rec                 = level_rec_q;
+          done_o                       = 1'b1;
+          state_d                      = UL_IDLE;
+        end
+      end
+
+      UL_UNLINK: begin
+        level_price_d           = replace_q ? replace_price_i :
+            level_price(tc_base_i, level_rec_q.key.slot);
+        level_gone_d            = order_q == level_rec_q.head && last_q == level_rec_q.tail;
+        middle_d                = order_q != level_rec_q.head && last_q != level_rec_q.tail;
+        level_rec_d.display_qty = level_rec_q.display_qty - order_rsp_q.body.display_qty;
+        level_rec_d.total_qty   = level_rec_q.total_qty - open_q;
+        if (order_q == level_rec_q.head) begin
+          level_rec_d.head = after_q;
+        end
+        if (last_q == level_rec_q.tail) begin
           level_rec_d.tail = order_rsp_q.prev;
         end
         state_d = UL_UNLINK_A;
@@ -221,20 +374,25 @@ module ame_match_unlink
 
       UL_UNLINK_A: begin
         emit_oc_o.kind         = OC_CANCELLED;
-        emit_oc_o.reason       = mass_q ? mass_reason_q : RSN_USER_CANCEL;
-        emit_oc_o.last         = !mass_q;
+        emit_oc_o.reason       = kill_q ? RSN_INSTR_KILL :
+            mass_q ? mass_reason_q : RSN_USER_CANCEL;
+        emit_oc_o.last         = !mass_q && !kill_q;
         emit_oc_o.session      = order_rsp_q.body.session;
         emit_oc_o.instrument   = level_rec_q.key.instrument;
         emit_oc_o.side         = level_rec_q.key.side;
-        emit_oc_o.clordid      = mass_q ? '0 : msg_i.orig_or_display;
+        emit_oc_o.clordid      = mass_q || kill_q ? '0 : msg_i.orig_or_display;
         emit_oc_o.handle_valid = 1'b1;
         emit_oc_o.handle       = order_q;
         emit_oc_o.price        = level_price_q;
-        emit_oc_o.quantity     = order_rsp_q.body.display_qty;
+        emit_oc_o.quantity     = open_q;
         emit_oc_o.md_valid     = 1'b1;
         emit_oc_o.md_side      = level_rec_q.key.side;
         emit_oc_o.md_price     = level_price_q;
         emit_oc_o.md_qty       = level_gone_q ? '0 : level_rec_q.display_qty;
+        if (replace_q) begin
+          emit_oc_o        = replaced_oc;
+          emit_oc_o.md_qty = level_gone_q ? '0 : level_rec_q.display_qty;
+        end
         if (out_free_i && map_ready_i && store_ready_i && lx_ready_i) begin
           emit_o    = 1'b1;
           lx_push_o = 1'b1;
@@ -247,8 +405,8 @@ module ame_match_unlink
             lx_req_o.level = level_q;
             lx_req_o.rec   = level_rec_q;
           end
+          map_push_o = mass_q || kill_q;
           if (mass_q) begin
-            map_push_o   = 1'b1;
             mass_count_d = mass_count_q + 1'b1;
             mass_bound_d = order_q + 1'b1;
           end
@@ -257,14 +415,16 @@ module ame_match_unlink
             store_req_o.op      = STORE_WRITE;
             store_req_o.handle  = order_rsp_q.prev;
             store_req_o.we_next = 1'b1;
-            store_req_o.next    = order_rsp_q.next;
+            store_req_o.next    = after_q;
             state_d             = UL_UNLINK_B;
           end else begin
+            // A replaced order keeps its handle
+            store_push_o        = !replace_q;
             store_req_o.op      = STORE_FREE;
             store_req_o.handle  = order_q;
             store_req_o.session = order_rsp_q.body.session;
-            state_d             = unlink_next;
-            done_o              = unlink_next == UL_IDLE;
+            state_d             = freed_next;
+            done_o              = freed_next == UL_IDLE;
           end
         end
       end
@@ -273,7 +433,7 @@ module ame_match_unlink
         if (store_ready_i) begin
           store_push_o        = 1'b1;
           store_req_o.op      = STORE_WRITE;
-          store_req_o.handle  = order_rsp_q.next;
+          store_req_o.handle  = after_q;
           store_req_o.we_prev = 1'b1;
           store_req_o.prev    = order_rsp_q.prev;
           state_d             = UL_UNLINK_C;
@@ -282,12 +442,34 @@ module ame_match_unlink
 
       UL_UNLINK_C: begin
         if (store_ready_i) begin
-          store_push_o        = 1'b1;
+          store_push_o        = !replace_q;
           store_req_o.op      = STORE_FREE;
           store_req_o.handle  = order_q;
           store_req_o.session = order_rsp_q.body.session;
-          state_d             = unlink_next;
-          done_o              = unlink_next == UL_IDLE;
+          state_d             = freed_next;
+          done_o              = freed_next == UL_IDLE;
+        end
+      end
+
+      // An iceberg frees its extension right after its main record
+      UL_FREE_EXT: begin
+        if (store_ready_i) begin
+          store_push_o       = !replace_q;
+          store_req_o.op     = STORE_FREE_EXT;
+          store_req_o.handle = last_q;
+          state_d            = unlink_next;
+          done_o             = unlink_next == UL_IDLE;
+        end
+      end
+
+      // An instrument kill names the order by its handle
+      UL_KILL: begin
+        if (store_ready_i) begin
+          store_push_o       = 1'b1;
+          store_capture_o    = 1'b1;
+          store_req_o.op     = STORE_READ;
+          store_req_o.handle = order_q;
+          state_d            = UL_ORDER;
         end
       end
 
@@ -343,15 +525,22 @@ module ame_match_unlink
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= UL_IDLE;
-      mass_q  <= 1'b0;
+      state_q   <= UL_IDLE;
+      mass_q    <= 1'b0;
+      replace_q <= 1'b0;
+      kill_q    <= 1'b0;
+      missing_q <= 1'b0;
     end else begin
-      state_q <= state_d;
-      mass_q  <= mass_d;
+      missing_q <= missing_d;
+      state_q   <= state_d;
+      mass_q    <= mass_d;
+      replace_q <= replace_d;
+      kill_q    <= kill_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    reduce_q       <= reduce_d;
     mass_session_q <= mass_session_d;
     mass_reason_q  <= mass_reason_d;
     mass_bound_q   <= mass_bound_d;
@@ -363,10 +552,18 @@ module ame_match_unlink
     level_price_q  <= level_price_d;
     level_gone_q   <= level_gone_d;
     middle_q       <= middle_d;
+    iceberg_q      <= iceberg_d;
+    last_q         <= last_d;
+    after_q        <= after_d;
+    open_q         <= open_d;
   end
 
   `AME_ASSERT(StartWhenIdle, (cancel_i || mass_i) |-> state_q == UL_IDLE, clk_i, rst_ni)
-  `AME_ASSERT(OneStart, !(cancel_i && mass_i), clk_i, rst_ni)
+  `AME_ASSERT(StartWhenIdle_Replace, replace_i |-> state_q == UL_IDLE, clk_i, rst_ni)
+  `AME_ASSERT(OneStart, $onehot0({cancel_i, replace_i, mass_i, kill_i}), clk_i, rst_ni)
+  `AME_ASSERT(StartWhenIdle_Kill, kill_i |-> state_q == UL_IDLE, clk_i, rst_ni)
+  `AME_ASSERT(VerdictInHold, (replace_go_i || replace_drop_i) |-> state_q == UL_HOLD, clk_i,
+              rst_ni)
   `AME_ASSERT(
       OwnFindHonoursBound,
       (state_q == UL_MASS_WAIT && store_got_i && store_rsp_i.found) |-> store_rsp_i.handle >= mass_bound_q,

@@ -10,8 +10,8 @@ from book_model import (
     CMD_SET_BANDS, CMD_SET_LIMITS, CMD_SET_REF_PRICE, CMD_SET_TICK, CMD_UNKILL_SESSION,
     EV_JOURNAL_STALL, EV_PORT_DEAD, EV_PORT_DOWN, EV_PORT_UP, EV_SLOW_CONSUMER, EV_TICK,
     MSG_REPLACE, OC_FILL, RSN_DISCONNECT, RSN_SESSION_KILL,
-    RSN_THROTTLED, RSN_SEQ_GAP, RSN_NOT_SUPPORTED, SELL, STATE_CLOSE, STATE_HALT, STATE_OPEN,
-    STATE_PREOPEN, STATE_RESUME,
+    RSN_THROTTLED, RSN_SEQ_GAP, RSN_BAD_FIELD, SELL, STATE_CLOSE, STATE_HALT, STATE_OPEN,
+    STATE_PREOPEN, STATE_RESUME, ORD_MARKET, TIF_FOK, TIF_IOC,
 )
 
 
@@ -131,7 +131,7 @@ async def test_states_and_rejects(dut):
         e(CMD_INSTR_STATE, instrument=9, arg=STATE_CLOSE),
         e(CMD_INSTR_STATE, instrument=9, arg=STATE_PREOPEN),
         s.new(0, 9, BUY, 100, 5),
-        s.new(1, 9, SELL, 95, 3),                               # would cross in preopen
+        s.new(1, 9, SELL, 101, 3),
         e(CMD_INSTR_STATE, instrument=9, arg=STATE_HALT),
         s.new(0, 9, BUY, 100, 5),
         e(CMD_INSTR_STATE, instrument=9, arg=STATE_RESUME),     # back to preopen
@@ -159,7 +159,7 @@ async def test_states_and_rejects(dut):
         s.new(1, 9, SELL, 400, 1, clordid=77),                  # same id, other session
         s.new(0, 9, BUY, 200, 5, verdict=RSN_THROTTLED),
         s.cancel(0, 77, verdict=RSN_SEQ_GAP),
-        s.new(0, 9, BUY, 200, 5, verdict=RSN_NOT_SUPPORTED, ord_type=1),
+        s.new(0, 9, BUY, 200, 5, verdict=RSN_BAD_FIELD, ord_type=1, post_only=1),
         e(EV_TICK),
         e(EV_JOURNAL_STALL),
         s.new(0, 9, BUY, 100, 1),                               # global halt
@@ -272,6 +272,185 @@ async def test_resource_full(dut):
 
 
 @cocotb.test()
+async def test_order_types(dut):
+    env = await setup(dut, "types", instruments=(14, 15))
+    s = env.stream
+    e = s.event
+    market = dict(ord_type=ORD_MARKET)
+    await env.run([
+        # Market orders on an empty side, then through three levels
+        s.new(0, 14, BUY, 0, 5, **market),
+        s.new(1, 14, SELL, 300, 2),
+        s.new(1, 14, SELL, 301, 2),
+        s.new(2, 14, SELL, 305, 2),
+        s.new(0, 14, BUY, 12345, 5, **market),
+        s.new(0, 14, BUY, 7, 4, tif=TIF_IOC, **market),
+        # IOC: partial, none crossing, whole
+        s.new(3, 14, BUY, 310, 1),
+        s.new(4, 14, SELL, 300, 3, tif=TIF_IOC),
+        s.new(4, 14, SELL, 320, 3, tif=TIF_IOC),
+        s.new(1, 14, SELL, 330, 6),
+        s.new(4, 14, BUY, 330, 2, tif=TIF_IOC),
+        # FOK: no cross, enough on one level, enough over two levels
+        s.new(5, 14, BUY, 320, 2, tif=TIF_FOK),
+        s.new(5, 14, BUY, 330, 2, tif=TIF_FOK),
+        s.new(1, 14, SELL, 331, 3),
+        s.new(5, 14, BUY, 331, 5, tif=TIF_FOK),
+        s.new(5, 14, SELL, 0, 5, tif=TIF_FOK, **market),
+        # Post-only: crosses, rests, rests at the touch on the other side
+        s.new(1, 14, SELL, 290, 4),
+        s.new(6, 14, BUY, 290, 3, post_only=1),
+        s.new(6, 14, BUY, 289, 3, post_only=1),
+        s.new(6, 14, SELL, 289, 3, post_only=1),
+        s.new(6, 14, SELL, 291, 3, post_only=1),
+        # Price checks are skipped for a market order
+        e(CMD_SET_TICK, instrument=14, arg=2),
+        e(CMD_SET_REF_PRICE, instrument=14, arg=290),
+        e(CMD_SET_BANDS, instrument=14, arg=20),
+        s.new(7, 14, BUY, 3, 1, **market),
+        s.new(7, 14, BUY, 291, 1),
+        s.new(7, 14, BUY, 320, 1),
+        s.new(7, 14, BUY, 600, 1),
+        s.new(7, 14, SELL, -77, 1, **market),
+        e(CMD_SET_LIMITS, instrument=14, arg=(2 << 32) | 40),
+        s.new(7, 14, BUY, 0, 41, **market),
+        s.new(7, 14, BUY, 280, 1, clordid=9000),
+        # Iceberg peak against display << shift, and its place among the checks
+        s.new(7, 14, BUY, 200, 13, orig=3),
+        s.new(7, 14, BUY, 201, 13, orig=3),
+        s.new(7, 14, BUY, 200, 41, orig=3),
+        s.new(7, 14, BUY, 200, 13, orig=3, clordid=9000),
+        s.new(7, 14, BUY, 200, 12, orig=3, clordid=9000),
+        e(CMD_SET_LIMITS, instrument=14, arg=31 << 32),
+        s.new(7, 14, BUY, 200, 0xFFFFFFFF, orig=1),
+        s.new(7, 14, BUY, 200, 0xFFFFFFFF, orig=2, clordid=9000),
+    ])
+    # Call phase: only limit day orders, and those may cross with the auction
+    await env.run([
+        e(CMD_INSTR_STATE, instrument=15, arg=STATE_PREOPEN),
+        s.new(0, 15, BUY, 100, 5),
+        s.new(1, 15, SELL, 100, 5, tif=TIF_IOC),
+        s.new(1, 15, SELL, 100, 5, tif=TIF_FOK),
+        s.new(1, 15, SELL, 0, 5, **market),
+        s.new(1, 15, SELL, 98, 5),
+        s.new(1, 15, SELL, 97, 5, post_only=1),
+        s.new(0, 15, BUY, 100, 5, clordid=s.clordid - 5),
+    ])
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_fok_pass(dut):
+    env = await setup(dut, "fok", instruments=(16,))
+    s = env.stream
+    await env.run([
+        s.new(1, 16, SELL, 300, 2),
+        s.new(2, 16, SELL, 301, 2),
+        s.new(3, 16, SELL, 305, 2),
+        # Short over the crossing levels: killed, and the book is unchanged
+        s.new(0, 16, BUY, 301, 5, tif=TIF_FOK),
+        s.new(0, 16, BUY, 0, 7, tif=TIF_FOK, ord_type=ORD_MARKET),
+        s.new(0, 16, BUY, 305, 6, tif=TIF_FOK),
+    ])
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_replace(dut):
+    env = await setup(dut, "replace", instruments=(17,))
+    s = env.stream
+    e = s.event
+    a = s.new(0, 17, BUY, 100, 10)
+    b = s.new(1, 17, BUY, 100, 5)
+    c = s.new(2, 17, BUY, 99, 4)
+    lone = s.new(2, 17, BUY, 95, 4)
+    await env.run([a, b, c, lone, s.new(3, 17, SELL, 110, 6), s.new(3, 17, SELL, 111, 6)])
+    a2 = s.replace(0, a.msg.clordid, 17, BUY, 100, 7)
+    a3 = s.replace(0, a2.msg.clordid, 17, BUY, 100, 6, clordid=a2.msg.clordid)
+    b2 = s.replace(1, b.msg.clordid, 17, BUY, 100, 9)
+    a4 = s.replace(0, a3.msg.clordid, 17, BUY, 110, 8)
+    c2 = s.replace(2, c.msg.clordid, 17, BUY, 111, 3)
+    await env.run([
+        a2,                                                   # keeps its place, new ID
+        a3,                                                   # keeps its place, same ID
+        b2,                                                   # more quantity, to the tail
+        a4,                                                   # crosses, fills, rests at 110
+        c2,                                                   # fills in full
+        s.replace(2, lone.msg.clordid, 17, BUY, 95, 4),       # same quantity, alone at 95
+        s.replace(2, lone.msg.clordid, 17, BUY, 96, 1),       # moves to a new level
+        s.cancel(0, a.msg.clordid),                           # the old ID is gone
+        s.replace(0, a.msg.clordid, 17, BUY, 100, 1),         # unknown
+        s.replace(2, c.msg.clordid, 17, BUY, 100, 1),         # ended by its fill
+        s.replace(1, b2.msg.clordid, 18, BUY, 100, 1),        # other instrument
+        s.replace(1, b2.msg.clordid, 17, SELL, 100, 1),       # other side
+        s.replace(1, b2.msg.clordid, 17, BUY, 100, 5, clordid=a4.msg.clordid),
+        s.replace(1, b2.msg.clordid, 17, BUY, 100, 5, clordid=lone.msg.clordid),
+        s.replace(1, b2.msg.clordid, 17, BUY, 600, 5),        # window
+        e(CMD_SET_TICK, instrument=17, arg=1),
+        s.replace(1, b2.msg.clordid, 17, BUY, 101, 5),        # tick
+        s.replace(1, 4242, 17, BUY, 101, 5),                  # tick comes after unknown
+        e(CMD_INSTR_STATE, instrument=17, arg=STATE_HALT),
+        s.replace(1, 4242, 17, BUY, 100, 5),                  # state comes first
+        s.replace(1, b2.msg.clordid, 17, BUY, 100, 5),
+        e(CMD_INSTR_STATE, instrument=17, arg=STATE_RESUME),
+        s.cancel(0, a4.msg.clordid),
+        s.cancel(1, b2.msg.clordid),
+    ], out_prob=0.7)
+    # In pre-open a replace rests without matching
+    await env.run([
+        e(CMD_INSTR_STATE, instrument=17, arg=STATE_HALT),
+        e(CMD_INSTR_STATE, instrument=17, arg=STATE_CLOSE),
+        e(CMD_INSTR_STATE, instrument=17, arg=STATE_PREOPEN),
+        s.new(4, 17, BUY, 104, 2, clordid=70),
+        s.replace(4, 70, 17, BUY, 112, 2, clordid=71),
+        s.replace(4, 71, 17, BUY, 112, 1, clordid=72),
+        s.cancel(4, 72),
+    ])
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_iceberg_rest(dut):
+    env = await setup(dut, "iceberg", instruments=(24, 25))
+    s = env.stream
+    e = s.event
+    first = s.new(1, 24, BUY, 100, 20, orig=5)
+    whole = s.new(2, 24, BUY, 100, 4, orig=10)
+    await env.run([
+        e(CMD_SET_LIMITS, instrument=24, arg=3 << 32),
+        first,                                   # shows 5 of 20
+        s.new(2, 24, BUY, 100, 3),
+        whole,                                   # display above quantity, still two handles
+        s.new(3, 24, BUY, 100, 6),
+        s.new(3, 24, SELL, 105, 16, orig=2),
+        s.new(1, 24, SELL, 106, 9, orig=0x80001),
+        s.new(1, 25, BUY, 50, 7, orig=1),
+    ])
+    await env.run([
+        s.cancel(1, first.msg.clordid),          # head of its level
+        s.cancel(2, whole.msg.clordid),          # between two plain orders
+        s.new(4, 24, BUY, 100, 30, orig=7),      # tail
+        s.mass(1),                               # both records of every iceberg of session 1
+        s.new(1, 24, BUY, 99, 8, orig=3),
+        s.event(CMD_KILL_SESSION, port=1, mass_cancel=1, cancel_reason=RSN_SESSION_KILL),
+        s.event(CMD_UNKILL_SESSION, port=1),
+        s.mass(4),
+        s.mass(3),
+        s.mass(2),
+    ])
+    # With one handle left an iceberg cannot rest, a plain order still can
+    caps = env.model
+    if caps.store_cap <= 64:
+        reqs = []
+        while caps.free_count() - len(reqs) > 1:
+            reqs.append(s.new(len(reqs) % 8, 25, SELL, 200 + len(reqs) % 4, 1))
+        await env.run(reqs)
+        await env.run([s.new(5, 25, BUY, 60, 9, orig=3), s.new(5, 25, BUY, 60, 9),
+                       s.new(6, 25, BUY, 60, 9, orig=3)])
+    env.assert_clean()
+
+
+@cocotb.test()
 async def test_random(dut):
     instruments = (10, 11, 12, 13)
     env = await setup(dut, "random", instruments=instruments)
@@ -358,3 +537,114 @@ async def test_throughput(dut):
     dut._log.info("cycles between fills across a level move: %s", summary(move))
     dut._log.info("cycles from request accept to first fill outcome: %d",
                   fills[0] - accepted[0])
+
+
+@cocotb.test()
+async def test_kill_instrument(dut):
+    env = await setup(dut, "kill", instruments=(29, 30))
+    s = env.stream
+    e = s.event
+    reqs = []
+    for port, (side, price, qty) in enumerate([(BUY, 100, 3), (BUY, 101, 4), (BUY, 100, 5),
+                                                (SELL, 110, 6), (SELL, 108, 7), (SELL, 110, 8),
+                                                (BUY, 99, 2), (SELL, 108, 1)]):
+        reqs.append(s.new(port, 29, side, price, qty))
+    reqs += [s.new(1, 29, BUY, 101, 12, orig=4), s.new(2, 30, BUY, 101, 3),
+             s.new(3, 29, SELL, 109, 9, orig=2)]
+    await env.run(reqs)
+    await env.run([
+        e(CMD_KILL_INSTR, instrument=29),
+        s.new(0, 29, BUY, 100, 1),                 # halted
+        e(CMD_KILL_INSTR, instrument=29),          # empty and halted already
+        e(CMD_INSTR_STATE, instrument=29, arg=STATE_RESUME),
+        s.new(0, 29, BUY, 100, 1),
+        e(EV_JOURNAL_STALL),
+        e(CMD_KILL_INSTR, instrument=30),          # taken under the global halt
+        e(CMD_INSTR_STATE, instrument=30, arg=STATE_RESUME),
+        e(CMD_RESUME_ALL),
+        e(CMD_INSTR_STATE, instrument=30, arg=STATE_RESUME),
+        s.mass(2),
+    ], out_prob=0.6)
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_interruption_ticks(dut):
+    env = await setup(dut, "ticks", instruments=(26, 27))
+    s = env.stream
+    e = s.event
+    market = dict(ord_type=ORD_MARKET)
+    await env.run([
+        e(CMD_SET_REF_PRICE, instrument=26, arg=500),
+        e(CMD_SET_BANDS, instrument=26, arg=5 << 32),
+        e(CMD_SET_LIMITS, instrument=26, arg=2 << 40),
+        s.new(1, 26, SELL, 504, 2),
+        s.new(1, 26, SELL, 508, 2),
+        s.new(2, 26, BUY, 510, 10, tif=TIF_IOC),   # 504 fills, 508 breaches
+        s.new(3, 26, BUY, 507, 1),                 # rests in the interruption
+        s.new(3, 26, BUY, 0, 1, **market),         # call phase
+        e(EV_TICK),                                # first of two
+        e(EV_TICK),                                # ends it
+        s.new(1, 26, SELL, 512, 3),
+        s.new(2, 26, BUY, 515, 5, clordid=300),    # 508 fills, 512 breaches, rests
+        s.cancel(2, 300),
+        e(CMD_INSTR_STATE, instrument=26, arg=STATE_HALT),
+        e(EV_TICK),                                # no count while halted
+        e(EV_TICK),
+        e(CMD_INSTR_STATE, instrument=26, arg=STATE_RESUME),
+        e(EV_TICK),
+        e(EV_TICK),
+    ])
+    # Snapshots in turn from instrument 0, one per tick
+    await env.run([s.new(4, 27, side, price, 3 + price % 5)
+                   for side, prices in ((BUY, (90, 91, 92)), (SELL, (95, 96)))
+                   for price in prices])
+    env.set_depth(2)
+    await env.run([e(EV_TICK) for _ in range(30)])
+    await env.run([e(EV_TICK) for _ in range(4)], out_prob=0.7)
+    env.set_depth(9)
+    await env.run([e(EV_TICK)])
+    env.set_depth(0)
+    await env.run([e(EV_TICK), e(CMD_KILL_INSTR, instrument=28)])
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_random_types(dut):
+    instruments = (40, 41)
+    env = await setup(dut, "random types", instruments=instruments)
+    s = env.stream
+    rng = env.rng
+    live = []
+    for _ in range(int(os.environ.get("BOOK_RANDOM_ROUNDS", "4"))):
+        reqs = []
+        for _ in range(200):
+            roll = rng.random()
+            instrument = rng.choice(instruments)
+            side = rng.choice((BUY, SELL))
+            price = 250 + rng.randint(-4, 4)
+            port = rng.randrange(8)
+            if roll < 0.45:
+                req = s.new(port, instrument, side, price, rng.randint(1, 9),
+                            post_only=int(rng.random() < 0.1))
+                live.append((port, req.msg.clordid, instrument, side))
+            elif roll < 0.55:
+                extra = rng.choice((dict(ord_type=ORD_MARKET), dict(tif=TIF_IOC),
+                                    dict(ord_type=ORD_MARKET, tif=TIF_IOC)))
+                req = s.new(port, instrument, side, price, rng.randint(1, 9), **extra)
+            elif roll < 0.7 and live:
+                port, clordid, instrument, side = live.pop(rng.randrange(len(live)))
+                req = s.replace(port, clordid, instrument, side, price, rng.randint(1, 9))
+                live.append((port, req.msg.clordid, instrument, side))
+            elif roll < 0.75:
+                req = s.replace(port, 77777, instrument, side, price, 3)
+            elif roll < 0.9 and live:
+                port, clordid, _, _ = live.pop(rng.randrange(len(live)))
+                req = s.cancel(port, clordid)
+            elif roll < 0.95:
+                req = s.event(EV_TICK)
+            else:
+                req = s.mass(port)
+            reqs.append(req)
+        await env.run(reqs, in_prob=0.8, out_prob=0.5)
+    env.assert_clean()
