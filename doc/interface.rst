@@ -1422,3 +1422,83 @@ ownership bitmaps, the order-ID map, the level directory, leaf bitmaps, the
 level pool and the instrument and session tables. Message buffers (ingress
 buffers, egress queues and output FIFOs) and the grand total of every memory
 bit are reported on separate lines by ``make synth``.
+
+Book engine internals
+---------------------
+
+This section describes interfaces inside the book engine. They are not seen
+at the ports, but the engines on either side of them are built and tested
+against these rules.
+
+Level stream
+~~~~~~~~~~~~
+
+The level index gives the levels of one instrument side in price order
+through two independent walks. Each walk holds the leaf word it is scanning
+and takes one occupied slot from it per cycle, moving to the next word that
+the side's summary marks when the word runs out. Every slot is looked up in
+the directory and its level record read from the pool, and the result joins a
+queue of four entries per walk that runs ahead of the consumer. The stream
+uses the leaf RAM, the directory and the pool only in cycles where the
+request channel does not need them for the request it is offering, and it
+asks only while a queue has room.
+
+The sweep, the auction price search, the depth snapshot and the instrument
+kill share the two walks in time. The match engine routes the walk ports to
+the one engine that is running, and the engines use the same names with the
+directions turned round (``walk_start_o`` and so on).
+
+.. list-table:: Walk ports of the level index, per walk ``w``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``walk_start_i[w]``
+     - in
+     - (re)start walk ``w`` with ``walk_req_i[w]``, dropping anything
+       queued for it
+   * - ``walk_req_i[w]``
+     - in
+     - ``walk_req_t``: instrument, side, reverse, ``from_valid``,
+       ``from_slot`` and the window base, which orders the slots by price
+   * - ``walk_valid_o[w]``
+     - out
+     - an entry is offered
+   * - ``walk_ready_i[w]``
+     - in
+     - the entry is popped when valid and ready are both high
+   * - ``walk_o[w]``
+     - out
+     - ``walk_level_t``: ``last``, slot, price, level id and level record
+   * - ``walk_stop_i[w]``
+     - in
+     - abandon walk ``w``
+
+Levels come best first (bids by falling price, asks by rising price), or
+worst first when ``reverse`` is set. A walk starts at ``from_slot`` inclusive
+when ``from_valid`` is set and otherwise at the end of the window. After the
+last level of the window one entry with ``last`` set is given, and the walk
+then offers nothing until it is started again. For example, asks at 100, 103
+and 170 with base 64 come out as 100, 103, 170 and then ``last``, and a
+reversed walk from slot 103 gives 103, 100 and ``last``.
+
+Every entry is exact when popped with respect to every request taken on the
+level-index request channel before the pop. A ``LX_WRITE`` is forwarded into
+every queued copy of its level in the cycle it is taken. A ``LX_CREATE`` or
+``LX_REMOVE`` on the walk's side at a slot that the consumer has not yet
+popped restarts the walk just behind the last entry popped, and the walk
+offers nothing while such a request is between acceptance and its write. A
+level removed behind the consumer changes nothing. A walk must be started
+again after a recenter of its instrument, because it orders slots by the base
+that it was given.
+
+The first entry is offered 7 cycles after the start when the RAMs are free.
+Entries from one leaf word follow one per cycle, and a move to another word
+costs 2 more cycles. A restart costs the same as a start.
+
+The level index also uses the walks to find the new best level when the
+best level is removed. When a best-first walk on that side has popped the
+removed level within its last four entries, the new best is the next entry
+it popped that is still in the book, or its queue head, and the removal is
+answered in 3 cycles without a search.

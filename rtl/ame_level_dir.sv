@@ -4,7 +4,9 @@
 // and a 6-bit tag, so bucket and tag name the key exactly and no key is stored in the RAM. A new
 // level goes into the less loaded of its two buckets, else it evicts entries for at most
 // DirKickSteps steps, and what is still homeless goes to an eight-entry stash in flops. A command
-// reads both buckets in its accept cycle and its answer is on rsp_* two cycles later.
+// reads both buckets in its accept cycle and its answer is on rsp_* two cycles later. A FIND may
+// go in while a REMOVE waits for its write, because it reads the buckets as they were and a live
+// key keeps its level id.
 
 `include "ame_assert.svh"
 
@@ -17,6 +19,7 @@ module ame_level_dir
     input  logic             rst_ni,
     output logic             init_done_o,
     output logic             busy_o,
+    output logic             find_busy_o,
     input  logic             cmd_valid_i,
     input  lx_op_e           cmd_op_i,
     input  level_key_t       cmd_key_i,
@@ -186,7 +189,9 @@ module ame_level_dir
 
   assign write_op_pending = (s1_valid_q && s1_op_q != LX_FIND) || (s2_valid_q && s2_op_q != LX_FIND);
   assign busy_o = init_busy_q || write_op_pending || kick_state_q != KICK_IDLE;
-  assign accept = cmd_valid_i && !busy_o;
+  assign find_busy_o = init_busy_q || (s1_valid_q && s1_op_q != LX_FIND && s1_op_q != LX_REMOVE) ||
+      (s2_valid_q && s2_op_q != LX_FIND) || kick_state_q != KICK_IDLE;
+  assign accept = cmd_valid_i && (cmd_op_i == LX_FIND ? !find_busy_o : !busy_o);
   assign init_done_o = !init_busy_q;
 
   always_comb begin
@@ -537,7 +542,8 @@ module ame_level_dir
   `AME_ASSERT(StashBound_A, stash_count <= 4'(StashDepth), clk_i, rst_ni)
   `AME_ASSERT(StashInsertRoom_A, kick_stash |-> !stash_valid_q[stash_free_index], clk_i, rst_ni)
   `AME_ASSERT(KickStartsWithRoom_A, (decide_create && create_kick) |-> stash_room, clk_i, rst_ni)
-  `AME_ASSERT(NoCommandWhileBusy_A, cmd_valid_i |-> !busy_o, clk_i, rst_ni)
+  `AME_ASSERT(NoCommandWhileBusy_A, cmd_valid_i |-> cmd_op_i == LX_FIND ? !find_busy_o : !busy_o,
+              clk_i, rst_ni)
   `AME_ASSERT(RemoveFindsKey_A, decide_remove |-> (remove_in_table || stash_hit), clk_i, rst_ni)
   `AME_ASSERT(KeyInOnePlace_A, (s2_valid_q && s2_op_q != LX_CREATE) |-> $onehot0
                                ({|tag_hit[0], |tag_hit[1], stash_hit}), clk_i, rst_ni)

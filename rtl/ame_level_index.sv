@@ -117,6 +117,7 @@ module ame_level_index
   // Submodules
   logic                        dir_init_done;
   logic                        dir_busy;
+  logic                        dir_find_busy;
   logic                        dir_cmd_valid;
   lx_op_e                      dir_cmd_op;
   level_key_t                  dir_cmd_key;
@@ -167,6 +168,7 @@ module ame_level_index
       .rst_ni       (rst_ni),
       .init_done_o  (dir_init_done),
       .busy_o       (dir_busy),
+      .find_busy_o  (dir_find_busy),
       .cmd_valid_i  (dir_cmd_valid),
       .cmd_op_i     (dir_cmd_op),
       .cmd_key_i    (dir_cmd_key),
@@ -207,11 +209,12 @@ module ame_level_index
   );
 
   // Acceptance
-  // The stream goes ahead of the request port. It only asks while a walk's queue has room, so the
-  // request port gets every other cycle at worst.
+  // The stream goes ahead of the request port. It only asks while a walk's queue has room, and a
+  // request waits only for the RAMs that it uses in its accept cycle.
   logic accept;
   logic modify_pending;
   logic block;
+  logic stream_conflict;
 
   function automatic logic modifies(lx_op_e op);
     return op == LX_CREATE || op == LX_REMOVE || op == LX_RECENTER;
@@ -224,7 +227,7 @@ module ame_level_index
   ));
   assign block = modify_pending || rc_state_q != RC_IDLE || dir_busy;
   assign init_done_o = dir_init_done && !leaf_init_busy_q;
-  assign req_ready_o = init_done_o && !block && !stream_take;
+  assign req_ready_o = init_done_o && !block && !stream_conflict;
   assign accept = req_valid_i && req_ready_o;
 
   // Stage 1: RAM data
@@ -449,9 +452,20 @@ module ame_level_index
   // Stream grants
   // Search states own the directory until their answer is back, so the stream waits them out.
   assign stream_leaf_grant = init_done_o && rc_state_q == RC_IDLE && !(create_done || s2_remove);
-  assign stream_find_grant = init_done_o && rc_state_q == RC_IDLE && !dir_busy;
+  assign stream_find_grant = init_done_o && rc_state_q == RC_IDLE && !dir_find_busy;
   assign stream_take = (stream_leaf_req && stream_leaf_grant) ||
       (stream_find_req && stream_find_grant) || stream_pool_read;
+
+  always_comb begin
+    unique case (req_i.op)
+      LX_FIND:            stream_conflict = stream_find_req && stream_find_grant;
+      LX_CREATE:          stream_conflict = stream_take;
+      LX_REMOVE:          stream_conflict = (stream_find_req && stream_find_grant) ||
+          (stream_leaf_req && stream_leaf_grant);
+      LX_READ, LX_WRITE:  stream_conflict = stream_pool_read;
+      default:            stream_conflict = stream_take;
+    endcase
+  end
 
   always_comb begin
     for (int w = 0; w < NumWalks; w++) begin
@@ -685,7 +699,7 @@ module ame_level_index
                                         rc_state_q == RC_SCAN && !rc_found,
                                         rc_state_q == RC_DIR && dir_rsp_valid}),
               clk_i, rst_ni)
-  `AME_ASSERT(StreamApart_A, !(accept && stream_take), clk_i, rst_ni)
+  `AME_ASSERT(StreamApart_A, !(accept && stream_conflict), clk_i, rst_ni)
   `AME_ASSERT(SearchAlone_A, search_start |-> rc_state_q == RC_IDLE && !s1_valid_q, clk_i, rst_ni)
   `AME_ASSERT(KnownBestAfter_A, remove_known |-> !known_found || known_slot != s2_req_q.key.slot,
               clk_i, rst_ni)

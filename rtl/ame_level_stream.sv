@@ -269,6 +269,7 @@ module ame_level_stream
       stage1_q.epoch <= epoch_q[find_walk];
       stage1_q.slot <= find_key_o.slot;
       stage1_q.price <= level_price(req_q[find_walk].base, find_key_o.slot);
+      stage1_q.level <= '0;
       stage2_q <= stage1_q;
       stage3_q <= stage2_q;
       stage3_q.level <= dir_level_i;

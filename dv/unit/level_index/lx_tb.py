@@ -315,6 +315,8 @@ class Harness:
             else:
                 dut.req_valid_i.value = 1
                 dut.req_i.value = driven
+                # Ready depends on the request's op, so it is read after the inputs settle
+                await Timer(1, unit="ps")
                 taken = bool(int(dut.req_ready_o.value))
                 if taken:
                     self.accept_cycles.append(self.cycle)
@@ -593,6 +595,9 @@ async def directory_stress(dut):
     keys = [k for k in range(1 << 16)
             if bucket_of(dir_hash(0, k)) < 128 and bucket_of(dir_hash(1, k)) < 128]
     dut._log.info("%d keys in the confined buckets", len(keys))
+    # Walks run alongside, so that their lookups meet kicks, stash drains and full buckets
+    h.walks_on = True
+    h.on_cycle = h.random_walks(sorted({split_key(k)[0] for k in keys})[:6], chance=0.05)
 
     def stream():
         for _ in range(8000):
@@ -611,6 +616,7 @@ async def directory_stress(dut):
                   sorted(h.results.items()))
     dut._log.info("worst latency in cycles %s", h.latency)
     assert h.latency["CREATE"] <= 3
+    assert h.walker.pops > 500
     assert h.model.dir.kicks > 50
     assert h.model.dir.stashed > 10
     assert h.results.get((OP_CREATE, 0, 1), 0) > 10

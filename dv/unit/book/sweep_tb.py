@@ -1,0 +1,101 @@
+"""Sweeps through the level stream on the real structure units, checked against the book model."""
+
+import cocotb
+
+from book_env import BookEnv
+from book_model import (BUY, CMD_INSTR_STATE, CMD_RECENTER, CMD_SET_BANDS, CMD_SET_REF_PRICE,
+                        OC_FILL, SELL, STATE_HALT, STATE_OPEN, STATE_PREOPEN, STATE_RESUME)
+
+FILL_TARGET = 4
+
+
+async def setup(dut, salt, instruments):
+    env = BookEnv(dut, salt)
+    await env.start()
+    s = env.stream
+    await env.run([s.event(CMD_INSTR_STATE, instrument=i, arg=state)
+                   for state in (STATE_PREOPEN, STATE_OPEN) for i in instruments])
+    return env
+
+
+def fill_gaps(outs):
+    fills = [cycle for cycle, kind, _ in outs if kind == OC_FILL]
+    return fills, [b - a for a, b in zip(fills, fills[1:])]
+
+
+async def sweep(env, resting, aggressor, expect_fills=None):
+    """Rest the orders, run the aggressor with a ready output, and check the fill spacing."""
+    await env.run(resting)
+    _, outs = await env.run([aggressor])
+    env.assert_clean()
+    fills, gaps = fill_gaps(outs)
+    if expect_fills is not None:
+        assert len(fills) == expect_fills, f"{len(fills)} fills, expected {expect_fills}"
+    if gaps:
+        env.dut._log.info("%d fills, cycles between fills worst %d mean %.2f", len(fills),
+                          max(gaps), sum(gaps) / len(gaps))
+        assert max(gaps) <= FILL_TARGET, f"{max(gaps)} cycles between two fills of one message"
+    return fills
+
+
+@cocotb.test()
+async def thin_window(dut):
+    """One order on each of the 512 ticks, swept by an ask and then by a bid."""
+    env = await setup(dut, "thin_window", (4, 5))
+    s = env.stream
+    await sweep(env, [s.new(price % 8, 4, SELL, price, 1) for price in range(512)],
+                s.new(0, 4, BUY, 511, 512), 512)
+    await sweep(env, [s.new(price % 8, 5, BUY, price, 2) for price in range(511, -1, -1)],
+                s.new(1, 5, SELL, 0, 1024), 512)
+
+
+@cocotb.test()
+async def deep_levels(dut):
+    """Several orders per level, partly filled at the end, then the rest of the level."""
+    env = await setup(dut, "deep_levels", (6,))
+    s = env.stream
+    resting = [s.new(order, 6, SELL, 300 + level, 1 + order)
+               for level in range(12) for order in range(5)]
+    await sweep(env, resting, s.new(0, 6, BUY, 400, 15 * 7 + 4), 38)
+    await sweep(env, [], s.new(1, 6, BUY, 400, 15 * 5 - 4), 23)
+
+
+@cocotb.test()
+async def spread_words(dut):
+    """Levels with gaps in every leaf word, with a recentred window so that the words wrap."""
+    env = await setup(dut, "spread_words", (7,))
+    s = env.stream
+    await env.run([s.event(CMD_INSTR_STATE, instrument=7, arg=STATE_HALT),
+                   s.event(CMD_RECENTER, instrument=7, arg=64 * 13),
+                   s.event(CMD_INSTR_STATE, instrument=7, arg=STATE_RESUME)])
+    base = 64 * 13
+    prices = [base + 64 * word + offset for word in range(8) for offset in (0, 9, 33, 63)]
+    await sweep(env, [s.new(i % 8, 7, BUY, price, 3) for i, price in enumerate(prices)],
+                s.new(2, 7, SELL, base, 3 * len(prices) + 5), len(prices))
+    await env.run([s.mass(port) for port in range(8)])
+    await sweep(env, [s.new(i % 8, 7, SELL, price, 3) for i, price in enumerate(prices)],
+                s.new(2, 7, BUY, prices[-1], 3 * len(prices) - 1), len(prices))
+
+
+@cocotb.test()
+async def stops(dut):
+    """Sweeps that stop at the limit, at the band and in a level, under output back pressure."""
+    env = await setup(dut, "stops", (8,))
+    s = env.stream
+    e = s.event
+    r = env.rng
+    await env.run([e(CMD_SET_REF_PRICE, instrument=8, arg=250),
+                   e(CMD_SET_BANDS, instrument=8, arg=20 << 32)])
+    for _ in range(30):
+        side = r.randrange(2)
+        other = SELL if side == BUY else BUY
+        step = 1 if other == SELL else -1
+        start = 250 + step * r.randrange(0, 5)
+        resting = [s.new(r.randrange(8), 8, other, start + step * r.randrange(0, 30),
+                         r.randrange(1, 6)) for _ in range(r.randrange(4, 25))]
+        limit = start + step * r.randrange(0, 35)
+        await env.run(resting, out_prob=r.choice([1.0, 0.5]))
+        await env.run([s.new(r.randrange(8), 8, side, limit, r.randrange(1, 80))],
+                      out_prob=r.choice([1.0, 0.3, 0.7]))
+        await env.run([s.mass(port) for port in range(8)])
+    env.assert_clean()
