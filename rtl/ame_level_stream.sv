@@ -115,6 +115,9 @@ module ame_level_stream
   leaf_word_t                 bits_q         [NumWalks];
 
   // Where a restart resumes: the whole window, from a slot inclusive, or after a popped slot
+  // The next bit of the held word is picked a cycle ahead, so the lookup key comes from flops
+  logic        [    BitW-1:0] pick_q         [NumWalks];
+
   logic        [NumWalks-1:0] resume_all_q;
   logic        [NumWalks-1:0] resume_inclusive_q;
   slot_t                      resume_slot_q  [NumWalks];
@@ -140,6 +143,25 @@ module ame_level_stream
   // Offsets in the window, so that price order is offset order
   function automatic slot_t offset_of(slot_t slot, word_t start);
     return slot - {start, {BitW{1'b0}}};
+  endfunction
+
+  function automatic logic [BitW-1:0] first_bit(leaf_word_t bits, logic descending);
+    logic [BitW-1:0] index;
+    index = '0;
+    if (descending) begin
+      for (int i = 0; i < 2 ** BitW; i++) begin
+        if (bits[i]) begin
+          index = BitW'(i);
+        end
+      end
+    end else begin
+      for (int i = 2 ** BitW - 1; i >= 0; i--) begin
+        if (bits[i]) begin
+          index = BitW'(i);
+        end
+      end
+    end
+    return index;
   endfunction
 
   function automatic leaf_word_t beyond_mask(logic descending, logic [BitW-1:0] bit_index,
@@ -197,20 +219,7 @@ module ame_level_stream
         end
       end
 
-      pick_bit[w] = '0;
-      if (descending_q[w]) begin
-        for (int i = 0; i < 2 ** BitW; i++) begin
-          if (bits_q[w][i]) begin
-            pick_bit[w] = BitW'(i);
-          end
-        end
-      end else begin
-        for (int i = 2 ** BitW - 1; i >= 0; i--) begin
-          if (bits_q[w][i]) begin
-            pick_bit[w] = BitW'(i);
-          end
-        end
-      end
+      pick_bit[w] = pick_q[w];
 
       in_flight[w] = count_t'(stage1_q.valid && stage1_q.walk == 1'(w))
                    + count_t'(stage2_q.valid && stage2_q.walk == 1'(w))
@@ -339,11 +348,13 @@ module ame_level_stream
     logic        resume_inclusive;
     logic        resume_all;
     leaf_word_t  bits_left;
+    leaf_word_t  loaded;
     logic        word_done;
 
     assign landing = stage3_q.valid && stage3_q.walk == 1'(w) && stage3_q.epoch == epoch_q[w];
     assign done = kept_valid_q[w][0] && kept_end_q[w][0];
     assign bits_left = bits_q[w] & ~(leaf_word_t'(1) << pick_bit[w]);
+    assign loaded = word_q[w] == cursor_q[w] ? leaf_rdata_i & limit_q[w] : leaf_rdata_i;
     assign word_done = bits_q[w] == '0 || (find_take[w] && bits_left == '0);
 
     always_comb begin
@@ -485,11 +496,13 @@ module ame_level_stream
           word_q[w] <= pick_word[w];
         end
         if (scan_q[w] == SCAN_LEAF_WAIT) begin
-          bits_q[w] <= word_q[w] == cursor_q[w] ? leaf_rdata_i & limit_q[w] : leaf_rdata_i;
+          bits_q[w] <= loaded;
+          pick_q[w] <= first_bit(loaded, descending_q[w]);
         end
         if (scan_q[w] == SCAN_BITS) begin
           if (find_take[w]) begin
             bits_q[w] <= bits_left;
+            pick_q[w] <= first_bit(bits_left, descending_q[w]);
           end
           if (word_done) begin
             cursor_q[w] <= descending_q[w] ? word_q[w] - 1'b1 : word_q[w] + 1'b1;
