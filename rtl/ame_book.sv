@@ -18,9 +18,7 @@ module ame_book
     input  book_req_t in_i,
     output logic      out_valid_o,
     input  logic      out_ready_i,
-    output outcome_t  out_o,
-
-    input logic [7:0] snapshot_depth_i
+    output outcome_t  out_o
 );
 
   logic                map_init_done;
@@ -85,10 +83,7 @@ module ame_book
   logic                tc_vi_end_commit;
   logic                tc_tick;
   instr_t              tc_vi_instr;
-  // The uncross on a move into continuous trading is not driven yet
-  // verilator lint_off UNUSEDSIGNAL
   logic                tc_to_continuous;
-  // verilator lint_on UNUSEDSIGNAL
 
   assign init_done_o = map_init_done && store_init_done && lx_init_done;
 
@@ -147,6 +142,7 @@ module ame_book
       .tc_cmd_done_i     (tc_cmd_done),
       .tc_cmd_reason_i   (tc_cmd_reason),
       .tc_cmd_recenter_i (tc_cmd_recenter),
+      .tc_cmd_to_continuous_i(tc_to_continuous),
       .tc_cmd_state_i    (tc_cmd_state),
       .tc_cmd_ref_price_i(tc_cmd_ref_price),
       .tc_cmd_base_i     (tc_cmd_base),
@@ -161,8 +157,7 @@ module ame_book
       .vi_end_commit_o   (tc_vi_end_commit),
       .vi_instr_o        (tc_vi_instr),
       .tc_tick_o         (tc_tick),
-      .vi_end_i          (tc_vi_end),
-      .snapshot_depth_i
+      .vi_end_i          (tc_vi_end)
   );
 
   ame_order_map u_order_map (

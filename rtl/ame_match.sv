@@ -73,6 +73,7 @@ module ame_match
     input  logic                tc_cmd_done_i,
     input  reason_e             tc_cmd_reason_i,
     input  logic                tc_cmd_recenter_i,
+    input  logic                tc_cmd_to_continuous_i,
     input  instr_state_e        tc_cmd_state_i,
     input  price_t              tc_cmd_ref_price_i,
     input  price_t              tc_cmd_base_i,
@@ -87,8 +88,7 @@ module ame_match
     output logic                vi_end_commit_o,
     output instr_t              vi_instr_o,
     output logic                tc_tick_o,
-    input  logic [NumInstr-1:0] vi_end_i,
-    input  logic [         7:0] snapshot_depth_i
+    input  logic [NumInstr-1:0] vi_end_i
 );
 
   // Capture slots: own level and rest on 0, the best opposite level on 1
@@ -182,6 +182,10 @@ module ame_match
   instr_rec_t snap_rec;
   // verilator lint_on UNUSEDSIGNAL
   outcome_t snap_oc;
+  // Only the snapshot reads the depth
+  // verilator lint_off UNUSEDSIGNAL
+  logic [7:0] snap_depth;
+  // verilator lint_on UNUSEDSIGNAL
   logic [NumWalks-1:0] snap_walk_start, snap_walk_ready, snap_walk_stop;
   logic [NumWalks-1:0] sweep_walk_start, sweep_walk_ready, sweep_walk_stop;
   walk_req_t snap_walk_req[NumWalks];
@@ -191,6 +195,27 @@ module ame_match
   logic kill_walks, unlink_kill, unlink_gone;
   handle_t unlink_kill_handle, unlink_after;
   logic rest_more;
+
+  // Uncross
+  logic auction_start, auction_busy, auction_done, auction_crossed, auction_walks;
+  instr_t auction_instr;
+  price_t auction_base, auction_price;
+  // Without the auction option nothing reads the reference price
+  // verilator lint_off UNUSEDSIGNAL
+  price_t auction_ref_price;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [45:0] auction_volume;
+  logic [NumWalks-1:0] auction_walk_start, auction_walk_ready, auction_walk_stop;
+  walk_req_t auction_walk_req[NumWalks];
+  logic uncross, uncross_start;
+  sweep_req_t uncross_req;
+  outcome_t uncross_oc;
+  logic order_sweep_start;
+  logic early_start, early_walk_q, early_walk_d;
+  walk_req_t early_walk_req;
+  logic order_last_valid, cmd_last_valid;
+  instr_t order_last_instr, cmd_last_instr;
+  price_t order_last_price, cmd_last_price;
   logic rest_store_capture;
   logic iceberg;
   qty_t display;
@@ -390,9 +415,9 @@ module ame_match
       .tob_side_o,
       .tob_valid_i,
       .tob_slot_i,
-      .sweep_start_o    (sweep_start),
-      .sweep_busy_i     (sweep_busy),
-      .sweep_done_i     (sweep_done),
+      .sweep_start_o    (order_sweep_start),
+      .sweep_busy_i     (sweep_busy && !uncross),
+      .sweep_done_i     (sweep_done && !uncross),
       .sweep_rsp_i      (sweep_rsp),
       .unlink_replace_o (unlink_replace),
       .unlink_go_o      (unlink_go),
@@ -414,14 +439,15 @@ module ame_match
       .rest_kick_i      (rest_kick),
       .tc_read_rec_i,
       .tc_halt_i,
-      .tc_last_valid_o,
-      .tc_last_instr_o,
-      .tc_last_price_o,
+      .tc_last_valid_o  (order_last_valid),
+      .tc_last_instr_o  (order_last_instr),
+      .tc_last_price_o  (order_last_price),
       .vi_enter_o       (vi_enter_o),
       .more_o           (rest_more)
   );
 
   ame_match_cmd #(
+      .FeatAuction (FeatAuction),
       .FeatSnapshot(FeatSnapshot)
   ) u_cmd (
       .clk_i,
@@ -449,11 +475,15 @@ module ame_match
       .tc_cmd_done_i,
       .tc_cmd_reason_i,
       .tc_cmd_recenter_i,
+      .tc_cmd_to_continuous_i,
       .tc_cmd_state_i,
       .tc_cmd_ref_price_i,
       .tc_cmd_base_i,
       .tc_cmd_old_base_i,
       .tc_cmd_commit_o,
+      .tc_last_valid_o(cmd_last_valid),
+      .tc_last_instr_o(cmd_last_instr),
+      .tc_last_price_o(cmd_last_price),
       .tc_read_valid_o(cmd_tc_read_valid),
       .tc_read_instr_o(cmd_tc_read_instr),
       .tc_read_rec_i,
@@ -461,11 +491,23 @@ module ame_match
       .vi_end_i,
       .vi_end_commit_o,
       .vi_instr_o     (cmd_vi_instr),
-      .snap_depth_i   (snapshot_depth_i),
+      .snap_depth_o   (snap_depth),
       .snap_start_o   (snap_start),
       .snap_instr_o   (snap_instr),
       .snap_rec_o     (snap_rec),
       .snap_done_i    (snap_done),
+      .auction_start_o    (auction_start),
+      .auction_instr_o    (auction_instr),
+      .auction_base_o     (auction_base),
+      .auction_ref_price_o(auction_ref_price),
+      .auction_done_i     (auction_done),
+      .auction_crossed_i  (auction_crossed),
+      .auction_price_i    (auction_price),
+      .auction_volume_i   (auction_volume),
+      .uncross_o          (uncross),
+      .uncross_start_o    (uncross_start),
+      .uncross_req_o      (uncross_req),
+      .sweep_done_i       (sweep_done),
       .walk_start_o   (kill_walk_start),
       .walk_req_o     (kill_walk_req),
       .walk_valid_i,
@@ -481,6 +523,51 @@ module ame_match
   );
 
   assign vi_instr_o = vi_end_commit_o ? cmd_vi_instr : tc_last_instr_o;
+  assign tc_last_valid_o = order_last_valid || cmd_last_valid;
+  assign tc_last_instr_o = cmd_last_valid ? cmd_last_instr : order_last_instr;
+  assign tc_last_price_o = cmd_last_valid ? cmd_last_price : order_last_price;
+
+  // Uncross price search
+  if (FeatAuction) begin : gen_auction
+    ame_auction u_auction (
+        .clk_i,
+        .rst_ni,
+        .start_i     (auction_start),
+        .instrument_i(auction_instr),
+        .base_i      (auction_base),
+        .ref_price_i (auction_ref_price),
+        .busy_o      (auction_busy),
+        .done_o      (auction_done),
+        .crossed_o   (auction_crossed),
+        .price_o     (auction_price),
+        .volume_o    (auction_volume),
+        .walk_start_o(auction_walk_start),
+        .walk_req_o  (auction_walk_req),
+        .walk_valid_i(auction_walks ? walk_valid_i : '0),
+        .walk_ready_o(auction_walk_ready),
+        .walk_i,
+        .walk_stop_o (auction_walk_stop)
+    );
+  end else begin : gen_no_auction
+    assign auction_busy = 1'b0;
+    assign auction_done = auction_start;
+    assign auction_crossed = 1'b0;
+    assign auction_price = '0;
+    assign auction_volume = '0;
+    assign auction_walk_start = '0;
+    assign auction_walk_ready = '0;
+    assign auction_walk_stop = '0;
+    for (genvar w = 0; w < NumWalks; w++) begin : gen_walk
+      assign auction_walk_req[w] = '0;
+    end
+  end
+
+  // Fills of the uncross carry the instrument only, the sweep fills in both orders
+  always_comb begin
+    uncross_oc            = '0;
+    uncross_oc.instrument = auction_instr;
+    uncross_oc.side       = SIDE_BUY;
+  end
 
   // Depth snapshots, which borrow the walks while the sweep is idle
   if (FeatSnapshot) begin : gen_snapshot
@@ -492,7 +579,7 @@ module ame_match
         .base_i      (snap_rec.base),
         .last_price_i(snap_rec.last_price),
         .state_i     (snap_rec.state),
-        .depth_i     (snapshot_depth_i),
+        .depth_i     (snap_depth),
         .busy_o      (snap_busy),
         .done_o      (snap_done),
         .walk_start_o(snap_walk_start),
@@ -518,15 +605,50 @@ module ame_match
     end
   end
 
-  // Walk ports go to the engine that is running
+  // A new order starts the sweep's walk as soon as its instrument and side are known, so the
+  // first level is queued by the time the entry checks pass. The sweep then keeps that walk, and
+  // an order that never sweeps stops it when it ends.
+  assign early_start = order_start && !is_event && msg.msg_type == MSG_NEW_ORDER;
+
+  always_comb begin
+    early_walk_req            = '0;
+    early_walk_req.instrument = instr_t'(msg.instrument);
+    early_walk_req.side       = msg.side == SIDE_BUY ? SIDE_SELL : SIDE_BUY;
+    early_walk_req.base       = tc_read_rec_i.base;
+  end
+
+  always_comb begin
+    early_walk_d = early_walk_q;
+    if (early_start) begin
+      early_walk_d = 1'b1;
+    end else if (order_sweep_start || order_done) begin
+      early_walk_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_walk_q <= 1'b0;
+    end else begin
+      early_walk_q <= early_walk_d;
+    end
+  end
+
+  // Walk ports go to the engine that is running. The auction stops its walks in the cycle of
+  // its done, after its busy has dropped.
   assign snap_walks = snap_busy || snap_start;
-  assign walk_start_o = snap_walks ? snap_walk_start : sweep_walk_start | kill_walk_start;
-  assign walk_ready_o = snap_walks ? snap_walk_ready : kill_walks ? kill_walk_ready :
-      sweep_walk_ready;
-  assign walk_stop_o = snap_walks ? snap_walk_stop : sweep_walk_stop | kill_walk_stop;
+  assign auction_walks = auction_busy || auction_done;
+  assign walk_start_o = snap_walks ? snap_walk_start : auction_walks ? auction_walk_start :
+      early_start ? NumWalks'(1) : early_walk_q ? sweep_walk_start & ~NumWalks'(1) :
+      sweep_walk_start | kill_walk_start;
+  assign walk_ready_o = snap_walks ? snap_walk_ready : auction_walks ? auction_walk_ready :
+      kill_walks ? kill_walk_ready : sweep_walk_ready;
+  assign walk_stop_o = snap_walks ? snap_walk_stop : auction_walks ? auction_walk_stop :
+      early_walk_q && order_done ? NumWalks'(1) : sweep_walk_stop | kill_walk_stop;
   for (genvar w = 0; w < NumWalks; w++) begin : gen_walk_req
-    assign walk_req_o[w] = snap_walks ? snap_walk_req[w] : kill_walk_start[w] || kill_walks ?
-        kill_walk_req[w] : sweep_walk_req[w];
+    assign walk_req_o[w] = snap_walks ? snap_walk_req[w] : auction_walks ? auction_walk_req[w] :
+        early_start ? early_walk_req : kill_walk_start[w] || kill_walks ? kill_walk_req[w] :
+        sweep_walk_req[w];
   end
 
   ame_match_sweep #(
@@ -537,9 +659,9 @@ module ame_match
       .clk_i,
       .rst_ni,
       .start_i        (sweep_start),
-      .req_i          (sweep_req),
-      .base_i         (base),
-      .fill_oc_i      (order_oc),
+      .req_i          (uncross ? uncross_req : sweep_req),
+      .base_i         (uncross ? auction_base : base),
+      .fill_oc_i      (uncross ? uncross_oc : order_oc),
       .stp_group_i    (stp_group),
       .busy_o         (sweep_busy),
       .done_o         (sweep_done),
@@ -666,6 +788,7 @@ module ame_match
   );
 
   // Channel and output sharing
+  assign sweep_start = order_sweep_start || uncross_start;
   assign map_push = ctrl_map_push || order_map_push || sweep_map_push || unlink_map_push ||
       rest_map_push;
   assign map_capture = ctrl_map_capture || order_map_capture || rest_map_capture;
@@ -722,7 +845,8 @@ module ame_match
   `AME_ASSERT_HANDSHAKE(OutHeld, out_valid_o, out_ready_i, out_o, clk_i, rst_ni)
   `AME_ASSERT(OneEmitter, $onehot0({ctrl_emit, order_emit, sweep_emit, unlink_emit, rest_emit,
                                      cmd_emit, snap_emit}), clk_i, rst_ni)
-  `AME_ASSERT(WalksApart, !(snap_busy && sweep_busy), clk_i, rst_ni)
+  `AME_ASSERT(EarlyWalkOnlyInOrder, early_walk_q |-> order_busy, clk_i, rst_ni)
+  `AME_ASSERT(WalksApart, $onehot0({snap_busy, sweep_busy, auction_busy}), clk_i, rst_ni)
   `AME_ASSERT(OneMapPusher, $onehot0({ctrl_map_push, order_map_push, sweep_map_push,
                                        unlink_map_push, rest_map_push}), clk_i, rst_ni)
   `AME_ASSERT(OneStorePusher, $onehot0({sweep_store_push, unlink_store_push, rest_store_push,

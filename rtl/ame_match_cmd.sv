@@ -5,13 +5,16 @@
 // committed. We then write either the reject or the state report and commit the command in the
 // same cycle, so the record and the report can never disagree. A tick counts the interruptions
 // in the trading controller, ends those it completes in ascending instrument order and then
-// starts the depth snapshot of the next instrument in turn.
+// starts the depth snapshot of the next instrument in turn. Every move into continuous trading
+// first has the auction search for an uncross price and, on a crossed book, runs the sweep in
+// uncross mode at that price before the auction message and the state report.
 
 `include "ame_assert.svh"
 
 module ame_match_cmd
   import ame_pkg::*;
 #(
+    parameter bit FeatAuction  = DefFeatAuction,
     parameter bit FeatSnapshot = DefFeatSnapshot
 ) (
     input logic clk_i,
@@ -46,11 +49,15 @@ module ame_match_cmd
     input  logic                tc_cmd_done_i,
     input  reason_e             tc_cmd_reason_i,
     input  logic                tc_cmd_recenter_i,
+    input  logic                tc_cmd_to_continuous_i,
     input  instr_state_e        tc_cmd_state_i,
     input  price_t              tc_cmd_ref_price_i,
     input  price_t              tc_cmd_base_i,
     input  price_t              tc_cmd_old_base_i,
     output logic                tc_cmd_commit_o,
+    output logic                tc_last_valid_o,
+    output instr_t              tc_last_instr_o,
+    output price_t              tc_last_price_o,
 
     // Ticks, interruptions and snapshots
     output logic                   tc_read_valid_o,
@@ -60,11 +67,25 @@ module ame_match_cmd
     input  logic    [NumInstr-1:0] vi_end_i,
     output logic                   vi_end_commit_o,
     output instr_t                 vi_instr_o,
-    input  logic    [         7:0] snap_depth_i,
+    output logic    [         7:0] snap_depth_o,
     output logic                   snap_start_o,
     output instr_t                 snap_instr_o,
     output instr_rec_t             snap_rec_o,
     input  logic                   snap_done_i,
+
+    // Uncross
+    output logic                   auction_start_o,
+    output instr_t                 auction_instr_o,
+    output price_t                 auction_base_o,
+    output price_t                 auction_ref_price_o,
+    input  logic                   auction_done_i,
+    input  logic                   auction_crossed_i,
+    input  price_t                 auction_price_i,
+    input  logic       [       45:0] auction_volume_i,
+    output logic                   uncross_o,
+    output logic                   uncross_start_o,
+    output sweep_req_t             uncross_req_o,
+    input  logic                   sweep_done_i,
 
     // Instrument kill: the walks give the levels, the unlink engine cancels
     output logic        [NumWalks-1:0] walk_start_o,
@@ -98,7 +119,13 @@ module ame_match_cmd
     CM_SNAP_WAIT,
     CM_KILL_POP,
     CM_KILL_CANCEL,
-    CM_KILL_WAIT
+    CM_KILL_WAIT,
+    CM_UNX_START,
+    CM_UNX_SEARCH,
+    CM_UNX_SWEEP,
+    CM_UNX_WAIT,
+    CM_UNX_EMIT,
+    CM_LAST_PRICE
   } cmd_state_e;
 
   cmd_state_e state_q, state_d;
@@ -119,6 +146,15 @@ module ame_match_cmd
   // verilator lint_on UNUSEDSIGNAL
   logic snap_on;
 
+  // Uncross of the instrument moving into continuous trading
+  logic from_tick_q, from_tick_d;
+  instr_t unx_instr_q, unx_instr_d;
+  price_t unx_base_q, unx_base_d;
+  price_t unx_ref_q, unx_ref_d;
+  logic uncrossed_q, uncrossed_d;
+  price_t unx_price_q, unx_price_d;
+  logic [45:0] unx_volume_q, unx_volume_d;
+
   // Lowest instrument whose interruption ends
   always_comb begin
     lowest = '0;
@@ -129,7 +165,9 @@ module ame_match_cmd
     end
   end
 
-  assign snap_on = FeatSnapshot && snap_depth_i != '0;
+  // A tick carries the snapshot depth in its argument, so a replay gives the same snapshots
+  assign snap_depth_o = event_i.arg[7:0];
+  assign snap_on = FeatSnapshot && snap_depth_o != '0;
   assign tc_tick_o = tick_i;
   assign vi_instr_o = instr_q;
   assign snap_instr_o = snap_next_q;
@@ -137,6 +175,22 @@ module ame_match_cmd
   assign kill_busy_o = state_q inside {CM_KILL_POP, CM_KILL_CANCEL, CM_KILL_WAIT};
   assign kill_handle_o = kill_handle_q;
   assign kill_entry = walk_i[kill_side_q];
+
+  assign auction_instr_o     = unx_instr_q;
+  assign auction_base_o      = unx_base_q;
+  assign auction_ref_price_o = unx_ref_q;
+  assign uncross_o           = state_q inside {CM_UNX_SWEEP, CM_UNX_WAIT};
+  assign tc_last_instr_o     = unx_instr_q;
+  assign tc_last_price_o     = unx_price_q;
+
+  // Both sides rest, so the sweep takes no band, STP or FOK and fills at the one price
+  always_comb begin
+    uncross_req_o          = '0;
+    uncross_req_o.uncross  = 1'b1;
+    uncross_req_o.side     = SIDE_BUY;
+    uncross_req_o.limit    = unx_price_q;
+    uncross_req_o.quantity = unx_volume_q[45:32] != '0 ? '1 : qty_t'(unx_volume_q);
+  end
 
   // Bids on walk 0 and asks on walk 1, both best first
   always_comb begin
@@ -178,6 +232,16 @@ module ame_match_cmd
     kill_side_d          = kill_side_q;
     kill_handle_d        = kill_handle_q;
     kill_o               = 1'b0;
+    from_tick_d          = from_tick_q;
+    unx_instr_d          = unx_instr_q;
+    unx_base_d           = unx_base_q;
+    unx_ref_d            = unx_ref_q;
+    uncrossed_d          = uncrossed_q;
+    unx_price_d          = unx_price_q;
+    unx_volume_d         = unx_volume_q;
+    auction_start_o      = 1'b0;
+    uncross_start_o      = 1'b0;
+    tc_last_valid_o      = 1'b0;
     walk_start_o         = '0;
     walk_ready_o         = '0;
     walk_stop_o          = '0;
@@ -221,9 +285,15 @@ module ame_match_cmd
         end
       end
 
+      // Without the auction nothing rests in an interruption, so its book is never crossed
       CM_END_READ: begin
         ref_price_d = tc_read_rec_i.ref_price;
-        state_d     = CM_END;
+        from_tick_d = 1'b1;
+        unx_instr_d = instr_q;
+        unx_base_d  = tc_read_rec_i.base;
+        unx_ref_d   = tc_read_rec_i.ref_price;
+        uncrossed_d = 1'b0;
+        state_d     = FeatAuction ? CM_UNX_START : CM_END;
       end
 
       CM_END: begin
@@ -234,6 +304,7 @@ module ame_match_cmd
         emit_oc_o.price      = ref_price_q;
         emit_oc_o.last       = pending_q == '0 && !snap_on;
         vi_end_commit_o      = out_free_i;
+        tc_last_valid_o      = out_free_i && uncrossed_q;
         if (out_free_i) begin
           done_o  = emit_oc_o.last;
           state_d = emit_oc_o.last ? CM_IDLE : CM_SCAN;
@@ -270,6 +341,13 @@ module ame_match_cmd
             state_d  = CM_REJECT;
           end else if (tc_cmd_recenter_i) begin
             state_d = CM_RECENTER;
+          end else if (tc_cmd_to_continuous_i) begin
+            from_tick_d = 1'b0;
+            unx_instr_d = instr_t'(event_i.instrument);
+            unx_base_d  = tc_cmd_base_i;
+            unx_ref_d   = tc_cmd_ref_price_i;
+            uncrossed_d = 1'b0;
+            state_d     = CM_UNX_START;
           end else if (event_i.code == CMD_KILL_INSTR) begin
             walk_start_o = '1;
             kill_side_d  = 1'b0;
@@ -336,8 +414,61 @@ module ame_match_cmd
         emit_oc_o.quantity = qty_t'(tc_cmd_state_i);
         emit_oc_o.price    = tc_cmd_ref_price_i;
         tc_cmd_commit_o    = out_free_i;
-        done_o             = out_free_i;
-        state_d            = out_free_i ? CM_IDLE : CM_COMMIT;
+        done_o             = out_free_i && !uncrossed_q;
+        if (out_free_i) begin
+          state_d = uncrossed_q ? CM_LAST_PRICE : CM_IDLE;
+        end
+      end
+
+      // The commit writes back the record read with the command, so the uncross price goes in
+      // as the last trade price one cycle later
+      CM_LAST_PRICE: begin
+        tc_last_valid_o = 1'b1;
+        done_o          = 1'b1;
+        state_d         = CM_IDLE;
+      end
+
+      // Uncross price search
+      CM_UNX_START: begin
+        auction_start_o = 1'b1;
+        state_d         = CM_UNX_SEARCH;
+      end
+
+      CM_UNX_SEARCH: begin
+        if (auction_done_i) begin
+          unx_price_d  = auction_price_i;
+          unx_volume_d = auction_volume_i;
+          uncrossed_d  = auction_crossed_i;
+          if (auction_crossed_i) begin
+            state_d = CM_UNX_SWEEP;
+          end else begin
+            state_d = from_tick_q ? CM_END : CM_COMMIT;
+          end
+        end
+      end
+
+      // The auction stops its walks in the cycle of its done, so the sweep starts a cycle later
+      CM_UNX_SWEEP: begin
+        uncross_start_o = 1'b1;
+        state_d         = CM_UNX_WAIT;
+      end
+
+      CM_UNX_WAIT: begin
+        if (sweep_done_i) begin
+          state_d = CM_UNX_EMIT;
+        end
+      end
+
+      CM_UNX_EMIT: begin
+        emit_o               = out_free_i;
+        emit_oc_o.kind       = OC_AUCTION;
+        emit_oc_o.instrument = unx_instr_q;
+        emit_oc_o.price      = unx_price_q;
+        emit_oc_o.quantity   = unx_volume_q[45:32] != '0 ? '1 : qty_t'(unx_volume_q);
+        emit_oc_o.last       = 1'b0;
+        if (out_free_i) begin
+          state_d = from_tick_q ? CM_END : CM_COMMIT;
+        end
       end
 
       CM_REJECT: begin
@@ -357,10 +488,12 @@ module ame_match_cmd
       state_q     <= CM_IDLE;
       snap_next_q <= '0;
       pending_q   <= '0;
+      uncrossed_q <= 1'b0;
     end else begin
       state_q     <= state_d;
       snap_next_q <= snap_next_d;
       pending_q   <= pending_d;
+      uncrossed_q <= uncrossed_d;
     end
   end
 
@@ -371,6 +504,12 @@ module ame_match_cmd
     snap_rec_q  <= snap_rec_d;
     kill_side_q <= kill_side_d;
     kill_handle_q <= kill_handle_d;
+    from_tick_q <= from_tick_d;
+    unx_instr_q <= unx_instr_d;
+    unx_base_q <= unx_base_d;
+    unx_ref_q <= unx_ref_d;
+    unx_price_q <= unx_price_d;
+    unx_volume_q <= unx_volume_d;
   end
 
   `AME_ASSERT(StartWhenIdle_A, start_i |-> state_q == CM_IDLE, clk_i, rst_ni)

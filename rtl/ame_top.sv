@@ -382,8 +382,7 @@ module ame_top
     .in_i       (book_req),
     .out_valid_o(outcome_valid),
     .out_ready_i(outcome_ready),
-    .out_o      (outcome),
-    .snapshot_depth_i(snapshot_depth)
+    .out_o      (outcome)
   );
 
   // Reports, market data and journal records

@@ -178,16 +178,11 @@ class BookEnv:
         dut.in_valid_i.value = 0
         dut.in_i.value = 0
         dut.out_ready_i.value = 0
-        dut.snapshot_depth_i.value = 0
         await ame_tb.start(dut)
         while not int(dut.init_done_o.value):
             await FallingEdge(dut.clk_i)
             self.cycle += 1
 
-    def set_depth(self, depth):
-        """Snapshot depth, as the register file drives it."""
-        self.dut.snapshot_depth_i.value = depth
-        self.model.snap_depth = depth
 
     def check(self, req, expected, got):
         self.checked += 1

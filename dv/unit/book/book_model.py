@@ -112,7 +112,6 @@ def s32(value):
 class BookModel:
     def __init__(self, store_cap=16384, map_cap=None, level_cap=4096, feat_auction=True):
         self.feat_auction = feat_auction
-        self.snap_depth = 0
         self.snap_next = 0
         self.store_cap = store_cap
         self.map_cap = map_cap
@@ -471,13 +470,13 @@ class BookModel:
         elif code in INSTR_COMMANDS:
             self.command(req, out)
         elif code == EV_TICK:
-            self.tick(out)
+            self.tick(req.arg & 0xFF, out)
         elif code == EV_JOURNAL_STALL:
             self.halt = True
         elif code == CMD_RESUME_ALL:
             self.halt = False
 
-    def tick(self, out):
+    def tick(self, depth, out):
         """Interruption counts and ends, then the snapshot of the next instrument."""
         for instrument, rec in enumerate(self.instruments):
             if rec.state != VOLATILITY or self.halt:
@@ -487,7 +486,7 @@ class BookModel:
                 rec.state = CONTINUOUS
                 out.append(dict(kind=OC_STATE, instrument=instrument, quantity=CONTINUOUS,
                                 price=rec.ref_price))
-        if not self.snap_depth:
+        if not depth:
             return
         instrument = self.snap_next
         self.snap_next = (self.snap_next + 1) % 64
@@ -497,7 +496,7 @@ class BookModel:
         count = 0
         for side in (BUY, SELL):
             prices = sorted(self.prices.get((instrument, side), ()), reverse=side == BUY)
-            for price in prices[:self.snap_depth]:
+            for price in prices[:depth]:
                 out.append(dict(snap, snap_part=SNAP_LEVEL, side=side, price=price,
                                 quantity=self.level_qty((instrument, side, price))))
                 count += 1

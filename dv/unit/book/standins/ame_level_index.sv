@@ -51,6 +51,8 @@ module ame_level_index
   logic        walk_after_valid[NumWalks];
   logic        walk_inclusive[NumWalks];
   slot_t       walk_after[NumWalks];
+  // An entry once offered stays offered until it is popped, as the level stream does
+  logic        walk_shown[NumWalks];
 
   assign init_done_o = init_count == 8'hff;
   assign req_ready_o = init_done_o && (lfsr[7:0] & StallMask[7:0]) != 8'hff;
@@ -184,7 +186,7 @@ module ame_level_index
         walk_o[w].level = directory[key];
         walk_o[w].rec = pool[directory[key]];
       end
-      walk_valid_o[w] = walk_active[w] && !walk_done[w] && lfsr[11 + w] == 1'b0;
+      walk_valid_o[w] = walk_active[w] && !walk_done[w] && (walk_shown[w] || lfsr[11 + w] == 1'b0);
     end
   end
   /* verilator lint_on LATCH */
@@ -194,9 +196,12 @@ module ame_level_index
       for (int w = 0; w < NumWalks; w++) begin
         walk_active[w] <= 1'b0;
         walk_done[w] <= 1'b0;
+        walk_shown[w] <= 1'b0;
       end
     end else begin
       for (int w = 0; w < NumWalks; w++) begin
+        walk_shown[w] <= walk_valid_o[w] && !walk_ready_i[w] && !walk_start_i[w] &&
+            !walk_stop_i[w];
         if (walk_start_i[w]) begin
           walk_active[w] <= 1'b1;
           walk_done[w] <= 1'b0;
