@@ -163,7 +163,8 @@ module ame_match
   lx_req_t sweep_lx_req;
 
   // Unlink engine
-  logic unlink_replace, unlink_go, unlink_keep, unlink_drop, unlink_hold, unlink_missing;
+  logic unlink_replace, unlink_go, unlink_keep, unlink_drop, unlink_full, unlink_hold;
+  logic unlink_missing;
   price_t unlink_price;
   handle_t unlink_order;
   qty_t unlink_open;
@@ -423,6 +424,7 @@ module ame_match
       .unlink_go_o      (unlink_go),
       .unlink_keep_o    (unlink_keep),
       .unlink_drop_o    (unlink_drop),
+      .unlink_full_o    (unlink_full),
       .unlink_price_o   (unlink_price),
       .unlink_busy_i    (unlink_busy),
       .unlink_hold_i    (unlink_hold),
@@ -696,7 +698,8 @@ module ame_match
       .cancel_i       (unlink_cancel),
       .replace_i      (unlink_replace),
       .kill_i         (unlink_kill),
-      .kill_handle_i  (unlink_kill_handle),
+      .full_i         (unlink_full),
+      .kill_handle_i  (unlink_full ? handle : unlink_kill_handle),
       .level_gone_o   (unlink_gone),
       .after_o        (unlink_after),
       .replace_go_i   (unlink_go),

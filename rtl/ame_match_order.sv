@@ -81,6 +81,7 @@ module ame_match_order
     output logic       unlink_go_o,
     output logic       unlink_keep_o,
     output logic       unlink_drop_o,
+    output logic       unlink_full_o,
     output price_t     unlink_price_o,
     input  logic       unlink_busy_i,
     input  logic       unlink_hold_i,
@@ -132,6 +133,8 @@ module ame_match_order
     S_R_FOUND,
     S_R_RUN,
     S_R_FREE,
+    S_R_FULL,
+    S_R_FULL_WAIT,
     S_VI
   } state_e;
 
@@ -154,6 +157,7 @@ module ame_match_order
   price_t last_fill_q, last_fill_d;
   logic vi_q, vi_d;
   logic rested_q, rested_d;
+  logic inserted_q, inserted_d;
 
   // Best opposite level at the start of the message, from the top-of-book cache
   logic tob_valid_q, tob_valid_d;
@@ -312,6 +316,7 @@ module ame_match_order
     filled_d         = filled_q;
     vi_d             = vi_q;
     rested_d         = rested_q;
+    inserted_d       = inserted_q;
     last_fill_d      = last_fill_q;
     tob_valid_d      = tob_valid_q;
     level_price_d    = level_price_q;
@@ -337,6 +342,7 @@ module ame_match_order
     unlink_go_o      = 1'b0;
     unlink_keep_o    = 1'b0;
     unlink_drop_o    = 1'b0;
+    unlink_full_o    = 1'b0;
     rest_start_o     = 1'b0;
 
     entry_step       = 1'b0;
@@ -617,6 +623,7 @@ module ame_match_order
         unlink_keep_o  = unlink_key_i.slot == own_key.slot && msg.quantity < unlink_open_i;
         handle_valid_d = 1'b1;
         handle_d       = unlink_order_i;
+        inserted_d     = 1'b0;
         if (unlink_keep_o) begin
           state_d = msg.clordid == msg.orig_or_display ? S_R_KEEP : S_R_MAP;
         end else begin
@@ -634,13 +641,31 @@ module ame_match_order
 
       S_R_MAP_INSERT: begin
         if (map_ready_i) begin
-          map_push_o = 1'b1;
-          map_req_o  = '{op: MAP_INSERT, key: order_key, handle: handle_q};
-          state_d    = S_R_KEEP;
+          map_push_o    = 1'b1;
+          map_capture_o = 1'b1;
+          map_req_o     = '{op: MAP_INSERT, key: order_key, handle: handle_q};
+          inserted_d    = 1'b1;
+          state_d       = S_R_KEEP;
         end
       end
 
+      // A new ID that finds no room in the map cancels the order after its replaced report
       S_R_KEEP: begin
+        if (!unlink_busy_i && (!inserted_q || map_got_i)) begin
+          if (inserted_q && map_status_i != MAP_OK) begin
+            state_d = S_R_FULL;
+          end else begin
+            finish = 1'b1;
+          end
+        end
+      end
+
+      S_R_FULL: begin
+        unlink_full_o = 1'b1;
+        state_d       = S_R_FULL_WAIT;
+      end
+
+      S_R_FULL_WAIT: begin
         if (!unlink_busy_i) begin
           finish = 1'b1;
         end
@@ -733,6 +758,7 @@ module ame_match_order
     remaining_q    <= remaining_d;
     handle_valid_q <= handle_valid_d;
     handle_q       <= handle_d;
+    inserted_q     <= inserted_d;
     last_fill_q    <= last_fill_d;
     tob_valid_q    <= tob_valid_d;
     level_price_q  <= level_price_d;
@@ -745,7 +771,7 @@ module ame_match_order
   `AME_ASSERT(RestOnlyInRest, rest_busy_i |-> state_q == S_REST, clk_i, rst_ni)
   `AME_ASSERT(ReplaceUnlinkInReplace, unlink_busy_i && busy_o |-> state_q inside {S_R_CHECK1,
               S_R_CHECK2, S_R_WAIT, S_R_DUP, S_R_CALL, S_R_GO, S_R_MAP, S_R_MAP_INSERT,
-              S_R_KEEP, S_R_UNLINK, S_REJECT}, clk_i, rst_ni)
+              S_R_KEEP, S_R_FULL, S_R_FULL_WAIT, S_R_UNLINK, S_REJECT}, clk_i, rst_ni)
   `AME_ASSERT(EnterOnBreach, vi_enter_o |-> vi_q, clk_i, rst_ni)
 
 endmodule

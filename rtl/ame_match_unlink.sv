@@ -28,6 +28,7 @@ module ame_match_unlink
     output qty_t       open_qty_o,
     output level_key_t order_key_o,
     input  logic       kill_i,
+    input  logic       full_i,
     input  handle_t    kill_handle_i,
     output logic       level_gone_o,
     output handle_t    after_o,
@@ -99,6 +100,7 @@ module ame_match_unlink
   logic mass_q, mass_d;
   logic replace_q, replace_d;
   logic kill_q, kill_d;
+  logic full_q, full_d;
   logic missing_q, missing_d;
   qty_t reduce_q, reduce_d;
   session_t mass_session_q, mass_session_d;
@@ -186,6 +188,7 @@ module ame_match_unlink
     mass_d          = mass_q;
     replace_d       = replace_q;
     kill_d          = kill_q;
+    full_d          = full_q;
     missing_d       = missing_q;
     reduce_d        = reduce_q;
     mass_session_d  = mass_session_q;
@@ -224,13 +227,14 @@ module ame_match_unlink
       UL_IDLE: begin
         mass_d         = mass_i;
         replace_d      = replace_i;
-        kill_d         = kill_i;
+        kill_d         = kill_i || full_i;
+        full_d         = full_i;
         missing_d      = 1'b0;
         mass_session_d = mass_session_i;
         mass_reason_d  = mass_reason_i;
         mass_bound_d   = '0;
         mass_count_d   = '0;
-        if (kill_i) begin
+        if (kill_i || full_i) begin
           order_d = kill_handle_i;
           state_d = UL_KILL;
         end else if (cancel_i || replace_i) begin
@@ -374,13 +378,14 @@ module ame_match_unlink
 
       UL_UNLINK_A: begin
         emit_oc_o.kind         = OC_CANCELLED;
-        emit_oc_o.reason       = kill_q ? RSN_INSTR_KILL :
+        emit_oc_o.reason       = full_q ? RSN_MAP_FULL : kill_q ? RSN_INSTR_KILL :
             mass_q ? mass_reason_q : RSN_USER_CANCEL;
-        emit_oc_o.last         = !mass_q && !kill_q;
+        emit_oc_o.last         = full_q || (!mass_q && !kill_q);
         emit_oc_o.session      = order_rsp_q.body.session;
         emit_oc_o.instrument   = level_rec_q.key.instrument;
         emit_oc_o.side         = level_rec_q.key.side;
-        emit_oc_o.clordid      = mass_q || kill_q ? '0 : msg_i.orig_or_display;
+        emit_oc_o.clordid      = full_q ? msg_i.clordid : mass_q || kill_q ? '0 :
+            msg_i.orig_or_display;
         emit_oc_o.handle_valid = 1'b1;
         emit_oc_o.handle       = order_q;
         emit_oc_o.price        = level_price_q;
@@ -405,7 +410,8 @@ module ame_match_unlink
             lx_req_o.level = level_q;
             lx_req_o.rec   = level_rec_q;
           end
-          map_push_o = mass_q || kill_q;
+          // A replaced order that found no room in the map has no entry left to delete
+          map_push_o = mass_q || (kill_q && !full_q);
           if (mass_q) begin
             mass_count_d = mass_count_q + 1'b1;
             mass_bound_d = order_q + 1'b1;
@@ -529,6 +535,7 @@ module ame_match_unlink
       mass_q    <= 1'b0;
       replace_q <= 1'b0;
       kill_q    <= 1'b0;
+      full_q    <= 1'b0;
       missing_q <= 1'b0;
     end else begin
       missing_q <= missing_d;
@@ -536,6 +543,7 @@ module ame_match_unlink
       mass_q    <= mass_d;
       replace_q <= replace_d;
       kill_q    <= kill_d;
+      full_q    <= full_d;
     end
   end
 
@@ -560,7 +568,7 @@ module ame_match_unlink
 
   `AME_ASSERT(StartWhenIdle, (cancel_i || mass_i) |-> state_q == UL_IDLE, clk_i, rst_ni)
   `AME_ASSERT(StartWhenIdle_Replace, replace_i |-> state_q == UL_IDLE, clk_i, rst_ni)
-  `AME_ASSERT(OneStart, $onehot0({cancel_i, replace_i, mass_i, kill_i}), clk_i, rst_ni)
+  `AME_ASSERT(OneStart, $onehot0({cancel_i, replace_i, mass_i, kill_i, full_i}), clk_i, rst_ni)
   `AME_ASSERT(StartWhenIdle_Kill, kill_i |-> state_q == UL_IDLE, clk_i, rst_ni)
   `AME_ASSERT(VerdictInHold, (replace_go_i || replace_drop_i) |-> state_q == UL_HOLD, clk_i,
               rst_ni)
