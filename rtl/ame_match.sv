@@ -1,9 +1,11 @@
 // Matching engine: runs one book request at a time against the order map, order store, level
 // index and trading controller, and writes the request's outcomes in order.
 //
-// The request control takes each request and hands new orders to the sweep and rest engines and
-// cancels to the unlink engine. All of them share our channels to the structure units and our
-// output register, and only one of them pushes or emits in a cycle.
+// The request control takes each request and hands orders and replaces to the order path, which
+// drives the sweep, rest and unlink engines, cancels to the unlink engine, and commands and ticks
+// to the command engine, which may start a snapshot. All of them share our channels to the
+// structure units and our output register, only one of them pushes or emits in a cycle, and the
+// level stream's walks belong to the sweep, the snapshot or an instrument kill.
 
 `include "ame_assert.svh"
 
