@@ -3,9 +3,9 @@
 //
 // The request control takes each request and hands orders and replaces to the order path, which
 // drives the sweep, rest and unlink engines, cancels to the unlink engine, and commands and ticks
-// to the command engine, which may start a snapshot. All of them share our channels to the
-// structure units and our output register, only one of them pushes or emits in a cycle, and the
-// level stream's walks belong to the sweep, the snapshot or an instrument kill.
+// to the command engine, which may start a snapshot or an uncross. All of them share our channels
+// to the structure units and our output register, only one of them pushes or emits in a cycle,
+// and the level stream's walks belong to the sweep, the auction, the snapshot or a kill.
 
 `include "ame_assert.svh"
 
