@@ -170,6 +170,8 @@ module ame_match
   price_t unlink_price;
   handle_t unlink_order;
   qty_t unlink_open;
+  logic unlink_iceberg;
+  qty_t unlink_display;
   level_key_t unlink_key;
   logic rest_keep;
   logic cmd_tick, cmd_tc_read_valid;
@@ -433,6 +435,8 @@ module ame_match
       .unlink_missing_i (unlink_missing),
       .unlink_order_i   (unlink_order),
       .unlink_open_i    (unlink_open),
+      .unlink_iceberg_i (unlink_iceberg),
+      .unlink_display_i (unlink_display),
       .unlink_key_i     (unlink_key),
       .rest_start_o     (rest_start),
       .rest_keep_o      (rest_keep),
@@ -712,6 +716,8 @@ module ame_match
       .missing_o      (unlink_missing),
       .order_o        (unlink_order),
       .open_qty_o     (unlink_open),
+      .iceberg_o      (unlink_iceberg),
+      .display_o      (unlink_display),
       .order_key_o    (unlink_key),
       .mass_i         (unlink_mass),
       .mass_session_i (unlink_session_id),

@@ -88,6 +88,8 @@ module ame_match_order
     input  logic       unlink_missing_i,
     input  handle_t    unlink_order_i,
     input  qty_t       unlink_open_i,
+    input  logic       unlink_iceberg_i,
+    input  qty_t       unlink_display_i,
     input  level_key_t unlink_key_i,
     output logic       rest_start_o,
     output logic       rest_keep_o,
@@ -158,6 +160,11 @@ module ame_match_order
   logic vi_q, vi_d;
   logic rested_q, rested_d;
   logic inserted_q, inserted_d;
+
+  // Peak of a replaced iceberg, against its own display quantity
+  logic [4:0] peak_shift;
+  logic [62:0] peak;
+  logic peak_fail_q;
 
   // Best opposite level at the start of the message, from the top-of-book cache
   logic tob_valid_q, tob_valid_d;
@@ -259,6 +266,16 @@ module ame_match_order
   assign more_o = vi_q;
   assign tc_last_instr_o = instr;
   assign tc_last_price_o = last_fill_d;
+
+  // The unlink engine holds the display quantity from the read of the extension until its hold,
+  // so the compare is registered a cycle ahead of the check
+  assign peak_shift = irec_q.iceberg_shift > 5'd8 ? 5'd8 : irec_q.iceberg_shift;
+  assign peak = {31'b0, unlink_display_i} << peak_shift;
+
+  always_ff @(posedge clk_i) begin
+    peak_fail_q <= FeatIceberg && unlink_iceberg_i && peak[62:32] == '0 &&
+        msg.quantity > peak[31:0];
+  end
 
   // Price of the replaced order, for the update of the level it leaves
   assign unlink_price_o = level_price(irec_q.base, unlink_key_i.slot);
@@ -582,6 +599,10 @@ module ame_match_order
             state_d       = S_REJECT;
           end else if (reason_q != RSN_NONE) begin
             unlink_drop_o = 1'b1;
+            state_d       = S_REJECT;
+          end else if (peak_fail_q) begin
+            unlink_drop_o = 1'b1;
+            reason_d      = RSN_ICEBERG_PEAK;
             state_d       = S_REJECT;
           end else if (msg.clordid == msg.orig_or_display) begin
             state_d = S_R_CALL;

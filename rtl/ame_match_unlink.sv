@@ -26,6 +26,8 @@ module ame_match_unlink
     output logic       missing_o,
     output handle_t    order_o,
     output qty_t       open_qty_o,
+    output logic       iceberg_o,
+    output qty_t       display_o,
     output level_key_t order_key_o,
     input  logic       kill_i,
     input  logic       full_i,
@@ -117,6 +119,7 @@ module ame_match_unlink
 
   // An iceberg's extension follows its main record, so the order's run of records ends there
   logic iceberg_q, iceberg_d;
+  qty_t display_q, display_d;
   handle_t last_q, last_d;
   handle_t after_q, after_d;
   qty_t open_q, open_d;
@@ -165,6 +168,8 @@ module ame_match_unlink
   assign missing_o   = missing_q;
   assign order_o     = order_q;
   assign open_qty_o  = order_rsp_q.body.display_qty;
+  assign iceberg_o   = iceberg_q;
+  assign display_o   = display_q;
   assign order_key_o = level_rec_q.key;
   assign level_gone_o = level_gone_q;
   assign after_o     = after_q;
@@ -203,6 +208,7 @@ module ame_match_unlink
     level_gone_d    = level_gone_q;
     middle_d        = middle_q;
     iceberg_d       = iceberg_q;
+    display_d       = display_q;
     last_d          = last_q;
     after_d         = after_q;
     open_d          = open_q;
@@ -295,6 +301,7 @@ module ame_match_unlink
         last_d    = order_rsp_q.next;
         after_d   = store_rsp_i.next;
         open_d    = order_rsp_q.body.display_qty + ext_body.hidden_qty;
+        display_d = {store_rsp_i.prev[ExtDisplayHighW-1:0], ext_body.display_low};
         if (store_got_i && lx_ready_i) begin
           lx_push_o      = 1'b1;
           lx_capture_o   = 1'b1;
@@ -549,6 +556,7 @@ module ame_match_unlink
 
   always_ff @(posedge clk_i) begin
     reduce_q       <= reduce_d;
+    display_q      <= display_d;
     mass_session_q <= mass_session_d;
     mass_reason_q  <= mass_reason_d;
     mass_bound_q   <= mass_bound_d;
