@@ -16,6 +16,7 @@ rtl/ame_order_map.sv
 rtl/ame_order_store.sv
 rtl/ame_level_dir.sv
 rtl/ame_level_pool.sv
+rtl/ame_level_stream.sv
 rtl/ame_level_index.sv
 rtl/ame_trading_ctrl.sv
 rtl/ame_match_chan.sv
@@ -23,6 +24,8 @@ rtl/ame_match_entry.sv
 rtl/ame_match_sweep.sv
 rtl/ame_match_unlink.sv
 rtl/ame_match_rest.sv
+rtl/ame_match_cmd.sv
+rtl/ame_match_order.sv
 rtl/ame_match_snapshot.sv
 rtl/ame_match_ctrl.sv
 rtl/ame_auction.sv

@@ -7,7 +7,7 @@ from cocotb.triggers import FallingEdge
 
 import ame_tb
 from book_model import (
-    BookModel, COMPARED, MSG_CANCEL, MSG_MASS_CANCEL, MSG_NEW_ORDER, OC_ACCEPTED,
+    BookModel, COMPARED, MSG_CANCEL, MSG_MASS_CANCEL, MSG_NEW_ORDER, MSG_REPLACE, OC_ACCEPTED,
     OC_CANCELLED, OC_FILL, OC_INPUT, OC_LEVEL, RSN_NONE, s32,
 )
 
@@ -133,6 +133,14 @@ class Stream:
         msg = OrderMsg(MSG_CANCEL, instrument, 0, 0, 0, self.clordid, orig)
         return Req(self._next(), port, msg=msg, verdict=verdict)
 
+    def replace(self, port, orig, instrument, side, price, quantity, clordid=None,
+                verdict=RSN_NONE):
+        if clordid is None:
+            self.clordid += 1
+            clordid = self.clordid
+        msg = OrderMsg(MSG_REPLACE, instrument, side, price, quantity, clordid, orig)
+        return Req(self._next(), port, msg=msg, verdict=verdict)
+
     def mass(self, port, instrument=None, side=None):
         self.clordid += 1
         msg = OrderMsg(MSG_MASS_CANCEL, instrument or 0, side or 0, 0, 0, self.clordid,
@@ -174,6 +182,7 @@ class BookEnv:
         while not int(dut.init_done_o.value):
             await FallingEdge(dut.clk_i)
             self.cycle += 1
+
 
     def check(self, req, expected, got):
         self.checked += 1

@@ -19,19 +19,23 @@ BUY, SELL = 0, 1
 CLOSED, PREOPEN, CONTINUOUS, HALTED, VOLATILITY = range(5)
 
 RSN_NONE = 0
-RSN_SEQ_GAP, RSN_THROTTLED = 4, 5
+RSN_SEQ_GAP, RSN_THROTTLED, RSN_BAD_FIELD = 4, 5, 6
 RSN_NOT_SUPPORTED = 9
 RSN_INSTR_STATE, RSN_TICK, RSN_STATIC_BAND, RSN_MAX_QTY, RSN_WINDOW = 16, 17, 18, 19, 20
 RSN_DUPLICATE_ID, RSN_UNKNOWN_ORDER = 21, 22
-RSN_CALL_PHASE = 25
+RSN_POST_ONLY_CROSS, RSN_ICEBERG_PEAK, RSN_CALL_PHASE = 23, 24, 25
 RSN_RECENTER_REFUSED, RSN_BAD_COMMAND = 26, 27
-RSN_USER_CANCEL = 32
+RSN_USER_CANCEL, RSN_IOC_REMAINDER, RSN_FOK_KILL, RSN_MARKET_REMAINDER = 32, 33, 34, 35
 RSN_MAP_FULL, RSN_LEVEL_FULL, RSN_LEVEL_TOTAL, RSN_STORE_FULL = 36, 37, 38, 39
-RSN_MASS_CANCEL, RSN_DISCONNECT, RSN_SESSION_KILL = 41, 42, 43
+RSN_MASS_CANCEL, RSN_DISCONNECT, RSN_SESSION_KILL, RSN_INSTR_KILL = 41, 42, 43, 44
 RSN_BAND_BREACH = 45
 
-OC_INPUT, OC_ACCEPTED, OC_REJECTED, OC_FILL, OC_CANCELLED = 0, 1, 2, 3, 4
-OC_MASS_DONE, OC_SESSION, OC_STATE, OC_LEVEL = 6, 7, 8, 11
+OC_INPUT, OC_ACCEPTED, OC_REJECTED, OC_FILL, OC_CANCELLED, OC_REPLACED = 0, 1, 2, 3, 4, 5
+OC_MASS_DONE, OC_SESSION, OC_STATE, OC_SNAPSHOT, OC_LEVEL = 6, 7, 8, 10, 11
+SNAP_BEGIN, SNAP_LEVEL, SNAP_END = 1, 2, 3
+
+ORD_LIMIT, ORD_MARKET = 0, 1
+TIF_DAY, TIF_IOC, TIF_FOK = 0, 1, 2
 
 WINDOW = 512
 QTY_MAX = (1 << 32) - 1
@@ -49,11 +53,14 @@ COMPARED = {
     OC_CANCELLED: ("reason", "session", "instrument", "side", "clordid", "handle_valid",
                    "handle", "price", "quantity", "leaves", "md_valid", "md_side", "md_price",
                    "md_qty"),
+    OC_REPLACED: ("session", "instrument", "side", "clordid", "handle_valid", "handle", "price",
+                  "quantity", "leaves", "md_valid", "md_side", "md_price", "md_qty"),
     OC_LEVEL: ("session", "instrument", "side", "handle", "price", "quantity", "md_valid",
                "md_side", "md_price", "md_qty"),
     OC_MASS_DONE: ("reason", "session", "quantity"),
     OC_SESSION: ("session", "item"),
     OC_STATE: ("instrument", "quantity", "price"),
+    OC_SNAPSHOT: ("snap_part", "instrument", "side", "price", "quantity"),
 }
 COMMAND_REJECT = ("reason", "session", "instrument")
 
@@ -70,6 +77,8 @@ class Instrument:
     iceberg_shift: int = 0
     ref_price: int = 0
     last_price: int = 0
+    vi_count: int = 0
+    vi_ticks: int = 0
 
 
 @dataclass
@@ -81,6 +90,12 @@ class Order:
     side: int
     price: int
     qty: int
+    ext: int = None
+    shown: int = None
+
+    def __post_init__(self):
+        if self.shown is None:
+            self.shown = self.qty
 
 
 @dataclass
@@ -95,7 +110,9 @@ def s32(value):
 
 
 class BookModel:
-    def __init__(self, store_cap=16384, map_cap=None, level_cap=4096):
+    def __init__(self, store_cap=16384, map_cap=None, level_cap=4096, feat_auction=True):
+        self.feat_auction = feat_auction
+        self.snap_next = 0
         self.store_cap = store_cap
         self.map_cap = map_cap
         self.level_cap = level_cap
@@ -127,8 +144,14 @@ class BookModel:
             return None
         return max(prices) if side == BUY else min(prices)
 
+    def free_count(self):
+        return self.store_cap - self.bump + len(self.free)
+
     def level_qty(self, key):
-        return self.levels[key].total if key in self.levels else 0
+        """Displayed quantity of a level, for market data."""
+        if key not in self.levels:
+            return 0
+        return sum(self.orders[h].shown for h in self.levels[key].orders)
 
     def remove_order(self, order):
         key = (order.instrument, order.side, order.price)
@@ -141,6 +164,8 @@ class BookModel:
         del self.orders[order.handle]
         del self.map[(order.session, order.clordid)]
         self.free.append(order.handle)
+        if order.ext is not None:
+            self.free.append(order.ext)
 
     def process(self, req):
         """Outcomes of one book request, as a list of dicts of compared fields."""
@@ -153,6 +178,8 @@ class BookModel:
             self.new_order(req.msg, req.port, out)
         elif req.msg.msg_type == MSG_CANCEL:
             self.cancel(req.msg, req.port, out)
+        elif req.msg.msg_type == MSG_REPLACE:
+            self.replace(req.msg, req.port, out)
         elif req.msg.msg_type == MSG_MASS_CANCEL:
             msg = req.msg
             self.mass_cancel(req.port, RSN_MASS_CANCEL, out,
@@ -168,28 +195,57 @@ class BookModel:
     @staticmethod
     def order_reject(msg, port, reason):
         return dict(kind=OC_REJECTED, reason=reason, session=port, instrument=msg.instrument & 63,
-                    side=msg.side, clordid=msg.clordid, handle_valid=0, price=s32(msg.price),
-                    quantity=msg.quantity)
+                    side=msg.side, clordid=msg.clordid, handle_valid=0,
+                    price=s32(msg.price), quantity=msg.quantity)
+
+    def crosses(self, msg, price):
+        """Whether the best opposite level crosses the order's limit."""
+        best = self.best(msg.instrument, SELL if msg.side == BUY else BUY)
+        if best is None:
+            return False
+        if msg.ord_type == ORD_MARKET:
+            return True
+        return best <= price if msg.side == BUY else best >= price
+
+    def state_reason(self, msg):
+        rec = self.instruments[msg.instrument]
+        takes = (CONTINUOUS, PREOPEN, VOLATILITY) if self.feat_auction else (CONTINUOUS, PREOPEN)
+        if rec.state not in takes or self.halt:
+            return RSN_INSTR_STATE
+        return RSN_NONE
+
+    def price_reason(self, msg):
+        rec = self.instruments[msg.instrument]
+        price = s32(msg.price)
+        market = msg.msg_type == MSG_NEW_ORDER and msg.ord_type == ORD_MARKET
+        if not market and price & ((1 << rec.tick_shift) - 1):
+            return RSN_TICK
+        if not market and rec.static_band and abs(price - rec.ref_price) > rec.static_band:
+            return RSN_STATIC_BAND
+        if rec.max_qty and msg.quantity > rec.max_qty:
+            return RSN_MAX_QTY
+        if not market and not rec.base <= price <= rec.base + WINDOW - 1:
+            return RSN_WINDOW
+        return RSN_NONE
 
     def entry_reason(self, msg, port):
         rec = self.instruments[msg.instrument]
         price = s32(msg.price)
-        if rec.state not in (CONTINUOUS, PREOPEN) or self.halt:
-            return RSN_INSTR_STATE
-        if price & ((1 << rec.tick_shift) - 1):
-            return RSN_TICK
-        if rec.static_band and abs(price - rec.ref_price) > rec.static_band:
-            return RSN_STATIC_BAND
-        if rec.max_qty and msg.quantity > rec.max_qty:
-            return RSN_MAX_QTY
-        if not rec.base <= price <= rec.base + WINDOW - 1:
-            return RSN_WINDOW
+        market = msg.ord_type == ORD_MARKET
+        reason = self.state_reason(msg) or self.price_reason(msg)
+        if reason:
+            return reason
+        if msg.orig and msg.quantity > msg.orig << min(rec.iceberg_shift, 8):
+            return RSN_ICEBERG_PEAK
         if (port, msg.clordid) in self.map:
             return RSN_DUPLICATE_ID
+        cross = self.crosses(msg, price)
         if rec.state != CONTINUOUS:
-            best = self.best(msg.instrument, SELL if msg.side == BUY else BUY)
-            if best is not None and (best <= price if msg.side == BUY else best >= price):
+            limit_day = not market and msg.tif == TIF_DAY
+            if not limit_day or (not self.feat_auction and cross):
                 return RSN_CALL_PHASE
+        elif msg.post_only and cross:
+            return RSN_POST_ONLY_CROSS
         return RSN_NONE
 
     def new_order(self, msg, port, out):
@@ -198,35 +254,72 @@ class BookModel:
             out.append(self.order_reject(msg, port, reason))
             return
         rec = self.instruments[msg.instrument]
+        market = msg.ord_type == ORD_MARKET
         price = s32(msg.price)
-        handle = self.free_head()
+        if msg.tif == TIF_FOK:
+            end_reason = RSN_FOK_KILL
+        elif market:
+            end_reason = RSN_MARKET_REMAINDER
+        elif msg.tif == TIF_IOC:
+            end_reason = RSN_IOC_REMAINDER
+        else:
+            end_reason = RSN_NONE
+        iceberg = msg.orig != 0
+        handle = self.free_head() if end_reason == RSN_NONE else None
+        if iceberg and self.free_count() < 2:
+            handle = None
         base = dict(session=port, instrument=msg.instrument, side=msg.side, clordid=msg.clordid,
                     handle_valid=int(handle is not None),
-                    handle=handle if handle is not None else 0, price=price)
+                    handle=handle if handle is not None else 0, price=0 if market else price)
         out.append(dict(base, kind=OC_ACCEPTED, quantity=msg.quantity))
+        self.aggress(msg, port, base, handle, end_reason, False, out)
+
+    def aggress(self, msg, port, base, handle, end_reason, kept, out):
+        """Matching and the remainder of an accepted order, or of a replaced one that runs again."""
+        rec = self.instruments[msg.instrument]
+        market = msg.msg_type == MSG_NEW_ORDER and msg.ord_type == ORD_MARKET
+        price = s32(msg.price)
         remaining = msg.quantity
         reference = rec.last_price
         last_fill = None
         breach = False
         other = SELL if msg.side == BUY else BUY
 
-        # Match while the best opposite level crosses
-        while rec.state == CONTINUOUS and remaining:
+        # An FOK executes only when the levels in band that it crosses hold its quantity
+        if msg.tif == TIF_FOK and rec.state == CONTINUOUS:
+            available = 0
+            for best in sorted(self.prices.get((msg.instrument, other), ()),
+                               reverse=other == BUY):
+                if not market and (best > price if msg.side == BUY else best < price):
+                    break
+                if rec.dynamic_band and abs(best - reference) > rec.dynamic_band:
+                    break
+                available += self.levels[(msg.instrument, other, best)].total
+            if available < msg.quantity:
+                out.append(dict(base, kind=OC_CANCELLED, reason=RSN_FOK_KILL,
+                                quantity=msg.quantity, leaves=0, md_valid=0, md_side=0,
+                                md_price=0, md_qty=0))
+                return
+
+        # Match while the best opposite level crosses, never for a post-only order
+        while rec.state == CONTINUOUS and remaining and not msg.post_only:
             best = self.best(msg.instrument, other)
-            if best is None or (best > price if msg.side == BUY else best < price):
+            if best is None or (not market
+                                and (best > price if msg.side == BUY else best < price)):
                 break
             if rec.dynamic_band and abs(best - reference) > rec.dynamic_band:
                 breach = True
                 break
             key = (msg.instrument, other, best)
             passive = self.orders[self.levels[key].orders[0]]
-            fill = min(remaining, passive.qty)
+            fill = min(remaining, passive.shown)
             remaining -= fill
             passive_after = passive.qty - fill
             if passive_after == 0:
                 self.remove_order(passive)
             else:
                 passive.qty = passive_after
+                passive.shown -= fill
                 self.levels[key].total -= fill
             self.fills += 1
             last_fill = best
@@ -238,26 +331,35 @@ class BookModel:
         # Rest the remainder, or cancel it with the first resource that fails
         if remaining:
             key = (msg.instrument, msg.side, price)
-            if breach:
+            if breach and (not self.feat_auction or end_reason != RSN_NONE):
                 reason = RSN_BAND_BREACH
+            elif end_reason != RSN_NONE:
+                reason = end_reason
             elif handle is None:
                 reason = RSN_STORE_FULL
-            elif self.map_cap is not None and len(self.map) >= self.map_cap:
+            elif kept and self.map_cap is not None and len(self.map) >= self.map_cap:
                 reason = RSN_MAP_FULL
-            elif key in self.levels and self.levels[key].total + remaining > QTY_MAX:
-                reason = RSN_LEVEL_TOTAL
+            elif not kept and self.map_cap is not None and len(self.map) >= self.map_cap:
+                reason = RSN_MAP_FULL
             elif key not in self.levels and len(self.levels) >= self.level_cap:
                 reason = RSN_LEVEL_FULL
+            elif key in self.levels and self.levels[key].total + remaining > QTY_MAX:
+                reason = RSN_LEVEL_TOTAL
             else:
                 reason = RSN_NONE
             if reason != RSN_NONE:
                 out.append(dict(base, kind=OC_CANCELLED, reason=reason, quantity=remaining,
                                 leaves=0, md_valid=0, md_side=0, md_price=0, md_qty=0))
             else:
-                got = self.alloc()
-                assert got == handle
+                ext = None
+                if not kept:
+                    got = self.alloc()
+                    assert got == handle
+                    if msg.msg_type == MSG_NEW_ORDER and msg.orig:
+                        ext = self.alloc()
+                shown = min(msg.orig, remaining) if ext is not None else remaining
                 self.orders[handle] = Order(handle, port, msg.clordid, msg.instrument, msg.side,
-                                            price, remaining)
+                                            price, remaining, ext, shown)
                 self.map[(port, msg.clordid)] = handle
                 level = self.levels.setdefault(key, Level())
                 self.prices.setdefault(key[:2], set()).add(price)
@@ -266,9 +368,68 @@ class BookModel:
                 out.append(dict(kind=OC_LEVEL, session=port, instrument=msg.instrument,
                                 side=msg.side, handle=handle, price=price, quantity=remaining,
                                 md_valid=1, md_side=msg.side, md_price=price,
-                                md_qty=level.total))
+                                md_qty=self.level_qty(key)))
+            if reason != RSN_NONE and kept:
+                self.free.append(handle)
+        elif kept:
+            self.free.append(handle)
         if last_fill is not None:
             rec.last_price = last_fill
+        if breach:
+            rec.state = VOLATILITY
+            rec.vi_count = 0
+            out.append(dict(kind=OC_STATE, instrument=msg.instrument, quantity=VOLATILITY,
+                            price=rec.ref_price))
+
+    def replace(self, msg, port, out):
+        reason = self.state_reason(msg)
+        handle = self.map.get((port, msg.orig))
+        order = self.orders.get(handle)
+        if reason == RSN_NONE and order is None:
+            reason = RSN_UNKNOWN_ORDER
+        if reason == RSN_NONE and (order.instrument != msg.instrument or order.side != msg.side):
+            reason = RSN_BAD_FIELD
+        if reason == RSN_NONE:
+            reason = self.price_reason(msg)
+        if reason == RSN_NONE and msg.clordid != msg.orig and (port, msg.clordid) in self.map:
+            reason = RSN_DUPLICATE_ID
+        rec = self.instruments[msg.instrument]
+        if (reason == RSN_NONE and not self.feat_auction and rec.state != CONTINUOUS
+                and self.crosses(msg, s32(msg.price))):
+            reason = RSN_CALL_PHASE
+        if reason != RSN_NONE:
+            out.append(self.order_reject(msg, port, reason))
+            return
+        price = s32(msg.price)
+        key = (order.instrument, order.side, order.price)
+        level = self.levels[key]
+        replaced = dict(kind=OC_REPLACED, session=port, instrument=msg.instrument, side=msg.side,
+                        clordid=msg.clordid, handle_valid=1, handle=handle, price=price,
+                        quantity=msg.quantity, leaves=msg.quantity, md_valid=1,
+                        md_side=order.side, md_price=order.price)
+        del self.map[(port, msg.orig)]
+
+        # Same price and less quantity keeps the place
+        if price == order.price and msg.quantity < order.qty:
+            level.total -= order.qty - msg.quantity
+            order.qty = msg.quantity
+            order.shown = msg.quantity
+            order.clordid = msg.clordid
+            self.map[(port, msg.clordid)] = handle
+            out.append(dict(replaced, md_qty=self.level_qty(key)))
+            return
+
+        # Otherwise out of the level, keeping the handle, and in again as a limit day order
+        level.orders.remove(handle)
+        level.total -= order.qty
+        if not level.orders:
+            del self.levels[key]
+            self.prices[key[:2]].discard(key[2])
+        del self.orders[handle]
+        out.append(dict(replaced, md_qty=self.level_qty(key)))
+        base = dict(session=port, instrument=msg.instrument, side=msg.side, clordid=msg.clordid,
+                    handle_valid=1, handle=handle, price=price)
+        self.aggress(msg, port, base, handle, RSN_NONE, True, out)
 
     def cancel_record(self, order, reason, clordid):
         self.remove_order(order)
@@ -308,10 +469,38 @@ class BookModel:
             out.append(dict(kind=OC_SESSION, session=req.port, item=req.item_key()))
         elif code in INSTR_COMMANDS:
             self.command(req, out)
+        elif code == EV_TICK:
+            self.tick(req.arg & 0xFF, out)
         elif code == EV_JOURNAL_STALL:
             self.halt = True
         elif code == CMD_RESUME_ALL:
             self.halt = False
+
+    def tick(self, depth, out):
+        """Interruption counts and ends, then the snapshot of the next instrument."""
+        for instrument, rec in enumerate(self.instruments):
+            if rec.state != VOLATILITY or self.halt:
+                continue
+            rec.vi_count = min(rec.vi_count + 1, 255)
+            if rec.vi_count >= rec.vi_ticks:
+                rec.state = CONTINUOUS
+                out.append(dict(kind=OC_STATE, instrument=instrument, quantity=CONTINUOUS,
+                                price=rec.ref_price))
+        if not depth:
+            return
+        instrument = self.snap_next
+        self.snap_next = (self.snap_next + 1) % 64
+        rec = self.instruments[instrument]
+        snap = dict(kind=OC_SNAPSHOT, instrument=instrument, side=0)
+        out.append(dict(snap, snap_part=SNAP_BEGIN, price=rec.last_price, quantity=rec.state))
+        count = 0
+        for side in (BUY, SELL):
+            prices = sorted(self.prices.get((instrument, side), ()), reverse=side == BUY)
+            for price in prices[:depth]:
+                out.append(dict(snap, snap_part=SNAP_LEVEL, side=side, price=price,
+                                quantity=self.level_qty((instrument, side, price))))
+                count += 1
+        out.append(dict(snap, snap_part=SNAP_END, price=0, quantity=count))
 
     def command(self, req, out):
         code, instrument, arg = req.code, req.instrument, req.arg
@@ -331,17 +520,24 @@ class BookModel:
                 ok = rec.state == CLOSED
                 new.state = PREOPEN
             elif action == STATE_OPEN:
-                ok = rec.state in (CLOSED, PREOPEN)
+                ok = rec.state in (CLOSED, PREOPEN) and not self.halt
                 new.state = CONTINUOUS
             elif action == STATE_HALT:
                 ok = rec.state in (PREOPEN, CONTINUOUS, VOLATILITY)
                 new.state = HALTED
                 new.halted_from = rec.state
             elif action == STATE_RESUME:
-                ok = rec.state == HALTED
+                ok = rec.state == HALTED and not self.halt
                 new.state = rec.halted_from
             else:
                 ok = False
+        elif code == CMD_KILL_INSTR:
+            new.state = HALTED
+            new.halted_from = rec.halted_from if rec.state == HALTED else rec.state
+            for side in (BUY, SELL):
+                for price in sorted(self.prices.get((instrument, side), ()), reverse=side == BUY):
+                    for handle in list(self.levels[(instrument, side, price)].orders):
+                        out.append(self.cancel_record(self.orders[handle], RSN_INSTR_KILL, 0))
         elif code == CMD_SET_TICK:
             new.tick_shift = arg & 31
         elif code == CMD_SET_BANDS:
@@ -350,6 +546,7 @@ class BookModel:
         elif code == CMD_SET_LIMITS:
             new.max_qty = arg & 0xFFFFFFFF
             new.iceberg_shift = (arg >> 32) & 31
+            new.vi_ticks = (arg >> 40) & 0xFF
         elif code == CMD_SET_REF_PRICE:
             new.ref_price = new.last_price = s32(arg)
         elif code == CMD_RECENTER:
