@@ -57,11 +57,18 @@ module ame_match_sweep
     // verilator lint_on UNUSEDSIGNAL
 );
 
-  typedef enum logic [1:0] {
+  typedef enum logic [3:0] {
     SW_IDLE,
     SW_ORDER,
     SW_EMIT,
-    SW_MOVE
+    SW_MOVE,
+    SW_EXT,
+    SW_ICE_SIZE,
+    SW_ICE_LEVEL,
+    SW_ICE_FREE,
+    SW_ICE_EXT,
+    SW_ICE_LINK,
+    SW_ICE_NEXT
   } sweep_state_e;
 
   typedef enum logic [2:0] {
@@ -96,6 +103,20 @@ module ame_match_sweep
   logic passive_done_q, passive_done_d;
   logic level_gone_q, level_gone_d;
 
+  // Iceberg being matched
+  logic iceberg_q, iceberg_d;
+  logic refresh_q, refresh_d;
+  logic to_tail_q, to_tail_d;
+  handle_t ext_next_q, ext_next_d;
+  logic [ExtDisplayLowW-1:0] ext_low_q, ext_low_d;
+  qty_t hidden_q, hidden_d;
+  qty_t shown_q, shown_d;
+  qty_t passive_left_q, passive_left_d;
+  handle_t old_tail_q, old_tail_d;
+  iceberg_ext_t ext_in;
+  qty_t ext_display;
+  logic ext_alone;
+
   // Next level
   prefetch_state_e prefetch_q, prefetch_d;
   level_id_t             next_level_q;
@@ -127,7 +148,7 @@ module ame_match_sweep
     for (int p = 0; p < NumPorts; p++) begin
       unused_groups = unused_groups | stp_group_i[p];
     end
-    unused_options = FeatAuction ^ FeatIceberg ^ FeatStp ^ ^unused_groups ^ req_q.uncross ^
+    unused_options = FeatAuction ^ FeatStp ^ ^unused_groups ^ req_q.uncross ^
         req_q.fok ^ ^req_q.stp_group ^ ^req_q.stp_action ^ ^req_q.quantity;
   end
 
@@ -135,6 +156,11 @@ module ame_match_sweep
   assign order_in = from_prefetch_q ? next_head_q : store_rsp_i[0];
   assign order_ready = from_prefetch_q || store_got_i[0];
   assign entry = walk_i[0];
+
+  // The display quantity's upper bits sit in the extension's previous link
+  assign ext_in = iceberg_ext_t'(store_rsp_i[0].body);
+  assign ext_display = {store_rsp_i[0].prev[ExtDisplayHighW-1:0], ext_in.display_low};
+  assign ext_alone = order_rsp_q.next == level_rec_q.tail;
 
   // Walk over the opposite side
   always_comb begin
@@ -192,6 +218,15 @@ module ame_match_sweep
     passive_done_d  = passive_done_q;
     level_gone_d    = level_gone_q;
     prefetch_d      = prefetch_q;
+    iceberg_d       = iceberg_q;
+    refresh_d       = refresh_q;
+    to_tail_d       = to_tail_q;
+    ext_next_d      = ext_next_q;
+    ext_low_d       = ext_low_q;
+    hidden_d        = hidden_q;
+    shown_d         = shown_q;
+    passive_left_d  = passive_left_q;
+    old_tail_d      = old_tail_q;
 
     done_o          = 1'b0;
     end_cause       = SWEEP_FILLED;
@@ -219,8 +254,20 @@ module ame_match_sweep
 
       // Fill size and every quantity after it, selected by one compare
       SW_ORDER: begin
-        if (order_ready && store_ready_i) begin
+        if (order_ready && store_ready_i && FeatIceberg &&
+            order_in.body.kind == KIND_ICEBERG_MAIN) begin
+          from_prefetch_d    = 1'b0;
+          order_d            = order_in.handle;
+          order_rsp_d        = order_in;
+          iceberg_d          = 1'b1;
+          fill_store_push    = 1'b1;
+          store_capture_o    = 2'b01;
+          store_req_o.op     = STORE_READ;
+          store_req_o.handle = order_in.next;
+          state_d            = SW_EXT;
+        end else if (order_ready && store_ready_i) begin
           from_prefetch_d = 1'b0;
+          iceberg_d       = 1'b0;
           order_d         = order_in.handle;
           order_rsp_d     = order_in;
           passive_done_d  = order_in.body.display_qty <= remaining_q;
@@ -259,7 +306,7 @@ module ame_match_sweep
           emit_oc_o.last            = remaining_q == '0;
           emit_oc_o.passive_session = order_rsp_q.body.session;
           emit_oc_o.passive_handle  = order_q;
-          emit_oc_o.passive_leaves  = order_rsp_q.body.display_qty;
+          emit_oc_o.passive_leaves  = iceberg_q ? passive_left_q : order_rsp_q.body.display_qty;
           emit_oc_o.md_valid        = 1'b1;
           emit_oc_o.md_side         = req_q.side == SIDE_BUY ? SIDE_SELL : SIDE_BUY;
           emit_oc_o.md_price        = level_price_q;
@@ -269,7 +316,10 @@ module ame_match_sweep
           volume_d                  = volume_q + 46'(fill_q);
 
           fill_store_push           = 1'b1;
-          if (passive_done_q) begin
+          if (iceberg_q && passive_done_q) begin
+            store_req_o.op     = STORE_FREE_EXT;
+            store_req_o.handle = order_rsp_q.next;
+          end else if (passive_done_q) begin
             map_push_o          = 1'b1;
             store_req_o.op      = STORE_FREE;
             store_req_o.handle  = order_q;
@@ -279,6 +329,8 @@ module ame_match_sweep
             store_req_o.handle  = order_q;
             store_req_o.we_body = 1'b1;
             store_req_o.body    = order_rsp_q.body;
+            store_req_o.we_prev = iceberg_q && to_tail_q;
+            store_req_o.prev    = old_tail_q;
           end
 
           if (level_gone_q) begin
@@ -301,12 +353,108 @@ module ame_match_sweep
             state_d   = SW_MOVE;
             move_fire = move;
           end else begin
-            state_d = SW_ORDER;
+            state_d = iceberg_q ? SW_ICE_NEXT : SW_ORDER;
           end
         end
       end
 
       SW_MOVE: move_fire = move;
+
+      // Iceberg fill and refresh sizes
+      SW_EXT: begin
+        if (store_got_i[0]) begin
+          ext_next_d     = store_rsp_i[0].next;
+          ext_low_d      = ext_in.display_low;
+          hidden_d       = ext_in.hidden_qty;
+          shown_d        = ext_display <= ext_in.hidden_qty ? ext_display : ext_in.hidden_qty;
+          passive_done_d = order_rsp_q.body.display_qty <= remaining_q && ext_in.hidden_qty == '0;
+          refresh_d      = order_rsp_q.body.display_qty <= remaining_q && ext_in.hidden_qty != '0;
+          fill_d         = order_rsp_q.body.display_qty <= remaining_q ?
+              order_rsp_q.body.display_qty : remaining_q;
+          state_d        = SW_ICE_SIZE;
+        end
+      end
+
+      // A refreshed iceberg goes behind the old tail unless it is alone in the level
+      SW_ICE_SIZE: begin
+        remaining_d                  = remaining_q - fill_q;
+        level_rec_d.total_qty        = level_rec_q.total_qty - fill_q;
+        level_rec_d.display_qty      = level_rec_q.display_qty - fill_q;
+        order_rsp_d.body.display_qty = refresh_q ? shown_q : order_rsp_q.body.display_qty - fill_q;
+        hidden_d                     = refresh_q ? hidden_q - shown_q : hidden_q;
+        level_gone_d                 = passive_done_q && ext_alone;
+        to_tail_d                    = refresh_q && !ext_alone;
+        old_tail_d                   = level_rec_q.tail;
+        if (passive_done_q || to_tail_d) begin
+          level_rec_d.head = ext_next_q;
+        end
+        if (to_tail_d) begin
+          level_rec_d.tail = order_rsp_q.next;
+        end
+        state_d = SW_ICE_LEVEL;
+      end
+
+      SW_ICE_LEVEL: begin
+        if (refresh_q) begin
+          level_rec_d.display_qty = level_rec_q.display_qty + shown_q;
+        end
+        passive_left_d = order_rsp_q.body.display_qty + hidden_q;
+        if (passive_done_q) begin
+          state_d = SW_ICE_FREE;
+        end else if (refresh_q) begin
+          state_d = SW_ICE_EXT;
+        end else begin
+          state_d = SW_EMIT;
+        end
+      end
+
+      // Main record first, the extension goes with the fill
+      SW_ICE_FREE: begin
+        if (store_ready_i && map_ready_i) begin
+          map_push_o          = 1'b1;
+          fill_store_push     = 1'b1;
+          store_req_o.op      = STORE_FREE;
+          store_req_o.handle  = order_q;
+          store_req_o.session = order_rsp_q.body.session;
+          state_d             = SW_EMIT;
+        end
+      end
+
+      SW_ICE_EXT: begin
+        if (store_ready_i) begin
+          fill_store_push     = 1'b1;
+          store_req_o.op      = STORE_WRITE;
+          store_req_o.handle  = order_rsp_q.next;
+          store_req_o.we_body = 1'b1;
+          store_req_o.body    = order_body_t'(iceberg_ext_t'{
+              display_low: ext_low_q,
+              hidden_qty: hidden_q
+          });
+          state_d             = to_tail_q ? SW_ICE_LINK : SW_EMIT;
+        end
+      end
+
+      SW_ICE_LINK: begin
+        if (store_ready_i) begin
+          fill_store_push     = 1'b1;
+          store_req_o.op      = STORE_WRITE;
+          store_req_o.handle  = old_tail_q;
+          store_req_o.we_next = 1'b1;
+          store_req_o.next    = order_q;
+          state_d             = SW_EMIT;
+        end
+      end
+
+      // The new head is read after the link writes, so it never needs forwarding
+      SW_ICE_NEXT: begin
+        if (store_ready_i) begin
+          fill_store_push    = 1'b1;
+          store_capture_o    = 2'b01;
+          store_req_o.op     = STORE_READ;
+          store_req_o.handle = level_rec_q.head;
+          state_d            = SW_ORDER;
+        end
+      end
 
       default: state_d = SW_IDLE;
     endcase
@@ -377,11 +525,13 @@ module ame_match_sweep
       prefetch_q      <= PF_IDLE;
       from_prefetch_q <= 1'b0;
       filled_q        <= 1'b0;
+      iceberg_q       <= 1'b0;
     end else begin
       state_q         <= state_d;
       prefetch_q      <= prefetch_d;
       from_prefetch_q <= from_prefetch_d;
       filled_q        <= filled_d;
+      iceberg_q       <= iceberg_d;
     end
   end
 
@@ -397,6 +547,14 @@ module ame_match_sweep
     fill_q         <= fill_d;
     passive_done_q <= passive_done_d;
     level_gone_q   <= level_gone_d;
+    refresh_q      <= refresh_d;
+    to_tail_q      <= to_tail_d;
+    ext_next_q     <= ext_next_d;
+    ext_low_q      <= ext_low_d;
+    hidden_q       <= hidden_d;
+    shown_q        <= shown_d;
+    passive_left_q <= passive_left_d;
+    old_tail_q     <= old_tail_d;
     if (state_q == SW_IDLE && start_i) begin
       req_q       <= req_i;
       band_low_q  <= {{2{req_i.band_ref[31]}}, req_i.band_ref} - {2'b00, req_i.band};
