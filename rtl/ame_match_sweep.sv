@@ -68,7 +68,9 @@ module ame_match_sweep
     SW_ICE_FREE,
     SW_ICE_EXT,
     SW_ICE_LINK,
-    SW_ICE_NEXT
+    SW_ICE_NEXT,
+    SW_STP_EMIT,
+    SW_STP_STOP
   } sweep_state_e;
 
   typedef enum logic [2:0] {
@@ -117,6 +119,11 @@ module ame_match_sweep
   qty_t ext_display;
   logic ext_alone;
 
+  // Self-trade prevention
+  logic stp_cancel_q, stp_cancel_d;
+  logic stp_hit;
+  logic stp_stop;
+
   // Next level
   prefetch_state_e prefetch_q, prefetch_d;
   level_id_t             next_level_q;
@@ -141,16 +148,8 @@ module ame_match_sweep
 
   // Options this engine does not use yet
   logic                  unused_options;
-  logic        [7:0]     unused_groups;
 
-  always_comb begin
-    unused_groups = '0;
-    for (int p = 0; p < NumPorts; p++) begin
-      unused_groups = unused_groups | stp_group_i[p];
-    end
-    unused_options = FeatAuction ^ FeatStp ^ ^unused_groups ^ req_q.uncross ^
-        req_q.fok ^ ^req_q.stp_group ^ ^req_q.stp_action ^ ^req_q.quantity;
-  end
+  assign unused_options = FeatAuction ^ req_q.uncross ^ req_q.fok ^ ^req_q.quantity;
 
   assign busy_o = state_q != SW_IDLE;
   assign order_in = from_prefetch_q ? next_head_q : store_rsp_i[0];
@@ -160,7 +159,12 @@ module ame_match_sweep
   // The display quantity's upper bits sit in the extension's previous link
   assign ext_in = iceberg_ext_t'(store_rsp_i[0].body);
   assign ext_display = {store_rsp_i[0].prev[ExtDisplayHighW-1:0], ext_in.display_low};
-  assign ext_alone = order_rsp_q.next == level_rec_q.tail;
+  assign ext_alone = (iceberg_q ? order_rsp_q.next : order_q) == level_rec_q.tail;
+
+  // Cancel aggressor, and the reserved action, stop at once
+  assign stp_hit = FeatStp && req_q.stp_group != '0 &&
+      stp_group_i[order_in.body.session] == req_q.stp_group;
+  assign stp_stop = req_q.stp_action inside {STP_CANCEL_AGGRESSOR, STP_RSVD};
 
   // Walk over the opposite side
   always_comb begin
@@ -227,6 +231,7 @@ module ame_match_sweep
     shown_d         = shown_q;
     passive_left_d  = passive_left_q;
     old_tail_d      = old_tail_q;
+    stp_cancel_d    = stp_cancel_q;
 
     done_o          = 1'b0;
     end_cause       = SWEEP_FILLED;
@@ -254,11 +259,31 @@ module ame_match_sweep
 
       // Fill size and every quantity after it, selected by one compare
       SW_ORDER: begin
-        if (order_ready && store_ready_i && FeatIceberg &&
-            order_in.body.kind == KIND_ICEBERG_MAIN) begin
+        if (order_ready && stp_hit && stp_stop) begin
+          from_prefetch_d = 1'b0;
+          state_d         = SW_STP_STOP;
+        end else if (order_ready && store_ready_i && stp_hit) begin
+          from_prefetch_d = 1'b0;
+          order_d         = order_in.handle;
+          order_rsp_d     = order_in;
+          stp_cancel_d    = 1'b1;
+          iceberg_d       = FeatIceberg && order_in.body.kind == KIND_ICEBERG_MAIN;
+          hidden_d        = '0;
+          ext_next_d      = order_in.next;
+          state_d         = SW_ICE_SIZE;
+          if (iceberg_d) begin
+            fill_store_push    = 1'b1;
+            store_capture_o    = 2'b01;
+            store_req_o.op     = STORE_READ;
+            store_req_o.handle = order_in.next;
+            state_d            = SW_EXT;
+          end
+        end else if (order_ready && store_ready_i && FeatIceberg &&
+                     order_in.body.kind == KIND_ICEBERG_MAIN) begin
           from_prefetch_d    = 1'b0;
           order_d            = order_in.handle;
           order_rsp_d        = order_in;
+          stp_cancel_d       = 1'b0;
           iceberg_d          = 1'b1;
           fill_store_push    = 1'b1;
           store_capture_o    = 2'b01;
@@ -267,6 +292,7 @@ module ame_match_sweep
           state_d            = SW_EXT;
         end else if (order_ready && store_ready_i) begin
           from_prefetch_d = 1'b0;
+          stp_cancel_d    = 1'b0;
           iceberg_d       = 1'b0;
           order_d         = order_in.handle;
           order_rsp_d     = order_in;
@@ -362,7 +388,11 @@ module ame_match_sweep
 
       // Iceberg fill and refresh sizes
       SW_EXT: begin
-        if (store_got_i[0]) begin
+        if (store_got_i[0] && stp_cancel_q) begin
+          ext_next_d = store_rsp_i[0].next;
+          hidden_d   = ext_in.hidden_qty;
+          state_d    = SW_ICE_SIZE;
+        end else if (store_got_i[0]) begin
           ext_next_d     = store_rsp_i[0].next;
           ext_low_d      = ext_in.display_low;
           hidden_d       = ext_in.hidden_qty;
@@ -377,6 +407,16 @@ module ame_match_sweep
 
       // A refreshed iceberg goes behind the old tail unless it is alone in the level
       SW_ICE_SIZE: begin
+        if (stp_cancel_q) begin
+          passive_left_d          = order_rsp_q.body.display_qty + hidden_q;
+          level_rec_d.display_qty = level_rec_q.display_qty - order_rsp_q.body.display_qty;
+          level_gone_d            = ext_alone;
+          passive_done_d          = 1'b1;
+          refresh_d               = 1'b0;
+          to_tail_d               = 1'b0;
+          level_rec_d.head        = ext_next_q;
+          state_d                 = SW_ICE_LEVEL;
+        end else begin
         remaining_d                  = remaining_q - fill_q;
         level_rec_d.total_qty        = level_rec_q.total_qty - fill_q;
         level_rec_d.display_qty      = level_rec_q.display_qty - fill_q;
@@ -392,13 +432,18 @@ module ame_match_sweep
           level_rec_d.tail = order_rsp_q.next;
         end
         state_d = SW_ICE_LEVEL;
+        end
       end
 
       SW_ICE_LEVEL: begin
+        if (stp_cancel_q) begin
+          level_rec_d.total_qty = level_rec_q.total_qty - passive_left_q;
+        end else begin
+          passive_left_d = order_rsp_q.body.display_qty + hidden_q;
+        end
         if (refresh_q) begin
           level_rec_d.display_qty = level_rec_q.display_qty + shown_q;
         end
-        passive_left_d = order_rsp_q.body.display_qty + hidden_q;
         if (passive_done_q) begin
           state_d = SW_ICE_FREE;
         end else if (refresh_q) begin
@@ -416,7 +461,7 @@ module ame_match_sweep
           store_req_o.op      = STORE_FREE;
           store_req_o.handle  = order_q;
           store_req_o.session = order_rsp_q.body.session;
-          state_d             = SW_EMIT;
+          state_d             = stp_cancel_q ? SW_STP_EMIT : SW_EMIT;
         end
       end
 
@@ -453,6 +498,70 @@ module ame_match_sweep
           store_req_o.op     = STORE_READ;
           store_req_o.handle = level_rec_q.head;
           state_d            = SW_ORDER;
+        end
+      end
+
+      // Resting order cancelled whole, then go on or stop
+      SW_STP_EMIT: begin
+        emit_oc_o                = '0;
+        emit_oc_o.kind           = OC_CANCELLED;
+        emit_oc_o.reason         = RSN_STP;
+        emit_oc_o.session        = order_rsp_q.body.session;
+        emit_oc_o.instrument     = fill_oc_i.instrument;
+        emit_oc_o.side           = req_q.side == SIDE_BUY ? SIDE_SELL : SIDE_BUY;
+        emit_oc_o.handle_valid   = 1'b1;
+        emit_oc_o.handle         = order_q;
+        emit_oc_o.price          = level_price_q;
+        emit_oc_o.quantity       = passive_left_q;
+        emit_oc_o.md_valid       = 1'b1;
+        emit_oc_o.md_side        = emit_oc_o.side;
+        emit_oc_o.md_price       = level_price_q;
+        emit_oc_o.md_qty         = level_gone_q ? '0 : level_rec_q.display_qty;
+        if (out_free_i && store_ready_i && lx_ready_i) begin
+          emit_o = 1'b1;
+          if (iceberg_q) begin
+            fill_store_push    = 1'b1;
+            store_req_o.op     = STORE_FREE_EXT;
+            store_req_o.handle = order_rsp_q.next;
+          end
+
+          if (level_gone_q) begin
+            lx_push_o      = 1'b1;
+            lx_req_o.op    = LX_REMOVE;
+            lx_req_o.key   = level_rec_q.key;
+            lx_req_o.level = level_q;
+          end else if (req_q.stp_action == STP_CANCEL_BOTH) begin
+            lx_push_o      = 1'b1;
+            lx_req_o.op    = LX_WRITE;
+            lx_req_o.level = level_q;
+            lx_req_o.rec   = level_rec_q;
+          end
+
+          if (req_q.stp_action == STP_CANCEL_BOTH) begin
+            done_o     = 1'b1;
+            end_cause  = SWEEP_STP;
+            prefetch_d = PF_IDLE;
+            state_d    = SW_IDLE;
+          end else if (level_gone_q) begin
+            state_d   = SW_MOVE;
+            move_fire = move;
+          end else begin
+            state_d = SW_ICE_NEXT;
+          end
+        end
+      end
+
+      // The working level record may hold earlier fills
+      SW_STP_STOP: begin
+        if (lx_ready_i) begin
+          lx_push_o      = 1'b1;
+          lx_req_o.op    = LX_WRITE;
+          lx_req_o.level = level_q;
+          lx_req_o.rec   = level_rec_q;
+          done_o         = 1'b1;
+          end_cause      = SWEEP_STP;
+          prefetch_d     = PF_IDLE;
+          state_d        = SW_IDLE;
         end
       end
 
@@ -555,6 +664,7 @@ module ame_match_sweep
     shown_q        <= shown_d;
     passive_left_q <= passive_left_d;
     old_tail_q     <= old_tail_d;
+    stp_cancel_q   <= stp_cancel_d;
     if (state_q == SW_IDLE && start_i) begin
       req_q       <= req_i;
       band_low_q  <= {{2{req_i.band_ref[31]}}, req_i.band_ref} - {2'b00, req_i.band};
