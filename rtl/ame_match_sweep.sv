@@ -70,7 +70,8 @@ module ame_match_sweep
     SW_ICE_LINK,
     SW_ICE_NEXT,
     SW_STP_EMIT,
-    SW_STP_STOP
+    SW_STP_STOP,
+    SW_FOK
   } sweep_state_e;
 
   typedef enum logic [2:0] {
@@ -124,6 +125,11 @@ module ame_match_sweep
   logic stp_hit;
   logic stp_stop;
 
+  // FOK pass
+  logic [$bits(qty_t):0] fok_sum_q, fok_sum_d;
+  logic fok_pop;
+  logic fok_restart;
+
   // Next level
   prefetch_state_e prefetch_q, prefetch_d;
   level_id_t             next_level_q;
@@ -174,9 +180,9 @@ module ame_match_sweep
     for (int w = 0; w < NumWalks; w++) begin
       walk_req_o[w] = '0;
     end
-    walk_start_o[0] = state_q == SW_IDLE && start_i;
+    walk_start_o[0] = (state_q == SW_IDLE && start_i) || fok_restart;
     walk_req_o[0].instrument = fill_oc_i.instrument;
-    walk_req_o[0].side = req_i.side == SIDE_BUY ? SIDE_SELL : SIDE_BUY;
+    walk_req_o[0].side = (fok_restart ? req_q.side : req_i.side) == SIDE_BUY ? SIDE_SELL : SIDE_BUY;
     walk_req_o[0].base = base_i;
     walk_stop_o[0] = done_o;
     walk_ready_o[0] = pop;
@@ -232,6 +238,9 @@ module ame_match_sweep
     passive_left_d  = passive_left_q;
     old_tail_d      = old_tail_q;
     stp_cancel_d    = stp_cancel_q;
+    fok_sum_d       = fok_sum_q;
+    fok_pop         = 1'b0;
+    fok_restart     = 1'b0;
 
     done_o          = 1'b0;
     end_cause       = SWEEP_FILLED;
@@ -253,7 +262,25 @@ module ame_match_sweep
           filled_d    = 1'b0;
           volume_d    = '0;
           prefetch_d  = PF_IDLE;
+          fok_sum_d   = '0;
+          state_d     = req_i.fok ? SW_FOK : SW_MOVE;
+        end
+      end
+
+      // Level totals until they cover the quantity, then the walk starts again for the fills
+      SW_FOK: begin
+        if (fok_sum_q >= {1'b0, remaining_q}) begin
+          fok_restart = 1'b1;
           state_d     = SW_MOVE;
+        end else if (walk_valid_i[0]) begin
+          fok_pop = 1'b1;
+          if (entry.last || !entry_cross || entry_breach) begin
+            done_o    = 1'b1;
+            end_cause = SWEEP_FOK_KILL;
+            state_d   = SW_IDLE;
+          end else begin
+            fok_sum_d = fok_sum_q + {1'b0, entry.rec.total_qty};
+          end
         end
       end
 
@@ -586,9 +613,9 @@ module ame_match_sweep
     end
 
     // Next level: pop it, then read its head order if it is one to fill
-    pop = 1'b0;
+    pop = fok_pop;
     prefetch_push = 1'b0;
-    if (state_q != SW_IDLE && !done_o) begin
+    if (!(state_q inside {SW_IDLE, SW_FOK}) && !done_o) begin
       if ((prefetch_q == PF_IDLE || (move_fire && prefetch_q != PF_END)) && walk_valid_i[0]) begin
         pop = 1'b1;
         if (entry.last || !entry_cross) begin
@@ -665,6 +692,7 @@ module ame_match_sweep
     passive_left_q <= passive_left_d;
     old_tail_q     <= old_tail_d;
     stp_cancel_q   <= stp_cancel_d;
+    fok_sum_q      <= fok_sum_d;
     if (state_q == SW_IDLE && start_i) begin
       req_q       <= req_i;
       band_low_q  <= {{2{req_i.band_ref[31]}}, req_i.band_ref} - {2'b00, req_i.band};
