@@ -3,7 +3,9 @@
 // Inside a level we keep a working copy of the level record and read the next order while the
 // current fill is written back. Alongside, we pop the next level from our walk and read its head
 // order, so a level move costs no more than a move inside a level. An emptied level is removed
-// once, when we leave it, and a level we stop in is written back once at the end.
+// once, when we leave it, and a level we stop in is written back once at the end. An iceberg or
+// an STP cancel takes a slower path that reads the extension, writes the links and then reads the
+// level's new head. An FOK first adds up level totals on the same walk and starts it again.
 
 `include "ame_assert.svh"
 
@@ -17,14 +19,14 @@ module ame_match_sweep
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic                     start_i,
-    input  sweep_req_t               req_i,
-    input  price_t                   base_i,
-    input  outcome_t                 fill_oc_i,
-    input  logic       [        7:0] stp_group_i[NumPorts],
-    output logic                     busy_o,
-    output logic                     done_o,
-    output sweep_rsp_t               rsp_o,
+    input  logic             start_i,
+    input  sweep_req_t       req_i,
+    input  price_t           base_i,
+    input  outcome_t         fill_oc_i,
+    input  logic       [7:0] stp_group_i[NumPorts],
+    output logic             busy_o,
+    output logic             done_o,
+    output sweep_rsp_t       rsp_o,
 
     input  logic     out_free_i,
     output logic     emit_o,
@@ -90,10 +92,10 @@ module ame_match_sweep
   logic [45:0] volume_q, volume_d;
   // The band fields are read from the request at the start
   // verilator lint_off UNUSEDSIGNAL
-  sweep_req_t          req_q;
+  sweep_req_t        req_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic       [  33:0] band_low_q;
-  logic       [  33:0] band_high_q;
+  logic       [33:0] band_low_q;
+  logic       [33:0] band_high_q;
 
   // Level and order being matched
   level_id_t level_q, level_d;
@@ -132,28 +134,28 @@ module ame_match_sweep
 
   // Next level
   prefetch_state_e prefetch_q, prefetch_d;
-  level_id_t             next_level_q;
-  level_rec_t            next_rec_q;
-  price_t                next_price_q;
-  sweep_end_e            next_end_q;
-  store_rsp_t            next_head_q;
+  level_id_t   next_level_q;
+  level_rec_t  next_rec_q;
+  price_t      next_price_q;
+  sweep_end_e  next_end_q;
+  store_rsp_t  next_head_q;
 
-  store_rsp_t            order_in;
-  logic                  order_ready;
-  logic                  fill_store_push;
-  logic                  move;
-  logic                  move_fire;
-  logic                  prefetch_push;
-  logic                  pop;
-  logic                  entry_cross;
-  logic                  entry_breach;
+  store_rsp_t  order_in;
+  logic        order_ready;
+  logic        fill_store_push;
+  logic        move;
+  logic        move_fire;
+  logic        prefetch_push;
+  logic        pop;
+  logic        entry_cross;
+  logic        entry_breach;
   // verilator lint_off UNUSEDSIGNAL
-  walk_level_t           entry;
+  walk_level_t entry;
   // verilator lint_on UNUSEDSIGNAL
-  sweep_end_e            end_cause;
+  sweep_end_e  end_cause;
 
   // Options this engine does not use yet
-  logic                  unused_options;
+  logic        unused_options;
 
   assign unused_options = FeatAuction ^ req_q.uncross ^ req_q.fok ^ ^req_q.quantity;
 
@@ -175,7 +177,7 @@ module ame_match_sweep
   // Walk over the opposite side
   always_comb begin
     walk_start_o = '0;
-    walk_stop_o = '0;
+    walk_stop_o  = '0;
     walk_ready_o = '0;
     for (int w = 0; w < NumWalks; w++) begin
       walk_req_o[w] = '0;
@@ -197,15 +199,9 @@ module ame_match_sweep
     end else begin
       entry_cross = $signed(entry.price) >= $signed(req_q.limit);
     end
-    entry_breach = req_q.band_on && ($signed(
-        {{2{entry.price[31]}}, entry.price}
-    ) < $signed(
-        band_low_q
-    ) || $signed(
-        {{2{entry.price[31]}}, entry.price}
-    ) > $signed(
-        band_high_q
-    ));
+    entry_breach = req_q.band_on &&
+        ($signed({{2{entry.price[31]}}, entry.price}) < $signed(band_low_q) ||
+         $signed({{2{entry.price[31]}}, entry.price}) > $signed(band_high_q));
   end
 
   // A level move waits for the next level's head order, or for the news that there is none
@@ -399,9 +395,9 @@ module ame_match_sweep
           end
 
           if (remaining_q == '0) begin
-            done_o          = 1'b1;
-            prefetch_d      = PF_IDLE;
-            state_d         = SW_IDLE;
+            done_o     = 1'b1;
+            prefetch_d = PF_IDLE;
+            state_d    = SW_IDLE;
           end else if (level_gone_q) begin
             state_d   = SW_MOVE;
             move_fire = move;
@@ -420,15 +416,15 @@ module ame_match_sweep
           hidden_d   = ext_in.hidden_qty;
           state_d    = SW_ICE_SIZE;
         end else if (store_got_i[0]) begin
-          ext_next_d     = store_rsp_i[0].next;
-          ext_low_d      = ext_in.display_low;
-          hidden_d       = ext_in.hidden_qty;
-          shown_d        = ext_display <= ext_in.hidden_qty ? ext_display : ext_in.hidden_qty;
+          ext_next_d = store_rsp_i[0].next;
+          ext_low_d = ext_in.display_low;
+          hidden_d = ext_in.hidden_qty;
+          shown_d = ext_display <= ext_in.hidden_qty ? ext_display : ext_in.hidden_qty;
           passive_done_d = order_rsp_q.body.display_qty <= remaining_q && ext_in.hidden_qty == '0;
-          refresh_d      = order_rsp_q.body.display_qty <= remaining_q && ext_in.hidden_qty != '0;
+          refresh_d = order_rsp_q.body.display_qty <= remaining_q && ext_in.hidden_qty != '0;
           fill_d         = order_rsp_q.body.display_qty <= remaining_q ?
               order_rsp_q.body.display_qty : remaining_q;
-          state_d        = SW_ICE_SIZE;
+          state_d = SW_ICE_SIZE;
         end
       end
 
@@ -444,21 +440,21 @@ module ame_match_sweep
           level_rec_d.head        = ext_next_q;
           state_d                 = SW_ICE_LEVEL;
         end else begin
-        remaining_d                  = remaining_q - fill_q;
-        level_rec_d.total_qty        = level_rec_q.total_qty - fill_q;
-        level_rec_d.display_qty      = level_rec_q.display_qty - fill_q;
-        order_rsp_d.body.display_qty = refresh_q ? shown_q : order_rsp_q.body.display_qty - fill_q;
-        hidden_d                     = refresh_q ? hidden_q - shown_q : hidden_q;
-        level_gone_d                 = passive_done_q && ext_alone;
-        to_tail_d                    = refresh_q && !ext_alone;
-        old_tail_d                   = level_rec_q.tail;
-        if (passive_done_q || to_tail_d) begin
-          level_rec_d.head = ext_next_q;
-        end
-        if (to_tail_d) begin
-          level_rec_d.tail = order_rsp_q.next;
-        end
-        state_d = SW_ICE_LEVEL;
+          remaining_d = remaining_q - fill_q;
+          level_rec_d.total_qty = level_rec_q.total_qty - fill_q;
+          level_rec_d.display_qty = level_rec_q.display_qty - fill_q;
+          order_rsp_d.body.display_qty = refresh_q ? shown_q : order_rsp_q.body.display_qty - fill_q;
+          hidden_d = refresh_q ? hidden_q - shown_q : hidden_q;
+          level_gone_d = passive_done_q && ext_alone;
+          to_tail_d = refresh_q && !ext_alone;
+          old_tail_d = level_rec_q.tail;
+          if (passive_done_q || to_tail_d) begin
+            level_rec_d.head = ext_next_q;
+          end
+          if (to_tail_d) begin
+            level_rec_d.tail = order_rsp_q.next;
+          end
+          state_d = SW_ICE_LEVEL;
         end
       end
 
@@ -494,15 +490,14 @@ module ame_match_sweep
 
       SW_ICE_EXT: begin
         if (store_ready_i) begin
-          fill_store_push     = 1'b1;
-          store_req_o.op      = STORE_WRITE;
-          store_req_o.handle  = order_rsp_q.next;
+          fill_store_push = 1'b1;
+          store_req_o.op = STORE_WRITE;
+          store_req_o.handle = order_rsp_q.next;
           store_req_o.we_body = 1'b1;
-          store_req_o.body    = order_body_t'(iceberg_ext_t'{
-              display_low: ext_low_q,
-              hidden_qty: hidden_q
-          });
-          state_d             = to_tail_q ? SW_ICE_LINK : SW_EMIT;
+          store_req_o.body = order_body_t'(iceberg_ext_t
+'{display_low: ext_low_q, hidden_qty: hidden_q}
+          );
+          state_d = to_tail_q ? SW_ICE_LINK : SW_EMIT;
         end
       end
 
@@ -530,20 +525,20 @@ module ame_match_sweep
 
       // Resting order cancelled whole, then go on or stop
       SW_STP_EMIT: begin
-        emit_oc_o                = '0;
-        emit_oc_o.kind           = OC_CANCELLED;
-        emit_oc_o.reason         = RSN_STP;
-        emit_oc_o.session        = order_rsp_q.body.session;
-        emit_oc_o.instrument     = fill_oc_i.instrument;
-        emit_oc_o.side           = req_q.side == SIDE_BUY ? SIDE_SELL : SIDE_BUY;
-        emit_oc_o.handle_valid   = 1'b1;
-        emit_oc_o.handle         = order_q;
-        emit_oc_o.price          = level_price_q;
-        emit_oc_o.quantity       = passive_left_q;
-        emit_oc_o.md_valid       = 1'b1;
-        emit_oc_o.md_side        = emit_oc_o.side;
-        emit_oc_o.md_price       = level_price_q;
-        emit_oc_o.md_qty         = level_gone_q ? '0 : level_rec_q.display_qty;
+        emit_oc_o              = '0;
+        emit_oc_o.kind         = OC_CANCELLED;
+        emit_oc_o.reason       = RSN_STP;
+        emit_oc_o.session      = order_rsp_q.body.session;
+        emit_oc_o.instrument   = fill_oc_i.instrument;
+        emit_oc_o.side         = req_q.side == SIDE_BUY ? SIDE_SELL : SIDE_BUY;
+        emit_oc_o.handle_valid = 1'b1;
+        emit_oc_o.handle       = order_q;
+        emit_oc_o.price        = level_price_q;
+        emit_oc_o.quantity     = passive_left_q;
+        emit_oc_o.md_valid     = 1'b1;
+        emit_oc_o.md_side      = emit_oc_o.side;
+        emit_oc_o.md_price     = level_price_q;
+        emit_oc_o.md_qty       = level_gone_q ? '0 : level_rec_q.display_qty;
         if (out_free_i && store_ready_i && lx_ready_i) begin
           emit_o = 1'b1;
           if (iceberg_q) begin
@@ -598,10 +593,10 @@ module ame_match_sweep
     // Level move, straight from the last fill of a level when the next one is ready
     if (move_fire) begin
       if (prefetch_q == PF_END) begin
-        done_o          = 1'b1;
-        end_cause       = next_end_q;
-        prefetch_d      = PF_IDLE;
-        state_d         = SW_IDLE;
+        done_o     = 1'b1;
+        end_cause  = next_end_q;
+        prefetch_d = PF_IDLE;
+        state_d    = SW_IDLE;
       end else begin
         level_d         = next_level_q;
         level_rec_d     = next_rec_q;
@@ -712,11 +707,11 @@ module ame_match_sweep
   `AME_ASSERT(StartWhenIdle_A, start_i |-> state_q == SW_IDLE, clk_i, rst_ni)
   `AME_ASSERT(OneStorePush_A, !(fill_store_push && prefetch_push), clk_i, rst_ni)
   `AME_ASSERT(PopOnValid_A, pop |-> walk_valid_i[0], clk_i, rst_ni)
-  `AME_ASSERT(NextLevelWorse_A,
-              prefetch_q == PF_READY && state_q inside {SW_ORDER, SW_EMIT} |->
-              (req_q.side == SIDE_BUY ? $signed(next_price_q) > $signed(level_price_q)
-                                      : $signed(next_price_q) < $signed(level_price_q)),
-              clk_i, rst_ni)
+  `AME_ASSERT(
+      NextLevelWorse_A,
+      prefetch_q == PF_READY && state_q inside {SW_ORDER, SW_EMIT} |-> (req_q.side == SIDE_BUY ? $signed
+      (next_price_q) > $signed(level_price_q) : $signed(next_price_q) < $signed(level_price_q)),
+      clk_i, rst_ni)
   `AME_ASSERT(NoPushWhenIdle_A, state_q == SW_IDLE |-> !store_push_o && !pop, clk_i, rst_ni)
 
   `AME_COVER(LevelMove_C, move_fire && prefetch_q != PF_END, clk_i, rst_ni)
