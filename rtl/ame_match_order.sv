@@ -438,6 +438,10 @@ module ame_match_order
           end else if (late_reason_q != RSN_NONE) begin
             reason_d = late_reason_q;
             state_d  = S_REJECT;
+          end else if (msg.tif == TIF_FOK && stp_group_i != '0) begin
+            // No FOK pass over the orders of an STP group yet
+            reason_d = RSN_NOT_SUPPORTED;
+            state_d  = S_REJECT;
           end else begin
             state_d = S_ACCEPT;
           end
@@ -596,6 +600,11 @@ module ame_match_order
           end else if (unlink_key_i.instrument != instr || unlink_key_i.side != msg.side) begin
             unlink_drop_o = 1'b1;
             reason_d      = RSN_BAD_FIELD;
+            state_d       = S_REJECT;
+          end else if (unlink_iceberg_i) begin
+            // No replace of an iceberg yet
+            unlink_drop_o = 1'b1;
+            reason_d      = RSN_NOT_SUPPORTED;
             state_d       = S_REJECT;
           end else if (reason_q != RSN_NONE) begin
             unlink_drop_o = 1'b1;

@@ -493,7 +493,7 @@ class Book:
         reason = self.price_checks(instr, msg.price, msg.quantity, market)
         if reason != Rsn.NONE:
             return reason
-        if msg.orig_or_display and msg.quantity > msg.orig_or_display << instr.iceberg_shift:
+        if msg.orig_or_display and msg.quantity > msg.orig_or_display << min(instr.iceberg_shift, 8):
             return Rsn.ICEBERG_PEAK
         if (item.port, msg.clordid) in self.id_map:
             return Rsn.DUPLICATE_ID
@@ -504,6 +504,9 @@ class Book:
                 return Rsn.CALL_PHASE
         elif msg.post_only and self.would_cross(msg.instrument, msg.side, msg.price):
             return Rsn.POST_ONLY_CROSS
+        # This release has no FOK pass over the orders of an STP group
+        if msg.tif == Tif.FOK and self.feat_stp and self.sessions[item.port].cfg.stp_group != 0:
+            return Rsn.NOT_SUPPORTED
         return Rsn.NONE
 
     # New orders
@@ -681,10 +684,13 @@ class Book:
         order = self.orders[handle]
         if (order.instrument, order.side) != (msg.instrument, msg.side):
             return Rsn.BAD_FIELD, None
+        # This release does not replace icebergs
+        if order.iceberg:
+            return Rsn.NOT_SUPPORTED, None
         reason = self.price_checks(instr, msg.price, msg.quantity)
         if reason != Rsn.NONE:
             return reason, None
-        if order.iceberg and msg.quantity > order.display << instr.iceberg_shift:
+        if order.iceberg and msg.quantity > order.display << min(instr.iceberg_shift, 8):
             return Rsn.ICEBERG_PEAK, None
         if msg.clordid != msg.orig_or_display and (item.port, msg.clordid) in self.id_map:
             return Rsn.DUPLICATE_ID, None

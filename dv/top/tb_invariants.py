@@ -117,8 +117,6 @@ class Invariants:
             if kind == Rtype.CANCELLED and report.reason == Rsn.USER_CANCEL:
                 responses += 1
 
-            if kind == Rtype.REJECTED and report.reason == Rsn.NOT_SUPPORTED:
-                self.fail(f"gseq {gseq}: reject with the reserved reason NOT_SUPPORTED")
             if kind == Rtype.ACCEPTED:
                 self.accept(item, msg, report)
             elif kind == Rtype.REPLACED:

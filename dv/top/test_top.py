@@ -9,7 +9,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from common import ame_sim  # noqa: E402
 
-BUILDS = {"default": ("ame_default.f", {}, "1111"), "reduced": ("ame_reduced.f", {"AME_REDUCED": 1}, "0000")}
+# The default build leaves the auction out until the uncross execution is built
+BUILDS = {"default": ("ame_default.f", {}, "0111"), "reduced": ("ame_reduced.f", {"AME_REDUCED": 1}, "0000")}
 
 # Test classes per testbench module and build. Each module gets a build of its
 # own, so the modules run side by side on separate workers.
