@@ -193,7 +193,10 @@ class Book:
     """Session stage and book engine, one sequenced item at a time."""
 
     def __init__(self, feat_iceberg=True, feat_auction=True, feat_stp=True, feat_snapshot=True,
-                 order_capacity=NUM_ORDERS, level_capacity=NUM_LEVELS):
+                 order_capacity=NUM_ORDERS, level_capacity=NUM_LEVELS, unbuilt=False):
+        # unbuilt: model the FOK pass over an STP group's orders and the replace of an iceberg,
+        # which this release rejects with NOT_SUPPORTED
+        self.unbuilt = unbuilt
         self.feat_iceberg = feat_iceberg
         self.feat_auction = feat_auction
         self.feat_stp = feat_stp
@@ -505,7 +508,8 @@ class Book:
         elif msg.post_only and self.would_cross(msg.instrument, msg.side, msg.price):
             return Rsn.POST_ONLY_CROSS
         # This release has no FOK pass over the orders of an STP group
-        if msg.tif == Tif.FOK and self.feat_stp and self.sessions[item.port].cfg.stp_group != 0:
+        if (not self.unbuilt and msg.tif == Tif.FOK and self.feat_stp
+                and self.sessions[item.port].cfg.stp_group != 0):
             return Rsn.NOT_SUPPORTED
         return Rsn.NONE
 
@@ -685,7 +689,7 @@ class Book:
         if (order.instrument, order.side) != (msg.instrument, msg.side):
             return Rsn.BAD_FIELD, None
         # This release does not replace icebergs
-        if order.iceberg:
+        if order.iceberg and not self.unbuilt:
             return Rsn.NOT_SUPPORTED, None
         reason = self.price_checks(instr, msg.price, msg.quantity)
         if reason != Rsn.NONE:

@@ -17,8 +17,10 @@ T0 = 1_700_000_000_000_000_000
 class Driver:
     """Feeds the model directly with messages and events in call order."""
 
-    def __init__(self, **features):
-        self.model = Model(**features)
+    def __init__(self, unbuilt=True, **features):
+        # The model's own tests cover the whole specification, including what this release
+        # rejects with NOT_SUPPORTED
+        self.model = Model(unbuilt=unbuilt, **features)
         self.gseq = 0
         self.time = T0
         self.session_seq = {}
