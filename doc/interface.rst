@@ -65,8 +65,10 @@ ports are 64 bits wide with an 8-bit ``tkeep`` and ``tlast``; they carry no
      - APB4 completer side
 
 The top-level parameters ``FeatAuction``, ``FeatIceberg``, ``FeatStp`` and
-``FeatSnapshot`` select the build options. All four are on in the default
-build and off in the reduced build.
+``FeatSnapshot`` select the build options. The reduced build has all four
+off. The default build has the iceberg, self-trade prevention and snapshot
+options on, and in this release it leaves the auction out, because the
+uncross execution is not built yet (see build options).
 
 Byte order
 ~~~~~~~~~~
@@ -437,8 +439,9 @@ gives the reject reason:
 
 Apart from the ``tif`` 3 check above, the order flags of a cancel or a mass
 cancel are not read, and neither is the display field of a cancel-replace,
-which carries the original client order ID. The reason code ``NOT_SUPPORTED``
-(9) is reserved and never given.
+which carries the original client order ID. The session stage never gives
+``NOT_SUPPORTED``. The book engine gives it in this release for the two cases
+that are not built yet, named in the new-order and cancel-replace checks.
 
 Books
 -----
@@ -553,7 +556,10 @@ order, each failure a reject:
 #. in a call phase the order is a limit day order, and without the auction
    option it would not cross the best opposite level (``CALL_PHASE``),
 #. in continuous trading a post-only order would not cross the best opposite
-   level (``POST_ONLY_CROSS``).
+   level (``POST_ONLY_CROSS``),
+#. in this release, the order is not an FOK order of a session with an STP
+   group (``NOT_SUPPORTED``), because the FOK pass over the orders of a group
+   is not built yet.
 
 A market order has no price. Checks 2, 3 and 5 are skipped for it, its price
 field is not read, and its reports carry price 0 where they would carry its
@@ -684,6 +690,8 @@ book engine checks it in this order:
    (``UNKNOWN_ORDER``), so a replace sequenced after the fill or cancel that
    ended the order is rejected,
 #. that order has the message's instrument and side (``BAD_FIELD``),
+#. in this release, that order is not an iceberg (``NOT_SUPPORTED``),
+   because the replace of an iceberg is not built yet,
 #. the tick, static band, maximum quantity and window checks of a new order
    on the new price and quantity,
 #. for an iceberg, the new quantity against the order's own display quantity
@@ -1080,7 +1088,7 @@ Match numbers count fills from 1 after reset and appear on both sides' reports.
    * - 1 to 9
      - ``SESSION_DISABLED``, ``SESSION_KILLED``, ``SEQ_DUPLICATE``,
        ``SEQ_GAP``, ``THROTTLED``, ``BAD_FIELD``, ``ZERO_QTY``,
-       ``FEATURE_ABSENT``, ``NOT_SUPPORTED`` (reserved)
+       ``FEATURE_ABSENT``, ``NOT_SUPPORTED``
    * - 16 to 27
      - ``INSTR_STATE``, ``TICK``, ``STATIC_BAND``, ``MAX_QTY``, ``WINDOW``,
        ``DUPLICATE_ID``, ``UNKNOWN_ORDER``, ``POST_ONLY_CROSS``,
@@ -1450,8 +1458,11 @@ Build options
 -------------
 
 The auction, iceberg, self-trade prevention and snapshot options are
-top-level parameters, all on in the default build. Without an option its
-hardware is removed, and the block behaves as follows:
+top-level parameters. The reduced build leaves all four out. The default
+build has all but the auction in this release: the price search of the
+uncross is built and tested on its own, but the uncross execution is not, so
+the default build leaves the auction out and ``FEATURES`` reads ``0xe``.
+Without an option the block behaves as follows:
 
 .. list-table::
    :header-rows: 1
