@@ -46,9 +46,11 @@ Plan review
    * - A level ends on a stale next link while an iceberg refresh appends
        behind the tail.
      - serious
-     - A level ends only when the consumed handle equals the working tail.
-       Icebergs are not built.
-     - ``unit/book::test_sweep``. The linked-list proof is not written yet.
+     - A level ends only when the consumed handle equals the working tail,
+       and after a refresh the sweep reads the level's new head again instead
+       of using a prefetched copy.
+     - ``unit/book::test_sweep``, ``top::IcebergTest``,
+       ``formal/level_list.sby`` (iceberg task)
    * - Uncross fills trip the dynamic band and the instrument never reopens.
      - serious
      - Uncross fills skip the band check. Not built.
@@ -148,27 +150,94 @@ Second reading
      - ``unit/session::session_events``, ``top::SlowConsumerTest``
    * - An iceberg with a tiny peak blocks the engine for a very long time.
      - serious
-     - A new or replaced iceberg with a zero peak, or a total above its peak
-       shifted left by the instrument's ratio shift, is rejected. Not built.
-     - not built
+     - A new or replaced iceberg whose total is above its peak shifted left by
+       the instrument's ratio shift, held at 8, is rejected.
+     - ``top::IcebergTest``
    * - The iceberg extension needs 64 bits in a 51-bit body.
      - serious
      - The peak is split over 19 bits of the extension's body and 13 bits of
-       its previous link, which the extension does not need. Not built.
-     - not built
+       its previous link, which the extension does not need.
+     - ``top::IcebergTest`` (peaks above 2^19 and totals near 2^32)
 
-Test plan for features not built
---------------------------------
+Order types, auction and snapshots
+----------------------------------
 
-These cases go in with the features that need them:
+The specification of the order types, the auction, the instrument kill, the
+snapshots and the level stream was reviewed in the same way before the RTL was
+written, from the requirements, the plan and the specification alone.
 
-* an FOK for exactly the available quantity spread over several levels,
-  with a band that the second level would break if the reference moved,
-* a market order sweeping the whole window on a thin book,
-* self-trade prevention meeting an iceberg's hidden refresh,
-* a cancel-replace racing a fill of the same order,
-* an iceberg whose total is exactly ``peak << shift`` and one above it, and a
-  peak above 2^19 so that the split peak is read back whole,
-* a volatility interruption whose uncross price lies outside the old band,
-  followed by continuous trading,
-* a halt during a volatility interruption and its resume.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Under cancel aggressor, an FOK pass counts the hidden quantity of an
+       iceberg that sits ahead of an order of the aggressor's group, so the
+       FOK passes and then stops half filled.
+     - serious
+     - Ahead of the first order of the group in its level only displayed
+       quantity counts. This release rejects an FOK of a session with an STP
+       group, because the pass over orders is not built.
+     - ``model::test_fok_visits_orders_with_a_group``, ``top::FokTest``
+       (fails, known issue)
+   * - Snapshots of depth 255 on eight deep books hold the engine longer than
+       the tick interval, and the message rate drops.
+     - serious
+     - Partly taken. The snapshot time is stated (8 d + 24 cycles), the cycle
+       figures are stated without snapshots, and the specification tells
+       software to keep snapshots a small share of the engine's time.
+     - ``unit/snapshot::time_bound``
+   * - A tick raised while the internal event queue is full is lost, or a
+       port message passes its stamp.
+     - serious
+     - A tick that waits for room holds the release rule, and crossings
+       passed while it waits give one tick at the largest multiple. Other
+       events raised into a full queue are not changed, see the known issues.
+     - ``unit/sequencer::tick_interval_changes``
+   * - An iceberg with display 1 and a ratio shift of 31 makes one message
+       run for about 2^31 fills.
+     - serious
+     - The ratio shift is held at 8 in the peak check.
+     - ``top::IcebergTest``
+   * - Uncross records name the buy order only by client order ID 0, so the
+       drop copy cannot tell which bid traded.
+     - serious
+     - The client order ID field of every uncross record carries the buy
+       order's handle.
+     - ``unit/report::directed_kinds``
+   * - A limit IOC with one fill needs 18 journal beats.
+     - serious
+     - Not changed. The 16-cycle figure is stated for day limit orders, and
+       an IOC's remainder cancel is one more journal record.
+     - not measured, known issue
+   * - A fill of the uncross that empties a level on each side needs six
+       market data beats.
+     - minor
+     - Stated in the specification, and the uncross fill figure in that book
+       shape is the market data port's.
+     - not built, the uncross execution is a known issue
+   * - ``SNAPSHOT_DEPTH`` is read when the engine reaches a tick, so the
+       snapshots depend on engine timing and a replay differs.
+     - minor
+     - Every tick carries the depth in its argument when it enters the
+       internal event queue.
+     - ``unit/book::test_interruption_ticks``, ``top::SnapshotRandomTest``
+   * - The reason codes are not numbered in the specification.
+     - minor
+     - A table of reason codes.
+     - every top-level test compares reasons
+   * - The no-crossed-book property fails in a call phase, where books may
+       cross.
+     - minor
+     - The property applies to instruments in continuous trading.
+     - the invariant checks of every top-level test
+   * - A level created or removed just ahead of a running level walk is
+       missed or returned stale.
+     - serious
+     - Level writes are forwarded into queued entries, and a create or
+       remove ahead of the walk restarts it behind the last pop.
+     - ``unit/level_index::walk_coherence``, ``unit/level_index::walk_order_cases``
+
