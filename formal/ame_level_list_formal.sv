@@ -63,6 +63,10 @@ module ame_level_list_formal
   store_rsp_t rsp;
   logic       free_avail;
   handle_t    free_head;
+  // Two free handles matter only to the iceberg accept, which the harness does not make
+  // verilator lint_off UNUSEDSIGNAL
+  logic       free_two;
+  // verilator lint_on UNUSEDSIGNAL
   logic       accept;
 
   ame_order_store #(
@@ -78,6 +82,7 @@ module ame_level_list_formal
       .rsp_valid_o (rsp_valid),
       .rsp_o       (rsp),
       .free_avail_o(free_avail),
+      .free_two_o  (free_two),
       .free_head_o (free_head)
   );
 
