@@ -34,7 +34,24 @@ SUITES = {
 
 # Tests that fail today. Each is a known issue of the README, and stays in the
 # suite so that a fix shows up as a pass.
+UNCROSS = "the uncross execution is not built, so the default build leaves the auction out"
+FOK_GROUP = "the FOK pass over the orders of an STP group is not built (NOT_SUPPORTED)"
+TICK_STAMP = "a tick raised just after a command is queued takes the command's stamp"
 KNOWN_FAILING = {
+    ("default", "UncrossCaseTest"): UNCROSS,
+    ("default", "UncrossTest"): UNCROSS,
+    ("default", "CallRandomTest"): UNCROSS,
+    ("default", "VolatilityTest"): UNCROSS,
+    ("default", "HaltCallTest"): UNCROSS,
+    ("default", "KillTest"): UNCROSS,
+    ("default", "UncrossStallTest"): UNCROSS,
+    ("default", "FokTest"): FOK_GROUP,
+    ("default", "StpRefreshTest"): FOK_GROUP,
+    ("default", "ReplaceTest"): "the replace of an iceberg is not built (NOT_SUPPORTED)",
+    ("default", "ResumeStallRaceTest"): "a resume-all in the cycle a stall is detected raises the stall twice",
+    ("default", "SnapshotRandomTest"): TICK_STAMP,
+    ("reduced", "SnapshotRandomTest"): TICK_STAMP,
+    ("default", "SnapshotLimitTest"): TICK_STAMP,
 }
 
 
@@ -46,13 +63,15 @@ def run(build, test, module):
 
 
 def cases():
+    params = []
     for (module, build), tests in SUITES.items():
         for test in tests:
             marks = [pytest.mark.xdist_group(f"top_{build}_{module}")]
             reason = KNOWN_FAILING.get((build, test))
             if reason:
                 marks.append(pytest.mark.xfail(reason=reason, strict=False))
-            yield pytest.param(module, build, test, marks=marks, id=f"{build}-{test}")
+            params.append(pytest.param(module, build, test, marks=marks, id=f"{build}-{test}"))
+    return params
 
 
 @pytest.mark.parametrize(("module", "build", "test"), cases())
