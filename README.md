@@ -27,28 +27,37 @@ are in `doc/design_review.rst`. Software sees the block through
 - Eight order-entry ports with framing checks, a 64-message buffer each and
   message-granular credit.
 - Fair sequencing on wire timestamps with watermarks, heartbeats, rotating
-  tie priority, port join, leave and death, timer ticks and a gap-free 64-bit
-  global sequence number.
+  tie priority, port join, leave and death, timer ticks (at least 1,024 ns
+  apart) and a gap-free 64-bit global sequence number.
 - Session checks: enable, kill switch, sequence numbers, throttle, static
   fields.
-- 64 instruments with states (closed, pre-open, continuous, halted), tick
-  size, static and dynamic bands, maximum quantity, windows and recentering,
-  and a global halt on a journal stall.
-- Day limit orders that match in price-time priority and rest, cancels, and
-  mass cancels by session with instrument and side filters. Cancel on
-  disconnect, and an unconditional mass cancel when a session is shut as a
-  slow consumer.
+- 64 instruments with states (closed, pre-open, continuous, halted,
+  volatility interruption), tick size, static and dynamic bands, maximum
+  quantity, windows and recentering, halts that remember the phase they
+  interrupted, the instrument kill switch, and a global halt on a journal
+  stall.
+- Limit, market, IOC, FOK and post-only orders, cancel-replace, icebergs with
+  refresh to the tail, self-trade prevention with its three actions, cancels
+  and mass cancels, cancel on disconnect, and an unconditional mass cancel
+  when a session is shut as a slow consumer.
+- A dynamic band breach starts a volatility interruption that ends on a timer
+  tick count.
+- Depth snapshots on timer ticks, one instrument per tick in round robin,
+  with the depth carried in the sequenced tick.
 - Order-ID map (cuckoo hash with stash), order store with free list and
   ownership bitmaps, price-level index with two-level bitmaps, level
-  directory and level pool, all at full size.
-- Execution reports, market data (levels, trades, states) and the journal,
-  with per-port 256-entry egress queues and high-water disconnect.
+  directory, level pool and a two-walk level stream that keeps prepared
+  levels ahead of the sweep, all at full size.
+- The uncross price search (`ame_auction`), built and tested as a unit.
+- Execution reports, market data (levels, trades, states, snapshots) and the
+  journal, with per-port 256-entry egress queues and high-water disconnect.
 - APB4 register file with counters and a sequenced command queue.
 
-Market, IOC, FOK and post-only orders, cancel-replace, icebergs, self-trade
-prevention, auctions, instrument kill and snapshots are not built yet. The
-engine rejects the messages that need them with the reason
-`NOT_SUPPORTED`, and their rules are already fixed in the specification.
+The uncross execution is not built yet, so the default build leaves the
+auction option out and behaves as the build without it (`FEATURES` reads
+`0xe`). An FOK order of a session with an STP group and a cancel-replace of an
+iceberg are rejected with `NOT_SUPPORTED`. The specification states the full
+rules of all three.
 
 ## Build and test
 
@@ -65,10 +74,10 @@ make lint elab test formal coverage mutants
 | `lint` | Verilator `-Wall` and slang on the default build (`rtl/ame_default.f`) and on the build with all four options removed (`rtl/ame_reduced.f`), each with the behavioural and the macro branch of the RAM wrapper |
 | `elab` | Yosys reads both builds and fails on any latch, loop, undriven or multiply driven net |
 | `test` | the unit testbenches in `dv/unit`, the reference model's own tests in `dv/model` and the top-level suite in `dv/top`, on fixed seeds, with assertions on and random initial state |
-| `formal` | bounded proofs in SymbiYosys of the sequencer's release order and of the free list (`formal/`) |
+| `formal` | bounded proofs in SymbiYosys of the sequencer's release order, the free list and the level lists under insert, unlink and iceberg refresh (`formal/`) |
 | `coverage` | the same suite with line, branch and cover-point coverage, gated at 90 % (`dv/coverage_report.py`, waivers with reasons in `dv/coverage_waivers.txt`) |
 | `mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test |
-| `synth` | synthesis in the OpenROAD flow on ASAP7 (`syn/config.mk`), the storage report and setup timing of the netlist |
+| `synth` | synthesis of both builds in the OpenROAD flow on ASAP7 (`syn/config.mk`), their cells and storage, the cells of each unit, and setup timing of the default netlist |
 | `pnr` | the stock OpenROAD flow to layout, outside CI |
 
 The test plan is in `doc/test_plan.rst`.
@@ -83,72 +92,86 @@ storage report that it runs.
 
 | Figure | Target | Measured | Target met | Measured by |
 |---|---|---|---|---|
-| Cycles per message at the sequencer output, limit orders with at most one fill | at most 16 | 15.0 | yes | `make test` |
-| Cycles between further fills of one sweep, one order per level | at most 4 | 13 | no | `make test` |
+| Cycles per message at the sequencer output, limit orders with at most one fill, spread over instruments | at most 16 | 15.75 | yes | `make test` |
+| Cycles between further fills, one order per level across the whole 512-tick window | at most 4 | 4 (mean 4.00) | yes | `make test` |
+| Cycles between further fills, 16 levels of 4 orders | at most 4 | 4 (mean 2.86 at the book, 4.00 at the journal) | yes | `make test` |
+| Cycles between further fills, levels with gaps in every leaf word | at most 4 | 4 (mean 4.00) | yes | `make test` |
 | Cycles from sequencer release to the first report beat, one level crossed | at most 48 | 14 | yes | `make test` |
-| Storage of the state that sizes a partition | at most 3 Mbit | 3,070,642 bits (2.928 Mbit) | yes | `make synth` |
-| Message buffers (ingress 131,072, egress 425,984, output FIFOs 21,292 bits) | | 578,348 bits (0.552 Mbit) | | `make synth` |
-| All memory bits | | 3,636,489 bits (3.468 Mbit) | | `make synth` |
-| Flip-flops outside memories | | 53,765 | | `make synth` |
-| Cells, macros, area | | 395,060 cells with 113 macros, 310,137 um2 | | `make synth` |
-| Worst setup slack of the synthesized netlist, slow corner | 0 or more | +546.8 ps, no negative slack | yes | `make synth` |
-| Line and branch coverage | at least 90 % | 99.4 % of lines, 97.7 % of branches, 24 of 24 cover points | yes | `make coverage` |
+| Storage of the state that sizes a partition | at most 3 Mbit | 3,071,682 bits (2.929 Mbit) | yes | `make synth` |
+| Message buffers (ingress, egress, output FIFOs) | | 578,352 bits | | `make synth` |
+| All memory bits | | 3,636,493 bits (3.468 Mbit) | | `make synth` |
+| Flip-flops outside memories | | 54,823 | | `make synth` |
+| Cells, macros, area | | 411,227 cells with 113 macros, 312,522 um2 | | `make synth` |
+| Worst setup slack of the synthesized netlist, slow corner | 0 or more | +1040.9 ps | yes | `make synth` |
 
-The grand total of memory bits is above 3 Mbit, because the message buffers
-alone take more than 0.5 Mbit. The 3 Mbit target applies to the per-order,
-per-level, per-instrument and per-session state, as the specification's
-storage section explains. Inside the book engine unit testbench
-(`dv/unit/book`, part of `make test`) a fill inside a level takes 3 cycles and
-a move to the next level 4 to 5 cycles when levels hold several orders. The
-top-level sweep crosses one order per level, which is the worst case.
+The synthesis figures were measured before the order types, the level stream
+and the snapshot engine were added, on the build that first kept the units as
+hierarchy, and `make synth` has not been run on this release's RTL. The RAMs
+are unchanged, because the iceberg extension uses the existing body and link
+bits, so the storage figure stands, but the cell, flip-flop and slack figures
+will move. The message-rate figure is measured on limit orders spread over
+many instruments only, and the mix concentrated on one level, the iceberg
+refresh inside a sweep and the FOK pass are not measured yet.
 
-The setup slack comes from `syn/synth_timing.tcl`, which `make synth` runs on
-the synthesized netlist after the same design repair that the flow makes
-after floorplan, at the slow corner with a 2,500 ps clock. It has no wires,
-no clock tree, and paths from the synchronized reset are left out until the
-reset tree exists. Hold and the fast corner are not checked there, and layout
-(`make pnr`) has not been run.
+The setup slack comes from `syn/synth_timing.tcl` on the synthesized netlist
+after the flow's design repair, at the slow corner with a 2,500 ps clock. It
+has no wires, no clock tree, and paths from the synchronized reset are left
+out until the reset tree exists. Hold and the fast corner are not checked
+there, and layout (`make pnr`) has not been run.
 
 ## Known issues
 
 Each line is a known weakness or a missed target of this release, with its
-reason.
+reason. The top-level tests that fail on them are listed in `dv/top/test_top.py`
+and run in CI as expected failures.
 
-- Market, IOC, FOK and post-only orders, cancel-replace, icebergs,
-  self-trade prevention, the auction and volatility interruptions, the
-  instrument kill switch and depth snapshots are not built. The messages and
-  commands that need them are rejected (`NOT_SUPPORTED`, `BAD_COMMAND`), a
-  dynamic band breach cancels the remainder instead of starting an
-  interruption, and the four build options only change the `FEATURES`
-  register and the iceberg check until these features exist.
-- Further fills of one sweep take 13 cycles at the top level when every
-  level holds one order, against a target of 4 (`make test`, `PerfTest`).
-  Two designs were tried. The second prefetches the next level while the
-  current one is consumed, which brings fills inside a level to 3 cycles and a
-  move between levels of several orders to 4 or 5, but a level of one order
-  is consumed faster than the next level's lookup (8 to 11 cycles) returns.
-  A streaming next-level search would be needed.
-- The proofs are bounded: the sequencer's release order to depth 16 with two
-  ports and 8-bit timestamps, and the free list to depth 44 with 8 handles
-  (`make formal`). Linked-list integrity under insert, unlink and refresh has
-  no formal proof yet. It is checked only through the book engine's outcomes
-  in simulation.
+- The uncross execution (the sweep's uncross mode) is not built. The price
+  search and its sequencing exist, but without the execution the default build
+  leaves the auction option out, so a crossing order in a call phase is
+  rejected, a band breach cancels the remainder and the interruption takes
+  cancels only. `UncrossTest`, `UncrossCaseTest`, `CallRandomTest`,
+  `VolatilityTest`, `HaltCallTest`, `KillTest` and `UncrossStallTest` fail.
+- The FOK pass over the orders of an STP group is not built, so such an FOK is
+  rejected with `NOT_SUPPORTED` (`FokTest`, `StpRefreshTest` fail).
+- The replace of an iceberg is not built and is rejected with
+  `NOT_SUPPORTED` (`ReplaceTest` fails).
+- The build options remove the auction and snapshot engines by generate
+  blocks, but the iceberg and STP logic is only gated by its parameter.
+  `make synth` reports both builds, but was not run on this release.
+- Book messages still run one at a time. The lookups of the next message do
+  not overlap the sweep, rest or unlink of the one before it, so the message
+  rate (15.75 cycles, `make test`) has almost no margin, and the mix
+  concentrated on one instrument and level is not measured.
+- An iceberg refresh inside a sweep reads the level's new head again instead
+  of forwarding into the prefetched copy, so a refresh fill takes more than 4
+  cycles. It is not measured.
+- A tick raised in the few cycles after a command was queued takes that
+  command's stamp instead of its multiple of the interval
+  (`SnapshotRandomTest` in both builds and `SnapshotLimitTest` fail on the
+  stamp check). The tick is still sequenced in order.
+- Crossings that pass while a tick waits for room in the internal event queue
+  give one tick. Other internal events raised into a full queue were not
+  analysed.
+- A resume-all written in the cycle in which a journal stall is detected
+  raises the stall request in two cycles, and the journal's `StallOnce_A`
+  assertion stops `ResumeStallRaceTest`.
+- The level-list proof is bounded (8 handles and 2 lists to depth 26, 4
+  handles with icebergs to depth 32) and drives the store and pool with the
+  engines' request sequences from a harness, not the engines themselves. The
+  end links of a list are never null, because every 14-bit value is a handle,
+  and the proof task that asks for null ends (`ends` in
+  `formal/level_list.sby`) fails and is not run by `make formal`.
+- The proofs of the sequencer (depth 16, two ports, 8-bit stamps) and the free
+  list (depth 44, 8 handles) are bounded.
 - Layout (`make pnr`) has not been run, and the synthesized top has about
-  400,000 cells, so it will have to be laid out unit by unit. Timing was
-  checked only on the synthesis netlist at the slow corner, without wires,
-  clock tree or hold checks.
-- Timer ticks fall behind `time_i` when `TICK_INTERVAL` is below about 13 ns.
-  The timer then gives one tick at the largest multiple reached instead of
-  one per crossing.
+  400,000 cells, so it will have to be laid out unit by unit.
 - A silent port is declared dead 5 to 13 cycles after its silence bound has
   passed, because the sequencer checks one port per cycle.
 - `EGRESS_DROP` can lag a flush by up to 256 cycles, because drop pulses are
   paid out one per cycle, and a reset loses those not yet paid out.
-- The full paths for the order store, the order-ID map and the level
-  directory are tested only in the book engine testbench (`dv/unit/book`),
-  with reduced capacities and at full size, and not at the top level.
-- The reference model leaves out the resource-full paths, and the kick rule
-  of the level directory is not modelled at the top level.
-- A resume-all written in the cycle in which a new journal stall is detected
-  wins over the stall, as the specification says, but no test drives that
-  exact cycle yet.
+- A limit IOC with one fill needs 18 journal beats, so IOC traffic with one
+  fill runs at 18 cycles a message when the journal is the limit.
+- The full paths of the order-ID map and the level directory are tested at
+  full size only in the book engine testbench, and at the top level the
+  order store and level pool are filled from the ports (`StoreFullTest`,
+  `LevelPoolFullTest`).
