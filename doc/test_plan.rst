@@ -43,7 +43,7 @@ run in four steps:
    (counted from its last replace), exactly one terminal outcome per accepted
    order, strict price-time priority with iceberg refreshes at the tail, no
    crossed book in continuous trading, both sides of every trade in the
-   journal, the market data and the two reports, and no ``NOT_SUPPORTED``,
+   journal, the market data and the two reports,
 #. the internal events against what the testbench did (commands, port writes,
    deaths, ticks),
 #. the release order against the release rule and the gateways' streams,
@@ -54,9 +54,8 @@ release rule and everything after it by the model. The model has its own tests
 under ``dv/model``. The scoreboard also rebuilds every book from the level
 messages, checks each depth snapshot against it, and keeps a second copy of
 the books that starts from the snapshots alone, as a market data consumer
-would. ``SNAPSHOT_DEPTH`` is an immediate register that the journal does not
-record, so a test sets it once before the first tick and hands the value to
-the model.
+would. Every tick carries the snapshot depth in its argument, so the model
+reads it from the journal.
 
 Most book tests also check a few outcomes that we worked out by hand from the
 specification (the records that follow a message and its list of fills), so
@@ -66,7 +65,11 @@ search over the candidate prices.
 
 The default build runs the whole suite. The reduced build runs the smoke,
 random, register, iceberg, call-phase, instrument-rule, build-option and the
-three random feature tests, with the model configured for the reduced build.
+random feature tests, with the model configured for the reduced build. In
+this release the default build also leaves the auction out, and the tests
+that need the uncross, the FOK pass over an STP group's orders or the replace
+of an iceberg are listed as expected failures in ``dv/top/test_top.py``. The
+model's own tests cover those rules in full.
 
 Formal
 ~~~~~~
