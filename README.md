@@ -103,6 +103,7 @@ storage report that it runs.
 | Flip-flops outside memories | | 54,823 | | `make synth` |
 | Cells, macros, area | | 411,227 cells with 113 macros, 312,522 um2 | | `make synth` |
 | Worst setup slack of the synthesized netlist, slow corner | 0 or more | +1040.9 ps | yes | `make synth` |
+| Line and branch coverage | at least 90 % | 98.3 % of lines, 95.2 % of branches, 31 of 31 cover points | yes | `make coverage` |
 
 The synthesis figures were measured before the order types, the level stream
 and the snapshot engine were added, on the build that first kept the units as
