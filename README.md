@@ -97,20 +97,20 @@ storage report that it runs.
 | Cycles between further fills, 16 levels of 4 orders | at most 4 | 4 (mean 2.86 at the book, 4.00 at the journal) | yes | `make test` |
 | Cycles between further fills, levels with gaps in every leaf word | at most 4 | 4 (mean 4.00) | yes | `make test` |
 | Cycles from sequencer release to the first report beat, one level crossed | at most 48 | 14 | yes | `make test` |
-| Storage of the state that sizes a partition | at most 3 Mbit | 3,071,682 bits (2.929 Mbit) | yes | `make synth` |
-| Message buffers (ingress, egress, output FIFOs) | | 578,352 bits | | `make synth` |
-| All memory bits | | 3,636,493 bits (3.468 Mbit) | | `make synth` |
-| Flip-flops outside memories | | 54,823 | | `make synth` |
-| Cells, macros, area | | 411,227 cells with 113 macros, 312,522 um2 | | `make synth` |
-| Worst setup slack of the synthesized netlist, slow corner | 0 or more | +1040.9 ps | yes | `make synth` |
+| Storage of the state that sizes a partition | at most 3 Mbit | 3,073,616 bits (2.931 Mbit) | yes | `make synth` |
+| Message buffers (ingress, egress, output FIFOs) | | 578,354 bits (0.552 Mbit) | | `make synth` |
+| All memory bits | | 3,638,244 bits (3.470 Mbit) | | `make synth` |
+| Flip-flops outside memories | | 56,181 | | `make synth` |
+| Cells, macros, area | | 455,322 cells with 113 macros, 317,356 um2 | | `make synth` |
+| Worst setup slack of the synthesized netlist, slow corner | 0 or more | +1040.9 ps on the earlier RTL, see below | not checked on this release | `make synth` |
 | Line and branch coverage | at least 90 % | 98.3 % of lines, 95.2 % of branches, 31 of 31 cover points | yes | `make coverage` |
 
-The synthesis figures were measured before the order types, the level stream
-and the snapshot engine were added, on the build that first kept the units as
-hierarchy, and `make synth` has not been run on this release's RTL. The RAMs
-are unchanged, because the iceberg extension uses the existing body and link
-bits, so the storage figure stands, but the cell, flip-flop and slack figures
-will move. The message-rate figure is measured on limit orders spread over
+The synthesis figures are from the synthesis step of `make synth` on this
+release's default build, with the units kept as hierarchy (the per-unit cell
+table is written to `build/synth/ame_default-units.txt`). The reduced build
+and the setup timing of this release's netlist were not run. The slack shown
+is that of the same flow on the RTL before the order types, the level stream
+and the snapshot engine were added. The message-rate figure is measured on limit orders spread over
 many instruments only, and the mix concentrated on one level, the iceberg
 refresh inside a sweep and the FOK pass are not measured yet.
 
