@@ -102,15 +102,16 @@ storage report that it runs.
 | All memory bits | | 3,638,244 bits (3.470 Mbit) | | `make synth` |
 | Flip-flops outside memories | | 56,181 | | `make synth` |
 | Cells, macros, area | | 455,322 cells with 113 macros, 317,356 um2 | | `make synth` |
-| Worst setup slack of the synthesized netlist, slow corner | 0 or more | +1040.9 ps on the earlier RTL, see below | not checked on this release | `make synth` |
+| Worst setup slack of the synthesized netlist, slow corner | 0 or more | +398.5 ps, no negative slack (worst path inside the level stream) | yes | `make synth` |
 | Line and branch coverage | at least 90 % | 98.3 % of lines, 95.2 % of branches, 31 of 31 cover points | yes | `make coverage` |
 
 The synthesis figures are from the synthesis step of `make synth` on this
 release's default build, with the units kept as hierarchy (the per-unit cell
 table is written to `build/synth/ame_default-units.txt`). The reduced build
-and the setup timing of this release's netlist were not run. The slack shown
-is that of the same flow on the RTL before the order types, the level stream
-and the snapshot engine were added. The message-rate figure is measured on limit orders spread over
+was not synthesized for this release, so the removal of its hardware is not
+shown. The largest unit is the trading controller (114,467 cells), whose
+instrument table and interruption counts are kept in flip-flops. The
+message-rate figure is measured on limit orders spread over
 many instruments only, and the mix concentrated on one level, the iceberg
 refresh inside a sweep and the FOK pass are not measured yet.
 
