@@ -2,28 +2,32 @@
 
 from dataclasses import dataclass, replace
 
-CLOSED, PREOPEN, CONTINUOUS, HALTED, VOLATILITY = range(5)
+from model.codes import MASK32 as M32
+from model.codes import Ev, InstrState, Rsn, StateCmd
+from model.layouts import _signed
+
+# Short names for the codes of the shared code table
+CLOSED, PREOPEN, CONTINUOUS, HALTED, VOLATILITY = (
+    InstrState.CLOSED, InstrState.PREOPEN, InstrState.CONTINUOUS, InstrState.HALTED, InstrState.VOLATILITY)
 STATE_NAMES = ["closed", "pre-open", "continuous", "halted", "volatility"]
 
-CLOSE, PREOPEN_CMD, OPEN, HALT, RESUME = range(5)
+CLOSE, PREOPEN_CMD, OPEN, HALT, RESUME = (
+    StateCmd.CLOSE, StateCmd.PREOPEN, StateCmd.OPEN, StateCmd.HALT, StateCmd.RESUME)
 
-CMD_INSTR_STATE = 0x10
-CMD_SET_TICK = 0x11
-CMD_SET_BANDS = 0x12
-CMD_SET_LIMITS = 0x13
-CMD_SET_REF_PRICE = 0x14
-CMD_RECENTER = 0x15
-CMD_KILL_INSTR = 0x16
+CMD_INSTR_STATE = Ev.CMD_INSTR_STATE
+CMD_SET_TICK = Ev.CMD_SET_TICK
+CMD_SET_BANDS = Ev.CMD_SET_BANDS
+CMD_SET_LIMITS = Ev.CMD_SET_LIMITS
+CMD_SET_REF_PRICE = Ev.CMD_SET_REF_PRICE
+CMD_RECENTER = Ev.CMD_RECENTER
+CMD_KILL_INSTR = Ev.CMD_KILL_INSTR
 
-RSN_NONE = 0
-RSN_BAD_COMMAND = 27
-
-M32 = (1 << 32) - 1
+RSN_NONE = Rsn.NONE
+RSN_BAD_COMMAND = Rsn.BAD_COMMAND
 
 
 def signed32(value):
-    value &= M32
-    return value - (1 << 32) if value >> 31 else value
+    return _signed(value & M32, 32)
 
 
 @dataclass(frozen=True)
