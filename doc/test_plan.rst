@@ -54,8 +54,11 @@ release rule and everything after it by the model. The model has its own tests
 under ``dv/model``. The scoreboard also rebuilds every book from the level
 messages, checks each depth snapshot against it, and keeps a second copy of
 the books that starts from the snapshots alone, as a market data consumer
-would. Every tick carries the snapshot depth in its argument, so the model
-reads it from the journal.
+would. The snapshot tests compare both copies with the model's books at the
+end of the run, the second one down to the last level that the instrument's
+last snapshot sent on each side (or the whole side, when the snapshot held
+fewer levels than the depth). Every tick carries the snapshot depth in its
+argument, so the model reads it from the journal.
 
 Most book tests also check a few outcomes that we worked out by hand from the
 specification (the records that follow a message and its list of fills), so
@@ -64,8 +67,9 @@ answer. The uncross tests compute the auction price with an independent
 search over the candidate prices.
 
 The default build runs the whole suite. The reduced build runs the smoke,
-random, register, iceberg, call-phase, instrument-rule, build-option and the
-random feature tests, with the model configured for the reduced build. In
+random, register, iceberg, call-phase, instrument-rule, build-option,
+removed-option and the random feature tests, with the model configured for
+the reduced build. In
 this release the default build also leaves the auction out, and the tests
 that need the uncross, the FOK pass over an STP group's orders or the replace
 of an iceberg are listed as expected failures in ``dv/top/test_top.py``. The
@@ -289,12 +293,13 @@ Features and rules
    * - Remainder cancelled when a structure is full
      - ``unit/book::test_resource_full``, ``top::LevelTotalTest``,
        ``top::StoreFullTest``, ``top::LevelPoolFullTest``,
-       ``top::IcebergTest``
+       ``top::FullRemainderTest``, ``top::IcebergTest``
    * - Market, IOC, FOK and post-only orders and their remainders
      - ``top::OrderTypeTest``, ``top::FokTest``, ``top::FeatureRandomTest``
    * - Self-trade prevention
-     - ``top::StpTest``, ``top::StpRefreshTest``, ``top::FokTest``,
-       ``top::BuildOptionTest``, ``top::FeatureRandomTest``
+     - ``top::StpTest``, ``top::StpRefreshTest``, ``top::SliceStpTest``,
+       ``top::FokStpSliceTest``, ``top::FokTest``, ``top::BuildOptionTest``,
+       ``top::RemovedOptionTest``, ``top::FeatureRandomTest``
    * - Cancel-replace
      - ``top::ReplaceTest``, ``top::ReplaceRaceTest``,
        ``top::UncrossTest``, ``top::FeatureRandomTest``
@@ -310,7 +315,7 @@ Features and rules
      - ``top::KillTest``, ``top::FeatureRandomTest``
    * - Depth snapshots
      - ``top::SnapshotRandomTest``, ``top::SnapshotLimitTest``,
-       ``top::BuildOptionTest``
+       ``top::SnapshotHoldTest``, ``top::BuildOptionTest``
    * - Cancels, including a cancel after the fill that ended the order
      - ``unit/book::test_cancel_positions``, ``top::CancelFilledTest``
    * - Mass cancel with filters and on session events
@@ -359,7 +364,8 @@ Features and rules
      - ``unit/session::reject_reasons``,
        ``unit/book::test_states_and_rejects``,
        ``top::IcebergBuildTest``, ``top::BuildOptionTest``,
-       ``top::CallPhaseTest``, the reduced ``top`` build
+       ``top::RemovedOptionTest``, ``top::CallPhaseTest``, the reduced
+       ``top`` build
    * - Rates and latency
      - ``unit/sequencer::throughput``, ``unit/report::throughput_and_latency``,
        ``unit/journal::full_rate``, ``unit/book::test_throughput``,
@@ -368,50 +374,119 @@ Features and rules
 Corner cases
 ------------
 
-The requirements name five cases where two rules meet.
+Each case below, where two rules meet or a structure reaches its limit, has a
+directed top-level test. The second column says what the test drives and what
+it checks beyond the model comparison that every top-level test makes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 34 66
 
    * - Case
      - Tests
    * - A port dies while another port holds messages with equal timestamps
      - ``unit/sequencer::death_releases_tied_port`` and ``top::DeathTest``,
        and seen by ``DeathWhileHeadWaits_C``.
-   * - A market order sweeps the whole window on a thin book
-     - ``top::SweepWindowTest`` lays one lot on each of the 512 ticks, sweeps
-       it with a market buy, lays the bids and sweeps them with a market sell
-       one lot larger than the book, then rebuilds the asks and trades
-       against them.
-   * - An FOK for exactly the available quantity over several levels
+   * - An FOK for exactly the available quantity over several levels, and one
+       unit more
      - ``top::FokTest`` sends one unit more first, which must be killed with
        no fill and the book unchanged, and then exactly the quantity, over
        plain levels, over an iceberg, over an order of the aggressor's STP
        group for each action, and under a dynamic band that the last level
        would break if the reference followed the fills.
+       ``top::FokStpSliceTest`` adds an iceberg and an order of the group on
+       one path, and ``top::FullRemainderTest`` kills a limit and a market
+       FOK with the level pool full.
    * - Self-trade prevention meets an iceberg's hidden refresh
      - ``top::StpRefreshTest`` has an iceberg of another group refresh to the
        tail behind an order of the aggressor's group within one sweep, and an
-       iceberg of the group met with hidden quantity left, for each action,
-       and runs the FOK pass over both layouts.
+       iceberg of the group met with hidden quantity left, for each action.
+       ``top::SliceStpTest`` puts the group's order on the next level, so
+       the aggressor meets the refreshed slices before it under every action
+       (limit, IOC and market aggressors). Both tests run the FOK pass over
+       the same layouts, ``top::StpRefreshTest`` and ``top::FokStpSliceTest``,
+       and the pass must give exactly the quantity that matching fills.
    * - A cancel-replace races a fill of the same order
      - ``top::ReplaceRaceTest`` sends the replace and the aggressor from two
-       ports one nanosecond apart, in both orders, for a decrease, an
-       increase and a price change, against a full and a partial fill.
+       ports one nanosecond apart, so they arrive within a cycle or two, in
+       both orders, for a decrease, an increase and a price change, against
+       a full and a partial fill.
+   * - A market order sweeps the whole window on a thin book
+     - ``top::SweepWindowTest`` lays one lot on each of the 512 ticks, sweeps
+       it with a market buy, lays the bids and sweeps them with a market sell
+       one lot larger than the book, then rebuilds the asks and trades
+       against them.
+   * - The remainder of each order type when a structure is full
+     - ``top::StoreFullTest`` fills the order store from the ports and sends
+       an iceberg, a plain, market, IOC, FOK and replace order against it.
+       ``top::LevelPoolFullTest`` and ``top::FullRemainderTest`` fill the
+       level pool and send new levels, icebergs on new and existing levels,
+       replaces that keep their place, move to an existing level or to a new
+       one, an IOC, a market remainder and killed FOKs.
+       ``top::LevelTotalTest``, ``top::IcebergTest`` and
+       ``top::FullRemainderTest`` bring a level total to 2^32 - 1 with plain
+       orders, an iceberg and replaces. The order-ID map and the level
+       directory are filled only in ``unit/book::test_resource_full``,
+       because their full paths need far more orders than the level pool
+       allows from the ports.
+   * - Uncross results against the model
+     - ``top::UncrossTest`` has one call book decided by each rule of the
+       price choice (market pressure both ways), hidden quantity that changes
+       the price, empty, one-sided and uncrossed calls and a crossed range
+       over the whole window, and checks each price with an independent
+       search. ``top::CallRandomTest`` builds random call books on 16
+       instruments from eight ports and checks every auction against the
+       books rebuilt from the journal. ``top::UncrossCaseTest`` plays the
+       example of the specification.
+   * - A volatility interruption started by a sweep, ended by a tick and
+       uncrossed
+     - ``top::VolatilityTest`` starts interruptions with market, limit, IOC
+       and sell sweeps, checks that a limit remainder rests, that market and
+       IOC remainders are cancelled with ``BAND_BREACH`` and that an FOK
+       beyond the band is killed without an interruption, then ends them on
+       a tick with an uncross whose price may lie outside the old band.
+   * - A halt during a call phase, then a resume, and an instrument kill
+     - ``top::HaltCallTest`` halts pre-open, ``top::VolatilityTest`` halts
+       an interruption and checks that its tick count survives.
+       ``top::KillTest`` kills a deep continuous book, a crossed call book
+       and a book whose open is still uncrossing when the kill is written,
+       and checks the cancel order.
+   * - A journal stall during an uncross, and a resume-all in the cycle of a
+       stall
+     - ``top::UncrossStallTest`` holds the journal through a deep uncross and
+       checks the global halt and resume-all. ``top::ResumeStallRaceTest``
+       writes resume-all in each cycle from three before to three after the
+       one in which a held journal is declared stalled.
+   * - Depth snapshots under load
+     - ``top::SnapshotRandomTest`` rebuilds every book from the snapshots and
+       the level stream, as a consumer would, and compares it with the
+       model's book down to the last level each snapshot sent.
+       ``top::SnapshotHoldTest`` snapshots deep books at full depth on a
+       1,024 ns tick, so the next tick is raised before a snapshot ends, and
+       holds the market data port in the middle of one snapshot.
+   * - The reduced build answers everything that needs a removed option
+     - ``top::RemovedOptionTest`` (both builds) sends icebergs, orders and
+       an FOK of each STP action against the group, crossing orders,
+       post-only orders and replaces in pre-open, band breaches of a limit,
+       a market and an IOC order, new orders, replaces and cancels in the
+       interruption, and writes ``SNAPSHOT_DEPTH``, and checks every answer
+       against the option's rule. ``top::BuildOptionTest``,
+       ``top::IcebergBuildTest`` and ``top::CallPhaseTest`` add the field
+       checks around ``FEATURE_ABSENT`` and pre-open after a halt.
+   * - Long random runs over every order type
+     - ``top::FeatureRandomTest`` runs 500 messages a port over 64
+       instruments and all eight ports with every order type, STP action and
+       command, and checks after every sequenced item the invariants of the
+       scoreboard (no crossed book in continuous trading, quantity equal to
+       filled plus resting plus cancelled, both sides of every trade, strict
+       price-time priority, one terminal outcome per accepted order and
+       gap-free numbers on every stream). ``top::LongRandomTest`` adds
+       output backpressure on eight instruments.
 
-The cases below are covered as well:
-
-* an iceberg whose total is exactly ``peak << shift`` and one above it, a
-  shift that would overflow 32 bits, and a peak above 2^19 with a total of
-  2^32 - 1 so that the split peak is read back whole (``top::IcebergTest``),
-* a volatility interruption whose uncross price lies outside the old band,
-  followed by continuous trading (``top::VolatilityTest``),
-* a halt during a volatility interruption and its resume
-  (``top::VolatilityTest``), and a halt during pre-open (``top::HaltCallTest``),
-* a resume-all written in each cycle from three before to three after the
-  one in which a held journal is declared stalled
-  (``top::ResumeStallRaceTest``).
+An iceberg whose total is exactly ``peak << shift`` and one above it, a shift
+that would overflow 32 bits, and a peak above 2^19 with a total of 2^32 - 1
+so that the split peak is read back whole, are covered by
+``top::IcebergTest``.
 
 Top-level book tests
 --------------------
@@ -491,6 +566,24 @@ Top-level book tests
        checked on its own (in both builds)
    * - ``BuildOptionTest``
      - the behaviour of each build option in the build under test
+   * - ``RemovedOptionTest``
+     - every message and setting that needs an option, with the answer of
+       the build under test (in both builds)
+   * - ``SliceStpTest``
+     - an iceberg of another group refreshes twice within the sweep before
+       the aggressor reaches an order of its own group on the next level,
+       for each action and for limit, IOC and market aggressors
+   * - ``FokStpSliceTest``
+     - the FOK pass over the same layout, one unit above and exactly the
+       count, for each action and for a market FOK
+   * - ``FullRemainderTest``
+     - the level pool full with icebergs, FOKs, an IOC, replaces and a
+       market remainder, and a level total of 2^32 - 1 met by an iceberg, a
+       replace into the level and plain orders at and above the room left
+   * - ``SnapshotHoldTest``
+     - snapshots of depth 255 on four books of 120 levels a side on a
+       1,024 ns tick while a session trades at the top, with the market data
+       port held for 1,500 cycles in the middle of one snapshot
 
 Three scenario files in ``dv/tests/cases`` hold the uncross example of the
 specification, an FOK over two levels and a replace that keeps priority, and

@@ -16,7 +16,7 @@ from model.checks import compare_egress
 from model.codes import NUM_PORTS, Ev, Msg, Rtype
 from model.layouts import CmdWord, JournalRecord, MdMsg, OrderMsg, Report, bytes_to_beats
 from model.sequencer import IngressTracker, Ranks, Taken, release_order
-from tb_invariants import Invariants, SnapshotBook, check_md_numbers, check_trades, model_displayed
+from tb_invariants import Invariants, SnapshotBook, check_md_numbers, check_trades, known_range, model_displayed
 
 PERIOD_PS = ame_tb.CLOCK_PERIOD_PS
 T0 = 1_700_000_000_000_000_000
@@ -422,6 +422,17 @@ class Scoreboard:
         errors = [f"instrument {key[0]} side {key[1]}: stream {seen.get(key)}, model {expected.get(key)}"
                   for key in sorted(set(seen) | set(expected)) if seen.get(key) != expected.get(key)]
         self.fail(errors, "books from the level stream against the model")
+
+        # A consumer that starts from the last snapshot knows each side exactly down to the worst level it was
+        # sent, or the whole side when the snapshot held fewer levels than the depth
+        consumer = self.snapshots
+        for key, bound in sorted(consumer.bounds.items()):
+            held = known_range(key[1], bound, consumer.consumer.get(key, {}))
+            want = known_range(key[1], bound, expected.get(key, {}))
+            if held != want:
+                errors.append(f"instrument {key[0]} side {key[1]} down to {bound}: snapshot and stream give "
+                              f"{held}, model {want}")
+        self.fail(errors, "books from the snapshots and the level stream against the model")
 
     # Internal events against what the host did
 

@@ -343,6 +343,7 @@ class SnapshotBook:
         self.errors = []
         self.snapshots = 0
         self.started = set()
+        self.bounds = {}  # (instrument, side) -> worst price a consumer knows exactly, None for the whole side
 
     def top(self, book, instrument, side):
         prices = book.get((instrument, side), {})
@@ -396,6 +397,7 @@ class SnapshotBook:
                 self.errors.append(f"snapshot of {instrument} side {side} at md {begin.seq}: {got}, the level "
                                    f"stream gives {want}")
             self.consumer[(instrument, side)] = dict(got)
+            self.bounds[(instrument, side)] = got[-1][0] if len(got) == self.depth else None
         self.started.add(instrument)
 
     def compare_consumer(self):
@@ -414,6 +416,13 @@ class SnapshotBook:
                     errors.append(f"instrument {instrument} side {side}: consumer best {best(prices)}, "
                                   f"stream best {best(full)}")
         return errors
+
+
+def known_range(side, bound, prices):
+    """The levels of prices that lie at or better than bound."""
+    if bound is None:
+        return dict(prices)
+    return {p: q for p, q in prices.items() if (p >= bound if side == Side.BUY else p <= bound)}
 
 
 def model_displayed(model):

@@ -29,6 +29,9 @@ SUITES = {
                                     "UncrossStallTest", "ResumeStallRaceTest"],
     ("tb_top_streams", "default"): ["FeatureRandomTest", "SnapshotRandomTest", "SnapshotLimitTest", "StoreFullTest",
                                     "LevelPoolFullTest", "BuildOptionTest"],
+    ("tb_top_corner", "default"): ["SliceStpTest", "FokStpSliceTest", "FullRemainderTest", "RemovedOptionTest",
+                                   "SnapshotHoldTest"],
+    ("tb_top_corner", "reduced"): ["RemovedOptionTest"],
     ("tb_top_streams", "reduced"): ["FeatureRandomTest", "SnapshotRandomTest", "BuildOptionTest"],
 }
 
@@ -52,6 +55,8 @@ KNOWN_FAILING = {
     ("default", "SnapshotRandomTest"): TICK_STAMP,
     ("reduced", "SnapshotRandomTest"): TICK_STAMP,
     ("default", "SnapshotLimitTest"): TICK_STAMP,
+    ("default", "FokStpSliceTest"): FOK_GROUP,
+    ("default", "RemovedOptionTest"): FOK_GROUP,
 }
 
 
