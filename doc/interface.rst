@@ -709,7 +709,10 @@ once, and the new one is placed by the rules of the order-ID map, right away
 when the order keeps its place, or when its remainder rests when it loses its
 place. When the map has no room for it in the first case, the order is
 cancelled whole with ``MAP_FULL`` (its new client order ID, with a level
-message) after the replaced report.
+message). The cancel follows the replaced report and, when the decrease
+changed the displayed quantity, the level message of the decrease. For
+example, in a level of 5 that holds orders of 2 and 3, a replace that cuts the
+2 to 1 and finds no map room shows the level at 4 and then at 3.
 
 When the price is the same and the new quantity is below the open quantity,
 the order keeps its place. Its open quantity and its level total drop by the

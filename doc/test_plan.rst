@@ -293,7 +293,8 @@ Features and rules
    * - Remainder cancelled when a structure is full
      - ``unit/book::test_resource_full``, ``top::LevelTotalTest``,
        ``top::StoreFullTest``, ``top::LevelPoolFullTest``,
-       ``top::FullRemainderTest``, ``top::IcebergTest``
+       ``top::FullRemainderTest``, ``top::MapFullTest``,
+       ``top::DirectoryFullTest``, ``top::IcebergTest``
    * - Market, IOC, FOK and post-only orders and their remainders
      - ``top::OrderTypeTest``, ``top::FokTest``, ``top::FeatureRandomTest``
    * - Self-trade prevention
@@ -328,10 +329,11 @@ Features and rules
      - ``formal/level_list.sby``, ``unit/order_store::random_lists``
    * - Order-ID map, duplicates and hazards
      - ``unit/order_map::directed_duplicates``,
-       ``unit/order_map::random_hazards``, ``unit/order_map::near_full``
+       ``unit/order_map::random_hazards``, ``unit/order_map::near_full``,
+       ``top::MapFullTest``
    * - Level directory, kicks, stash and ``LEVEL_FULL``
      - ``unit/level_index::directory_stress``,
-       ``unit/level_index::same_bucket_and_word``
+       ``unit/level_index::same_bucket_and_word``, ``top::DirectoryFullTest``
    * - Level pool, 4,096 ids
      - ``unit/level_index::pool_fill``
    * - Leaf bitmaps, best price and recenter
@@ -425,10 +427,12 @@ it checks beyond the model comparison that every top-level test makes.
        one, an IOC, a market remainder and killed FOKs.
        ``top::LevelTotalTest``, ``top::IcebergTest`` and
        ``top::FullRemainderTest`` bring a level total to 2^32 - 1 with plain
-       orders, an iceberg and replaces. The order-ID map and the level
-       directory are filled only in ``unit/book::test_resource_full``,
-       because their full paths need far more orders than the level pool
-       allows from the ports.
+       orders, an iceberg and replaces. ``top::MapFullTest`` and
+       ``top::DirectoryFullTest`` fill one corner of the order-ID map and
+       of the level directory from the ports, with keys chosen from the
+       hashes of the specification, and send plain orders, icebergs,
+       replaces that keep their place or move, IOC, FOK and market orders
+       against it, and a cancel that makes room again.
    * - Uncross results against the model
      - ``top::UncrossTest`` has one call book decided by each rule of the
        price choice (market pressure both ways), hidden quantity that changes
@@ -580,6 +584,16 @@ Top-level book tests
      - the level pool full with icebergs, FOKs, an IOC, replaces and a
        market remainder, and a level total of 2^32 - 1 met by an iceberg, a
        replace into the level and plain orders at and above the room left
+   * - ``MapFullTest``
+     - 2,312 client order IDs whose buckets in all three tables lie in sets of
+       256 buckets take every way of those buckets and the stash (the map
+       model of the testbench picks them and predicts every placement), then
+       orders, an iceberg, two replaces and a cancel meet the full corner
+   * - ``DirectoryFullTest``
+     - 904 levels whose buckets in both tables lie in sets of 200 buckets,
+       created from one port until the directory model refuses the next
+       one, then orders of every type, a replace and a cancel against the
+       refused keys
    * - ``SnapshotHoldTest``
      - snapshots of depth 255 on four books of 120 levels a side on a
        1,024 ns tick while a session trades at the top, with the market data

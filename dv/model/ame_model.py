@@ -732,7 +732,10 @@ class Book:
             shown = order.displayed
             order.displayed = min(order.displayed, order.open) if order.iceberg else order.open
             if not self.order_map.can_insert(map_key(order.session, order.clordid)):
-                # No room in the map for the new ID, so the order cannot stay
+                # No room in the map for the new ID, so the order cannot stay. The level message of the
+                # decrease still comes first, as for any replace that changes the displayed quantity.
+                if order.displayed != shown:
+                    outcomes.append(self.level_outcome(order.instrument, order.side, order.price))
                 quantity = order.open
                 self.unlink(order)
                 del self.orders[order.handle]

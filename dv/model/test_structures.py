@@ -264,5 +264,5 @@ def test_replace_keeping_place_without_map_room():
     outcomes = d.send(0, msg_type=Msg.REPLACE, instrument=1, side=BUY, orig_or_display=1, clordid=0x1234,
                       price=100, quantity=3)
     assert [(o.kind, o.reason, o.clordid, o.quantity, o.md_qty) for o in outcomes[1:]] == [
-        (Oc.REPLACED, 0, 0x1234, 3, 0), (Oc.CANCELLED, Rsn.MAP_FULL, 0x1234, 3, 2)]
+        (Oc.REPLACED, 0, 0x1234, 3, 0), (Oc.LEVEL, 0, 0, 5, 5), (Oc.CANCELLED, Rsn.MAP_FULL, 0x1234, 3, 2)]
     self_check(d.model)

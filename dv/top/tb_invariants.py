@@ -248,7 +248,9 @@ class Invariants:
     def cancel(self, msg, report):
         resting = self.resting.get(report.handle)
         aggressor = self.aggressor
-        if report.reason in REMAINDER_REASONS or (report.reason == Rsn.STP and report.clordid != 0):
+        remainder = report.reason in REMAINDER_REASONS or (report.reason == Rsn.STP and report.clordid != 0)
+        # A replace that kept its place and found no map room cancels the resting order whole
+        if remainder and not self.kept_place:
             order = aggressor
             if order is None:
                 self.fail(f"gseq {self.gseq}: remainder cancel ({Rsn(report.reason).name}) without an order")

@@ -1,5 +1,6 @@
 """Top-level corner cases: STP over refreshed iceberg slices, full structures, snapshots under load, removed options."""
 
+import copy
 import random
 
 import cocotb
@@ -7,7 +8,8 @@ import pyuvm
 from cocotb.triggers import RisingEdge
 
 from model.codes import NUM_PORTS, Ev, InstrState, Md, Msg, Rsn, Rtype, Side, StateCmd, Tif
-from model.layouts import SessionCfg
+from model.layouts import MdMsg, SessionCfg
+from model.structures import DIR_BUCKETS, MAP_BUCKETS, MAP_TAPS, LevelDirectory, OrderMap, dir_hash, map_hash
 from tb_book import (ACCEPT, BookTest, arg_bands, arg_limits, cancelled, md_messages, port_reports, reject,
                      replaced, scale)
 from tb_env import REG_TICK_INTERVAL
@@ -378,8 +380,8 @@ class SnapshotHoldTest(BookTest):
         dut = env.dut
         while True:
             await RisingEdge(dut.clk_i)
-            levels = [m for m in (md_messages(env)[-8:] if env.md.frames else [])
-                      if m.mtype == Md.SNAP_LEVEL and m.instrument == instr]
+            recent = [MdMsg.from_beats(frame.beats) for frame in env.md.frames[-8:]]
+            levels = [m for m in recent if m.mtype == Md.SNAP_LEVEL and m.instrument == instr]
             if len(levels) >= 4:
                 break
         env.md.sink.pause = True
@@ -417,3 +419,286 @@ class SnapshotHoldTest(BookTest):
                                f"hold of cycles {start} to {stop} (valid held {held}) is not inside a snapshot of "
                                f"instrument {instr}")
         env.scoreboard.compare_books(self.model)
+
+
+def directory_layout(seed=1, buckets=200):
+    """Level keys that fill a corner of the level directory, in the order they must be created.
+
+    The keys are drawn from those whose buckets in both tables lie in two sets of the given size, bids below
+    slot 256 and asks from it, so every book stays uncrossed with price equal to slot. The directory model
+    gives the first key that no longer fits, and returns the state after the keys that did.
+    """
+    rng = random.Random(seed)
+    first = set(rng.sample(range(DIR_BUCKETS), buckets))
+    second = set(rng.sample(range(DIR_BUCKETS), buckets))
+    keys = [key for key in range(1 << 16) if dir_hash(0, key)[0] in first and dir_hash(1, key)[0] in second
+            and uncrossed(key)]
+    directory = LevelDirectory()
+    fill = []
+    for key in keys:
+        if not directory.can_insert(key):
+            return fill, key, directory
+        directory.insert(key)
+        fill.append(key)
+    raise AssertionError("the chosen keys never fill the directory")
+
+
+def uncrossed(key):
+    side, slot = (key >> 9) & 1, key & 511
+    return slot < 256 if side == BUY else slot >= 256
+
+
+def key_order(key):
+    """Instrument, side and price of a level key with the window based at 0."""
+    return key >> 10, (key >> 9) & 1, key & 511
+
+
+@pyuvm.test()
+class DirectoryFullTest(BookTest):
+    """Levels chosen from the specification's hashes fill a corner of the level directory from one port, and every
+    order type meets it."""
+
+    PORTS = (0, 1, 2)
+    INSTRUMENTS = tuple(range(64))
+
+    async def scenario(self, env):
+        fill, refused, directory = directory_layout()
+        self.fill_ids = {}
+        env.gateways[1].gap = (0, 1)
+        for key in fill:
+            instr, side, price = key_order(key)
+            self.fill_ids[key] = self.order(env, 1, side, price, 1, instr)
+        await self.settle(env, cycles=800)
+        env.gateways[1].gap = (0, 4)
+
+        # Keys whose two buckets are full while the stash is full
+        full = [key for key in range(1 << 16) if uncrossed(key) and key not in directory
+                and not directory.can_insert(key)]
+        paired = [key for key in full if any(other >> 9 == key >> 9 for other in fill)]
+        full.remove(refused)
+        env.log.info("directory corner: %d levels, %d keys refused, %d of them beside a level", len(fill),
+                     len(full), len(paired))
+        assert len(full) >= 4 and paired, "the layout leaves too few refused keys"
+
+        instr, side, price = key_order(refused)
+        ids = self.order(env, 0, side, price, 2, instr)
+        self.expect(0, ids, [ACCEPT, cancelled(Rsn.LEVEL_FULL)], [], note="the key after the layout")
+        instr, side, price = key_order(full[0])
+        ids = self.order(env, 0, side, price, 9, instr, display=3)
+        self.expect(0, ids, [ACCEPT, cancelled(Rsn.LEVEL_FULL)], [], note="iceberg")
+        instr, side, price = key_order(full[1])
+        ids = self.ioc(env, 0, side, price, 2, instr)
+        self.expect(0, ids, [ACCEPT, cancelled(Rsn.IOC_REMAINDER)], [], note="IOC that crosses nothing")
+        ids = self.fok(env, 0, side, price, 2, instr)
+        self.expect(0, ids, [ACCEPT, cancelled(Rsn.FOK_KILL)], [], note="FOK that crosses nothing")
+        await self.settle(env)
+
+        # A second order on an existing level needs no directory entry, and its replace to a refused key does
+        target = paired[0]
+        beside = next(key for key in fill if key >> 9 == target >> 9)
+        instr, side, price = key_order(beside)
+        second = self.order(env, 2, side, price, 3, instr)
+        self.expect(2, second, [ACCEPT], [], note="second order on a level")
+        await self.settle(env)
+        ids = self.replace(env, 2, second, side, key_order(target)[2], 3, instr)
+        self.expect(2, ids, [replaced(), cancelled(Rsn.LEVEL_FULL)], [], msg_type=Msg.REPLACE,
+                    note="replace to a refused key")
+        await self.settle(env)
+
+        # A cancel that frees a way in a refused key's bucket lets that key in
+        for key in fill:
+            trial = copy.deepcopy(directory)
+            trial.remove(key)
+            opened = [other for other in full[2:] if trial.can_insert(other)]
+            if opened:
+                break
+        else:
+            raise AssertionError("no single cancel opens a refused key")
+        instr, side, price = key_order(key)
+        self.cancel(env, 1, self.fill_ids[key], instr)
+        await self.settle(env)
+        instr, side, price = key_order(opened[0])
+        ids = self.order(env, 0, side, price, 1, instr)
+        self.expect(0, ids, [ACCEPT], [], note="refused key after a cancel")
+        await self.settle(env)
+
+        # A market order through one side of an instrument of the layout
+        instr, side, _ = key_order(fill[0])
+        ids = self.market(env, 0, 1 - side, 10000, instr)
+        self.expect(0, ids, [ACCEPT, cancelled(Rsn.MARKET_REMAINDER)], note="market remainder")
+        await self.settle(env)
+
+
+def rotate(value, amount, width):
+    amount %= width
+    return ((value >> amount) | (value << (width - amount))) & ((1 << width) - 1)
+
+
+def feistel(table, value, inverse=False):
+    """The order-ID map's hash of a 35-bit key, or its inverse, with each mix written as word rotations."""
+    left, right = (value >> 17) & 0x3FFFF, value & 0x1FFFF
+    rounds = list(enumerate(MAP_TAPS[table]))
+    for number, (a, b, c, d, constant) in reversed(rounds) if inverse else rounds:
+        source, width, out = (right, 17, 18) if number % 2 == 0 else (left, 18, 17)
+
+        def tap(amount):
+            word = rotate(source, amount, width)
+            return word | ((word & 1) << width) if out > width else word & ((1 << out) - 1)
+        mixed = (tap(a) & tap(b)) ^ tap(c) ^ tap(d) ^ constant
+        if number % 2 == 0:
+            left ^= mixed
+        else:
+            right ^= mixed
+    return (left << 17) | right
+
+
+class MapCorner:
+    """Keys whose three buckets lie in three small sets of buckets, and the map model that places them.
+
+    Keys are made by inverting one table's hash on a chosen bucket and keeping those whose other two buckets
+    fall in the sets. Once every way of the sets and the whole stash are taken, every such key is refused,
+    and relocation cannot drain the stash, because each victim's other ways are taken as well.
+    """
+
+    def __init__(self, seed=1, buckets=256):
+        self.rng = random.Random(seed)
+        for _ in range(200):
+            key = self.rng.getrandbits(35)
+            assert all((feistel(t, key) >> 24, feistel(t, key) & 0xFFFFFF) == map_hash(t, key) for t in range(3))
+        self.sets = [sorted(self.rng.sample(range(MAP_BUCKETS), buckets)) for _ in range(3)]
+        self.members = [set(buckets) for buckets in self.sets]
+        self.map = OrderMap()
+
+    def key_for(self, table, bucket):
+        while True:
+            key = feistel(table, (bucket << 24) | self.rng.getrandbits(24), inverse=True)
+            if key & 0xFFFFFFFF < 1 << 16 or key in self.map:
+                continue
+            if all(feistel(other, key) >> 24 in self.members[other] for other in range(3) if other != table):
+                return key
+
+    def any_key(self):
+        return self.key_for(0, self.rng.choice(self.sets[0]))
+
+    def holes(self):
+        return [(t, b) for t in range(3) for b in self.sets[t] if None in self.map.ways[t][b]]
+
+    def refill(self):
+        """Keys that take every free way of the sets and the stash, each placed as the design will place it."""
+        keys = []
+        while True:
+            holes = self.holes()
+            if not holes and None not in self.map.stash:
+                return keys
+            key = self.key_for(*holes[0]) if holes else self.any_key()
+            assert self.map.can_insert(key)
+            self.map.insert(key)
+            self.map.relocate(2)
+            keys.append(key)
+
+    def refused(self):
+        key = self.any_key()
+        assert not self.map.can_insert(key), "a key of the corner fits in a full corner"
+        return key
+
+
+@pyuvm.test()
+class MapFullTest(BookTest):
+    """Client order IDs chosen from the specification's hashes fill a corner of the order-ID map from the ports, and
+    new orders, icebergs, replaces and the other order types meet it."""
+
+    PORTS = tuple(range(NUM_PORTS))
+    INSTRUMENTS = tuple(range(64))
+    SPACING = 50
+
+    def keyed(self, env, key, price=100, quantity=2, display=0, timestamp=None):
+        session, clordid = key >> 32, key & 0xFFFFFFFF
+        return session, self.order(env, session, BUY, price, quantity, clordid % 64, display=display,
+                                   clordid=clordid, timestamp=timestamp)
+
+    async def refill(self, env):
+        for key in self.corner.refill():
+            session, ids = self.keyed(env, key)
+            self.expect(session, ids, [ACCEPT], [], note="refill")
+            self.live.append(key)
+            await self.settle(env, cycles=40)
+
+    def step(self):
+        """Every message below reaches the book engine, which ends it with two relocation steps."""
+        self.corner.map.relocate(2)
+
+    async def scenario(self, env):
+        self.corner = corner = MapCorner()
+        self.live = corner.refill()
+        env.log.info("map corner: %d orders fill it", len(self.live))
+
+        # Stamped one by one, so the release order is the model's order whatever the ports' timing
+        for gateway in env.gateways:
+            gateway.gap = (0, 0)
+        stamp = env.time.now + 2000
+        for index, key in enumerate(self.live):
+            self.keyed(env, key, timestamp=stamp + index * self.SPACING)
+        await self.settle(env, cycles=800)
+        for gateway in env.gateways:
+            gateway.gap = (0, 4)
+
+        # A plain order and an iceberg that cannot rest
+        session, ids = self.keyed(env, corner.refused())
+        self.expect(session, ids, [ACCEPT, cancelled(Rsn.MAP_FULL)], [], note="plain order")
+        self.step()
+        await self.settle(env)
+        session, ids = self.keyed(env, corner.refused(), quantity=9, display=3)
+        self.expect(session, ids, [ACCEPT, cancelled(Rsn.MAP_FULL)], [], note="iceberg")
+        self.step()
+        await self.settle(env)
+
+        # Orders that never rest take no map entry
+        for kind, reason in (("ioc", Rsn.IOC_REMAINDER), ("fok", Rsn.FOK_KILL)):
+            session, clordid = divmod(corner.refused(), 1 << 32)
+            ids = getattr(self, kind)(env, session, BUY, 100, 3, clordid % 64, clordid=clordid)
+            self.expect(session, ids, [ACCEPT, cancelled(reason)], [], note=kind.upper())
+            self.step()
+            await self.settle(env)
+
+        # Replaces to a refused client order ID, keeping the place and moving to a new price. The entry that
+        # a replace frees is taken again before the next case.
+        for keep in (True, False):
+            target = corner.refused()
+            for old in self.live:
+                if old >> 32 != target >> 32:
+                    continue
+                trial = copy.deepcopy(corner.map)
+                trial.remove(old)
+                if not trial.can_insert(target):
+                    break
+            else:
+                raise AssertionError("no order of the session leaves the map full when it is replaced")
+            self.live.remove(old)
+            session, clordid = divmod(target, 1 << 32)
+            instr = (old & 0xFFFFFFFF) % 64
+            ids = self.replace(env, session, old & 0xFFFFFFFF, BUY, 100 if keep else 101, 1 if keep else 2, instr,
+                               clordid=clordid)
+            self.expect(session, ids, [replaced(), cancelled(Rsn.MAP_FULL)], [], msg_type=Msg.REPLACE,
+                        note="decrease in place" if keep else "new price")
+            corner.map.remove(old)
+            self.step()
+            await self.settle(env)
+            await self.refill(env)
+
+        # A cancel frees a way, and a key with that way's bucket then rests
+        old = self.live.pop(0)
+        self.cancel(env, old >> 32, old & 0xFFFFFFFF, (old & 0xFFFFFFFF) % 64)
+        corner.map.remove(old)
+        self.step()
+        await self.settle(env)
+        holes = corner.holes()
+        key = corner.key_for(*holes[0]) if holes else corner.any_key()
+        self.errors.expect(corner.map.can_insert(key), "the map model still refuses a key after a cancel")
+        session, ids = self.keyed(env, key)
+        self.expect(session, ids, [ACCEPT], [], note="after a cancel")
+        await self.settle(env)
+
+        # A market order through the bids of one instrument, with a remainder
+        ids = self.market(env, 0, SELL, 100000, 5)
+        self.expect(0, ids, [ACCEPT, cancelled(Rsn.MARKET_REMAINDER)], note="market remainder")
+        await self.settle(env)

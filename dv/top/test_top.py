@@ -30,7 +30,8 @@ SUITES = {
     ("tb_top_streams", "default"): ["FeatureRandomTest", "SnapshotRandomTest", "SnapshotLimitTest", "StoreFullTest",
                                     "LevelPoolFullTest", "BuildOptionTest"],
     ("tb_top_corner", "default"): ["SliceStpTest", "FokStpSliceTest", "FullRemainderTest", "RemovedOptionTest",
-                                   "SnapshotHoldTest"],
+                                   "SnapshotHoldTest", "DirectoryFullTest",
+                                   "MapFullTest"],
     ("tb_top_corner", "reduced"): ["RemovedOptionTest"],
     ("tb_top_streams", "reduced"): ["FeatureRandomTest", "SnapshotRandomTest", "BuildOptionTest"],
 }

@@ -173,7 +173,8 @@ and run in CI as expected failures.
   paid out one per cycle, and a reset loses those not yet paid out.
 - A limit IOC with one fill needs 18 journal beats, so IOC traffic with one
   fill runs at 18 cycles a message when the journal is the limit.
-- The full paths of the order-ID map and the level directory are tested at
-  full size only in the book engine testbench, and at the top level the
-  order store and level pool are filled from the ports (`StoreFullTest`,
-  `LevelPoolFullTest`).
+- At the top level the order-ID map and the level directory are filled only
+  in one corner, with keys chosen from their hashes (`MapFullTest`,
+  `DirectoryFullTest`), and the order store and level pool are filled from
+  the ports (`StoreFullTest`, `LevelPoolFullTest`). The map and directory
+  full paths with ordinary keys are tested only in the book engine testbench.
