@@ -464,13 +464,14 @@ it checks beyond the model comparison that every top-level test makes.
    * - Depth snapshots under load
      - ``top::SnapshotRandomTest`` rebuilds every book from the snapshots and
        the level stream, as a consumer would, and compares it with the
-       model's book down to the last level each snapshot sent.
+       model's book down to the last level that the instrument's last
+       snapshot sent.
        ``top::SnapshotHoldTest`` snapshots deep books at full depth on a
        1,024 ns tick, so the next tick is raised before a snapshot ends, and
        holds the market data port in the middle of one snapshot.
    * - The reduced build answers everything that needs a removed option
-     - ``top::RemovedOptionTest`` (both builds) sends icebergs, orders and
-       an FOK of each STP action against the group, crossing orders,
+     - ``top::RemovedOptionTest`` (both builds) sends icebergs, an order of
+       each STP action and an FOK against the group, crossing orders,
        post-only orders and replaces in pre-open, band breaches of a limit,
        a market and an IOC order, new orders, replaces and cancels in the
        interruption, and writes ``SNAPSHOT_DEPTH``, and checks every answer
@@ -486,6 +487,13 @@ it checks beyond the model comparison that every top-level test makes.
        price-time priority, one terminal outcome per accepted order and
        gap-free numbers on every stream). ``top::LongRandomTest`` adds
        output backpressure on eight instruments.
+
+Several of these tests fail in this release and run as expected failures:
+the uncross tests (``UncrossTest``, ``UncrossCaseTest``, ``CallRandomTest``,
+``VolatilityTest``, ``HaltCallTest``, ``KillTest``, ``UncrossStallTest``),
+the tests of the FOK pass over a group (``FokTest``, ``StpRefreshTest``,
+``FokStpSliceTest`` and ``RemovedOptionTest`` in the default build),
+``ResumeStallRaceTest``, and ``SnapshotRandomTest`` for the tick stamp.
 
 An iceberg whose total is exactly ``peak << shift`` and one above it, a shift
 that would overflow 32 bits, and a peak above 2^19 with a total of 2^32 - 1
