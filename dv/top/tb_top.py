@@ -495,14 +495,17 @@ class PerfTest(AmeTest):
                     self.book_fills.append(env.time.edge - 1)
         cocotb.start_soon(watch())
 
-    async def sweep_shape(self, env, instrument, resting, quantity, price):
-        """Rest the (price, quantity) orders from port 2, sweep them with one buy from port 3, and return the
-        worst and mean cycles between further fills at the book output and in the journal."""
+    async def sweep_shape(self, env, instrument, resting, quantity, price, fills=None):
+        """Rest the (price, quantity) or (price, quantity, display) orders from port 2, sweep them with one buy
+        from port 3, and return the worst and mean cycles between further fills at the book output and in the
+        journal. The sweep must give fills fills, one per resting order unless given."""
         gateway = env.gateways[2]
         gateway.gap = (0, 0)
-        for index, (rest_price, rest_quantity) in enumerate(resting):
+        fills = len(resting) if fills is None else fills
+        for index, (rest_price, rest_quantity, *display) in enumerate(resting):
             gateway.post(OrderMsg(msg_type=Msg.NEW_ORDER, instrument=instrument, side=Side.SELL, price=rest_price,
-                                  quantity=rest_quantity, clordid=instrument * 10000 + index))
+                                  quantity=rest_quantity, orig_or_display=display[0] if display else 0,
+                                  clordid=instrument * 10000 + index))
         await wait_sent(env, (2,))
         await env.quiesce()
         journal_start = len(env.jnl.frames)
@@ -516,16 +519,16 @@ class PerfTest(AmeTest):
         def trades():
             return [f.first for f in env.jnl.frames[journal_start:]
                     if JournalRecord.from_beats(f.beats).report.rtype == Rtype.JNL_TRADE]
-        for _ in range(len(resting) * 4):
-            if len(trades()) >= len(resting):
+        for _ in range(fills * 4):
+            if len(trades()) >= fills:
                 break
             await env.cycles(16)
         await env.quiesce()
         trades = trades()
         book = self.book_fills[book_start:]
-        assert len(trades) == len(resting) and len(book) == len(resting), (
+        assert len(trades) == fills and len(book) == fills, (
             f"instrument {instrument}: {len(book)} fills out of the book and {len(trades)} in the journal, "
-            f"expected {len(resting)}")
+            f"expected {fills}")
         figures = []
         for times in (book, trades):
             gaps = [b - a for a, b in zip(times, times[1:])]
@@ -547,28 +550,40 @@ class PerfTest(AmeTest):
         cocotb.start_soon(watch())
         return True
 
-    async def body(self, env):
-        have_seq = await self.watch_release(env)
-        source = "seq_valid/seq_ready" if have_seq else "journal input records"
+    async def message_rate(self, env, have_seq, instrument_of, first_id):
+        """Sustained cycles per message at the sequencer output while every port sends 60 limit orders of one lot,
+        alternating sides at price 200, port p on instrument_of(p). The ramps at both ends are left out."""
         ports = list(range(NUM_PORTS))
-        await env.join(*ports)
-        await self.open_instruments(env, (1, 2, 3, 4, 5, 6, 7, 8, 9))
-        self.watch_fills(env)
+        journal_start = len(env.jnl.frames)
+        releases_start = len(self.releases) if have_seq else 0
         for port in ports:
             gateway = env.gateways[port]
             gateway.gap = (0, 0)
             gateway.heartbeat_every = 8
             for index in range(60):
-                gateway.post(OrderMsg(msg_type=Msg.NEW_ORDER, instrument=1 + port % 4, side=index % 2, price=200,
-                                      quantity=1, clordid=index + 1))
+                gateway.post(OrderMsg(msg_type=Msg.NEW_ORDER, instrument=instrument_of(port), side=index % 2,
+                                      price=200, quantity=1, clordid=first_id + index))
         await wait_sent(env, ports)
         await env.quiesce()
-        journal = [(JournalRecord.from_beats(f.beats), f) for f in env.jnl.frames]
+        journal = [(JournalRecord.from_beats(f.beats), f) for f in env.jnl.frames[journal_start:]]
         inputs = [f.first for r, f in journal if r.is_input and not r.item.is_event]
-        edges = sorted(self.releases)[-len(inputs):] if have_seq else inputs
+        edges = sorted(self.releases[releases_start:])[-len(inputs):] if have_seq else inputs
         middle = edges[len(edges) // 10: len(edges) - len(edges) // 10]
         assert len(middle) > 100, "too few releases to measure the sequencer rate"
-        rate = (middle[-1] - middle[0]) / (len(middle) - 1)
+        return (middle[-1] - middle[0]) / (len(middle) - 1)
+
+    async def body(self, env):
+        have_seq = await self.watch_release(env)
+        source = "seq_valid/seq_ready" if have_seq else "journal input records"
+        ports = list(range(NUM_PORTS))
+        await env.join(*ports)
+        await self.open_instruments(env, (1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11))
+        await env.host.command(Ev.CMD_SET_LIMITS, instrument=11, arg=8 << 32)
+        self.watch_fills(env)
+        rate = await self.message_rate(env, have_seq, lambda port: 1 + port % 4, 1)
+
+        # Every port on one instrument and one price, so each message meets the level the one before changed
+        level_rate = await self.message_rate(env, have_seq, lambda port: 10, 501)
 
         for clordid in range(1, 9):
             env.gateways[0].post(OrderMsg(msg_type=Msg.NEW_ORDER, instrument=5, side=Side.SELL, price=200 + clordid,
@@ -608,6 +623,7 @@ class PerfTest(AmeTest):
         latency = first_report - release
 
         figures = [("sequencer_cycles_per_message", f"{rate:.2f} target<=16"),
+                   ("sequencer_cycles_per_message_one_level", f"{level_rate:.2f} target<=16"),
                    ("sweep_cycles_between_fills_journal", f"{fill_gap} target<=4"),
                    ("sweep_cycles_between_fills_md", f"{md_gap} target<=4"),
                    ("release_to_first_report_cycles", f"{latency} target<=48"),
@@ -619,11 +635,16 @@ class PerfTest(AmeTest):
                   ("deep_levels", 8, [(100 + level, 1 + order) for level in range(16) for order in range(4)], 115),
                   ("spread_words", 9, [(64 * word + offset, 2) for word in range(8) for offset in (3, 17, 40, 61)],
                    511)]
+        # An iceberg refreshes to the tail of each level in the middle of the sweep, behind and in front of plain
+        # orders, and then alone
+        shapes.append(("iceberg_refresh", 11, [(100, 2), (100, 8, 2), (100, 2), (101, 1), (101, 4, 1), (102, 2)],
+                       102))
         for name, instrument, resting, price in shapes:
-            quantity = sum(q for _, q in resting)
+            quantity = sum(order[1] for order in resting)
+            fills = sweep_fills(resting)
             (book_worst, book_mean), (journal_worst, journal_mean) = await self.sweep_shape(
-                env, instrument, resting, quantity, price)
-            figures += [(f"sweep_{name}_fills", str(len(resting))),
+                env, instrument, resting, quantity, price, fills)
+            figures += [(f"sweep_{name}_fills", str(fills)),
                         (f"sweep_{name}_book_cycles_per_fill_worst", f"{book_worst} target<=4"),
                         (f"sweep_{name}_book_cycles_per_fill_mean", f"{book_mean:.2f}"),
                         (f"sweep_{name}_journal_cycles_per_fill_worst", f"{journal_worst} target<=4"),
@@ -633,3 +654,27 @@ class PerfTest(AmeTest):
             env.log.info("perf %s %s", key, value)
         env.log.info("perf figures written to %s", path)
         await env.check()
+        missed = [f"{key} {value}" for key, value in figures if over_target(value)]
+        assert not missed, f"figures over their targets: {missed}"
+
+
+def over_target(value):
+    """Whether a figure written as "<measured> target<=<limit>" is above its limit."""
+    if "target<=" not in value:
+        return False
+    measured, limit = value.split(" target<=")
+    return float(measured) > float(limit)
+
+
+def sweep_fills(resting):
+    """Fills of a buy that sweeps the given asks whole: one per plain order and one per displayed slice of an
+    iceberg, which refreshes to the tail of its level after each slice."""
+    fills = 0
+    for price in sorted({order[0] for order in resting}):
+        queue = [[order[1], order[2] if len(order) > 2 else 0] for order in resting if order[0] == price]
+        while queue:
+            quantity, display = queue.pop(0)
+            fills += 1
+            if display and quantity > display:
+                queue.append([quantity - display, display])
+    return fills
