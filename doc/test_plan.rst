@@ -283,7 +283,7 @@ Features and rules
    * - Price-time matching and resting
      - ``unit/book::test_limit_basics``, ``unit/book::test_sweep``,
        ``unit/book::test_random``, ``top::SmokeTest``, ``top::RandomTest``,
-       ``top::LongRandomTest``
+       ``top::LongRandomTest``, ``top::OneInstrumentRandomTest``
    * - Dynamic band with the reference latched per message
      - ``unit/book::test_dynamic_band``, ``top::InstrumentRulesTest``
    * - Remainder cancelled when a structure is full
@@ -318,12 +318,14 @@ Features and rules
    * - Handles, bump then free FIFO
      - ``unit/order_store::alloc_until_full``,
        ``unit/order_store::reuse_order``,
-       ``unit/order_store::random_mixed``, ``formal/free_list.sby``
+       ``unit/order_store::random_mixed``, ``formal/free_list.sby``,
+       ``top::HazardTest``
    * - Level lists, iceberg extension placement and refresh
      - ``formal/level_list.sby``, ``unit/order_store::random_lists``
    * - Order-ID map, duplicates and hazards
      - ``unit/order_map::directed_duplicates``,
-       ``unit/order_map::random_hazards``, ``unit/order_map::near_full``
+       ``unit/order_map::random_hazards``, ``unit/order_map::near_full``,
+       ``top::HazardTest``
    * - Level directory, kicks, stash and ``LEVEL_FULL``
      - ``unit/level_index::directory_stress``,
        ``unit/level_index::same_bucket_and_word``
@@ -447,6 +449,19 @@ Top-level book tests
        near 2^32 - 1, and two handles per iceberg
    * - ``SweepWindowTest``
      - the sweep corner case above
+   * - ``HazardTest``
+     - short runs of messages sequenced back to back, from one port and
+       from several ports in one cycle: a cancel of the order just rested,
+       two orders making one new level, new levels in one leaf word and in
+       one directory bucket, an order on the level that a fill just emptied,
+       accept handles in allocator order and from the free FIFO once every
+       handle has been handed out, keys of one order-ID map bucket, orders
+       right behind a mass cancel of their session, a replace of an order
+       just filled and an order crossing the level made just before
+   * - ``OneInstrumentRandomTest``
+     - six ports at full rate on one instrument and mostly one side, with
+       every order type of the default build, crossing orders and STP
+       groups, once on the bids and once on the asks
    * - ``StoreFullTest``
      - 8,191 icebergs and one plain order leave one handle, then an iceberg,
        a plain order, market, IOC, FOK and replace orders meet the full

@@ -30,6 +30,7 @@ SUITES = {
     ("tb_top_streams", "default"): ["FeatureRandomTest", "SnapshotRandomTest", "SnapshotLimitTest", "StoreFullTest",
                                     "LevelPoolFullTest", "BuildOptionTest"],
     ("tb_top_streams", "reduced"): ["FeatureRandomTest", "SnapshotRandomTest", "BuildOptionTest"],
+    ("tb_top_hazard", "default"): ["HazardTest", "OneInstrumentRandomTest"],
 }
 
 # Tests that fail today. Each is a known issue of the README, and stays in the
