@@ -27,6 +27,9 @@ class Drain:
         self.cursor = 0
         self.inputs = 0
         self.done = 0
+        self.taken_cursor = {}
+        self.taken = 0
+        self.masses = 0
 
     def scan(self, env):
         frames = env.jnl.frames
@@ -37,18 +40,23 @@ class Drain:
             elif record.report.rtype == Rtype.MASS_DONE:
                 self.done += 1
         self.cursor = len(frames)
+        for gateway in env.gateways:
+            start = self.taken_cursor.get(gateway.port, 0)
+            for taken in gateway.taken[start:]:
+                kind = taken.msg.msg_type if len(taken.beats) == 4 else Msg.HEARTBEAT
+                self.taken += kind != Msg.HEARTBEAT
+                self.masses += kind == Msg.MASS_CANCEL
+            self.taken_cursor[gateway.port] = len(gateway.taken)
 
     async def wait(self, env, limit=300000):
         for _ in range(limit // 32):
-            taken = [t.msg.msg_type for g in env.gateways for t in g.taken
-                     if len(t.beats) == 4 and t.msg.msg_type != Msg.HEARTBEAT]
             self.scan(env)
-            if self.inputs >= len(taken) and self.done >= taken.count(Msg.MASS_CANCEL):
+            if self.inputs >= self.taken and self.done >= self.masses:
                 await env.quiesce()
                 return
             await env.cycles(32)
-        raise AssertionError(f"{self.inputs} messages journaled of {len(taken)} taken and {self.done} mass "
-                             f"cancels done of {taken.count(Msg.MASS_CANCEL)} after {limit} cycles")
+        raise AssertionError(f"{self.inputs} messages journaled of {self.taken} taken and {self.done} mass "
+                             f"cancels done of {self.masses} after {limit} cycles")
 
 
 class GatedTest(BookTest):
@@ -702,8 +710,8 @@ class OneSidedTraffic:
     """Random messages of one session on one instrument: most orders rest on one side near the touch, and the
     rest cross into them."""
 
-    WEIGHTS = {"rest": 40, "iceberg": 8, "post_only": 5, "far": 4, "cross": 9, "market": 4, "ioc": 6, "fok": 4,
-               "cancel": 11, "replace": 8, "mass": 1, "bad": 2}
+    WEIGHTS = {"rest": 40, "iceberg": 8, "post_only": 5, "far": 4, "cross": 9, "market": 4, "sweep": 1, "ioc": 6,
+               "fok": 4, "cancel": 11, "replace": 8, "mass": 1, "bad": 2}
 
     def __init__(self, rng, instrument, side, mid, max_qty=10):
         self.rng = rng
@@ -749,12 +757,12 @@ class OneSidedTraffic:
             msg.price = self.crossing_price()
             msg.quantity = rng.randint(1, 4 * self.max_qty)
             msg.tif = {"cross": Tif.DAY, "ioc": Tif.IOC, "fok": Tif.FOK}[kind]
-        elif kind == "market":
+        elif kind in ("market", "sweep"):
             msg.side = other
             msg.ord_type = OrdType.MARKET
             msg.tif = rng.choice((Tif.DAY, Tif.IOC, Tif.FOK))
             msg.price = 0
-            msg.quantity = rng.randint(1, 3 * self.max_qty)
+            msg.quantity = rng.randint(1, 3 * self.max_qty) if kind == "market" else 100 * self.max_qty
         elif kind == "cancel":
             orig, side = rng.choice(self.live[-12:])
             return OrderMsg(msg_type=Msg.CANCEL, instrument=self.instrument, side=side, clordid=self.clordid(),
