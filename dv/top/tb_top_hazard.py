@@ -168,7 +168,8 @@ def same_dir_bucket(instrument, side, price, candidates):
 
 @pyuvm.test()
 class HazardTest(GatedTest):
-    """Pairs and runs of messages on one book resource, sequenced back to back from one port and from several."""
+    """Pairs and runs of messages on one book resource, sequenced back to back from one port and from several,
+    last with every handle in use so that the free FIFO hands back the handle just freed."""
 
     INSTRUMENTS = tuple(range(1, 13)) + tuple(range(20, 24)) + tuple(range(40, 48)) + (50,)
     FLUSH_AT_END = False
@@ -804,7 +805,8 @@ class OneInstrumentRandomTest(BookTest):
                4: SessionCfg(stp_group=6, stp_action=2), 5: SessionCfg(stp_group=6, stp_action=3)}
     INSTRUMENTS = (3, 4)
     ICEBERG_SHIFT = 5
-    RUNS = ((3, BUY, 200), (4, SELL, 300))
+    # Each run's prices straddle a 64-tick block, so the best level moves between two leaf words
+    RUNS = ((3, BUY, 193), (4, SELL, 318))
 
     async def finish(self, env, segment=None):
         await Drain().wait(env)
@@ -812,7 +814,7 @@ class OneInstrumentRandomTest(BookTest):
 
     async def scenario(self, env):
         rng = random.Random(self.rng.random())
-        messages = scale("AME_ONE_INSTRUMENT_MESSAGES", 400)
+        messages = scale("AME_ONE_INSTRUMENT_MESSAGES", 600)
         for instrument, side, mid in self.RUNS:
             for port in self.PORTS:
                 traffic = OneSidedTraffic(random.Random(rng.random()), instrument, side, mid)
