@@ -34,6 +34,7 @@ SUITES = {
                                    "MapFullTest"],
     ("tb_top_corner", "reduced"): ["RemovedOptionTest"],
     ("tb_top_streams", "reduced"): ["FeatureRandomTest", "SnapshotRandomTest", "BuildOptionTest"],
+    ("tb_top_hazard", "default"): ["HazardTest", "OneInstrumentRandomTest"],
 }
 
 # Tests that fail today. Each is a known issue of the README, and stays in the
