@@ -215,13 +215,14 @@ module ame_journal
       stalled_q <= 1'b0;
       hold_q    <= 1'b0;
     end else begin
-      // A resume in the cycle of a new request wins. The resume command is
-      // sequenced after that stall event, and a stall that is still on raises
-      // the next request from the following cycle.
-      if (resume_i) begin
-        stalled_q <= 1'b0;
-      end else if (trigger) begin
+      // resume_i marks the cycle in which a resume-all enters the event
+      // queue. A request raised in that cycle is queued behind the resume, so
+      // the request wins, and a stall that is still on after a resume raises
+      // its next request in the following cycle.
+      if (trigger) begin
         stalled_q <= 1'b1;
+      end else if (resume_i) begin
+        stalled_q <= 1'b0;
       end
       if (trigger) begin
         hold_q <= 1'b1;
@@ -251,7 +252,7 @@ module ame_journal
   `AME_ASSERT(JnlLevelBound_A, jnl_level <= JnlLevelW'(JnlDepth), clk_i, rst_ni)
   `AME_ASSERT(MdLevelBound_A, md_level <= MdLevelW'(MdDepth), clk_i, rst_ni)
   `AME_ASSERT(StallOnce_A, stall_o |=> !stall_o, clk_i, rst_ni)
-  `AME_ASSERT(StallSetsHold_A, stall_o && !resume_i |=> hold_o && stalled_o, clk_i, rst_ni)
+  `AME_ASSERT(StallSetsHold_A, stall_o |=> hold_o && stalled_o, clk_i, rst_ni)
   `AME_ASSERT_KNOWN(JnlTvalidKnown_A, jnl_tvalid_o, clk_i, rst_ni)
   `AME_ASSERT_KNOWN(MdTvalidKnown_A, md_tvalid_o, clk_i, rst_ni)
   `AME_ASSERT_KNOWN(HoldKnown_A, hold_o, clk_i, rst_ni)

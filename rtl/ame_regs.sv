@@ -53,7 +53,6 @@ module ame_regs
     output logic     cmd_valid_o,
     input  logic     cmd_ready_i,
     output command_t cmd_o,
-    output logic     resume_o,
 
     // Counted events
     input logic ingress_drop_i  [NumPorts],
@@ -126,7 +125,6 @@ module ame_regs
   logic                         pslverr_q;
   logic                         port_enable_write_q;
   logic         [          7:0] port_enable_data_q;
-  logic                         resume_q;
 
   // Decode
   logic                         decode_hit;
@@ -351,16 +349,6 @@ module ame_regs
       .level_o     (cmd_level)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      resume_q <= 1'b0;
-    end else begin
-      resume_q <= cmd_push && pwdata_i[7:0] == 8'(CMD_RESUME_ALL);
-    end
-  end
-
-  assign resume_o = resume_q;
-
   // Counters
   //
   // RELEASED is 64 bits wide, so the carry into the high word is taken one
@@ -420,10 +408,9 @@ module ame_regs
   `AME_ASSERT(PushHasRoom_A, cmd_push |-> cmd_push_ready, clk_i, rst_ni)
   `AME_ASSERT(PushCodeValid_A, cmd_push |-> cmd_code_ok, clk_i, rst_ni)
   `AME_ASSERT_HANDSHAKE(CmdHandshake_A, cmd_valid_o, cmd_ready_i, cmd_o, clk_i, rst_ni)
-  `AME_ASSERT(ResumeFromPush_A, resume_o |-> $past(cmd_push), clk_i, rst_ni)
   `AME_ASSERT(CmdLevelBound_A, cmd_level <= CmdLevelW'(CmdDepth), clk_i, rst_ni)
   `AME_ASSERT(SnapshotDepthOption_A, FeatSnapshot || snapshot_depth_o == '0, clk_i, rst_ni)
-  `AME_ASSERT_KNOWN(OutputsKnown_A, {pslverr_o, prdata_o, cmd_valid_o, port_enable_write_o, resume_o
-                    }, clk_i, rst_ni)
+  `AME_ASSERT_KNOWN(OutputsKnown_A, {pslverr_o, prdata_o, cmd_valid_o, port_enable_write_o}, clk_i,
+                    rst_ni)
 
 endmodule

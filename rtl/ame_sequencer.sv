@@ -35,6 +35,7 @@ module ame_sequencer
     input  logic                        cmd_valid_i,
     output logic                        cmd_ready_o,
     input  command_t                    cmd_i,
+    output logic                        resume_o,
     input  logic                        slow_consumer_i    [NumPorts],
     input  logic                        journal_stall_i,
     input  logic                        hold_i,
@@ -124,6 +125,10 @@ module ame_sequencer
       .pop_i             (event_pop),
       .time_mark_o       (time_mark)
   );
+
+  // A resume-all clears the journal stall status in the cycle it enters the
+  // event queue, because a stall raised from then on is queued behind it.
+  assign resume_o = cmd_valid_i && cmd_ready_o && (cmd_i.code == CMD_RESUME_ALL);
 
   // Release stage signals, used by the port states below
   logic                    act;

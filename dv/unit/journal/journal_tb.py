@@ -312,3 +312,48 @@ async def hold_until_drained(dut):
     jnl, md = h.frames()
     assert jnl == h.jnl_sent and md == h.md_sent
     assert len(h.stall_pulses) == 1
+
+
+@cocotb.test()
+async def resume_at_detection(dut):
+    """A resume-all entering the event queue in the cycle before, of and after a new stall is detected."""
+    bound = 12
+    h = Harness(dut)
+    rng = ame_tb.rng("journal-resume-race")
+    await h.reset(stall_bound=bound, sinks=False)
+
+    for offset in (-1, 0, 1):
+        while not int(dut.jnl_tvalid_o.value):
+            await h.step(jnl=random_journal(rng))
+        h.ready["jnl"] = False
+        first = len(h.stall_pulses)
+        resumed_at = None
+
+        # Detection is in the cycle after the first stalled cycle past the bound,
+        # that is the step that starts with bound + 1 stalled cycles counted
+        for _ in range(4 * bound):
+            resume = h.jnl_stalled == bound + 1 + offset
+            await h.step(resume=resume)
+            if resume:
+                resumed_at = h.cycle
+        detected = h.over_bound[-1] + 1
+        assert resumed_at == detected + offset
+
+        # Stalls and resumes keep their order in the sequence: a resume before or
+        # with the request leaves the stall standing, one after it lets the
+        # stall that is still on raise the next request at once
+        expected = [detected] + ([resumed_at + 1] if resumed_at > detected else [])
+        pulses = h.stall_pulses[first:]
+        assert pulses == expected, f"offset {offset}: stall pulses {pulses}, expected {expected}"
+        assert int(dut.stalled_o.value) and int(dut.hold_o.value)
+
+        h.ready["jnl"] = True
+        while not h.drained():
+            await h.step()
+        await h.step(resume=True)
+        await h.step()
+        assert not int(dut.stalled_o.value) and not int(dut.hold_o.value)
+        assert h.stall_pulses[first:] == expected
+
+    jnl, md = h.frames()
+    assert jnl == h.jnl_sent and md == h.md_sent

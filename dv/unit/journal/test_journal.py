@@ -8,5 +8,5 @@ def test_journal():
         "journal_tb",
         "ame_journal",
         ame_sim.rtl("ame_pkg", "ame_fifo", "ame_ram_sp", "ame_journal"),
-        expect_tests=5,
+        expect_tests=6,
     )

@@ -364,13 +364,11 @@ async def port_enable_and_status(dut):
         assert got == status, f"STATUS {got:#x}, expected {status:#x} for {states}"
 
 
-async def pop_commands(dut, rng, control, popped, resumes):
+async def pop_commands(dut, rng, control, popped):
     while True:
         await FallingEdge(dut.clk_i)
         ready = rng.random() < control["ready"]
         dut.cmd_ready_i.value = int(ready)
-        if int(dut.resume_o.value):
-            resumes.append(len(popped))
         if ready and int(dut.cmd_valid_o.value):
             popped.append(int(dut.cmd_o.value))
 
@@ -386,7 +384,6 @@ async def command_queue(dut):
     bench = await setup(dut)
     rng = ame_tb.rng("command-queue")
     popped = []
-    resumes = []
     pushed = []
 
     # Fill with the consumer stopped
@@ -407,7 +404,7 @@ async def command_queue(dut):
 
     # Drain, then the queue takes commands again
     control = {"ready": 0.5}
-    task = cocotb.start_soon(pop_commands(dut, rng, control, popped, resumes))
+    task = cocotb.start_soon(pop_commands(dut, rng, control, popped))
     while len(popped) < len(pushed):
         await RisingEdge(dut.clk_i)
     assert popped == pushed
@@ -435,10 +432,8 @@ async def command_queue(dut):
     assert popped == pushed
 
     # Random traffic with a slow consumer, full queue answered with pslverr
-    resumes.clear()
     popped.clear()
     pushed.clear()
-    resume_at = []
     refused = 0
     for _ in range(120):
         if rng.random() < 0.3:
@@ -463,8 +458,6 @@ async def command_queue(dut):
             refused += 1
         else:
             pushed.append(command_value(code, session, instrument, arg_now))
-            if code == CMD_RESUME_ALL:
-                resume_at.append(len(pushed))
         control["ready"] = 0.15
     while len(popped) < len(pushed):
         await RisingEdge(dut.clk_i)
@@ -472,7 +465,6 @@ async def command_queue(dut):
         await RisingEdge(dut.clk_i)
     task.cancel()
     assert popped == pushed
-    assert len(resumes) == len(resume_at), f"{len(resumes)} resume pulses, {len(resume_at)} queued"
     assert refused > 5, f"only {refused} writes found the queue full"
 
 
