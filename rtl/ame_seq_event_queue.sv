@@ -151,18 +151,21 @@ module ame_seq_event_queue
   assign can_take = !stage_valid_q && push_ready;
   assign can_take_other = can_take && !tick_valid_i && tick_clear;
 
+  // A slow-consumer request goes ahead of the port requests, because the
+  // report that raised it was sequenced before any port event still waiting
+  // here, and a port-up must not be followed by the old connection's shutdown.
   assign take_tick = can_take && tick_valid_i;
-  assign take_dead = can_take_other && (dead_q != '0);
-  assign take_port = can_take_other && (dead_q == '0) && (port_any != '0);
-  assign take_slow = can_take_other && (dead_q == '0) && (port_any == '0) && (slow_q != '0);
-  assign take_stall = can_take_other && (dead_q == '0) && (port_any == '0) && (slow_q == '0)
+  assign take_slow = can_take_other && (slow_q != '0);
+  assign take_dead = can_take_other && (slow_q == '0) && (dead_q != '0);
+  assign take_port = can_take_other && (slow_q == '0) && (dead_q == '0) && (port_any != '0);
+  assign take_stall = can_take_other && (slow_q == '0) && (dead_q == '0) && (port_any == '0)
                     && stall_q;
-  assign take_cmd = can_take_other && (dead_q == '0) && (port_any == '0) && (slow_q == '0)
+  assign take_cmd = can_take_other && (slow_q == '0) && (dead_q == '0) && (port_any == '0)
                   && !stall_q && cmd_valid_i;
-  assign take = take_tick || take_dead || take_port || take_slow || take_stall || take_cmd;
+  assign take = take_tick || take_slow || take_dead || take_port || take_stall || take_cmd;
 
   assign tick_take_o = take_tick;
-  assign cmd_ready_o = can_take_other && (dead_q == '0) && (port_any == '0) && (slow_q == '0)
+  assign cmd_ready_o = can_take_other && (slow_q == '0) && (dead_q == '0) && (port_any == '0)
                      && !stall_q;
 
   always_comb begin
@@ -176,6 +179,10 @@ module ame_seq_event_queue
       taken.code      = EV_TICK;
       taken.timestamp = tick_stamp_i;
       taken.arg[7:0]  = snapshot_depth_i;
+    end else if (take_slow) begin
+      taken.code    = EV_SLOW_CONSUMER;
+      taken.session = 8'(slow_port);
+      clear_slow[slow_port] = 1'b1;
     end else if (take_dead) begin
       taken.code    = EV_PORT_DEAD;
       taken.session = 8'(dead_port);
@@ -190,10 +197,6 @@ module ame_seq_event_queue
         taken.code = EV_PORT_DOWN;
         clear_down[port_port] = 1'b1;
       end
-    end else if (take_slow) begin
-      taken.code    = EV_SLOW_CONSUMER;
-      taken.session = 8'(slow_port);
-      clear_slow[slow_port] = 1'b1;
     end else if (take_stall) begin
       taken.code = EV_JOURNAL_STALL;
     end else begin

@@ -6,7 +6,8 @@
 // against time_i every cycle, and raise a tick stamped at the next multiple.
 // When time has passed two or more multiples, the division runs again on the
 // sampled time so the tick is stamped at the largest multiple passed. A
-// non-zero interval below MinInterval is used as MinInterval.
+// non-zero interval below MinInterval is used as MinInterval, and a change of
+// interval waits until no tick is due or waiting.
 module ame_seq_tick
   import ame_pkg::*;
 (
@@ -50,18 +51,24 @@ module ame_seq_tick
   ts_t         period_q;
   ts_t         next_q;
   ts_t         after_q;
+  logic        due;
+  logic        idle;
   logic        restart;
 
   // Interval changes restart the engine, with the time of that cycle. We
   // detect the change on the raw value, so the clamp to the minimum stays off
-  // the restart path, and the datapath uses the clamped period.
-  assign restart = tick_interval_i != interval_q;
+  // the restart path, and the datapath uses the clamped period. A change
+  // waits while a tick is due, waits for room or is being computed, so no
+  // crossing the engine has seen is dropped, and the old period stays in use
+  // until then.
+  assign idle = (state_q == TickOff) || ((state_q == TickRun) && !due);
+  assign restart = (tick_interval_i != interval_q) && idle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       interval_q <= '0;
       period_q   <= '0;
-    end else begin
+    end else if (restart) begin
       interval_q <= tick_interval_i;
       if (tick_interval_i != '0 && tick_interval_i < MinInterval) begin
         period_q <= MinInterval;
@@ -80,7 +87,6 @@ module ame_seq_tick
   logic after_high_gt_q;
   logic after_high_eq_q;
   logic after_low_ge_q;
-  logic due;
   logic passed_two;
 
   always_ff @(posedge clk_i) begin
@@ -251,7 +257,7 @@ module ame_seq_tick
 
   // A catch-up division leaves the multiple in next_q and fires it at once,
   // because time cannot have gone below it.
-  assign tick_valid_o  = (state_q == TickFire) && !restart;
+  assign tick_valid_o  = state_q == TickFire;
   assign tick_stamp_o  = next_q;
   assign bound_valid_o = state_q != TickOff;
   assign bound_o       = setup_q ? divisor_time_q : next_q;
@@ -260,5 +266,6 @@ module ame_seq_tick
   `AME_ASSERT(PeriodAtLeastMin_A, period_q == '0 || period_q >= MinInterval, clk_i, rst_ni)
   `AME_ASSERT(PeriodZeroWhenOff_A, (period_q == '0) == (interval_q == '0), clk_i, rst_ni)
   `AME_ASSERT(TakeOnlyWhenValid, tick_take_i |-> tick_valid_o, clk_i, rst_ni)
+  `AME_ASSERT(WaitingTickKept, (tick_valid_o && !tick_take_i) |=> tick_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -799,3 +799,88 @@ async def enable_write_in_death_cycle(dut):
     codes = [(e.code, e.session) for e in h.events() if e.session == 1]
     assert codes[-2:] == [(EV_PORT_DEAD, 1), (EV_PORT_UP, 1)], codes
     h.check_common()
+
+
+@cocotb.test()
+async def requests_into_full_queue(dut):
+    """Every kind of request raised while the event queue is full comes out once, in a sound order."""
+    h = Harness(dut, "full-queue")
+    await h.start()
+    h.time_steps = (2, 3)
+    await h.enable_all(0b1111)
+    for port in h.ports[:4]:
+        port.auto_heartbeat = True
+    h.silence_bound = 300
+    h.tick_interval = 1024
+    await h.run_until(lambda: h.events(EV_TICK), 2000, "first tick")
+
+    # Stop the output, then fill the queue with commands behind the ticks
+    h.out_ready_rate = 0.0
+    await h.run(10)
+    held = len(h.released)
+    commands = [(CMD_INSTR_STATE, k % 8, k, 0x5a00 + k) for k in range(24)]
+    h.commands.extend(commands)
+    await h.run(100)
+    taken = len(h.commands_taken)
+    assert taken < len(commands), "the queue never filled"
+    await h.run(50)
+    assert len(h.commands_taken) == taken, "commands still enter a full queue"
+
+    # Port 3 falls silent and dies while the queue is full
+    h.ports[3].auto_heartbeat = False
+    await h.run_until(lambda: h.ports[3].state == PORT_DEAD, 2000, "port 3 death")
+
+    # Two slow-consumer requests of port 1 and one journal stall
+    h.slow_pulse = 0b10
+    await h.run(3)
+    h.stall_pulse = 1
+    await h.run(20)
+    h.slow_pulse = 0b10
+    await h.run(3)
+
+    # Port 2 leaves and port 5 joins, then port 5's old connection is shut
+    h.ports[5].auto_heartbeat = True
+    h.write_enable(0b0010_0011)
+    await h.run(3)
+    assert h.ports[2].state == PORT_LIVE and h.ports[5].state == PORT_DOWN
+    h.slow_pulse = 0b10_0000
+    await h.run(3)
+
+    # A tick waits for room, more multiples pass, then the interval changes
+    await h.run(1500)
+    waiting = (int(dut.tick_valid.value), int(dut.tick_stamp.value))
+    changed_at = h.time
+    h.tick_interval = 2048
+    await h.run(400)
+    assert len(h.released) == held, "released while the output was stopped"
+
+    h.out_ready_rate = 1.0
+    await h.run_until(lambda: len(h.commands_taken) == len(commands), 3000, "every command")
+    await h.run_until(lambda: h.ports[5].state == PORT_LIVE and h.ports[2].state == PORT_DOWN,
+                      3000, "port events")
+    await h.run(6000)
+    h.check_common()
+
+    events = h.events()
+    kinds = [(e.code, e.session) for e in events if e.code != EV_TICK and e.code < CMD_INSTR_STATE]
+    assert sorted(kinds[:4]) == [(EV_PORT_UP, p) for p in range(4)], kinds
+    late = kinds[4:]
+    assert sorted(late) == sorted([(EV_PORT_DEAD, 3), (EV_SLOW_CONSUMER, 1), (EV_JOURNAL_STALL, 0),
+                                   (EV_PORT_DOWN, 2), (EV_SLOW_CONSUMER, 5), (EV_PORT_UP, 5)]), late
+    assert late.index((EV_SLOW_CONSUMER, 5)) < late.index((EV_PORT_UP, 5)), \
+        f"port 5 came up before its old connection was shut: {late}"
+    cmds = [(e.code, e.session, e.instrument, e.arg) for e in events if e.code >= CMD_INSTR_STATE]
+    assert cmds == commands
+
+    # Ticks: the one waiting at the change goes out with its own stamp, after
+    # a tick at every multiple before it, then at most one tick for the
+    # multiples passed while it waited, then the new interval
+    assert waiting[0] and waiting[1] % 1024 == 0 and waiting[1] <= changed_at, waiting
+    ticks = [e.timestamp for e in events if e.code == EV_TICK]
+    assert waiting[1] in ticks, f"the waiting tick {waiting[1]} was lost, ticks {ticks}"
+    before = [t for t in ticks if t <= waiting[1]]
+    after = [t for t in ticks if t > waiting[1]]
+    assert {b - a for a, b in zip(before, before[1:])} == {1024}, before
+    assert all(t % 1024 == 0 for t in after) and len(after) >= 4, after
+    assert {b - a for a, b in zip(after[1:], after[2:])} == {2048}, after
+    assert all(t % 2048 == 0 for t in after[1:]), after

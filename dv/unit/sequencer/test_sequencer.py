@@ -7,4 +7,4 @@ SOURCES = ame_sim.rtl("ame_pkg", "ame_fifo", "ame_seq_tick", "ame_seq_event_queu
 
 
 def test_sequencer():
-    ame_sim.run("sequencer_tb", "ame_sequencer", SOURCES, expect_tests=14)
+    ame_sim.run("sequencer_tb", "ame_sequencer", SOURCES, expect_tests=15)
