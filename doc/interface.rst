@@ -298,12 +298,15 @@ an infinite watermark, and down, joining and dead ports are left out.
 Internal events
 ~~~~~~~~~~~~~~~
 
-Internal events enter one queue in timestamp order. Each is stamped with
-``time_i`` when it is raised, and never below the stamp of the event queued
-before it. When several are raised in one cycle they are queued one per cycle
-in this order: timer tick, port deaths (lowest port first), port up and down,
-slow-consumer disconnects (lowest port first), journal stall, software
-commands.
+Internal events enter one 16-entry queue in timestamp order, one every
+second cycle at most. A tick is stamped with its multiple of the tick
+interval, and every other event with ``time_i`` when it enters the queue,
+never below the stamp of the event queued before it. An event other than a
+tick enters only while the next tick is due above its stamp, so a tick whose
+multiple has been crossed enters first and keeps its own stamp. Requests that
+wait together enter in this order: timer tick, slow-consumer disconnects
+(lowest port first), port deaths (lowest port first), port up and down (lowest
+port first, a port's up before its down), journal stall, software commands.
 
 .. list-table:: Event codes (``event_msg_t.code``)
    :header-rows: 1
@@ -383,17 +386,53 @@ An event travels as a 32-byte frame: beat 0 is the stamp, beat 1 holds the
 code in bits 7:0, the session in bits 15:8 and the instrument in bits 23:16,
 and beat 2 is the 64-bit argument. Other bits are zero.
 
+Nothing raised into a full queue is lost. Each request waits in a latch of
+its own until there is room, and is stamped when it enters.
+
+.. list-table:: Requests while the queue is full
+   :header-rows: 1
+
+   * - Request
+     - While it waits
+   * - tick
+     - keeps its stamp and goes ahead of every other request, as described
+       with the timer below
+   * - port dead
+     - the port is already dead and left out of the release rule
+   * - port up, port down
+     - the port keeps its state (down or dead, live or joining) until the
+       event enters, and the join time is the stamp
+   * - slow consumer
+     - a second request of the same port merges with the waiting one
+   * - journal stall
+     - at most one waits, and none is raised again until a resume-all enters
+       the queue
+   * - software command
+     - waits in the command queue, and a ``CMD`` write into a full command
+       queue is refused
+
+A slow-consumer request enters ahead of the port deaths and port events that
+wait with it, because the report that raised it belongs to the connection
+before any of them. A request raised after the port's port-up has entered
+the queue is still sequenced after that port-up and disconnects the new
+session, so software should see the slow-consumer event before it enables
+the port again.
+
 Timer ticks are raised when ``time_i`` crosses one or more whole multiples of
 the tick interval, stamped at the largest multiple not above ``time_i``.
-When ``time_i`` passes several multiples before a tick can be raised (a step
-of ``time_i``, or while the internal event queue is full), they give one tick,
-stamped at the largest multiple passed. A tick that waits for room keeps the
-release rule from passing its stamp. The tick interval is ``TICK_INTERVAL``, except
+When ``time_i`` passes several multiples in one step, or while a tick waits
+for room in the internal event queue, they give one tick, stamped at the
+largest multiple passed. A tick that waits for room keeps the release rule
+from passing its stamp. The tick interval is ``TICK_INTERVAL``, except
 that a non-zero value below 1,024 ns is used as 1,024 ns (a value of 100
 gives ticks at multiples of 1,024). The minimum leaves the timer time to
 raise one tick per crossing. When the interval changes, the first tick of the
 new interval is at its first multiple above ``time_i`` in the cycle in which
-the change takes effect. A zero interval stops the timer. Ticks drive every
+the change takes effect. That is the cycle after the write, unless the timer
+is busy with a tick that is due, waits for room or is still being worked out
+(up to 140 cycles after an earlier change or a step of ``time_i``). The
+change then waits for it, so no tick is lost. A zero interval stops the
+timer. Ticks drive every
 time-based action after the sequencer, so those actions land at fixed places
 in the sequence.
 
@@ -1288,10 +1327,19 @@ ready, because their records must not be lost. When either has held
 (zero disables this), a journal-stall event is raised, ``STATUS.journal_stall``
 is set, and the sequencer stops releasing port messages until both outputs have
 drained. The event halts all trading when it is sequenced. Trading stays
-halted, and no second stall event is raised, until software writes a
-resume-all command. A resume-all written in the cycle in which a new stall is
-detected clears the status, and a stall that is still on then raises the next
-event.
+halted, and no second stall event is raised, until a resume-all command
+enters the internal event queue, which clears ``STATUS.journal_stall``. A
+stall that is still on then raises its next event in the following cycle, so
+that event is sequenced after the resume-all. A stall detected in the cycle
+in which a resume-all enters the queue is sequenced after it and keeps the
+status set. Stall events and resume-all commands therefore take effect in
+sequence order, and the last of them decides whether trading is halted.
+
+For example, a resume-all written in the cycle in which a new stall is
+detected enters the queue after that stall event. When the outputs are still
+held, a second stall event follows the resume-all and trading stays halted.
+A resume-all normally enters the queue in the cycle after its ``CMD`` write,
+and later while the queue is full.
 
 Registers
 ---------
