@@ -395,8 +395,8 @@ its own until there is room, and is stamped when it enters.
    * - Request
      - While it waits
    * - tick
-     - keeps its stamp and goes ahead of every other request, as described
-       with the timer below
+     - keeps its stamp and goes ahead of every other request. Later multiples
+       wait behind it, each for a tick of its own.
    * - port dead
      - the port is already dead and left out of the release rule
    * - port up, port down
@@ -420,10 +420,12 @@ the port again.
 
 Timer ticks are raised when ``time_i`` crosses one or more whole multiples of
 the tick interval, stamped at the largest multiple not above ``time_i``.
-When ``time_i`` passes several multiples in one step, or while a tick waits
-for room in the internal event queue, they give one tick, stamped at the
-largest multiple passed. A tick that waits for room keeps the release rule
-from passing its stamp. The tick interval is ``TICK_INTERVAL``, except
+When ``time_i`` steps by 1,024 ns or more in one cycle and passes several
+multiples, the multiples not yet ticked give one tick, stamped at the largest
+multiple passed. Multiples that ``time_i`` passes one at a time while a tick
+waits for room in the internal event queue each get their own tick, and these
+enter the queue in order as room appears. A tick that waits for room keeps
+the release rule from passing its stamp. The tick interval is ``TICK_INTERVAL``, except
 that a non-zero value below 1,024 ns is used as 1,024 ns (a value of 100
 gives ticks at multiples of 1,024). The minimum leaves the timer time to
 raise one tick per crossing. When the interval changes, the first tick of the

@@ -4,10 +4,11 @@
 // division of the current time, which gives the first multiple above it.
 // After that we keep the next multiple and the one after it, compare both
 // against time_i every cycle, and raise a tick stamped at the next multiple.
-// When time has passed two or more multiples, the division runs again on the
-// sampled time so the tick is stamped at the largest multiple passed. A
-// non-zero interval below MinInterval is used as MinInterval, and a change of
-// interval waits until no tick is due or waiting.
+// When a step of time has passed two or more multiples, the division runs
+// again on the sampled time so the tick is stamped at the largest multiple
+// passed. Multiples that pass one at a time while a tick waits for room are
+// ticked one after another. A non-zero interval below MinInterval is used as
+// MinInterval, and a change of interval waits until no tick is due or waiting.
 module ame_seq_tick
   import ame_pkg::*;
 (
@@ -103,6 +104,34 @@ module ame_seq_tick
   assign due = next_high_gt_q || (next_high_eq_q && next_low_ge_q);
   assign passed_two = after_high_gt_q || (after_high_eq_q && after_low_ge_q);
 
+  // Steps of time_i by MinInterval or more in one cycle, flagged in step with
+  // the compares above. Only a step merges multiples into one tick. Multiples
+  // that pass one at a time while a tick waits for room each get their own.
+  localparam int unsigned StepShift = $clog2(MinInterval);
+
+  logic [  HalfW:0] step_low;
+  logic [HalfW-1:StepShift] step_low_q;
+  logic             step_borrow_q;
+  logic [HalfW-1:0] step_high_q;
+  logic             step_q;
+
+  assign step_low = {1'b0, time_i[HalfW-1:0]} - {1'b0, sample_q[HalfW-1:0]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_low_q    <= '0;
+      step_borrow_q <= 1'b0;
+      step_high_q   <= '0;
+      step_q        <= 1'b0;
+    end else begin
+      step_low_q    <= step_low[HalfW-1:StepShift];
+      step_borrow_q <= step_low[HalfW];
+      step_high_q   <= time_i[63:HalfW] - sample_q[63:HalfW];
+      step_q        <= (step_high_q != {{(HalfW - 1) {1'b0}}, step_borrow_q})
+                     || (step_low_q != '0);
+    end
+  end
+
   // Division: remainder of dividend_q by the interval, one bit per two cycles
   ts_t              dividend_q;
   ts_t              divisor_time_q;
@@ -113,6 +142,7 @@ module ame_seq_tick
   logic [      5:0] bit_count_q;
   logic             setup_q;
   logic             catch_up_q;
+  logic             step_seen_q;
   logic [      1:0] settle_q;
   logic [     64:0] candidate;
   logic [  HalfW:0] diff_low;
@@ -147,6 +177,7 @@ module ame_seq_tick
       bit_count_q    <= '0;
       setup_q        <= 1'b0;
       catch_up_q     <= 1'b0;
+      step_seen_q    <= 1'b0;
       settle_q       <= '0;
     end else if (restart) begin
       // Until the division ends, the time of the change bounds the first tick
@@ -159,7 +190,12 @@ module ame_seq_tick
       bit_count_q    <= '0;
       setup_q        <= 1'b1;
       catch_up_q     <= 1'b0;
+      step_seen_q    <= 1'b0;
     end else begin
+      if (step_q) begin
+        step_seen_q <= 1'b1;
+      end
+
       unique case (state_q)
         TickOff: begin
         end
@@ -230,15 +266,18 @@ module ame_seq_tick
         end
 
         TickRun: begin
-          if (due && passed_two) begin
+          if (due && passed_two && (step_seen_q || step_q)) begin
             dividend_q     <= compared_q;
             divisor_time_q <= compared_q;
             remainder_q    <= '0;
             bit_count_q    <= '0;
             catch_up_q     <= 1'b1;
+            step_seen_q    <= 1'b0;
             state_q        <= TickDivLow;
           end else if (due) begin
             state_q <= TickFire;
+          end else begin
+            step_seen_q <= 1'b0;
           end
         end
 

@@ -872,15 +872,16 @@ async def requests_into_full_queue(dut):
     cmds = [(e.code, e.session, e.instrument, e.arg) for e in events if e.code >= CMD_INSTR_STATE]
     assert cmds == commands
 
-    # Ticks: the one waiting at the change goes out with its own stamp, after
-    # a tick at every multiple before it, then at most one tick for the
-    # multiples passed while it waited, then the new interval
+    # Ticks: the one waiting at the change goes out with its own stamp, with
+    # a tick at every multiple before and after it up to the change, then the
+    # new interval
     assert waiting[0] and waiting[1] % 1024 == 0 and waiting[1] <= changed_at, waiting
     ticks = [e.timestamp for e in events if e.code == EV_TICK]
     assert waiting[1] in ticks, f"the waiting tick {waiting[1]} was lost, ticks {ticks}"
-    before = [t for t in ticks if t <= waiting[1]]
-    after = [t for t in ticks if t > waiting[1]]
-    assert {b - a for a, b in zip(before, before[1:])} == {1024}, before
-    assert all(t % 1024 == 0 for t in after) and len(after) >= 4, after
-    assert {b - a for a, b in zip(after[1:], after[2:])} == {2048}, after
-    assert all(t % 2048 == 0 for t in after[1:]), after
+    split = next(i for i in range(1, len(ticks)) if ticks[i] - ticks[i - 1] != 1024)
+    old, new = ticks[:split], ticks[split:]
+    assert all(t % 1024 == 0 for t in old), old
+    assert max(old) >= (changed_at - 10) // 1024 * 1024, \
+        f"last tick of the old interval {max(old)}, interval changed at {changed_at}"
+    assert all(t % 2048 == 0 for t in new) and len(new) >= 3, new
+    assert {b - a for a, b in zip(new, new[1:])} == {2048}, new
