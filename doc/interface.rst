@@ -1341,7 +1341,7 @@ For example, a resume-all written in the cycle in which a new stall is
 detected enters the queue after that stall event. When the outputs are still
 held, a second stall event follows the resume-all and trading stays halted.
 A resume-all normally enters the queue in the cycle after its ``CMD`` write,
-and later while the queue is full.
+and later when other requests wait ahead of it or the queue is full.
 
 Registers
 ---------

@@ -109,11 +109,11 @@ module ame_seq_tick
   // that pass one at a time while a tick waits for room each get their own.
   localparam int unsigned StepShift = $clog2(MinInterval);
 
-  logic [  HalfW:0] step_low;
+  logic [          HalfW:0] step_low;
   logic [HalfW-1:StepShift] step_low_q;
-  logic             step_borrow_q;
-  logic [HalfW-1:0] step_high_q;
-  logic             step_q;
+  logic                     step_borrow_q;
+  logic [        HalfW-1:0] step_high_q;
+  logic                     step_q;
 
   assign step_low = {1'b0, time_i[HalfW-1:0]} - {1'b0, sample_q[HalfW-1:0]};
 
@@ -127,8 +127,7 @@ module ame_seq_tick
       step_low_q    <= step_low[HalfW-1:StepShift];
       step_borrow_q <= step_low[HalfW];
       step_high_q   <= time_i[63:HalfW] - sample_q[63:HalfW];
-      step_q        <= (step_high_q != {{(HalfW - 1) {1'b0}}, step_borrow_q})
-                     || (step_low_q != '0);
+      step_q        <= (step_high_q != {{(HalfW - 1) {1'b0}}, step_borrow_q}) || (step_low_q != '0);
     end
   end
 
