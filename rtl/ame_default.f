@@ -25,6 +25,7 @@ rtl/ame_match_sweep.sv
 rtl/ame_match_unlink.sv
 rtl/ame_match_rest.sv
 rtl/ame_match_cmd.sv
+rtl/ame_match_replace.sv
 rtl/ame_match_order.sv
 rtl/ame_match_snapshot.sv
 rtl/ame_match_ctrl.sv

@@ -172,7 +172,22 @@ module ame_match
   qty_t unlink_open;
   logic unlink_iceberg;
   qty_t unlink_display;
+  handle_t unlink_extension;
   level_key_t unlink_key;
+
+  // Replace engine
+  logic replace_start, replace_busy, replace_check, replace_reject, replace_finish, replace_run;
+  logic replace_match, replace_own_found, replace_iceberg, replace_release, replace_released;
+  reason_e check_reason, check_late_reason, replace_reason;
+  logic check_match;
+  handle_t replace_handle, replace_extension;
+  level_id_t replace_own_level;
+  qty_t replace_display;
+  logic replace_map_push, replace_map_capture, replace_store_push, replace_lx_push;
+  logic [1:0] replace_lx_capture;
+  map_req_t replace_map_req;
+  store_req_t replace_store_req;
+  lx_req_t replace_lx_req;
   logic rest_keep;
   logic cmd_tick, cmd_tc_read_valid;
   instr_t cmd_tc_read_instr, cmd_vi_instr;
@@ -229,10 +244,9 @@ module ame_match
   lx_req_t cmd_lx_req;
   logic order_start, order_busy, order_done, order_kick, order_emit;
   outcome_t order_emit_oc;
-  logic order_map_push, order_map_capture, order_store_push, order_lx_push;
+  logic order_map_push, order_map_capture, order_lx_push;
   logic [1:0] order_lx_capture;
   map_req_t order_map_req;
-  store_req_t order_store_req;
   lx_req_t order_lx_req;
   session_t session;
   stp_action_e stp_action;
@@ -401,9 +415,6 @@ module ame_match
       .map_capture_o    (order_map_capture),
       .map_req_o        (order_map_req),
       .store_idle_i     (store_idle),
-      .store_ready_i    (store_ready),
-      .store_push_o     (order_store_push),
-      .store_req_o      (order_store_req),
       .lx_ready_i       (lx_ready),
       .lx_got_i         (lx_got[OwnSlot]),
       .lx_ok_i          (lx_rsp[OwnSlot].ok),
@@ -424,20 +435,24 @@ module ame_match
       .sweep_busy_i     (sweep_busy && !uncross),
       .sweep_done_i     (sweep_done && !uncross),
       .sweep_rsp_i      (sweep_rsp),
-      .unlink_replace_o (unlink_replace),
-      .unlink_go_o      (unlink_go),
-      .unlink_keep_o    (unlink_keep),
-      .unlink_drop_o    (unlink_drop),
-      .unlink_full_o    (unlink_full),
-      .unlink_price_o   (unlink_price),
-      .unlink_busy_i    (unlink_busy),
-      .unlink_hold_i    (unlink_hold),
-      .unlink_missing_i (unlink_missing),
-      .unlink_order_i   (unlink_order),
-      .unlink_open_i    (unlink_open),
-      .unlink_iceberg_i (unlink_iceberg),
-      .unlink_display_i (unlink_display),
-      .unlink_key_i     (unlink_key),
+      .replace_start_o    (replace_start),
+      .replace_busy_i     (replace_busy),
+      .replace_check_i    (replace_check),
+      .check_reason_o     (check_reason),
+      .check_late_reason_o(check_late_reason),
+      .check_match_o      (check_match),
+      .replace_reject_i   (replace_reject),
+      .replace_reason_i   (replace_reason),
+      .replace_finish_i   (replace_finish),
+      .replace_run_i      (replace_run),
+      .replace_match_i    (replace_match),
+      .replace_handle_i   (replace_handle),
+      .replace_own_found_i(replace_own_found),
+      .replace_own_level_i(replace_own_level),
+      .replace_iceberg_i  (replace_iceberg),
+      .replace_display_i  (replace_display),
+      .replace_release_o  (replace_release),
+      .replace_released_i (replace_released),
       .rest_start_o     (rest_start),
       .rest_keep_o      (rest_keep),
       .rest_busy_i      (rest_busy),
@@ -698,6 +713,68 @@ module ame_match
       .walk_stop_o    (sweep_walk_stop)
   );
 
+  ame_match_replace #(
+      .FeatIceberg(FeatIceberg)
+  ) u_replace (
+      .clk_i,
+      .rst_ni,
+      .start_i            (replace_start),
+      .msg_i              (msg),
+      .rec_i              (tc_read_rec_i),
+      .session_i          (session),
+      .own_key_i          (own_key),
+      .busy_o             (replace_busy),
+      .check_o            (replace_check),
+      .check_reason_i     (check_reason),
+      .check_late_reason_i(check_late_reason),
+      .check_match_i      (check_match),
+      .reject_o           (replace_reject),
+      .reason_o           (replace_reason),
+      .finish_o           (replace_finish),
+      .run_o              (replace_run),
+      .match_o            (replace_match),
+      .handle_o           (replace_handle),
+      .own_found_o        (replace_own_found),
+      .own_level_o        (replace_own_level),
+      .iceberg_o          (replace_iceberg),
+      .display_o          (replace_display),
+      .extension_o        (replace_extension),
+      .release_i          (replace_release),
+      .released_o         (replace_released),
+      .map_ready_i        (map_ready),
+      .map_got_i          (map_got[0]),
+      .map_status_i       (map_rsp[0].status),
+      .map_push_o         (replace_map_push),
+      .map_capture_o      (replace_map_capture),
+      .map_req_o          (replace_map_req),
+      .store_idle_i       (store_idle),
+      .store_ready_i      (store_ready),
+      .store_push_o       (replace_store_push),
+      .store_req_o        (replace_store_req),
+      .lx_ready_i         (lx_ready),
+      .lx_got_i           (lx_got[OwnSlot]),
+      .lx_ok_i            (lx_rsp[OwnSlot].ok),
+      .lx_level_i         (lx_rsp[OwnSlot].level),
+      .lx_push_o          (replace_lx_push),
+      .lx_capture_o       (replace_lx_capture),
+      .lx_req_o           (replace_lx_req),
+      .unlink_replace_o   (unlink_replace),
+      .unlink_go_o        (unlink_go),
+      .unlink_keep_o      (unlink_keep),
+      .unlink_drop_o      (unlink_drop),
+      .unlink_full_o      (unlink_full),
+      .unlink_price_o     (unlink_price),
+      .unlink_busy_i      (unlink_busy),
+      .unlink_hold_i      (unlink_hold),
+      .unlink_missing_i   (unlink_missing),
+      .unlink_order_i     (unlink_order),
+      .unlink_open_i      (unlink_open),
+      .unlink_iceberg_i   (unlink_iceberg),
+      .unlink_display_i   (unlink_display),
+      .unlink_extension_i (unlink_extension),
+      .unlink_key_i       (unlink_key)
+  );
+
   ame_match_unlink u_unlink (
       .clk_i,
       .rst_ni,
@@ -705,7 +782,7 @@ module ame_match
       .replace_i      (unlink_replace),
       .kill_i         (unlink_kill),
       .full_i         (unlink_full),
-      .kill_handle_i  (unlink_full ? handle : unlink_kill_handle),
+      .kill_handle_i  (unlink_full ? replace_handle : unlink_kill_handle),
       .level_gone_o   (unlink_gone),
       .after_o        (unlink_after),
       .replace_go_i   (unlink_go),
@@ -718,6 +795,7 @@ module ame_match
       .open_qty_o     (unlink_open),
       .iceberg_o      (unlink_iceberg),
       .display_o      (unlink_display),
+      .extension_o    (unlink_extension),
       .order_key_o    (unlink_key),
       .mass_i         (unlink_mass),
       .mass_session_i (unlink_session_id),
@@ -760,6 +838,7 @@ module ame_match
       .rst_ni,
       .start_i      (rest_start),
       .keep_handle_i(rest_keep),
+      .extension_i  (replace_extension),
       .iceberg_i    (iceberg),
       .more_i       (rest_more),
       .display_i    (display),
@@ -801,22 +880,25 @@ module ame_match
   // Channel and output sharing
   assign sweep_start = order_sweep_start || uncross_start;
   assign map_push = ctrl_map_push || order_map_push || sweep_map_push || unlink_map_push ||
-      rest_map_push;
-  assign map_capture = ctrl_map_capture || order_map_capture || rest_map_capture;
+      rest_map_push || replace_map_push;
+  assign map_capture = ctrl_map_capture || order_map_capture || rest_map_capture ||
+      replace_map_capture;
   assign map_push_req = sweep_map_push ? sweep_map_req : unlink_map_push ? unlink_map_req :
-      rest_map_push ? rest_map_req : order_map_push ? order_map_req : ctrl_map_req;
+      rest_map_push ? rest_map_req : order_map_push ? order_map_req : replace_map_push ?
+      replace_map_req : ctrl_map_req;
   assign store_push = sweep_store_push || unlink_store_push || rest_store_push ||
-      order_store_push;
+      replace_store_push;
   assign store_capture = sweep_store_capture | {1'b0, unlink_store_capture} |
       {1'b0, rest_store_capture};
   assign store_push_req = sweep_store_push ? sweep_store_req : unlink_store_push ?
-      unlink_store_req : rest_store_push ? rest_store_req : order_store_req;
+      unlink_store_req : rest_store_push ? rest_store_req : replace_store_req;
   assign lx_push = order_lx_push || sweep_lx_push || unlink_lx_push || rest_lx_push ||
-      cmd_lx_push;
+      cmd_lx_push || replace_lx_push;
   assign lx_capture = order_lx_capture | {1'b0, unlink_lx_capture} | {1'b0, rest_lx_capture} |
-      {1'b0, cmd_lx_capture};
+      {1'b0, cmd_lx_capture} | replace_lx_capture;
   assign lx_push_req = sweep_lx_push ? sweep_lx_req : unlink_lx_push ? unlink_lx_req :
-      rest_lx_push ? rest_lx_req : cmd_lx_push ? cmd_lx_req : order_lx_req;
+      rest_lx_push ? rest_lx_req : cmd_lx_push ? cmd_lx_req : replace_lx_push ? replace_lx_req :
+      order_lx_req;
   assign emit = ctrl_emit || order_emit || sweep_emit || unlink_emit || rest_emit || cmd_emit ||
       snap_emit;
   assign emit_oc = sweep_emit ? sweep_oc : unlink_emit ? unlink_oc : rest_emit ? rest_oc :
@@ -859,12 +941,13 @@ module ame_match
   `AME_ASSERT(EarlyWalkOnlyInOrder, early_walk_q |-> order_busy, clk_i, rst_ni)
   `AME_ASSERT(WalksApart, $onehot0({snap_busy, sweep_busy, auction_busy}), clk_i, rst_ni)
   `AME_ASSERT(OneMapPusher, $onehot0({ctrl_map_push, order_map_push, sweep_map_push,
-                                       unlink_map_push, rest_map_push}), clk_i, rst_ni)
+                                       unlink_map_push, rest_map_push, replace_map_push}), clk_i,
+              rst_ni)
   `AME_ASSERT(OneStorePusher, $onehot0({sweep_store_push, unlink_store_push, rest_store_push,
-                                         order_store_push}),
+                                         replace_store_push}),
               clk_i, rst_ni)
   `AME_ASSERT(OneLxPusher, $onehot0({order_lx_push, sweep_lx_push, unlink_lx_push, rest_lx_push,
-                                      cmd_lx_push}),
+                                      cmd_lx_push, replace_lx_push}),
               clk_i, rst_ni)
   `AME_ASSERT(EnginesApart, $onehot0({sweep_busy, unlink_busy, rest_busy}), clk_i, rst_ni)
 

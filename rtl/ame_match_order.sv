@@ -2,9 +2,9 @@
 //
 // A new order goes through the entry checks while its map lookup, own-level find and the read of
 // the best opposite level are in flight, and is then handed to the sweep engine and the rest
-// engine. A cancel-replace has the unlink engine read the live order and hold, is checked against
-// it, and then either shrinks in place or runs again as a limit day order with its own handle.
-// The request control starts us in the cycle it writes the input record.
+// engine. A cancel-replace is handed to the replace engine, which borrows our entry checks and
+// either ends it or gives it back to run again as a limit day order with its own handles. The
+// request control starts us in the cycle it writes the input record.
 
 `include "ame_assert.svh"
 
@@ -48,9 +48,6 @@ module ame_match_order
     output logic              map_capture_o,
     output map_req_t          map_req_o,
     input  logic              store_idle_i,
-    input  logic              store_ready_i,
-    output logic              store_push_o,
-    output store_req_t        store_req_o,
     input  logic              lx_ready_i,
     input  logic              lx_got_i,
     input  logic              lx_ok_i,
@@ -69,7 +66,7 @@ module ame_match_order
     input  logic      tob_valid_i,
     input  slot_t     tob_slot_i,
 
-    // Sweep, unlink and rest engines
+    // Sweep, replace and rest engines
     output logic       sweep_start_o,
     input  logic       sweep_busy_i,
     input  logic       sweep_done_i,
@@ -77,20 +74,24 @@ module ame_match_order
     // verilator lint_off UNUSEDSIGNAL
     input  sweep_rsp_t sweep_rsp_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic       unlink_replace_o,
-    output logic       unlink_go_o,
-    output logic       unlink_keep_o,
-    output logic       unlink_drop_o,
-    output logic       unlink_full_o,
-    output price_t     unlink_price_o,
-    input  logic       unlink_busy_i,
-    input  logic       unlink_hold_i,
-    input  logic       unlink_missing_i,
-    input  handle_t    unlink_order_i,
-    input  qty_t       unlink_open_i,
-    input  logic       unlink_iceberg_i,
-    input  qty_t       unlink_display_i,
-    input  level_key_t unlink_key_i,
+    output logic       replace_start_o,
+    input  logic       replace_busy_i,
+    input  logic       replace_check_i,
+    output reason_e    check_reason_o,
+    output reason_e    check_late_reason_o,
+    output logic       check_match_o,
+    input  logic       replace_reject_i,
+    input  reason_e    replace_reason_i,
+    input  logic       replace_finish_i,
+    input  logic       replace_run_i,
+    input  logic       replace_match_i,
+    input  handle_t    replace_handle_i,
+    input  logic       replace_own_found_i,
+    input  level_id_t  replace_own_level_i,
+    input  logic       replace_iceberg_i,
+    input  qty_t       replace_display_i,
+    output logic       replace_release_o,
+    input  logic       replace_released_i,
     output logic       rest_start_o,
     output logic       rest_keep_o,
     input  logic       rest_busy_i,
@@ -121,22 +122,8 @@ module ame_match_order
     S_REST_START,
     S_REST,
     S_CANCEL_REM,
-    S_R_CHECK1,
-    S_R_CHECK2,
-    S_R_WAIT,
-    S_R_DUP,
-    S_R_CALL,
-    S_R_GO,
-    S_R_MAP,
-    S_R_MAP_INSERT,
-    S_R_KEEP,
-    S_R_UNLINK,
-    S_R_FIND,
-    S_R_FOUND,
-    S_R_RUN,
-    S_R_FREE,
-    S_R_FULL,
-    S_R_FULL_WAIT,
+    S_REPLACE,
+    S_RELEASE,
     S_VI
   } state_e;
 
@@ -159,12 +146,6 @@ module ame_match_order
   price_t last_fill_q, last_fill_d;
   logic vi_q, vi_d;
   logic rested_q, rested_d;
-  logic inserted_q, inserted_d;
-
-  // Peak of a replaced iceberg, against its own display quantity
-  logic [4:0] peak_shift;
-  logic [62:0] peak;
-  logic peak_fail_q;
 
   // Best opposite level at the start of the message, from the top-of-book cache
   logic tob_valid_q, tob_valid_d;
@@ -189,7 +170,6 @@ module ame_match_order
   logic       is_replace;
   logic       is_iceberg;
   logic       handle_free;
-  map_key_t   orig_key;
   reason_e    end_reason;
   logic       entry_step;
   logic       finish;
@@ -238,12 +218,11 @@ module ame_match_order
   assign is_fok = msg.tif == TIF_FOK;
   assign is_replace = msg.msg_type == MSG_REPLACE;
   assign is_iceberg = FeatIceberg && msg.msg_type == MSG_NEW_ORDER && msg.orig_or_display != '0;
-  assign iceberg_o = is_iceberg;
-  assign display_o = msg.orig_or_display;
+  assign iceberg_o = is_iceberg || (is_replace && replace_iceberg_i);
+  assign display_o = is_replace ? replace_display_i : msg.orig_or_display;
 
   // An iceberg rests only with two handles, main and extension
   assign handle_free = (is_iceberg ? free_two_i : free_avail_i) && end_reason == RSN_NONE;
-  assign orig_key = '{session: session, clordid: msg.orig_or_display};
   assign order_key = '{session: session, clordid: msg.clordid};
   assign own_key = '{instrument: instr, side: msg.side, slot: price_slot(msg.price)};
   assign busy_o = state_q != S_IDLE;
@@ -267,18 +246,10 @@ module ame_match_order
   assign tc_last_instr_o = instr;
   assign tc_last_price_o = last_fill_d;
 
-  // The unlink engine holds the display quantity from the read of the extension until its hold,
-  // so the compare is registered a cycle ahead of the check
-  assign peak_shift = irec_q.iceberg_shift > 5'd8 ? 5'd8 : irec_q.iceberg_shift;
-  assign peak = {31'b0, unlink_display_i} << peak_shift;
-
-  always_ff @(posedge clk_i) begin
-    peak_fail_q <= FeatIceberg && unlink_iceberg_i && peak[62:32] == '0 &&
-        msg.quantity > peak[31:0];
-  end
-
-  // Price of the replaced order, for the update of the level it leaves
-  assign unlink_price_o = level_price(irec_q.base, unlink_key_i.slot);
+  // Entry checks for the replace engine
+  assign check_reason_o = entry_reason;
+  assign check_late_reason_o = entry_late_reason;
+  assign check_match_o = entry_match;
 
   // Sweep request
   always_comb begin
@@ -333,7 +304,6 @@ module ame_match_order
     filled_d         = filled_q;
     vi_d             = vi_q;
     rested_d         = rested_q;
-    inserted_d       = inserted_q;
     last_fill_d      = last_fill_q;
     tob_valid_d      = tob_valid_q;
     level_price_d    = level_price_q;
@@ -351,15 +321,10 @@ module ame_match_order
     lx_push_o        = 1'b0;
     lx_capture_o     = '0;
     lx_req_o         = '0;
-    store_push_o     = 1'b0;
-    store_req_o      = '0;
 
     sweep_start_o    = 1'b0;
-    unlink_replace_o = 1'b0;
-    unlink_go_o      = 1'b0;
-    unlink_keep_o    = 1'b0;
-    unlink_drop_o    = 1'b0;
-    unlink_full_o    = 1'b0;
+    replace_start_o  = 1'b0;
+    replace_release_o = 1'b0;
     rest_start_o     = 1'b0;
 
     entry_step       = 1'b0;
@@ -381,11 +346,8 @@ module ame_match_order
           handle_valid_d = 1'b0;
         end
         if (start_i && is_replace) begin
-          map_push_o       = 1'b1;
-          map_capture_o    = 1'b1;
-          map_req_o        = '{op: MAP_LOOKUP, key: orig_key, handle: '0};
-          unlink_replace_o = 1'b1;
-          state_d          = S_R_CHECK1;
+          replace_start_o = 1'b1;
+          state_d         = S_REPLACE;
         end else if (start_i) begin
           map_push_o    = 1'b1;
           map_capture_o = 1'b1;
@@ -484,7 +446,7 @@ module ame_match_order
           unique case (sweep_rsp_i.end_cause)
             SWEEP_FILLED: begin
               if (is_replace) begin
-                state_d = S_R_FREE;
+                state_d = S_RELEASE;
               end else begin
                 finish = 1'b1;
               end
@@ -549,7 +511,7 @@ module ame_match_order
         emit_oc_o.last     = !vi_q;
         if (out_free_i) begin
           if (is_replace || vi_q) begin
-            state_d = is_replace ? S_R_FREE : S_VI;
+            state_d = is_replace ? S_RELEASE : S_VI;
           end else begin
             finish = 1'b1;
           end
@@ -575,181 +537,34 @@ module ame_match_order
         end
       end
 
-      // Cancel-replace checks, while the unlink engine reads the order and its level
-      S_R_CHECK1: begin
-        entry_step = 1'b1;
-        state_d    = S_R_CHECK2;
-      end
-
-      S_R_CHECK2: begin
-        reason_d      = entry_reason;
-        late_reason_d = entry_late_reason;
-        match_d       = entry_match;
-        state_d  = S_R_WAIT;
-      end
-
-      S_R_WAIT: begin
-        if (unlink_hold_i) begin
-          if (unlink_missing_i) begin
-            unlink_drop_o = 1'b1;
-            reason_d      = reason_q == RSN_INSTR_STATE ? RSN_INSTR_STATE : RSN_UNKNOWN_ORDER;
-            state_d       = S_REJECT;
-          end else if (reason_q == RSN_INSTR_STATE) begin
-            unlink_drop_o = 1'b1;
-            state_d       = S_REJECT;
-          end else if (unlink_key_i.instrument != instr || unlink_key_i.side != msg.side) begin
-            unlink_drop_o = 1'b1;
-            reason_d      = RSN_BAD_FIELD;
-            state_d       = S_REJECT;
-          end else if (unlink_iceberg_i) begin
-            // No replace of an iceberg yet
-            unlink_drop_o = 1'b1;
-            reason_d      = RSN_NOT_SUPPORTED;
-            state_d       = S_REJECT;
-          end else if (reason_q != RSN_NONE) begin
-            unlink_drop_o = 1'b1;
-            state_d       = S_REJECT;
-          end else if (peak_fail_q) begin
-            unlink_drop_o = 1'b1;
-            reason_d      = RSN_ICEBERG_PEAK;
-            state_d       = S_REJECT;
-          end else if (msg.clordid == msg.orig_or_display) begin
-            state_d = S_R_CALL;
-          end else if (map_ready_i) begin
-            map_push_o    = 1'b1;
-            map_capture_o = 1'b1;
-            map_req_o     = '{op: MAP_LOOKUP, key: order_key, handle: '0};
-            state_d       = S_R_DUP;
-          end
-        end
-      end
-
-      S_R_DUP: begin
-        if (map_got_i) begin
-          if (map_status_i == MAP_OK) begin
-            unlink_drop_o = 1'b1;
-            reason_d      = RSN_DUPLICATE_ID;
-            state_d       = S_REJECT;
-          end else begin
-            state_d = S_R_CALL;
-          end
-        end
-      end
-
-      // Without the auction a replace may not cross the book in a call phase
-      S_R_CALL: begin
-        if (late_reason_q == RSN_CALL_PHASE) begin
-          unlink_drop_o = 1'b1;
-          reason_d      = RSN_CALL_PHASE;
-          state_d       = S_REJECT;
-        end else begin
-          state_d = S_R_GO;
-        end
-      end
-
-      // Same price and less quantity keeps the place, anything else runs again
-      S_R_GO: begin
-        unlink_go_o    = 1'b1;
-        unlink_keep_o  = unlink_key_i.slot == own_key.slot && msg.quantity < unlink_open_i;
-        handle_valid_d = 1'b1;
-        handle_d       = unlink_order_i;
-        inserted_d     = 1'b0;
-        if (unlink_keep_o) begin
-          state_d = msg.clordid == msg.orig_or_display ? S_R_KEEP : S_R_MAP;
-        end else begin
-          state_d = S_R_UNLINK;
-        end
-      end
-
-      S_R_MAP: begin
-        if (map_ready_i) begin
-          map_push_o = 1'b1;
-          map_req_o  = '{op: MAP_DELETE_KEY, key: orig_key, handle: '0};
-          state_d    = S_R_MAP_INSERT;
-        end
-      end
-
-      S_R_MAP_INSERT: begin
-        if (map_ready_i) begin
-          map_push_o    = 1'b1;
-          map_capture_o = 1'b1;
-          map_req_o     = '{op: MAP_INSERT, key: order_key, handle: handle_q};
-          inserted_d    = 1'b1;
-          state_d       = S_R_KEEP;
-        end
-      end
-
-      // A new ID that finds no room in the map cancels the order after its replaced report
-      S_R_KEEP: begin
-        if (!unlink_busy_i && (!inserted_q || map_got_i)) begin
-          if (inserted_q && map_status_i != MAP_OK) begin
-            state_d = S_R_FULL;
-          end else begin
-            finish = 1'b1;
-          end
-        end
-      end
-
-      S_R_FULL: begin
-        unlink_full_o = 1'b1;
-        state_d       = S_R_FULL_WAIT;
-      end
-
-      S_R_FULL_WAIT: begin
-        if (!unlink_busy_i) begin
+      // The replace engine rejects the replace, ends it in place or has it run again
+      S_REPLACE: begin
+        entry_step = replace_check_i;
+        if (replace_reject_i) begin
+          reason_d = replace_reason_i;
+          state_d  = S_REJECT;
+        end else if (replace_finish_i) begin
           finish = 1'b1;
-        end
-      end
-
-      // The rest engine puts the new ID in the map if the order rests
-      S_R_UNLINK: begin
-        if (!unlink_busy_i && map_ready_i) begin
-          map_push_o = 1'b1;
-          map_req_o  = '{op: MAP_DELETE_KEY, key: orig_key, handle: '0};
-          state_d    = S_R_FIND;
-        end
-      end
-
-      // The order may have been the last one of its level, so its own level is looked up now
-      S_R_FIND: begin
-        if (lx_ready_i) begin
-          lx_push_o    = 1'b1;
-          lx_capture_o = 2'(1 << OwnSlot);
-          lx_req_o.op  = LX_FIND;
-          lx_req_o.key = own_key;
-          state_d      = S_R_FOUND;
-        end
-      end
-
-      S_R_FOUND: begin
-        if (lx_got_i) begin
-          own_found_d = lx_ok_i;
-          own_level_d = lx_level_i;
-          state_d     = S_R_RUN;
-        end
-      end
-
-      S_R_RUN: begin
-        if (store_idle_i && map_ready_i && lx_ready_i) begin
-          if (match_q) begin
+        end else if (replace_run_i) begin
+          handle_valid_d = 1'b1;
+          handle_d       = replace_handle_i;
+          own_found_d    = replace_own_found_i;
+          own_level_d    = replace_own_level_i;
+          if (replace_match_i) begin
             sweep_start_o = 1'b1;
             state_d       = S_SWEEP;
           end else begin
-            rest_start_o = 1'b1;
-            state_d      = S_REST;
+            state_d = S_REST_START;
           end
         end
       end
 
-      // A replaced order that does not rest gives its handle back
-      S_R_FREE: begin
-        if (store_ready_i) begin
-          store_push_o        = 1'b1;
-          store_req_o.op      = STORE_FREE;
-          store_req_o.handle  = handle_q;
-          store_req_o.session = session;
-          state_d             = S_VI;
-          finish              = !vi_q;
+      // A replaced order that does not rest gives its handles back
+      S_RELEASE: begin
+        replace_release_o = 1'b1;
+        if (replace_released_i) begin
+          state_d = S_VI;
+          finish  = !vi_q;
         end
       end
 
@@ -788,7 +603,6 @@ module ame_match_order
     remaining_q    <= remaining_d;
     handle_valid_q <= handle_valid_d;
     handle_q       <= handle_d;
-    inserted_q     <= inserted_d;
     last_fill_q    <= last_fill_d;
     tob_valid_q    <= tob_valid_d;
     level_price_q  <= level_price_d;
@@ -799,9 +613,8 @@ module ame_match_order
   `AME_ASSERT(StartWhenIdle, start_i |-> state_q == S_IDLE, clk_i, rst_ni)
   `AME_ASSERT(SweepOnlyInSweep, sweep_busy_i |-> state_q == S_SWEEP, clk_i, rst_ni)
   `AME_ASSERT(RestOnlyInRest, rest_busy_i |-> state_q == S_REST, clk_i, rst_ni)
-  `AME_ASSERT(ReplaceUnlinkInReplace, unlink_busy_i && busy_o |-> state_q inside {S_R_CHECK1,
-              S_R_CHECK2, S_R_WAIT, S_R_DUP, S_R_CALL, S_R_GO, S_R_MAP, S_R_MAP_INSERT,
-              S_R_KEEP, S_R_FULL, S_R_FULL_WAIT, S_R_UNLINK, S_REJECT}, clk_i, rst_ni)
+  `AME_ASSERT(ReplaceOnlyInReplace, replace_busy_i |-> state_q inside {S_REPLACE, S_RELEASE},
+              clk_i, rst_ni)
   `AME_ASSERT(EnterOnBreach, vi_enter_o |-> vi_q, clk_i, rst_ni)
 
 endmodule

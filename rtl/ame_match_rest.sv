@@ -5,7 +5,8 @@
 // allocate the handle, update an existing level and send the request's MAP_KICK. Then we write
 // the order body and, on an existing level, link the old tail to the new order. An iceberg also
 // allocates its extension record, whose handle we only learn from the store, so its level is
-// written once that handle is back and the extension becomes the level's tail.
+// written once that handle is back and the extension becomes the level's tail. A replaced
+// iceberg brings both of its handles along.
 
 `include "ame_assert.svh"
 
@@ -19,6 +20,7 @@ module ame_match_rest
 
     input  logic       start_i,
     input  logic       keep_handle_i,
+    input  handle_t    extension_i,
     input  logic       iceberg_i,
     input  logic       more_i,
     input  qty_t       display_i,
@@ -192,7 +194,11 @@ module ame_match_rest
           cancel_o = !kick_o;
           done_o   = cancel_o;
           if (kick_o) begin
-            state_d = iceberg_q ? RS_EXT_ALLOC : RS_BODY;
+            if (iceberg_q) begin
+              state_d = keep_handle_i ? RS_LEVEL : RS_EXT_ALLOC;
+            end else begin
+              state_d = RS_BODY;
+            end
           end else begin
             state_d = RS_IDLE;
           end
@@ -314,6 +320,8 @@ module ame_match_rest
     end
     if (state_q == RS_EXT_WAIT && store_got_i) begin
       ext_q <= store_handle_i;
+    end else if (start_i) begin
+      ext_q <= extension_i;
     end
   end
 

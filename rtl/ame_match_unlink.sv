@@ -28,6 +28,7 @@ module ame_match_unlink
     output qty_t       open_qty_o,
     output logic       iceberg_o,
     output qty_t       display_o,
+    output handle_t    extension_o,
     output level_key_t order_key_o,
     input  logic       kill_i,
     input  logic       full_i,
@@ -170,6 +171,7 @@ module ame_match_unlink
   assign open_qty_o  = order_rsp_q.body.display_qty;
   assign iceberg_o   = iceberg_q;
   assign display_o   = display_q;
+  assign extension_o = last_q;
   assign order_key_o = level_rec_q.key;
   assign level_gone_o = level_gone_q;
   assign after_o     = after_q;
