@@ -681,8 +681,9 @@ Cancel-replace
 
 A cancel-replace names a live order by the session's own ID and the original
 client order ID, and gives it a new client order ID, a new price and a new
-open quantity. The instrument and side fields must be those of the order. The
-book engine checks it in this order:
+open quantity (hidden quantity included for an iceberg). The instrument and
+side fields must be those of the order. The book engine checks it in this
+order:
 
 #. the instrument takes new orders and the global halt is clear
    (``INSTR_STATE``),
@@ -690,8 +691,6 @@ book engine checks it in this order:
    (``UNKNOWN_ORDER``), so a replace sequenced after the fill or cancel that
    ended the order is rejected,
 #. that order has the message's instrument and side (``BAD_FIELD``),
-#. in this release, that order is not an iceberg (``NOT_SUPPORTED``),
-   because the replace of an iceberg is not built yet,
 #. the tick, static band, maximum quantity and window checks of a new order
    on the new price and quantity,
 #. for an iceberg, the new quantity against the order's own display quantity
@@ -709,12 +708,16 @@ once, and the new one is placed by the rules of the order-ID map, right away
 when the order keeps its place, or when its remainder rests when it loses its
 place. When the map has no room for it in the first case, the order is
 cancelled whole with ``MAP_FULL`` (its new client order ID, with a level
-message) after the replaced report.
+message) after the replaced report, and the replaced report then has no
+level message of its own.
 
 When the price is the same and the new quantity is below the open quantity,
 the order keeps its place. Its open quantity and its level total drop by the
-difference, and an iceberg displays ``min(displayed, new quantity)``. A level
-message follows when the displayed quantity changed.
+difference, and an iceberg displays ``min(displayed, new quantity)`` and hides
+the rest of the new quantity. A level message follows when the displayed
+quantity changed. For example, an iceberg displaying 5 with 15 hidden that is
+replaced to 12 at the same price displays 5 with 7 hidden and gives no level
+message, and replaced again to 3 it displays 3 with nothing hidden.
 
 Otherwise the order loses its place. It is taken out of its level (with a
 level message), and then runs as a new limit day aggressor of the new

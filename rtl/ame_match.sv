@@ -166,7 +166,7 @@ module ame_match
 
   // Unlink engine
   logic unlink_replace, unlink_go, unlink_keep, unlink_drop, unlink_full, unlink_hold;
-  logic unlink_missing;
+  logic unlink_missing, unlink_more;
   price_t unlink_price;
   handle_t unlink_order;
   qty_t unlink_open;
@@ -763,6 +763,7 @@ module ame_match
       .unlink_keep_o      (unlink_keep),
       .unlink_drop_o      (unlink_drop),
       .unlink_full_o      (unlink_full),
+      .unlink_more_o      (unlink_more),
       .unlink_price_o     (unlink_price),
       .unlink_busy_i      (unlink_busy),
       .unlink_hold_i      (unlink_hold),
@@ -788,6 +789,7 @@ module ame_match
       .replace_go_i   (unlink_go),
       .replace_keep_i (unlink_keep),
       .replace_drop_i (unlink_drop),
+      .replace_more_i (unlink_more),
       .replace_price_i(unlink_price),
       .hold_o         (unlink_hold),
       .missing_o      (unlink_missing),

@@ -70,6 +70,7 @@ module ame_match_replace
     output logic       unlink_keep_o,
     output logic       unlink_drop_o,
     output logic       unlink_full_o,
+    output logic       unlink_more_o,
     output price_t     unlink_price_o,
     input  logic       unlink_busy_i,
     input  logic       unlink_hold_i,
@@ -92,6 +93,7 @@ module ame_match_replace
     R_GO,
     R_MAP,
     R_MAP_INSERT,
+    R_MAP_WAIT,
     R_KEEP,
     R_FULL,
     R_FULL_WAIT,
@@ -113,7 +115,8 @@ module ame_match_replace
   price_t base_q;
   logic [4:0] shift_q;
   handle_t handle_q, handle_d;
-  logic inserted_q, inserted_d;
+  logic refused_q, refused_d;
+  logic keep;
   logic own_found_q, own_found_d;
   level_id_t own_level_q, own_level_d;
   logic iceberg_q, iceberg_d;
@@ -172,7 +175,8 @@ module ame_match_replace
     late_reason_d    = late_reason_q;
     match_d          = match_q;
     handle_d         = handle_q;
-    inserted_d       = inserted_q;
+    refused_d        = refused_q;
+    keep             = 1'b0;
     own_found_d      = own_found_q;
     own_level_d      = own_level_q;
     iceberg_d        = iceberg_q;
@@ -199,6 +203,7 @@ module ame_match_replace
     unlink_keep_o    = 1'b0;
     unlink_drop_o    = 1'b0;
     unlink_full_o    = 1'b0;
+    unlink_more_o    = 1'b0;
 
     unique case (state_q)
       // The request control has checked that the map channel can take the lookup
@@ -243,11 +248,6 @@ module ame_match_replace
             unlink_drop_o = 1'b1;
             reason_d      = RSN_BAD_FIELD;
             reject_o      = 1'b1;
-          end else if (unlink_iceberg_i) begin
-            // No replace of an iceberg yet
-            unlink_drop_o = 1'b1;
-            reason_d      = RSN_NOT_SUPPORTED;
-            reject_o      = 1'b1;
           end else if (reason_q != RSN_NONE) begin
             unlink_drop_o = 1'b1;
             reject_o      = 1'b1;
@@ -289,16 +289,18 @@ module ame_match_replace
         end
       end
 
-      // Same price and less quantity keeps the place, anything else runs again
+      // Same price and less quantity keeps the place, anything else runs again. A new ID is
+      // placed in the map first, so that the replaced report knows whether a cancel follows.
       R_GO: begin
-        unlink_go_o   = 1'b1;
-        unlink_keep_o = unlink_key_i.slot == own_key_i.slot && msg_i.quantity < unlink_open_i;
+        keep          = unlink_key_i.slot == own_key_i.slot && msg_i.quantity < unlink_open_i;
+        unlink_go_o   = !keep || msg_i.clordid == msg_i.orig_or_display;
+        unlink_keep_o = keep;
         handle_d      = unlink_order_i;
-        inserted_d    = 1'b0;
-        if (unlink_keep_o) begin
-          state_d = msg_i.clordid == msg_i.orig_or_display ? R_KEEP : R_MAP;
-        end else begin
+        refused_d     = 1'b0;
+        if (!keep) begin
           state_d = R_UNLINK;
+        end else begin
+          state_d = unlink_go_o ? R_KEEP : R_MAP;
         end
       end
 
@@ -315,15 +317,24 @@ module ame_match_replace
           map_push_o    = 1'b1;
           map_capture_o = 1'b1;
           map_req_o     = '{op: MAP_INSERT, key: order_key, handle: handle_q};
-          inserted_d    = 1'b1;
+          state_d       = R_MAP_WAIT;
+        end
+      end
+
+      R_MAP_WAIT: begin
+        if (map_got_i) begin
+          unlink_go_o   = 1'b1;
+          unlink_keep_o = 1'b1;
+          unlink_more_o = map_status_i != MAP_OK;
+          refused_d     = unlink_more_o;
           state_d       = R_KEEP;
         end
       end
 
       // A new ID that finds no room in the map cancels the order after its replaced report
       R_KEEP: begin
-        if (!unlink_busy_i && (!inserted_q || map_got_i)) begin
-          if (inserted_q && map_status_i != MAP_OK) begin
+        if (!unlink_busy_i) begin
+          if (refused_q) begin
             state_d = R_FULL;
           end else begin
             finish_o = 1'b1;
@@ -421,7 +432,7 @@ module ame_match_replace
     late_reason_q <= late_reason_d;
     match_q       <= match_d;
     handle_q      <= handle_d;
-    inserted_q    <= inserted_d;
+    refused_q     <= refused_d;
     own_found_q   <= own_found_d;
     own_level_q   <= own_level_d;
     display_q     <= display_d;

@@ -6,7 +6,9 @@
 // write the level back or remove it, and free the handle. A middle order needs both neighbour
 // links rewritten before the handle is freed. A replace starts from a map lookup and holds once
 // the order and its level are read, so that the request control can check it. It then either
-// shrinks the order in place or unlinks it and keeps the handle, and reports the replace.
+// shrinks the order in place or unlinks it and keeps the handles, and reports the replace. An
+// iceberg that shrinks in place shows the smaller of its displayed and new quantity and hides the
+// rest, so its extension is written after its main record.
 
 `include "ame_assert.svh"
 
@@ -21,6 +23,7 @@ module ame_match_unlink
     input  logic       replace_go_i,
     input  logic       replace_keep_i,
     input  logic       replace_drop_i,
+    input  logic       replace_more_i,
     input  price_t     replace_price_i,
     output logic       hold_o,
     output logic       missing_o,
@@ -95,6 +98,7 @@ module ame_match_unlink
     UL_REDUCE,
     UL_REDUCE_EMIT,
     UL_EXT,
+    UL_REDUCE_EXT,
     UL_FREE_EXT,
     UL_KILL
   } unlink_state_e;
@@ -105,7 +109,12 @@ module ame_match_unlink
   logic kill_q, kill_d;
   logic full_q, full_d;
   logic missing_q, missing_d;
+  logic more_q, more_d;
   qty_t reduce_q, reduce_d;
+  qty_t cut_q, cut_d;
+  qty_t shown_q, shown_d;
+  qty_t hidden_q, hidden_d;
+  logic [32:0] shown_less;
   session_t mass_session_q, mass_session_d;
   reason_e mass_reason_q, mass_reason_d;
   handle_t mass_bound_q, mass_bound_d;
@@ -168,7 +177,7 @@ module ame_match_unlink
   assign hold_o      = state_q == UL_HOLD;
   assign missing_o   = missing_q;
   assign order_o     = order_q;
-  assign open_qty_o  = order_rsp_q.body.display_qty;
+  assign open_qty_o  = open_q;
   assign iceberg_o   = iceberg_q;
   assign display_o   = display_q;
   assign extension_o = last_q;
@@ -178,6 +187,9 @@ module ame_match_unlink
   assign instr  = instr_t'(msg_i.instrument);
 
   assign freed_next = iceberg_q ? UL_FREE_EXT : unlink_next;
+
+  // Displayed quantity against the new quantity, whose borrow says which one is shown
+  assign shown_less = {1'b0, order_rsp_q.body.display_qty} - {1'b0, msg_i.quantity};
 
   // After an unlink, a mass cancel moves on unless the last handle was just done
   always_comb begin
@@ -197,7 +209,11 @@ module ame_match_unlink
     kill_d          = kill_q;
     full_d          = full_q;
     missing_d       = missing_q;
+    more_d          = more_q;
     reduce_d        = reduce_q;
+    cut_d           = cut_q;
+    shown_d         = shown_q;
+    hidden_d        = hidden_q;
     mass_session_d  = mass_session_q;
     mass_reason_d   = mass_reason_q;
     mass_bound_d    = mass_bound_q;
@@ -332,26 +348,37 @@ module ame_match_unlink
 
       // The control checks the replace against the order while we wait here
       UL_HOLD: begin
-        reduce_d = order_rsp_q.body.display_qty - msg_i.quantity;
+        reduce_d = open_q - msg_i.quantity;
+        cut_d    = shown_less[32] ? '0 : shown_less[31:0];
+        shown_d  = shown_less[32] ? order_rsp_q.body.display_qty : msg_i.quantity;
+        hidden_d = shown_less[32] ? msg_i.quantity - order_rsp_q.body.display_qty : '0;
         if (replace_drop_i) begin
           done_o  = 1'b1;
           state_d = UL_IDLE;
         end else if (replace_go_i) begin
+          more_d  = replace_more_i;
           state_d = replace_keep_i ? UL_REDUCE : UL_UNLINK;
         end
       end
 
       UL_REDUCE: begin
-        level_rec_d.display_qty = level_rec_q.display_qty - reduce_q;
+        level_rec_d.display_qty = level_rec_q.display_qty - cut_q;
         level_rec_d.total_qty   = level_rec_q.total_qty - reduce_q;
         level_price_d           = replace_price_i;
         state_d                 = UL_REDUCE_EMIT;
       end
 
+      // The report has no level message when the displayed quantity stays or a cancel follows
       UL_REDUCE_EMIT: begin
-        emit_oc_o              = replaced_oc;
-        emit_oc_o.last         = 1'b1;
-        emit_oc_o.md_qty       = level_rec_q.display_qty;
+        emit_oc_o        = replaced_oc;
+        emit_oc_o.last   = !more_q;
+        emit_oc_o.md_qty = level_rec_q.display_qty;
+        if (cut_q == '0 || more_q) begin
+          emit_oc_o.md_valid = 1'b0;
+          emit_oc_o.md_side  = SIDE_BUY;
+          emit_oc_o.md_price = '0;
+          emit_oc_o.md_qty   = '0;
+        end
         if (out_free_i && store_ready_i && lx_ready_i) begin
           emit_o                       = 1'b1;
           store_push_o                 = 1'b1;
@@ -359,13 +386,29 @@ module ame_match_unlink
           store_req_o.handle           = order_q;
           store_req_o.we_body          = 1'b1;
           store_req_o.body             = order_rsp_q.body;
-          store_req_o.body.display_qty = msg_i.quantity;
+          store_req_o.body.display_qty = shown_q;
           lx_push_o                    = 1'b1;
           lx_req_o.op                  = LX_WRITE;
           lx_req_o.level               = level_q;
           lx_req_o.rec                 = level_rec_q;
-          done_o                       = 1'b1;
-          state_d                      = UL_IDLE;
+          done_o                       = !iceberg_q;
+          state_d                      = iceberg_q ? UL_REDUCE_EXT : UL_IDLE;
+        end
+      end
+
+      // The display quantity stays as it is, split over the body and the previous link
+      UL_REDUCE_EXT: begin
+        if (store_ready_i) begin
+          store_push_o        = 1'b1;
+          store_req_o.op      = STORE_WRITE;
+          store_req_o.handle  = last_q;
+          store_req_o.we_body = 1'b1;
+          store_req_o.body    = order_body_t'(iceberg_ext_t'{
+              display_low: display_q[ExtDisplayLowW-1:0],
+              hidden_qty: hidden_q
+          });
+          done_o              = 1'b1;
+          state_d             = UL_IDLE;
         end
       end
 
@@ -558,6 +601,10 @@ module ame_match_unlink
 
   always_ff @(posedge clk_i) begin
     reduce_q       <= reduce_d;
+    more_q         <= more_d;
+    cut_q          <= cut_d;
+    shown_q        <= shown_d;
+    hidden_q       <= hidden_d;
     display_q      <= display_d;
     mass_session_q <= mass_session_d;
     mass_reason_q  <= mass_reason_d;

@@ -194,8 +194,8 @@ class Book:
 
     def __init__(self, feat_iceberg=True, feat_auction=True, feat_stp=True, feat_snapshot=True,
                  order_capacity=NUM_ORDERS, level_capacity=NUM_LEVELS, unbuilt=False):
-        # unbuilt: model the FOK pass over an STP group's orders and the replace of an iceberg,
-        # which this release rejects with NOT_SUPPORTED
+        # unbuilt: model the FOK pass over an STP group's orders, which this release rejects
+        # with NOT_SUPPORTED
         self.unbuilt = unbuilt
         self.feat_iceberg = feat_iceberg
         self.feat_auction = feat_auction
@@ -688,9 +688,6 @@ class Book:
         order = self.orders[handle]
         if (order.instrument, order.side) != (msg.instrument, msg.side):
             return Rsn.BAD_FIELD, None
-        # This release does not replace icebergs
-        if order.iceberg and not self.unbuilt:
-            return Rsn.NOT_SUPPORTED, None
         reason = self.price_checks(instr, msg.price, msg.quantity)
         if reason != Rsn.NONE:
             return reason, None

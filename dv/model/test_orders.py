@@ -233,4 +233,4 @@ def test_release_rejects_what_it_does_not_build():
     d.new(2, BUY, 90, 4, 3, orig_or_display=4)
     outcomes = d.send(2, msg_type=Msg.REPLACE, side=BUY, price=91, quantity=8, clordid=4, instrument=1,
                       orig_or_display=3)
-    assert summary(outcomes)[-1] == (Oc.REJECTED, Rsn.NOT_SUPPORTED, 91, 8)
+    assert summary(outcomes)[-1] == (Oc.REJECTED, Rsn.ICEBERG_PEAK, 91, 8)

@@ -47,7 +47,6 @@ KNOWN_FAILING = {
     ("default", "UncrossStallTest"): UNCROSS,
     ("default", "FokTest"): FOK_GROUP,
     ("default", "StpRefreshTest"): FOK_GROUP,
-    ("default", "ReplaceTest"): "the replace of an iceberg is not built (NOT_SUPPORTED)",
     ("default", "ResumeStallRaceTest"): "a resume-all in the cycle a stall is detected raises the stall twice",
     ("default", "SnapshotRandomTest"): TICK_STAMP,
     ("reduced", "SnapshotRandomTest"): TICK_STAMP,

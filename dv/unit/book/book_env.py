@@ -157,7 +157,9 @@ def capacities():
     return dict(store_cap=int(os.environ.get("BOOK_STORE_CAP", "16384")),
                 map_cap=int(os.environ["BOOK_MAP_CAP"]) if "BOOK_MAP_CAP" in os.environ
                 else None,
-                level_cap=int(os.environ.get("BOOK_LEVEL_CAP", "4096")))
+                level_cap=int(os.environ.get("BOOK_LEVEL_CAP", "4096")),
+                map_refused=int(os.environ["BOOK_MAP_REFUSED"]) if "BOOK_MAP_REFUSED" in os.environ
+                else None)
 
 
 class BookEnv:

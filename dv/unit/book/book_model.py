@@ -92,6 +92,7 @@ class Order:
     qty: int
     ext: int = None
     shown: int = None
+    display: int = 0
 
     def __post_init__(self):
         if self.shown is None:
@@ -110,8 +111,10 @@ def s32(value):
 
 
 class BookModel:
-    def __init__(self, store_cap=16384, map_cap=None, level_cap=4096, feat_auction=True):
+    def __init__(self, store_cap=16384, map_cap=None, level_cap=4096, feat_auction=True,
+                 map_refused=None):
         self.feat_auction = feat_auction
+        self.map_refused = map_refused
         self.snap_next = 0
         self.store_cap = store_cap
         self.map_cap = map_cap
@@ -143,6 +146,12 @@ class BookModel:
         if not prices:
             return None
         return max(prices) if side == BUY else min(prices)
+
+    def map_full(self, clordid):
+        """Whether an insert of this ID fails, by count or as one that the stand-in refuses."""
+        if self.map_refused is not None and clordid >= self.map_refused:
+            return True
+        return self.map_cap is not None and len(self.map) >= self.map_cap
 
     def free_count(self):
         return self.store_cap - self.bump + len(self.free)
@@ -272,10 +281,14 @@ class BookModel:
                     handle_valid=int(handle is not None),
                     handle=handle if handle is not None else 0, price=0 if market else price)
         out.append(dict(base, kind=OC_ACCEPTED, quantity=msg.quantity))
-        self.aggress(msg, port, base, handle, end_reason, False, out)
+        self.aggress(msg, port, base, handle, end_reason, False, out, display=msg.orig)
 
-    def aggress(self, msg, port, base, handle, end_reason, kept, out):
-        """Matching and the remainder of an accepted order, or of a replaced one that runs again."""
+    def aggress(self, msg, port, base, handle, end_reason, kept, out, ext=None, display=0):
+        """Matching and the remainder of an accepted order, or of a replaced one that runs again.
+
+        A replaced order brings its handles along (ext is an iceberg's extension) and gives them
+        back when it does not rest.
+        """
         rec = self.instruments[msg.instrument]
         market = msg.msg_type == MSG_NEW_ORDER and msg.ord_type == ORD_MARKET
         price = s32(msg.price)
@@ -337,9 +350,7 @@ class BookModel:
                 reason = end_reason
             elif handle is None:
                 reason = RSN_STORE_FULL
-            elif kept and self.map_cap is not None and len(self.map) >= self.map_cap:
-                reason = RSN_MAP_FULL
-            elif not kept and self.map_cap is not None and len(self.map) >= self.map_cap:
+            elif self.map_full(msg.clordid):
                 reason = RSN_MAP_FULL
             elif key not in self.levels and len(self.levels) >= self.level_cap:
                 reason = RSN_LEVEL_FULL
@@ -351,15 +362,14 @@ class BookModel:
                 out.append(dict(base, kind=OC_CANCELLED, reason=reason, quantity=remaining,
                                 leaves=0, md_valid=0, md_side=0, md_price=0, md_qty=0))
             else:
-                ext = None
                 if not kept:
                     got = self.alloc()
                     assert got == handle
                     if msg.msg_type == MSG_NEW_ORDER and msg.orig:
                         ext = self.alloc()
-                shown = min(msg.orig, remaining) if ext is not None else remaining
+                shown = min(display, remaining) if ext is not None else remaining
                 self.orders[handle] = Order(handle, port, msg.clordid, msg.instrument, msg.side,
-                                            price, remaining, ext, shown)
+                                            price, remaining, ext, shown, display)
                 self.map[(port, msg.clordid)] = handle
                 level = self.levels.setdefault(key, Level())
                 self.prices.setdefault(key[:2], set()).add(price)
@@ -370,9 +380,9 @@ class BookModel:
                                 md_valid=1, md_side=msg.side, md_price=price,
                                 md_qty=self.level_qty(key)))
             if reason != RSN_NONE and kept:
-                self.free.append(handle)
+                self.release(handle, ext)
         elif kept:
-            self.free.append(handle)
+            self.release(handle, ext)
         if last_fill is not None:
             rec.last_price = last_fill
         if breach:
@@ -380,6 +390,11 @@ class BookModel:
             rec.vi_count = 0
             out.append(dict(kind=OC_STATE, instrument=msg.instrument, quantity=VOLATILITY,
                             price=rec.ref_price))
+
+    def release(self, handle, ext):
+        self.free.append(handle)
+        if ext is not None:
+            self.free.append(ext)
 
     def replace(self, msg, port, out):
         reason = self.state_reason(msg)
@@ -391,6 +406,10 @@ class BookModel:
             reason = RSN_BAD_FIELD
         if reason == RSN_NONE:
             reason = self.price_reason(msg)
+        rec = self.instruments[msg.instrument]
+        if (reason == RSN_NONE and order.ext is not None
+                and msg.quantity > order.display << min(rec.iceberg_shift, 8)):
+            reason = RSN_ICEBERG_PEAK
         if reason == RSN_NONE and msg.clordid != msg.orig and (port, msg.clordid) in self.map:
             reason = RSN_DUPLICATE_ID
         rec = self.instruments[msg.instrument]
@@ -409,14 +428,24 @@ class BookModel:
                         md_side=order.side, md_price=order.price)
         del self.map[(port, msg.orig)]
 
-        # Same price and less quantity keeps the place
+        # Same price and less quantity keeps the place, and a level message goes with the
+        # report only when the displayed quantity changes
         if price == order.price and msg.quantity < order.qty:
             level.total -= order.qty - msg.quantity
+            shown = order.shown
             order.qty = msg.quantity
-            order.shown = msg.quantity
+            order.shown = min(order.shown, msg.quantity)
             order.clordid = msg.clordid
             self.map[(port, msg.clordid)] = handle
-            out.append(dict(replaced, md_qty=self.level_qty(key)))
+            # A new ID without room in the map cancels the whole order, whose cancel then
+            # carries the only level message
+            if msg.clordid != msg.orig and self.map_full(msg.clordid):
+                out.append(dict(replaced, md_valid=0, md_side=0, md_price=0, md_qty=0))
+                out.append(self.cancel_record(order, RSN_MAP_FULL, msg.clordid))
+            elif order.shown != shown:
+                out.append(dict(replaced, md_qty=self.level_qty(key)))
+            else:
+                out.append(dict(replaced, md_valid=0, md_side=0, md_price=0, md_qty=0))
             return
 
         # Otherwise out of the level, keeping the handle, and in again as a limit day order
@@ -429,7 +458,7 @@ class BookModel:
         out.append(dict(replaced, md_qty=self.level_qty(key)))
         base = dict(session=port, instrument=msg.instrument, side=msg.side, clordid=msg.clordid,
                     handle_valid=1, handle=handle, price=price)
-        self.aggress(msg, port, base, handle, RSN_NONE, True, out)
+        self.aggress(msg, port, base, handle, RSN_NONE, True, out, order.ext, order.display)
 
     def cancel_record(self, order, reason, clordid):
         self.remove_order(order)

@@ -451,6 +451,95 @@ async def test_iceberg_rest(dut):
 
 
 @cocotb.test()
+async def test_iceberg_replace(dut):
+    env = await setup(dut, "iceberg replace", instruments=tuple(range(64)))
+    s = env.stream
+    e = s.event
+    caps = env.model
+    limits = [e(CMD_SET_LIMITS, instrument=i, arg=3 << 32) for i in (50, 51, 52, 53)]
+
+    # In place: hidden only, displayed unchanged at the new quantity, displayed smaller
+    a = s.new(1, 50, BUY, 100, 20, orig=5)
+    b = s.new(2, 50, BUY, 100, 4)
+    c = s.new(3, 50, BUY, 100, 9, orig=6)
+    a2 = s.replace(1, a.msg.clordid, 50, BUY, 100, 12)
+    a3 = s.replace(1, a2.msg.clordid, 50, BUY, 100, 5, clordid=a2.msg.clordid)
+    a4 = s.replace(1, a3.msg.clordid, 50, BUY, 100, 3)
+    c2 = s.replace(3, c.msg.clordid, 50, BUY, 100, 8)
+    await env.run(limits + [a, b, c, a2, a3, a4, c2, s.cancel(3, c2.msg.clordid)])
+
+    # More quantity, a new price and the peak, which is reckoned without truncation
+    d = s.new(4, 50, BUY, 101, 10, orig=4)
+    d2 = s.replace(4, d.msg.clordid, 50, BUY, 101, 30)
+    d3 = s.replace(4, d2.msg.clordid, 50, BUY, 102, 30)
+    big = s.new(5, 53, SELL, 300, 0xFFFFFFF0, orig=0x20000000)
+    odd = s.new(6, 53, SELL, 301, 0x10, orig=0x1FFFFFFF)
+    big2 = s.replace(5, big.msg.clordid, 53, SELL, 300, 0xFFFFFFFF)
+    await env.run([
+        d, s.new(5, 50, BUY, 101, 2), d2,
+        s.replace(4, d2.msg.clordid, 50, BUY, 101, 33),           # above 4 << 3
+        d3,
+        big, odd,
+        big2,                                                      # more, to the tail
+        s.replace(5, big2.msg.clordid, 53, SELL, 300, 0xFFFFFFFE, clordid=big2.msg.clordid),
+        s.replace(6, odd.msg.clordid, 53, SELL, 301, 0xFFFFFFFF),  # above 0xFFFFFFF8
+        s.replace(6, odd.msg.clordid, 53, SELL, 302, 0xFFFFFFF8, clordid=odd.msg.clordid),
+        s.replace(6, odd.msg.clordid, 53, SELL, 302, 0xFFFFFFF9, clordid=odd.msg.clordid),
+        s.replace(6, odd.msg.clordid, 53, SELL, 303, 0x30000000, clordid=odd.msg.clordid),
+        s.replace(6, odd.msg.clordid, 53, SELL, 303, 0x1FFFFFFE, clordid=odd.msg.clordid),
+        s.cancel(4, d3.msg.clordid),
+        s.cancel(1, a4.msg.clordid),
+    ], out_prob=0.7)
+
+    # Crossing: fills and rests again with its own display, fills the whole side, fills in full
+    e1 = s.new(7, 51, BUY, 105, 20, orig=6)
+    e2 = s.replace(7, e1.msg.clordid, 51, BUY, 110, 20)
+    f1 = s.new(0, 52, BUY, 100, 10, orig=4)
+    f2 = s.replace(0, f1.msg.clordid, 52, BUY, 115, 9)
+    g1 = s.new(0, 52, SELL, 140, 12, orig=2)
+    g2 = s.replace(0, g1.msg.clordid, 52, SELL, 100, 4)
+    await env.run([
+        s.new(1, 51, SELL, 110, 3), s.new(2, 51, SELL, 109, 4), e1, e2,
+        s.new(1, 52, SELL, 111, 2), s.new(2, 52, SELL, 112, 3), f1, f2,
+        g1, g2,
+        s.new(3, 52, BUY, 100, 1),                                 # takes a freed handle
+        s.new(3, 52, BUY, 100, 1),
+        s.cancel(7, e2.msg.clordid),
+        s.cancel(0, f2.msg.clordid),
+    ])
+
+    # Rest fails on the level total, and its two handles go back
+    h1 = s.new(4, 53, BUY, 200, 10, orig=4)
+    await env.run([
+        s.new(3, 53, BUY, 210, 0xFFFFFFF0),
+        h1,
+        s.replace(4, h1.msg.clordid, 53, BUY, 210, 0x20),
+        s.new(3, 53, BUY, 205, 1, orig=1),
+    ])
+
+    # Rest fails on a full map, in place or after moving, where the stand-in map refuses an ID
+    if "BOOK_MAP_REFUSED" in os.environ:
+        refused = int(os.environ["BOOK_MAP_REFUSED"], 0)
+        k1 = s.new(5, 53, BUY, 190, 10, orig=3)
+        k2 = s.new(5, 53, BUY, 191, 10, orig=3)
+        await env.run([
+            k1, k2,
+            s.replace(5, k1.msg.clordid, 53, BUY, 190, 8, clordid=refused),
+            s.replace(5, k2.msg.clordid, 53, BUY, 192, 8, clordid=refused + 1),
+            s.new(3, 53, BUY, 205, 1, orig=1),
+        ])
+
+    # Rest fails on a full level directory
+    m1 = s.new(6, 53, BUY, 180, 10, orig=3)
+    await env.run([s.new(6, 53, BUY, 180, 1), m1])
+    await env.run([s.new(index % 8, index % 50, BUY, 20 + index // 50, 1)
+                   for index in range(caps.level_cap - len(caps.levels))])
+    await env.run([s.replace(6, m1.msg.clordid, 53, BUY, 181, 10),
+                   s.new(3, 53, BUY, 180, 1, orig=1)])
+    env.assert_clean()
+
+
+@cocotb.test()
 async def test_random(dut):
     instruments = (10, 11, 12, 13)
     env = await setup(dut, "random", instruments=instruments)

@@ -13,14 +13,18 @@ ENGINE = ["ame_pkg", "ame_match_chan", "ame_match_entry", "ame_match_sweep", "am
           "ame_match_rest", "ame_match_cmd", "ame_match_replace", "ame_match_order", "ame_match_ctrl", "ame_match", "ame_trading_ctrl", "ame_book"]
 STANDINS = [HERE / "standins" / f"{name}.sv"
             for name in ("ame_order_map", "ame_order_store", "ame_level_index")]
-TESTS = 17
+TESTS = 18
+
+# Client order IDs from here up find no room in the stand-in map
+REFUSED = 0x7FFF0000
 
 # Stand-in builds: map entries short of handles, handles short, and full size
 STANDIN_CONFIGS = {
     "map_short": {"BOOK_MAP_CAP": 40, "BOOK_STORE_CAP": 48, "BOOK_LEVEL_CAP": 12,
-                  "BOOK_STALL_MASK": 3},
-    "store_short": {"BOOK_STORE_CAP": 40, "BOOK_LEVEL_CAP": 16, "BOOK_STALL_MASK": 0},
-    "full_size": {"BOOK_STALL_MASK": 1},
+                  "BOOK_STALL_MASK": 3, "BOOK_MAP_REFUSED": REFUSED},
+    "store_short": {"BOOK_STORE_CAP": 40, "BOOK_LEVEL_CAP": 16, "BOOK_STALL_MASK": 0,
+                    "BOOK_MAP_REFUSED": REFUSED},
+    "full_size": {"BOOK_STALL_MASK": 1, "BOOK_MAP_REFUSED": REFUSED},
 }
 
 

@@ -1,4 +1,8 @@
-// Behavioural order map for book tests: an associative array with a settable capacity
+// Behavioural order map for book tests: an associative array with a settable capacity. Inserts of
+// client order IDs from BOOK_MAP_REFUSED up are refused as full, as a full bucket would be.
+`ifndef BOOK_MAP_REFUSED
+`define BOOK_MAP_REFUSED 0
+`endif
 `ifndef BOOK_MAP_CAP
 `define BOOK_MAP_CAP 18440
 `endif
@@ -45,6 +49,8 @@ module ame_order_map
       MAP_INSERT: begin
         if (entries.exists(req.key)) rsp.status = MAP_DUP;
         else if (entries.num() >= Capacity) rsp.status = MAP_FULL;
+        else if (`BOOK_MAP_REFUSED != 0 && req.key.clordid >= 32'(`BOOK_MAP_REFUSED))
+          rsp.status = MAP_FULL;
         else entries[req.key] = req.handle;
       end
       MAP_DELETE_KEY: begin
