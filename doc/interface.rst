@@ -440,8 +440,8 @@ gives the reject reason:
 Apart from the ``tif`` 3 check above, the order flags of a cancel or a mass
 cancel are not read, and neither is the display field of a cancel-replace,
 which carries the original client order ID. The session stage never gives
-``NOT_SUPPORTED``. The book engine gives it in this release for the two cases
-that are not built yet, named in the new-order and cancel-replace checks.
+``NOT_SUPPORTED``. The book engine gives it in this release for the case
+that is not built yet, named in the new-order checks.
 
 Books
 -----

@@ -296,10 +296,12 @@ Features and rules
      - ``top::StpTest``, ``top::StpRefreshTest``, ``top::FokTest``,
        ``top::BuildOptionTest``, ``top::FeatureRandomTest``
    * - Cancel-replace
-     - ``top::ReplaceTest``, ``top::ReplaceRaceTest``,
+     - ``unit/book::test_replace``, ``unit/book::test_iceberg_replace``,
+       ``top::ReplaceTest``, ``top::ReplaceRaceTest``,
        ``top::UncrossTest``, ``top::FeatureRandomTest``
    * - Icebergs
-     - ``top::IcebergTest``, ``top::StpRefreshTest``, ``top::FokTest``,
+     - ``unit/book::test_iceberg_rest``, ``unit/book::test_iceberg_replace``,
+       ``top::IcebergTest``, ``top::StpRefreshTest``, ``top::FokTest``,
        ``top::StoreFullTest``, ``top::IcebergBuildTest``
    * - Auction uncross
      - ``top::UncrossTest``, ``top::CallRandomTest``, ``top::HaltCallTest``

@@ -17,13 +17,15 @@ module ame_match_replace
     input logic rst_ni,
 
     input  logic       start_i,
-    // Only a few fields of the message are read
-    // verilator lint_off UNUSEDSIGNAL
-    input  order_msg_t msg_i,
-    input  instr_rec_t rec_i,
-    // verilator lint_on UNUSEDSIGNAL
     input  session_t   session_i,
+    input  instr_t     instrument_i,
+    input  side_e      side_i,
+    input  clordid_t   clordid_i,
+    input  clordid_t   orig_clordid_i,
+    input  qty_t       quantity_i,
     input  level_key_t own_key_i,
+    input  price_t     base_i,
+    input  logic [4:0] iceberg_shift_i,
     output logic       busy_o,
 
     output logic    check_o,
@@ -128,7 +130,6 @@ module ame_match_replace
   logic [62:0] peak;
   logic peak_fail_q;
 
-  instr_t instr;
   map_key_t orig_key;
   map_key_t order_key;
 
@@ -142,9 +143,8 @@ module ame_match_replace
     return price_t'({upper, slot});
   endfunction
 
-  assign instr = instr_t'(msg_i.instrument);
-  assign orig_key = '{session: session_i, clordid: msg_i.orig_or_display};
-  assign order_key = '{session: session_i, clordid: msg_i.clordid};
+  assign orig_key = '{session: session_i, clordid: orig_clordid_i};
+  assign order_key = '{session: session_i, clordid: clordid_i};
   assign busy_o = state_q != R_IDLE;
 
   assign reason_o = reason_d;
@@ -163,7 +163,7 @@ module ame_match_replace
 
   always_ff @(posedge clk_i) begin
     peak_fail_q <= FeatIceberg && unlink_iceberg_i && peak[62:32] == '0 &&
-        msg_i.quantity > peak[31:0];
+        quantity_i > peak[31:0];
   end
 
   // Price of the replaced order, for the update of the level it leaves
@@ -244,7 +244,7 @@ module ame_match_replace
           end else if (reason_q == RSN_INSTR_STATE) begin
             unlink_drop_o = 1'b1;
             reject_o      = 1'b1;
-          end else if (unlink_key_i.instrument != instr || unlink_key_i.side != msg_i.side) begin
+          end else if (unlink_key_i.instrument != instrument_i || unlink_key_i.side != side_i) begin
             unlink_drop_o = 1'b1;
             reason_d      = RSN_BAD_FIELD;
             reject_o      = 1'b1;
@@ -255,7 +255,7 @@ module ame_match_replace
             unlink_drop_o = 1'b1;
             reason_d      = RSN_ICEBERG_PEAK;
             reject_o      = 1'b1;
-          end else if (msg_i.clordid == msg_i.orig_or_display) begin
+          end else if (clordid_i == orig_clordid_i) begin
             state_d = R_CALL;
           end else if (map_ready_i) begin
             map_push_o    = 1'b1;
@@ -292,8 +292,8 @@ module ame_match_replace
       // Same price and less quantity keeps the place, anything else runs again. A new ID is
       // placed in the map first, so that the replaced report knows whether a cancel follows.
       R_GO: begin
-        keep          = unlink_key_i.slot == own_key_i.slot && msg_i.quantity < unlink_open_i;
-        unlink_go_o   = !keep || msg_i.clordid == msg_i.orig_or_display;
+        keep          = unlink_key_i.slot == own_key_i.slot && quantity_i < unlink_open_i;
+        unlink_go_o   = !keep || clordid_i == orig_clordid_i;
         unlink_keep_o = keep;
         handle_d      = unlink_order_i;
         refused_d     = 1'b0;
@@ -438,8 +438,8 @@ module ame_match_replace
     display_q     <= display_d;
     extension_q   <= extension_d;
     if (start_i) begin
-      base_q  <= rec_i.base;
-      shift_q <= rec_i.iceberg_shift;
+      base_q  <= base_i;
+      shift_q <= iceberg_shift_i;
     end
   end
 

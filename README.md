@@ -135,8 +135,6 @@ and run in CI as expected failures.
   `VolatilityTest`, `HaltCallTest`, `KillTest` and `UncrossStallTest` fail.
 - The FOK pass over the orders of an STP group is not built, so such an FOK is
   rejected with `NOT_SUPPORTED` (`FokTest`, `StpRefreshTest` fail).
-- The replace of an iceberg is not built and is rejected with
-  `NOT_SUPPORTED` (`ReplaceTest` fails).
 - The build options remove the auction and snapshot engines by generate
   blocks, but the iceberg and STP logic is only gated by its parameter.
   `make synth` reports both builds, but was not run on this release.
