@@ -522,10 +522,12 @@ async def test_iceberg_replace(dut):
         refused = int(os.environ["BOOK_MAP_REFUSED"], 0)
         k1 = s.new(5, 53, BUY, 190, 10, orig=3)
         k2 = s.new(5, 53, BUY, 191, 10, orig=3)
+        plain = s.new(5, 53, BUY, 190, 6)
         await env.run([
-            k1, k2,
+            k1, k2, plain,
             s.replace(5, k1.msg.clordid, 53, BUY, 190, 8, clordid=refused),
             s.replace(5, k2.msg.clordid, 53, BUY, 192, 8, clordid=refused + 1),
+            s.replace(5, plain.msg.clordid, 53, BUY, 190, 4, clordid=refused + 2),
             s.new(3, 53, BUY, 205, 1, orig=1),
         ])
 
