@@ -481,8 +481,8 @@ gives the reject reason:
 Apart from the ``tif`` 3 check above, the order flags of a cancel or a mass
 cancel are not read, and neither is the display field of a cancel-replace,
 which carries the original client order ID. The session stage never gives
-``NOT_SUPPORTED``. The book engine gives it in this release for the two cases
-that are not built yet, named in the new-order and cancel-replace checks.
+``NOT_SUPPORTED``. The book engine gives it in this release for the case
+that is not built yet, named in the new-order checks.
 
 Books
 -----
@@ -722,8 +722,9 @@ Cancel-replace
 
 A cancel-replace names a live order by the session's own ID and the original
 client order ID, and gives it a new client order ID, a new price and a new
-open quantity. The instrument and side fields must be those of the order. The
-book engine checks it in this order:
+open quantity (hidden quantity included for an iceberg). The instrument and
+side fields must be those of the order. The book engine checks it in this
+order:
 
 #. the instrument takes new orders and the global halt is clear
    (``INSTR_STATE``),
@@ -731,8 +732,6 @@ book engine checks it in this order:
    (``UNKNOWN_ORDER``), so a replace sequenced after the fill or cancel that
    ended the order is rejected,
 #. that order has the message's instrument and side (``BAD_FIELD``),
-#. in this release, that order is not an iceberg (``NOT_SUPPORTED``),
-   because the replace of an iceberg is not built yet,
 #. the tick, static band, maximum quantity and window checks of a new order
    on the new price and quantity,
 #. for an iceberg, the new quantity against the order's own display quantity
@@ -750,15 +749,16 @@ once, and the new one is placed by the rules of the order-ID map, right away
 when the order keeps its place, or when its remainder rests when it loses its
 place. When the map has no room for it in the first case, the order is
 cancelled whole with ``MAP_FULL`` (its new client order ID, with a level
-message). The cancel follows the replaced report and, when the decrease
-changed the displayed quantity, the level message of the decrease. For
-example, in a level of 5 that holds orders of 2 and 3, a replace that cuts the
-2 to 1 and finds no map room shows the level at 4 and then at 3.
+message) after the replaced report, and the replaced report then has no
+level message of its own.
 
 When the price is the same and the new quantity is below the open quantity,
 the order keeps its place. Its open quantity and its level total drop by the
-difference, and an iceberg displays ``min(displayed, new quantity)``. A level
-message follows when the displayed quantity changed.
+difference, and an iceberg displays ``min(displayed, new quantity)`` and hides
+the rest of the new quantity. A level message follows when the displayed
+quantity changed. For example, an iceberg displaying 5 with 15 hidden that is
+replaced to 12 at the same price displays 5 with 7 hidden and gives no level
+message, and replaced again to 3 it displays 3 with nothing hidden.
 
 Otherwise the order loses its place. It is taken out of its level (with a
 level message), and then runs as a new limit day aggressor of the new

@@ -194,8 +194,8 @@ class Book:
 
     def __init__(self, feat_iceberg=True, feat_auction=True, feat_stp=True, feat_snapshot=True,
                  order_capacity=NUM_ORDERS, level_capacity=NUM_LEVELS, unbuilt=False):
-        # unbuilt: model the FOK pass over an STP group's orders and the replace of an iceberg,
-        # which this release rejects with NOT_SUPPORTED
+        # unbuilt: model the FOK pass over an STP group's orders, which this release rejects
+        # with NOT_SUPPORTED
         self.unbuilt = unbuilt
         self.feat_iceberg = feat_iceberg
         self.feat_auction = feat_auction
@@ -688,9 +688,6 @@ class Book:
         order = self.orders[handle]
         if (order.instrument, order.side) != (msg.instrument, msg.side):
             return Rsn.BAD_FIELD, None
-        # This release does not replace icebergs
-        if order.iceberg and not self.unbuilt:
-            return Rsn.NOT_SUPPORTED, None
         reason = self.price_checks(instr, msg.price, msg.quantity)
         if reason != Rsn.NONE:
             return reason, None
@@ -732,10 +729,7 @@ class Book:
             shown = order.displayed
             order.displayed = min(order.displayed, order.open) if order.iceberg else order.open
             if not self.order_map.can_insert(map_key(order.session, order.clordid)):
-                # No room in the map for the new ID, so the order cannot stay. The level message of the
-                # decrease still comes first, as for any replace that changes the displayed quantity.
-                if order.displayed != shown:
-                    outcomes.append(self.level_outcome(order.instrument, order.side, order.price))
+                # No room in the map for the new ID, so the order cannot stay
                 quantity = order.open
                 self.unlink(order)
                 del self.orders[order.handle]

@@ -51,7 +51,6 @@ KNOWN_FAILING = {
     ("default", "UncrossStallTest"): UNCROSS,
     ("default", "FokTest"): FOK_GROUP,
     ("default", "StpRefreshTest"): FOK_GROUP,
-    ("default", "ReplaceTest"): "the replace of an iceberg is not built (NOT_SUPPORTED)",
     ("default", "FokStpSliceTest"): FOK_GROUP,
     ("default", "RemovedOptionTest"): FOK_GROUP,
 }
