@@ -556,10 +556,7 @@ order, each failure a reject:
 #. in a call phase the order is a limit day order, and without the auction
    option it would not cross the best opposite level (``CALL_PHASE``),
 #. in continuous trading a post-only order would not cross the best opposite
-   level (``POST_ONLY_CROSS``),
-#. in this release, the order is not an FOK order of a session with an STP
-   group (``NOT_SUPPORTED``), because the FOK pass over the orders of a group
-   is not built yet.
+   level (``POST_ONLY_CROSS``).
 
 A market order has no price. Checks 2, 3 and 5 are skipped for it, its price
 field is not read, and its reports carry price 0 where they would carry its

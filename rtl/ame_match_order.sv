@@ -438,10 +438,6 @@ module ame_match_order
           end else if (late_reason_q != RSN_NONE) begin
             reason_d = late_reason_q;
             state_d  = S_REJECT;
-          end else if (msg.tif == TIF_FOK && stp_group_i != '0) begin
-            // No FOK pass over the orders of an STP group yet
-            reason_d = RSN_NOT_SUPPORTED;
-            state_d  = S_REJECT;
           end else begin
             state_d = S_ACCEPT;
           end

@@ -5,7 +5,8 @@
 // order, so a level move costs no more than a move inside a level. An emptied level is removed
 // once, when we leave it, and a level we stop in is written back once at the end. An iceberg or
 // an STP cancel takes a slower path that reads the extension, writes the links and then reads the
-// level's new head. An FOK first adds up level totals on the same walk and starts it again.
+// level's new head. An FOK first runs its pass (ame_match_fok) on the same walk and starts it
+// again.
 
 `include "ame_assert.svh"
 
@@ -128,9 +129,14 @@ module ame_match_sweep
   logic stp_stop;
 
   // FOK pass
-  logic [$bits(qty_t):0] fok_sum_q, fok_sum_d;
+  logic fok_start;
+  logic fok_done;
+  logic fok_enough;
   logic fok_pop;
+  logic fok_push;
+  handle_t fok_handle;
   logic fok_restart;
+  logic entry_inside;
 
   // Next level
   prefetch_state_e prefetch_q, prefetch_d;
@@ -204,6 +210,31 @@ module ame_match_sweep
          $signed({{2{entry.price[31]}}, entry.price}) > $signed(band_high_q));
   end
 
+  assign entry_inside = !entry.last && entry_cross && !entry_breach;
+  assign fok_start = state_q == SW_IDLE && start_i && req_i.fok;
+
+  ame_match_fok #(
+      .FeatIceberg(FeatIceberg),
+      .FeatStp    (FeatStp)
+  ) u_fok (
+      .clk_i,
+      .rst_ni,
+      .start_i       (fok_start),
+      .req_i         (req_i),
+      .stp_group_i   (stp_group_i),
+      .done_o        (fok_done),
+      .enough_o      (fok_enough),
+      .walk_valid_i  (walk_valid_i[0]),
+      .walk_i        (entry),
+      .walk_inside_i (entry_inside),
+      .walk_ready_o  (fok_pop),
+      .store_ready_i (store_ready_i),
+      .store_got_i   (store_got_i[0]),
+      .store_rsp_i   (store_rsp_i[0]),
+      .store_push_o  (fok_push),
+      .store_handle_o(fok_handle)
+  );
+
   // A level move waits for the next level's head order, or for the news that there is none
   assign move = prefetch_q == PF_READY || prefetch_q == PF_END ||
       (prefetch_q == PF_WAIT && store_got_i[1]);
@@ -234,8 +265,6 @@ module ame_match_sweep
     passive_left_d  = passive_left_q;
     old_tail_d      = old_tail_q;
     stp_cancel_d    = stp_cancel_q;
-    fok_sum_d       = fok_sum_q;
-    fok_pop         = 1'b0;
     fok_restart     = 1'b0;
 
     done_o          = 1'b0;
@@ -258,25 +287,23 @@ module ame_match_sweep
           filled_d    = 1'b0;
           volume_d    = '0;
           prefetch_d  = PF_IDLE;
-          fok_sum_d   = '0;
           state_d     = req_i.fok ? SW_FOK : SW_MOVE;
         end
       end
 
-      // Level totals until they cover the quantity, then the walk starts again for the fills
+      // The walk starts again for the fills, or nothing is done
       SW_FOK: begin
-        if (fok_sum_q >= {1'b0, remaining_q}) begin
+        fill_store_push    = fok_push;
+        store_capture_o    = {1'b0, fok_push};
+        store_req_o.op     = STORE_READ;
+        store_req_o.handle = fok_handle;
+        if (fok_done && fok_enough) begin
           fok_restart = 1'b1;
           state_d     = SW_MOVE;
-        end else if (walk_valid_i[0]) begin
-          fok_pop = 1'b1;
-          if (entry.last || !entry_cross || entry_breach) begin
-            done_o    = 1'b1;
-            end_cause = SWEEP_FOK_KILL;
-            state_d   = SW_IDLE;
-          end else begin
-            fok_sum_d = fok_sum_q + {1'b0, entry.rec.total_qty};
-          end
+        end else if (fok_done) begin
+          done_o    = 1'b1;
+          end_cause = SWEEP_FOK_KILL;
+          state_d   = SW_IDLE;
         end
       end
 
@@ -687,7 +714,6 @@ module ame_match_sweep
     passive_left_q <= passive_left_d;
     old_tail_q     <= old_tail_d;
     stp_cancel_q   <= stp_cancel_d;
-    fok_sum_q      <= fok_sum_d;
     if (state_q == SW_IDLE && start_i) begin
       req_q       <= req_i;
       band_low_q  <= {{2{req_i.band_ref[31]}}, req_i.band_ref} - {2'b00, req_i.band};

@@ -194,8 +194,7 @@ class Book:
 
     def __init__(self, feat_iceberg=True, feat_auction=True, feat_stp=True, feat_snapshot=True,
                  order_capacity=NUM_ORDERS, level_capacity=NUM_LEVELS, unbuilt=False):
-        # unbuilt: model the FOK pass over an STP group's orders and the replace of an iceberg,
-        # which this release rejects with NOT_SUPPORTED
+        # unbuilt: model the replace of an iceberg, which this release rejects with NOT_SUPPORTED
         self.unbuilt = unbuilt
         self.feat_iceberg = feat_iceberg
         self.feat_auction = feat_auction
@@ -507,10 +506,6 @@ class Book:
                 return Rsn.CALL_PHASE
         elif msg.post_only and self.would_cross(msg.instrument, msg.side, msg.price):
             return Rsn.POST_ONLY_CROSS
-        # This release has no FOK pass over the orders of an STP group
-        if (not self.unbuilt and msg.tif == Tif.FOK and self.feat_stp
-                and self.sessions[item.port].cfg.stp_group != 0):
-            return Rsn.NOT_SUPPORTED
         return Rsn.NONE
 
     # New orders

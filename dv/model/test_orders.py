@@ -229,7 +229,6 @@ def test_release_rejects_what_it_does_not_build():
     d.up(2)
     d.open(1)
     d.new(2, SELL, 100, 10, 1)
-    assert summary(d.new(0, BUY, 100, 4, 2, tif=Tif.FOK))[-1] == (Oc.REJECTED, Rsn.NOT_SUPPORTED, 100, 4)
     d.new(2, BUY, 90, 4, 3, orig_or_display=4)
     outcomes = d.send(2, msg_type=Msg.REPLACE, side=BUY, price=91, quantity=8, clordid=4, instrument=1,
                       orig_or_display=3)

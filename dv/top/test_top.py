@@ -35,7 +35,6 @@ SUITES = {
 # Tests that fail today. Each is a known issue of the README, and stays in the
 # suite so that a fix shows up as a pass.
 UNCROSS = "the uncross execution is not built, so the default build leaves the auction out"
-FOK_GROUP = "the FOK pass over the orders of an STP group is not built (NOT_SUPPORTED)"
 TICK_STAMP = "a tick raised just after a command is queued takes the command's stamp"
 KNOWN_FAILING = {
     ("default", "UncrossCaseTest"): UNCROSS,
@@ -45,8 +44,6 @@ KNOWN_FAILING = {
     ("default", "HaltCallTest"): UNCROSS,
     ("default", "KillTest"): UNCROSS,
     ("default", "UncrossStallTest"): UNCROSS,
-    ("default", "FokTest"): FOK_GROUP,
-    ("default", "StpRefreshTest"): FOK_GROUP,
     ("default", "ReplaceTest"): "the replace of an iceberg is not built (NOT_SUPPORTED)",
     ("default", "ResumeStallRaceTest"): "a resume-all in the cycle a stall is detected raises the stall twice",
     ("default", "SnapshotRandomTest"): TICK_STAMP,
