@@ -646,7 +646,9 @@ self-trade cancels that the pass met. Otherwise its accept report is followed
 by one cancel of the whole quantity (``FOK_KILL``), and the book is unchanged.
 The pass runs inside the FOK's own message and holds the sequence behind it
 for at most 16 cycles plus 4 cycles per level it visits, or, with an STP
-group, 4 cycles per order it visits.
+group, 4 cycles per order it visits and 2 more for each iceberg among them.
+An iceberg costs more because the pass reads its extension too, for the
+hidden quantity and for the link to the next order.
 
 Post-only orders
 ~~~~~~~~~~~~~~~~

@@ -67,8 +67,8 @@ The default build runs the whole suite. The reduced build runs the smoke,
 random, register, iceberg, call-phase, instrument-rule, build-option and the
 random feature tests, with the model configured for the reduced build. In
 this release the default build also leaves the auction out, and the tests
-that need the uncross, the FOK pass over an STP group's orders or the replace
-of an iceberg are listed as expected failures in ``dv/top/test_top.py``. The
+that need the uncross or the replace of an iceberg are listed as expected
+failures in ``dv/top/test_top.py``. The
 model's own tests cover those rules in full.
 
 Formal

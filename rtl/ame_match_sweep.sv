@@ -1,12 +1,14 @@
 // Matching of one aggressor against the opposite side, level by level from the level stream.
 //
 // Inside a level we keep a working copy of the level record and read the next order while the
-// current fill is written back. Alongside, we pop the next level from our walk and read its head
-// order, so a level move costs no more than a move inside a level. An emptied level is removed
-// once, when we leave it, and a level we stop in is written back once at the end. An iceberg or
-// an STP cancel takes a slower path that reads the extension, writes the links and then reads the
-// level's new head. An FOK first runs its pass (ame_match_fok) on the same walk and starts it
-// again.
+// current fill is written back. Alongside, ame_match_lookahead pops the next level and reads its
+// head order, so a level move costs no more than a move inside a level. An emptied level is
+// removed once, when we leave it, and a level we stop in is written back once at the end. An
+// iceberg reads its extension and then, together, the order behind it. A refresh to the tail
+// writes the links while that read is out, and we forward the one link it can miss. The refreshed
+// iceberg stays in the registers, so meeting it again or refreshing it in place needs no read. An
+// STP cancel writes back and reads the level's new head. An FOK first runs its pass
+// (ame_match_fok) on the same walk and starts it again.
 
 `include "ame_assert.svh"
 
@@ -69,21 +71,12 @@ module ame_match_sweep
     SW_ICE_SIZE,
     SW_ICE_LEVEL,
     SW_ICE_FREE,
-    SW_ICE_EXT,
-    SW_ICE_LINK,
     SW_ICE_NEXT,
     SW_STP_EMIT,
     SW_STP_STOP,
-    SW_FOK
+    SW_FOK,
+    SW_ICE_AGAIN
   } sweep_state_e;
-
-  typedef enum logic [2:0] {
-    PF_IDLE,
-    PF_READ,
-    PF_WAIT,
-    PF_READY,
-    PF_END
-  } prefetch_state_e;
 
   // Aggressor
   sweep_state_e state_q, state_d;
@@ -115,58 +108,77 @@ module ame_match_sweep
   logic to_tail_q, to_tail_d;
   handle_t ext_next_q, ext_next_d;
   logic [ExtDisplayLowW-1:0] ext_low_q, ext_low_d;
+  logic [ExtDisplayHighW-1:0] ext_high_q, ext_high_d;
   qty_t hidden_q, hidden_d;
   qty_t shown_q, shown_d;
   qty_t passive_left_q, passive_left_d;
   handle_t old_tail_q, old_tail_d;
+  logic head_read_q, head_read_d;
+  logic link_forward_q, link_forward_d;
+  logic ice_cached_q, ice_cached_d;
+  logic ice_return_q, ice_return_d;
+  handle_t ice_handle_q, ice_handle_d;
+  store_rsp_t ice_rsp_q, ice_rsp_d;
   iceberg_ext_t ext_in;
   qty_t ext_display;
+  qty_t ext_size;
+  qty_t ext_hidden;
   logic ext_alone;
 
   // Self-trade prevention
   logic stp_cancel_q, stp_cancel_d;
-  logic stp_hit;
-  logic stp_stop;
+  logic              stp_hit;
+  logic              stp_stop;
 
   // FOK pass
-  logic fok_start;
-  logic fok_done;
-  logic fok_enough;
-  logic fok_pop;
-  logic fok_push;
-  handle_t fok_handle;
-  logic fok_restart;
-  logic entry_inside;
+  logic              fok_start;
+  logic              fok_done;
+  logic              fok_enough;
+  logic              fok_pop;
+  logic              fok_push;
+  handle_t           fok_handle;
+  logic              fok_restart;
+  logic              entry_inside;
 
   // Next level
-  prefetch_state_e prefetch_q, prefetch_d;
-  level_id_t   next_level_q;
-  level_rec_t  next_rec_q;
-  price_t      next_price_q;
-  sweep_end_e  next_end_q;
-  store_rsp_t  next_head_q;
+  logic              next_ready;
+  logic              next_end;
+  level_id_t         next_level;
+  level_rec_t        next_rec;
+  price_t            next_price;
+  sweep_end_e        next_end_cause;
+  store_rsp_t        next_head;
+  handle_t           prefetch_handle;
 
-  store_rsp_t  order_in;
-  logic        order_ready;
-  logic        fill_store_push;
-  logic        move;
-  logic        move_fire;
-  logic        prefetch_push;
-  logic        pop;
-  logic        entry_cross;
-  logic        entry_breach;
+  store_rsp_t        order_in;
+  logic        [1:0] fill_capture;
+  store_req_t        fill_req;
+  logic              order_ready;
+  logic              fill_store_push;
+  logic              move;
+  logic              move_fire;
+  logic              prefetch_push;
+  logic              pop;
   // verilator lint_off UNUSEDSIGNAL
-  walk_level_t entry;
+  walk_level_t       entry;
   // verilator lint_on UNUSEDSIGNAL
-  sweep_end_e  end_cause;
+  sweep_end_e        end_cause;
 
   // Options this engine does not use yet
-  logic        unused_options;
+  logic              unused_options;
 
   assign unused_options = FeatAuction ^ req_q.uncross ^ req_q.fok ^ ^req_q.quantity;
 
   assign busy_o = state_q != SW_IDLE;
-  assign order_in = from_prefetch_q ? next_head_q : store_rsp_i[0];
+  // The level's new head is read before the old tail's next link is written, so that one link
+  // is forwarded here
+  always_comb begin
+    order_in = from_prefetch_q ? next_head : store_rsp_i[0];
+    if (link_forward_q && order_in.handle == old_tail_q) begin
+      order_in.next = order_q;
+    end
+  end
+
   assign order_ready = from_prefetch_q || store_got_i[0];
   assign entry = walk_i[0];
 
@@ -174,6 +186,10 @@ module ame_match_sweep
   assign ext_in = iceberg_ext_t'(store_rsp_i[0].body);
   assign ext_display = {store_rsp_i[0].prev[ExtDisplayHighW-1:0], ext_in.display_low};
   assign ext_alone = (iceberg_q ? order_rsp_q.next : order_q) == level_rec_q.tail;
+
+  // A refresh in place sizes the next slice from the registers
+  assign ext_size = state_q == SW_EXT ? ext_display : {ext_high_q, ext_low_q};
+  assign ext_hidden = state_q == SW_EXT ? ext_in.hidden_qty : hidden_q;
 
   // Cancel aggressor, and the reserved action, stop at once
   assign stp_hit = FeatStp && req_q.stp_group != '0 &&
@@ -193,24 +209,9 @@ module ame_match_sweep
     walk_req_o[0].side = (fok_restart ? req_q.side : req_i.side) == SIDE_BUY ? SIDE_SELL : SIDE_BUY;
     walk_req_o[0].base = base_i;
     walk_stop_o[0] = done_o;
-    walk_ready_o[0] = pop;
+    walk_ready_o[0] = pop || fok_pop;
   end
 
-  // Level tests on the popped entry
-  always_comb begin
-    if (req_q.market) begin
-      entry_cross = 1'b1;
-    end else if (req_q.side == SIDE_BUY) begin
-      entry_cross = $signed(entry.price) <= $signed(req_q.limit);
-    end else begin
-      entry_cross = $signed(entry.price) >= $signed(req_q.limit);
-    end
-    entry_breach = req_q.band_on &&
-        ($signed({{2{entry.price[31]}}, entry.price}) < $signed(band_low_q) ||
-         $signed({{2{entry.price[31]}}, entry.price}) > $signed(band_high_q));
-  end
-
-  assign entry_inside = !entry.last && entry_cross && !entry_breach;
   assign fok_start = state_q == SW_IDLE && start_i && req_i.fok;
 
   ame_match_fok #(
@@ -235,9 +236,36 @@ module ame_match_sweep
       .store_handle_o(fok_handle)
   );
 
-  // A level move waits for the next level's head order, or for the news that there is none
-  assign move = prefetch_q == PF_READY || prefetch_q == PF_END ||
-      (prefetch_q == PF_WAIT && store_got_i[1]);
+  ame_match_lookahead u_lookahead (
+      .clk_i,
+      .rst_ni,
+      .start_i        (state_q == SW_IDLE && start_i),
+      .req_i          (req_q),
+      .band_low_i     (band_low_q),
+      .band_high_i    (band_high_q),
+      .active_i       (!(state_q inside {SW_IDLE, SW_FOK}) && !done_o),
+      .clear_i        (done_o),
+      .move_fire_i    (move_fire),
+      .fill_push_i    (fill_store_push),
+      .walk_valid_i   (walk_valid_i[0]),
+      .walk_i         (entry),
+      .walk_ready_o   (pop),
+      .walk_inside_o  (entry_inside),
+      .store_ready_i  (store_ready_i),
+      .store_pending_i(store_pending_i),
+      .store_got_i    (store_got_i[1]),
+      .store_rsp_i    (store_rsp_i[1]),
+      .store_push_o   (prefetch_push),
+      .store_handle_o (prefetch_handle),
+      .move_o         (move),
+      .ready_o        (next_ready),
+      .end_o          (next_end),
+      .level_o        (next_level),
+      .rec_o          (next_rec),
+      .price_o        (next_price),
+      .end_cause_o    (next_end_cause),
+      .head_o         (next_head)
+  );
 
   always_comb begin
     state_d         = state_q;
@@ -254,12 +282,18 @@ module ame_match_sweep
     fill_d          = fill_q;
     passive_done_d  = passive_done_q;
     level_gone_d    = level_gone_q;
-    prefetch_d      = prefetch_q;
     iceberg_d       = iceberg_q;
     refresh_d       = refresh_q;
     to_tail_d       = to_tail_q;
     ext_next_d      = ext_next_q;
     ext_low_d       = ext_low_q;
+    ext_high_d      = ext_high_q;
+    head_read_d     = head_read_q;
+    link_forward_d  = link_forward_q;
+    ice_cached_d    = ice_cached_q;
+    ice_return_d    = ice_return_q;
+    ice_handle_d    = ice_handle_q;
+    ice_rsp_d       = ice_rsp_q;
     hidden_d        = hidden_q;
     shown_d         = shown_q;
     passive_left_d  = passive_left_q;
@@ -274,8 +308,8 @@ module ame_match_sweep
     map_push_o      = 1'b0;
     map_req_o       = '{op: MAP_DELETE_HANDLE, key: '0, handle: order_q};
     fill_store_push = 1'b0;
-    store_capture_o = '0;
-    store_req_o     = '0;
+    fill_capture    = '0;
+    fill_req        = '0;
     lx_push_o       = 1'b0;
     lx_req_o        = '0;
     move_fire       = 1'b0;
@@ -283,20 +317,20 @@ module ame_match_sweep
     unique case (state_q)
       SW_IDLE: begin
         if (start_i) begin
-          remaining_d = req_i.quantity;
-          filled_d    = 1'b0;
-          volume_d    = '0;
-          prefetch_d  = PF_IDLE;
-          state_d     = req_i.fok ? SW_FOK : SW_MOVE;
+          remaining_d  = req_i.quantity;
+          filled_d     = 1'b0;
+          volume_d     = '0;
+          ice_cached_d = 1'b0;
+          state_d      = req_i.fok ? SW_FOK : SW_MOVE;
         end
       end
 
       // The walk starts again for the fills, or nothing is done
       SW_FOK: begin
-        fill_store_push    = fok_push;
-        store_capture_o    = {1'b0, fok_push};
-        store_req_o.op     = STORE_READ;
-        store_req_o.handle = fok_handle;
+        fill_store_push = fok_push;
+        fill_capture    = {1'b0, fok_push};
+        fill_req.op     = STORE_READ;
+        fill_req.handle = fok_handle;
         if (fok_done && fok_enough) begin
           fok_restart = 1'b1;
           state_d     = SW_MOVE;
@@ -311,9 +345,13 @@ module ame_match_sweep
       SW_ORDER: begin
         if (order_ready && stp_hit && stp_stop) begin
           from_prefetch_d = 1'b0;
+          link_forward_d  = 1'b0;
+          ice_cached_d    = 1'b0;
           state_d         = SW_STP_STOP;
         end else if (order_ready && store_ready_i && stp_hit) begin
           from_prefetch_d = 1'b0;
+          link_forward_d  = 1'b0;
+          ice_cached_d    = 1'b0;
           order_d         = order_in.handle;
           order_rsp_d     = order_in;
           stp_cancel_d    = 1'b1;
@@ -322,26 +360,29 @@ module ame_match_sweep
           ext_next_d      = order_in.next;
           state_d         = SW_ICE_SIZE;
           if (iceberg_d) begin
-            fill_store_push    = 1'b1;
-            store_capture_o    = 2'b01;
-            store_req_o.op     = STORE_READ;
-            store_req_o.handle = order_in.next;
-            state_d            = SW_EXT;
+            fill_store_push = 1'b1;
+            fill_capture    = 2'b01;
+            fill_req.op     = STORE_READ;
+            fill_req.handle = order_in.next;
+            state_d         = SW_EXT;
           end
         end else if (order_ready && store_ready_i && FeatIceberg &&
                      order_in.body.kind == KIND_ICEBERG_MAIN) begin
-          from_prefetch_d    = 1'b0;
-          order_d            = order_in.handle;
-          order_rsp_d        = order_in;
-          stp_cancel_d       = 1'b0;
-          iceberg_d          = 1'b1;
-          fill_store_push    = 1'b1;
-          store_capture_o    = 2'b01;
-          store_req_o.op     = STORE_READ;
-          store_req_o.handle = order_in.next;
-          state_d            = SW_EXT;
+          from_prefetch_d = 1'b0;
+          link_forward_d  = 1'b0;
+          ice_cached_d    = 1'b0;
+          order_d         = order_in.handle;
+          order_rsp_d     = order_in;
+          stp_cancel_d    = 1'b0;
+          iceberg_d       = 1'b1;
+          fill_store_push = 1'b1;
+          fill_capture    = 2'b01;
+          fill_req.op     = STORE_READ;
+          fill_req.handle = order_in.next;
+          state_d         = SW_EXT;
         end else if (order_ready && store_ready_i) begin
           from_prefetch_d = 1'b0;
+          link_forward_d  = 1'b0;
           stp_cancel_d    = 1'b0;
           iceberg_d       = 1'b0;
           order_d         = order_in.handle;
@@ -362,11 +403,14 @@ module ame_match_sweep
             level_rec_d.display_qty      = level_rec_q.display_qty - remaining_q;
             level_rec_d.total_qty        = level_rec_q.total_qty - remaining_q;
           end
-          if (order_in.handle != level_rec_q.tail && order_in.body.display_qty < remaining_q) begin
-            fill_store_push    = 1'b1;
-            store_capture_o    = 2'b01;
-            store_req_o.op     = STORE_READ;
-            store_req_o.handle = order_in.next;
+          // The iceberg that refreshed behind this order is still in the registers
+          ice_return_d = ice_cached_q && order_in.next == ice_handle_q;
+          if (order_in.handle != level_rec_q.tail && order_in.body.display_qty < remaining_q &&
+              !ice_return_d) begin
+            fill_store_push = 1'b1;
+            fill_capture    = 2'b01;
+            fill_req.op     = STORE_READ;
+            fill_req.handle = order_in.next;
           end
           state_d = SW_EMIT;
         end
@@ -393,20 +437,20 @@ module ame_match_sweep
 
           fill_store_push           = 1'b1;
           if (iceberg_q && passive_done_q) begin
-            store_req_o.op     = STORE_FREE_EXT;
-            store_req_o.handle = order_rsp_q.next;
+            fill_req.op     = STORE_FREE_EXT;
+            fill_req.handle = order_rsp_q.next;
           end else if (passive_done_q) begin
-            map_push_o          = 1'b1;
-            store_req_o.op      = STORE_FREE;
-            store_req_o.handle  = order_q;
-            store_req_o.session = order_rsp_q.body.session;
+            map_push_o       = 1'b1;
+            fill_req.op      = STORE_FREE;
+            fill_req.handle  = order_q;
+            fill_req.session = order_rsp_q.body.session;
           end else begin
-            store_req_o.op      = STORE_WRITE;
-            store_req_o.handle  = order_q;
-            store_req_o.we_body = 1'b1;
-            store_req_o.body    = order_rsp_q.body;
-            store_req_o.we_prev = iceberg_q && to_tail_q;
-            store_req_o.prev    = old_tail_q;
+            fill_req.op      = STORE_WRITE;
+            fill_req.handle  = order_q;
+            fill_req.we_body = 1'b1;
+            fill_req.body    = order_rsp_q.body;
+            fill_req.we_prev = iceberg_q && to_tail_q;
+            fill_req.prev    = old_tail_q;
           end
 
           if (level_gone_q) begin
@@ -422,14 +466,21 @@ module ame_match_sweep
           end
 
           if (remaining_q == '0) begin
-            done_o     = 1'b1;
-            prefetch_d = PF_IDLE;
-            state_d    = SW_IDLE;
+            done_o  = 1'b1;
+            state_d = SW_IDLE;
           end else if (level_gone_q) begin
             state_d   = SW_MOVE;
             move_fire = move;
+          end else if (iceberg_q && refresh_q && !to_tail_q) begin
+            state_d = SW_ICE_AGAIN;
+          end else if (!iceberg_q && ice_return_q) begin
+            order_d      = ice_handle_q;
+            order_rsp_d  = ice_rsp_q;
+            iceberg_d    = 1'b1;
+            ice_cached_d = 1'b0;
+            state_d      = SW_ICE_AGAIN;
           end else begin
-            state_d = iceberg_q ? SW_ICE_NEXT : SW_ORDER;
+            state_d = iceberg_q && !head_read_q ? SW_ICE_NEXT : SW_ORDER;
           end
         end
       end
@@ -437,20 +488,34 @@ module ame_match_sweep
       SW_MOVE: move_fire = move;
 
       // Iceberg fill and refresh sizes
-      SW_EXT: begin
+      SW_EXT, SW_ICE_AGAIN: begin
         if (store_got_i[0] && stp_cancel_q) begin
           ext_next_d = store_rsp_i[0].next;
           hidden_d   = ext_in.hidden_qty;
           state_d    = SW_ICE_SIZE;
-        end else if (store_got_i[0]) begin
-          ext_next_d = store_rsp_i[0].next;
-          ext_low_d = ext_in.display_low;
-          hidden_d = ext_in.hidden_qty;
-          shown_d = ext_display <= ext_in.hidden_qty ? ext_display : ext_in.hidden_qty;
-          passive_done_d = order_rsp_q.body.display_qty <= remaining_q && ext_in.hidden_qty == '0;
-          refresh_d = order_rsp_q.body.display_qty <= remaining_q && ext_in.hidden_qty != '0;
-          fill_d         = order_rsp_q.body.display_qty <= remaining_q ?
+        end else if (store_got_i[0] || state_q == SW_ICE_AGAIN) begin
+          if (state_q == SW_EXT) begin
+            ext_next_d = store_rsp_i[0].next;
+            ext_low_d  = ext_in.display_low;
+            ext_high_d = store_rsp_i[0].prev[ExtDisplayHighW-1:0];
+          end
+          hidden_d = ext_hidden;
+          shown_d = ext_size <= ext_hidden ? ext_size : ext_hidden;
+          passive_done_d = order_rsp_q.body.display_qty <= remaining_q && ext_hidden == '0;
+          refresh_d = order_rsp_q.body.display_qty <= remaining_q && ext_hidden != '0;
+          fill_d = order_rsp_q.body.display_qty <= remaining_q ?
               order_rsp_q.body.display_qty : remaining_q;
+
+          // The order behind the iceberg is read now and comes back with the fill
+          head_read_d = 1'b0;
+          if (state_q == SW_EXT && order_rsp_q.body.display_qty < remaining_q && !ext_alone &&
+              store_ready_i) begin
+            fill_store_push = 1'b1;
+            fill_capture    = 2'b01;
+            fill_req.op     = STORE_READ;
+            fill_req.handle = store_rsp_i[0].next;
+            head_read_d     = 1'b1;
+          end
           state_d = SW_ICE_SIZE;
         end
       end
@@ -466,7 +531,7 @@ module ame_match_sweep
           to_tail_d               = 1'b0;
           level_rec_d.head        = ext_next_q;
           state_d                 = SW_ICE_LEVEL;
-        end else begin
+        end else if (!(refresh_q && !ext_alone) || store_ready_i) begin
           remaining_d = remaining_q - fill_q;
           level_rec_d.total_qty = level_rec_q.total_qty - fill_q;
           level_rec_d.display_qty = level_rec_q.display_qty - fill_q;
@@ -480,25 +545,47 @@ module ame_match_sweep
           end
           if (to_tail_d) begin
             level_rec_d.tail = order_rsp_q.next;
+            link_forward_d   = 1'b1;
+            ice_cached_d     = 1'b1;
+            ice_handle_d     = order_q;
+            ice_rsp_d        = order_rsp_d;
+            fill_store_push  = 1'b1;
+            fill_req.op      = STORE_WRITE;
+            fill_req.handle  = level_rec_q.tail;
+            fill_req.we_next = 1'b1;
+            fill_req.next    = order_q;
           end
           state_d = SW_ICE_LEVEL;
         end
       end
 
+      // The extension's new hidden quantity goes out here, the main record with the fill
       SW_ICE_LEVEL: begin
         if (stp_cancel_q) begin
           level_rec_d.total_qty = level_rec_q.total_qty - passive_left_q;
-        end else begin
+          state_d               = SW_ICE_FREE;
+        end else if (passive_done_q) begin
+          if (store_ready_i && map_ready_i) begin
+            passive_left_d   = '0;
+            map_push_o       = 1'b1;
+            fill_store_push  = 1'b1;
+            fill_req.op      = STORE_FREE;
+            fill_req.handle  = order_q;
+            fill_req.session = order_rsp_q.body.session;
+            state_d          = SW_EMIT;
+          end
+        end else if (!refresh_q || store_ready_i) begin
           passive_left_d = order_rsp_q.body.display_qty + hidden_q;
-        end
-        if (refresh_q) begin
-          level_rec_d.display_qty = level_rec_q.display_qty + shown_q;
-        end
-        if (passive_done_q) begin
-          state_d = SW_ICE_FREE;
-        end else if (refresh_q) begin
-          state_d = SW_ICE_EXT;
-        end else begin
+          if (refresh_q) begin
+            level_rec_d.display_qty = level_rec_q.display_qty + shown_q;
+            fill_store_push = 1'b1;
+            fill_req.op = STORE_WRITE;
+            fill_req.handle = order_rsp_q.next;
+            fill_req.we_body = 1'b1;
+            fill_req.body = order_body_t'(iceberg_ext_t
+'{display_low: ext_low_q, hidden_qty: hidden_q}
+            );
+          end
           state_d = SW_EMIT;
         end
       end
@@ -506,47 +593,23 @@ module ame_match_sweep
       // Main record first, the extension goes with the fill
       SW_ICE_FREE: begin
         if (store_ready_i && map_ready_i) begin
-          map_push_o          = 1'b1;
-          fill_store_push     = 1'b1;
-          store_req_o.op      = STORE_FREE;
-          store_req_o.handle  = order_q;
-          store_req_o.session = order_rsp_q.body.session;
-          state_d             = stp_cancel_q ? SW_STP_EMIT : SW_EMIT;
+          map_push_o       = 1'b1;
+          fill_store_push  = 1'b1;
+          fill_req.op      = STORE_FREE;
+          fill_req.handle  = order_q;
+          fill_req.session = order_rsp_q.body.session;
+          state_d          = stp_cancel_q ? SW_STP_EMIT : SW_EMIT;
         end
       end
 
-      SW_ICE_EXT: begin
-        if (store_ready_i) begin
-          fill_store_push = 1'b1;
-          store_req_o.op = STORE_WRITE;
-          store_req_o.handle = order_rsp_q.next;
-          store_req_o.we_body = 1'b1;
-          store_req_o.body = order_body_t'(iceberg_ext_t
-'{display_low: ext_low_q, hidden_qty: hidden_q}
-          );
-          state_d = to_tail_q ? SW_ICE_LINK : SW_EMIT;
-        end
-      end
-
-      SW_ICE_LINK: begin
-        if (store_ready_i) begin
-          fill_store_push     = 1'b1;
-          store_req_o.op      = STORE_WRITE;
-          store_req_o.handle  = old_tail_q;
-          store_req_o.we_next = 1'b1;
-          store_req_o.next    = order_q;
-          state_d             = SW_EMIT;
-        end
-      end
-
-      // The new head is read after the link writes, so it never needs forwarding
+      // The level's head, read again after an STP cancel or when the early read could not go
       SW_ICE_NEXT: begin
         if (store_ready_i) begin
-          fill_store_push    = 1'b1;
-          store_capture_o    = 2'b01;
-          store_req_o.op     = STORE_READ;
-          store_req_o.handle = level_rec_q.head;
-          state_d            = SW_ORDER;
+          fill_store_push = 1'b1;
+          fill_capture    = 2'b01;
+          fill_req.op     = STORE_READ;
+          fill_req.handle = level_rec_q.head;
+          state_d         = SW_ORDER;
         end
       end
 
@@ -569,9 +632,9 @@ module ame_match_sweep
         if (out_free_i && store_ready_i && lx_ready_i) begin
           emit_o = 1'b1;
           if (iceberg_q) begin
-            fill_store_push    = 1'b1;
-            store_req_o.op     = STORE_FREE_EXT;
-            store_req_o.handle = order_rsp_q.next;
+            fill_store_push = 1'b1;
+            fill_req.op     = STORE_FREE_EXT;
+            fill_req.handle = order_rsp_q.next;
           end
 
           if (level_gone_q) begin
@@ -587,10 +650,9 @@ module ame_match_sweep
           end
 
           if (req_q.stp_action == STP_CANCEL_BOTH) begin
-            done_o     = 1'b1;
-            end_cause  = SWEEP_STP;
-            prefetch_d = PF_IDLE;
-            state_d    = SW_IDLE;
+            done_o    = 1'b1;
+            end_cause = SWEEP_STP;
+            state_d   = SW_IDLE;
           end else if (level_gone_q) begin
             state_d   = SW_MOVE;
             move_fire = move;
@@ -609,7 +671,6 @@ module ame_match_sweep
           lx_req_o.rec   = level_rec_q;
           done_o         = 1'b1;
           end_cause      = SWEEP_STP;
-          prefetch_d     = PF_IDLE;
           state_d        = SW_IDLE;
         end
       end
@@ -619,50 +680,32 @@ module ame_match_sweep
 
     // Level move, straight from the last fill of a level when the next one is ready
     if (move_fire) begin
-      if (prefetch_q == PF_END) begin
-        done_o     = 1'b1;
-        end_cause  = next_end_q;
-        prefetch_d = PF_IDLE;
-        state_d    = SW_IDLE;
+      if (next_end) begin
+        done_o    = 1'b1;
+        end_cause = next_end_cause;
+        state_d   = SW_IDLE;
       end else begin
-        level_d         = next_level_q;
-        level_rec_d     = next_rec_q;
-        level_price_d   = next_price_q;
+        level_d         = next_level;
+        link_forward_d  = 1'b0;
+        ice_cached_d    = 1'b0;
+        level_rec_d     = next_rec;
+        level_price_d   = next_price;
         from_prefetch_d = 1'b1;
-        prefetch_d      = PF_IDLE;
         state_d         = SW_ORDER;
       end
     end
 
-    // Next level: pop it, then read its head order if it is one to fill
-    pop = fok_pop;
-    prefetch_push = 1'b0;
-    if (!(state_q inside {SW_IDLE, SW_FOK}) && !done_o) begin
-      if ((prefetch_q == PF_IDLE || (move_fire && prefetch_q != PF_END)) && walk_valid_i[0]) begin
-        pop = 1'b1;
-        if (entry.last || !entry_cross) begin
-          prefetch_d = PF_END;
-        end else if (entry_breach) begin
-          prefetch_d = PF_END;
-        end else if (!fill_store_push && store_ready_i && !store_pending_i) begin
-          prefetch_push = 1'b1;
-          prefetch_d    = PF_WAIT;
-        end else begin
-          prefetch_d = PF_READ;
-        end
-      end else if (prefetch_q == PF_READ && !fill_store_push && store_ready_i &&
-                   !store_pending_i) begin
-        prefetch_push = 1'b1;
-        prefetch_d    = PF_WAIT;
-      end else if (prefetch_q == PF_WAIT && store_got_i[1] && !move_fire) begin
-        prefetch_d = PF_READY;
-      end
-    end
+  end
+
+  // The next level's head read takes the store in cycles the fills leave free
+  always_comb begin
+    store_capture_o = fill_capture;
+    store_req_o     = fill_req;
     if (prefetch_push) begin
       store_capture_o    = 2'b10;
       store_req_o        = '0;
       store_req_o.op     = STORE_READ;
-      store_req_o.handle = pop ? entry.rec.head : next_rec_q.head;
+      store_req_o.handle = prefetch_handle;
     end
   end
 
@@ -680,16 +723,18 @@ module ame_match_sweep
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q         <= SW_IDLE;
-      prefetch_q      <= PF_IDLE;
       from_prefetch_q <= 1'b0;
       filled_q        <= 1'b0;
       iceberg_q       <= 1'b0;
+      link_forward_q  <= 1'b0;
+      ice_cached_q    <= 1'b0;
     end else begin
       state_q         <= state_d;
-      prefetch_q      <= prefetch_d;
       from_prefetch_q <= from_prefetch_d;
       filled_q        <= filled_d;
       iceberg_q       <= iceberg_d;
+      link_forward_q  <= link_forward_d;
+      ice_cached_q    <= ice_cached_d;
     end
   end
 
@@ -713,33 +758,28 @@ module ame_match_sweep
     shown_q        <= shown_d;
     passive_left_q <= passive_left_d;
     old_tail_q     <= old_tail_d;
+    ext_high_q     <= ext_high_d;
+    head_read_q    <= head_read_d;
+    ice_return_q   <= ice_return_d;
+    ice_handle_q   <= ice_handle_d;
+    ice_rsp_q      <= ice_rsp_d;
     stp_cancel_q   <= stp_cancel_d;
     if (state_q == SW_IDLE && start_i) begin
       req_q       <= req_i;
       band_low_q  <= {{2{req_i.band_ref[31]}}, req_i.band_ref} - {2'b00, req_i.band};
       band_high_q <= {{2{req_i.band_ref[31]}}, req_i.band_ref} + {2'b00, req_i.band};
     end
-    if (pop) begin
-      next_level_q <= entry.level;
-      next_rec_q   <= entry.rec;
-      next_price_q <= entry.price;
-      next_end_q   <= entry.last || !entry_cross ? SWEEP_NO_CROSS : SWEEP_BREACH;
-    end
-    if (store_got_i[1] && (prefetch_q == PF_WAIT)) begin
-      next_head_q <= store_rsp_i[1];
-    end
   end
 
   `AME_ASSERT(StartWhenIdle_A, start_i |-> state_q == SW_IDLE, clk_i, rst_ni)
   `AME_ASSERT(OneStorePush_A, !(fill_store_push && prefetch_push), clk_i, rst_ni)
   `AME_ASSERT(PopOnValid_A, pop |-> walk_valid_i[0], clk_i, rst_ni)
-  `AME_ASSERT(
-      NextLevelWorse_A,
-      prefetch_q == PF_READY && state_q inside {SW_ORDER, SW_EMIT} |-> (req_q.side == SIDE_BUY ? $signed
-      (next_price_q) > $signed(level_price_q) : $signed(next_price_q) < $signed(level_price_q)),
-      clk_i, rst_ni)
+  `AME_ASSERT(NextLevelWorse_A,
+              next_ready && state_q inside {SW_ORDER, SW_EMIT} |-> (req_q.side == SIDE_BUY ? $signed
+              (next_price) > $signed(level_price_q) : $signed(next_price) < $signed(level_price_q)),
+              clk_i, rst_ni)
   `AME_ASSERT(NoPushWhenIdle_A, state_q == SW_IDLE |-> !store_push_o && !pop, clk_i, rst_ni)
 
-  `AME_COVER(LevelMove_C, move_fire && prefetch_q != PF_END, clk_i, rst_ni)
+  `AME_COVER(LevelMove_C, move_fire && !next_end, clk_i, rst_ni)
 
 endmodule

@@ -148,9 +148,9 @@ class Stream:
                        mc_side_filter=int(side is not None))
         return Req(self._next(), port, msg=msg)
 
-    def event(self, code, port=0, instrument=0, arg=0, mass_cancel=0, cancel_reason=0):
+    def event(self, code, port=0, instrument=0, arg=0, mass_cancel=0, cancel_reason=0, cfg=0):
         return Req(self._next(), port, is_event=1, code=code, instrument=instrument, arg=arg,
-                   mass_cancel=mass_cancel, cancel_reason=cancel_reason)
+                   mass_cancel=mass_cancel, cancel_reason=cancel_reason, cfg=cfg)
 
 
 def capacities():
@@ -200,7 +200,9 @@ class BookEnv:
             return
         # Quantity conservation, from the outcomes alone
         if not req.is_event and req.msg.msg_type == MSG_NEW_ORDER and got[1]["kind"] == OC_ACCEPTED:
-            done = sum(o["quantity"] for o in got if o["kind"] in (OC_FILL, OC_LEVEL, OC_CANCELLED))
+            # Resting orders cancelled by self-trade prevention carry client order ID 0
+            done = sum(o["quantity"] for o in got if o["kind"] in (OC_FILL, OC_LEVEL)
+                       or (o["kind"] == OC_CANCELLED and o["clordid"] == req.msg.clordid))
             if done != req.msg.quantity:
                 self.errors.append(f"gseq {req.gseq}: {done} of {req.msg.quantity} accounted for")
 

@@ -27,6 +27,7 @@ RSN_POST_ONLY_CROSS, RSN_ICEBERG_PEAK, RSN_CALL_PHASE = 23, 24, 25
 RSN_RECENTER_REFUSED, RSN_BAD_COMMAND = 26, 27
 RSN_USER_CANCEL, RSN_IOC_REMAINDER, RSN_FOK_KILL, RSN_MARKET_REMAINDER = 32, 33, 34, 35
 RSN_MAP_FULL, RSN_LEVEL_FULL, RSN_LEVEL_TOTAL, RSN_STORE_FULL = 36, 37, 38, 39
+RSN_STP = 40
 RSN_MASS_CANCEL, RSN_DISCONNECT, RSN_SESSION_KILL, RSN_INSTR_KILL = 41, 42, 43, 44
 RSN_BAND_BREACH = 45
 
@@ -36,6 +37,7 @@ SNAP_BEGIN, SNAP_LEVEL, SNAP_END = 1, 2, 3
 
 ORD_LIMIT, ORD_MARKET = 0, 1
 TIF_DAY, TIF_IOC, TIF_FOK = 0, 1, 2
+STP_CANCEL_RESTING, STP_CANCEL_AGGRESSOR, STP_CANCEL_BOTH = 0, 1, 2
 
 WINDOW = 512
 QTY_MAX = (1 << 32) - 1
@@ -92,6 +94,7 @@ class Order:
     qty: int
     ext: int = None
     shown: int = None
+    display: int = None
 
     def __post_init__(self):
         if self.shown is None:
@@ -125,6 +128,8 @@ class BookModel:
         self.bump = 0
         self.free = deque()
         self.fills = 0
+        # STP group and action of each session, from its port-up configuration
+        self.stp = [(0, STP_CANCEL_RESTING)] * 8
 
     # Handles: bump first, then freed handles in the order they were freed
     def free_head(self):
@@ -283,9 +288,12 @@ class BookModel:
         reference = rec.last_price
         last_fill = None
         breach = False
+        stp_stop = False
         other = SELL if msg.side == BUY else BUY
 
-        # An FOK executes only when the levels in band that it crosses hold its quantity
+        # An FOK executes only when what matching would fill in the levels in band that it
+        # crosses covers its quantity
+        group, action = self.stp[port]
         if msg.tif == TIF_FOK and rec.state == CONTINUOUS:
             available = 0
             for best in sorted(self.prices.get((msg.instrument, other), ()),
@@ -294,7 +302,21 @@ class BookModel:
                     break
                 if rec.dynamic_band and abs(best - reference) > rec.dynamic_band:
                     break
-                available += self.levels[(msg.instrument, other, best)].total
+                level = self.levels[(msg.instrument, other, best)]
+                if not group:
+                    available += level.total
+                    continue
+                orders = [self.orders[h] for h in level.orders]
+                same = [self.stp[o.session][0] == group for o in orders]
+                if action == STP_CANCEL_RESTING:
+                    available += sum(o.qty for o, hit in zip(orders, same) if not hit)
+                elif True in same:
+                    available += sum(o.shown for o in orders[:same.index(True)])
+                    break
+                else:
+                    available += level.total
+                if available >= msg.quantity:
+                    break
             if available < msg.quantity:
                 out.append(dict(base, kind=OC_CANCELLED, reason=RSN_FOK_KILL,
                                 quantity=msg.quantity, leaves=0, md_valid=0, md_side=0,
@@ -312,6 +334,13 @@ class BookModel:
                 break
             key = (msg.instrument, other, best)
             passive = self.orders[self.levels[key].orders[0]]
+            if group and self.stp[passive.session][0] == group:
+                if action in (STP_CANCEL_RESTING, STP_CANCEL_BOTH):
+                    out.append(self.cancel_record(passive, RSN_STP, 0))
+                if action != STP_CANCEL_RESTING:
+                    stp_stop = True
+                    break
+                continue
             fill = min(remaining, passive.shown)
             remaining -= fill
             passive_after = passive.qty - fill
@@ -321,6 +350,11 @@ class BookModel:
                 passive.qty = passive_after
                 passive.shown -= fill
                 self.levels[key].total -= fill
+                # A used-up iceberg slice refreshes at the tail of its level
+                if not passive.shown:
+                    passive.shown = min(passive.display, passive_after)
+                    self.levels[key].orders.remove(passive.handle)
+                    self.levels[key].orders.append(passive.handle)
             self.fills += 1
             last_fill = best
             out.append(dict(base, kind=OC_FILL, price=best, quantity=fill, leaves=remaining,
@@ -331,7 +365,9 @@ class BookModel:
         # Rest the remainder, or cancel it with the first resource that fails
         if remaining:
             key = (msg.instrument, msg.side, price)
-            if breach and (not self.feat_auction or end_reason != RSN_NONE):
+            if stp_stop:
+                reason = RSN_STP
+            elif breach and (not self.feat_auction or end_reason != RSN_NONE):
                 reason = RSN_BAND_BREACH
             elif end_reason != RSN_NONE:
                 reason = end_reason
@@ -359,7 +395,8 @@ class BookModel:
                         ext = self.alloc()
                 shown = min(msg.orig, remaining) if ext is not None else remaining
                 self.orders[handle] = Order(handle, port, msg.clordid, msg.instrument, msg.side,
-                                            price, remaining, ext, shown)
+                                            price, remaining, ext, shown,
+                                            msg.orig if ext is not None else None)
                 self.map[(port, msg.clordid)] = handle
                 level = self.levels.setdefault(key, Level())
                 self.prices.setdefault(key[:2], set()).add(price)
@@ -464,6 +501,8 @@ class BookModel:
     def event(self, req, out):
         code = req.code
         if code in SESSION_EVENTS:
+            if code == EV_PORT_UP:
+                self.stp[req.port] = (req.cfg & 0xFF, (req.cfg >> 8) & 3)
             if req.mass_cancel:
                 self.mass_cancel(req.port, req.cancel_reason, out)
             out.append(dict(kind=OC_SESSION, session=req.port, item=req.item_key()))

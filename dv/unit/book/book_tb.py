@@ -9,7 +9,7 @@ from book_model import (
     BUY, CMD_INSTR_STATE, CMD_KILL_INSTR, CMD_KILL_SESSION, CMD_RECENTER, CMD_RESUME_ALL,
     CMD_SET_BANDS, CMD_SET_LIMITS, CMD_SET_REF_PRICE, CMD_SET_TICK, CMD_UNKILL_SESSION,
     EV_JOURNAL_STALL, EV_PORT_DEAD, EV_PORT_DOWN, EV_PORT_UP, EV_SLOW_CONSUMER, EV_TICK,
-    MSG_REPLACE, OC_FILL, RSN_DISCONNECT, RSN_SESSION_KILL,
+    MSG_REPLACE, OC_CANCELLED, OC_FILL, RSN_DISCONNECT, RSN_SESSION_KILL,
     RSN_THROTTLED, RSN_SEQ_GAP, RSN_BAD_FIELD, SELL, STATE_CLOSE, STATE_HALT, STATE_OPEN,
     STATE_PREOPEN, STATE_RESUME, ORD_MARKET, TIF_FOK, TIF_IOC,
 )
@@ -352,6 +352,66 @@ async def test_fok_pass(dut):
         s.new(0, 16, BUY, 0, 7, tif=TIF_FOK, ord_type=ORD_MARKET),
         s.new(0, 16, BUY, 305, 6, tif=TIF_FOK),
     ])
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_fok_group_pass(dut):
+    """FOK of an STP group over three ask levels with icebergs, under each action.
+
+    Ports 0, 1 and 2 are in group 9 with cancel resting, cancel aggressor and cancel both, port 3
+    rests orders of the group, ports 4 and 5 have no group. By the rules of the pass the book
+    below gives 42 under cancel resting (the group order is passed over) and 29 under the other
+    actions (level 202 counts 3 of its iceberg and 2 behind it before the group order).
+    """
+    instruments = (33, 34, 35)
+    env = await setup(dut, "fok group", instruments=instruments)
+    s = env.stream
+    group = 9
+    await env.run([s.event(EV_PORT_UP, port=port, cfg=group | action << 8)
+                   for port, action in ((0, 0), (1, 1), (2, 2), (3, 0))])
+
+    def layout(instrument):
+        return [
+            s.new(4, instrument, SELL, 200, 3),
+            s.new(5, instrument, SELL, 200, 10, orig=2),
+            s.new(4, instrument, SELL, 200, 5),
+            s.new(5, instrument, SELL, 201, 6),
+            s.new(4, instrument, SELL, 202, 9, orig=3),
+            s.new(5, instrument, SELL, 202, 2),
+            s.new(3, instrument, SELL, 202, 4),
+            s.new(4, instrument, SELL, 202, 7),
+        ]
+
+    for port, instrument, exact in ((0, 33, 42), (1, 34, 29), (2, 35, 29)):
+        await env.run([s.event(CMD_SET_LIMITS, instrument=instrument, arg=3 << 32)])
+        await env.run(layout(instrument))
+        _, outs = await env.run([s.new(port, instrument, BUY, 202, exact + 1, tif=TIF_FOK)])
+        assert [kind for _, kind, _ in outs][-1] == OC_CANCELLED, f"port {port}: not killed"
+        env.dut._log.info("action %d: pass over %d orders, 2 of them icebergs, accept to kill %d "
+                          "cycles", port, 8 if port == 0 else 7, outs[-1][0] - outs[-2][0])
+        _, outs = await env.run([s.new(port, instrument, BUY, 202, exact, tif=TIF_FOK)])
+        fills = sum(1 for _, kind, _ in outs if kind == OC_FILL)
+        assert fills and outs[-1][1] == OC_FILL, f"port {port}: exact quantity not filled"
+        # A limit short of the last level
+        await env.run([s.new(port, instrument, BUY, 201, 1, tif=TIF_FOK)])
+        await env.run([s.mass(p) for p in (3, 4, 5)])
+
+    # The group order first in its level ends the pass at once, or is passed over
+    await env.run([s.new(3, 33, SELL, 210, 4), s.new(5, 33, SELL, 210, 6, orig=1),
+                   s.new(3, 34, SELL, 210, 4), s.new(5, 34, SELL, 210, 6, orig=1)])
+    await env.run([s.new(0, 33, BUY, 210, 6, tif=TIF_FOK), s.new(0, 33, BUY, 210, 1, tif=TIF_FOK),
+                   s.new(1, 34, BUY, 210, 1, tif=TIF_FOK), s.new(2, 34, BUY, 210, 1, tif=TIF_FOK)],
+                  out_prob=0.6)
+    await env.run([s.mass(p) for p in (3, 4, 5)])
+
+    # A level of icebergs, each visit a main and an extension read
+    await env.run([s.new(5, 35, SELL, 220, 6, orig=2) for _ in range(6)])
+    _, outs = await env.run([s.new(0, 35, BUY, 220, 37, tif=TIF_FOK)])
+    cycles = outs[-1][0] - outs[-2][0]
+    env.dut._log.info("pass over 6 icebergs, accept to kill %d cycles", cycles)
+    assert cycles <= 16 + 6 * 6, f"pass over 6 icebergs took {cycles} cycles"
+    await env.run([s.mass(5)])
     env.assert_clean()
 
 

@@ -3,8 +3,9 @@
 import cocotb
 
 from book_env import BookEnv
-from book_model import (BUY, CMD_INSTR_STATE, CMD_RECENTER, CMD_SET_BANDS, CMD_SET_REF_PRICE,
-                        OC_FILL, SELL, STATE_HALT, STATE_OPEN, STATE_PREOPEN, STATE_RESUME)
+from book_model import (BUY, CMD_INSTR_STATE, CMD_RECENTER, CMD_SET_BANDS, CMD_SET_LIMITS,
+                        CMD_SET_REF_PRICE, OC_FILL, SELL, STATE_HALT, STATE_OPEN, STATE_PREOPEN,
+                        STATE_RESUME)
 
 FILL_TARGET = 4
 
@@ -23,7 +24,7 @@ def fill_gaps(outs):
     return fills, [b - a for a, b in zip(fills, fills[1:])]
 
 
-async def sweep(env, resting, aggressor, expect_fills=None):
+async def sweep(env, resting, aggressor, expect_fills=None, check=True):
     """Rest the orders, run the aggressor with a ready output, and check the fill spacing."""
     await env.run(resting)
     _, outs = await env.run([aggressor])
@@ -32,10 +33,11 @@ async def sweep(env, resting, aggressor, expect_fills=None):
     if expect_fills is not None:
         assert len(fills) == expect_fills, f"{len(fills)} fills, expected {expect_fills}"
     if gaps:
-        env.dut._log.info("%d fills, cycles between fills worst %d mean %.2f", len(fills),
-                          max(gaps), sum(gaps) / len(gaps))
-        assert max(gaps) <= FILL_TARGET, f"{max(gaps)} cycles between two fills of one message"
-    return fills
+        env.dut._log.info("%d fills, cycles between fills worst %d mean %.2f: %s", len(fills),
+                          max(gaps), sum(gaps) / len(gaps), " ".join(map(str, gaps[:30])))
+        assert not check or max(gaps) <= FILL_TARGET, \
+            f"{max(gaps)} cycles between two fills of one message"
+    return gaps
 
 
 @cocotb.test()
@@ -75,6 +77,27 @@ async def spread_words(dut):
     await env.run([s.mass(port) for port in range(8)])
     await sweep(env, [s.new(i % 8, 7, SELL, price, 3) for i, price in enumerate(prices)],
                 s.new(2, 7, BUY, prices[-1], 3 * len(prices) - 1), len(prices))
+
+
+@cocotb.test()
+async def iceberg_refresh(dut):
+    """Icebergs that refresh within the sweep: behind a plain order, at a level's head, alone."""
+    env = await setup(dut, "iceberg_refresh", (9,))
+    s = env.stream
+    await env.run([s.event(CMD_SET_LIMITS, instrument=9, arg=3 << 32)])
+    # Plain, iceberg showing 2 of 8, plain, on each level. The iceberg refreshes to the tail
+    # behind the second plain order, comes back after it and then refreshes alone.
+    resting = [s.new(port, 9, SELL, 300 + level, quantity, orig=display)
+               for level in range(4)
+               for port, quantity, display in ((1, 2, 0), (2, 8, 2), (3, 2, 0))]
+    behind = await sweep(env, resting, s.new(0, 9, BUY, 303, 48), 24, check=False)
+    # Iceberg at the head of every level
+    resting = [s.new(port, 9, SELL, 300 + level, quantity, orig=display)
+               for level in range(4)
+               for port, quantity, display in ((2, 6, 2), (1, 2, 0), (3, 2, 0))]
+    ahead = await sweep(env, resting, s.new(0, 9, BUY, 303, 40), 20, check=False)
+    worst = max(behind + ahead)
+    assert worst <= FILL_TARGET, f"{worst} cycles between two fills of one message"
 
 
 @cocotb.test()
