@@ -1,13 +1,16 @@
 // Next level of a sweep. We pop it from the walk while the sweep still fills in the current
 // level, test it against the limit and the dynamic band, and read its head order on the second
-// capture slot whenever the store has a free cycle. A level move then takes the level and its
-// head from here without waiting for either.
+// capture slot whenever the store has a free cycle. When the head is an iceberg we read its
+// extension as well. A level move then takes the level, its head and, if it has come, the
+// extension from here.
 
 `include "ame_assert.svh"
 
 module ame_match_lookahead
   import ame_pkg::*;
-(
+#(
+    parameter bit FeatIceberg = DefFeatIceberg
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -44,18 +47,23 @@ module ame_match_lookahead
     output level_rec_t rec_o,
     output price_t     price_o,
     output sweep_end_e end_cause_o,
-    output store_rsp_t head_o
+    output store_rsp_t head_o,
+    output logic       ext_valid_o,
+    output store_rsp_t ext_o
 );
 
   typedef enum logic [2:0] {
     PF_IDLE,
     PF_READ,
     PF_WAIT,
+    PF_EXT_READ,
+    PF_EXT_WAIT,
     PF_READY,
     PF_END
   } prefetch_state_e;
 
   prefetch_state_e state_q, state_d;
+  logic ext_valid_q;
   logic crosses;
   logic breaches;
 
@@ -76,7 +84,9 @@ module ame_match_lookahead
   assign walk_inside_o = !walk_i.last && crosses && !breaches;
 
   // A level move waits for the next level's head order, or for the news that there is none
-  assign move_o = state_q == PF_READY || state_q == PF_END || (state_q == PF_WAIT && store_got_i);
+  assign move_o = state_q inside {PF_EXT_READ, PF_EXT_WAIT, PF_READY, PF_END} ||
+      (state_q == PF_WAIT && store_got_i);
+  assign ext_valid_o = state_q == PF_READY && ext_valid_q;
   assign ready_o = state_q == PF_READY;
   assign end_o = state_q == PF_END;
 
@@ -103,18 +113,38 @@ module ame_match_lookahead
         store_push_o = 1'b1;
         state_d      = PF_WAIT;
       end else if (state_q == PF_WAIT && store_got_i && !move_fire_i) begin
+        state_d = FeatIceberg && store_rsp_i.body.kind == KIND_ICEBERG_MAIN ? PF_EXT_READ : PF_READY;
+      end else if (state_q == PF_EXT_READ && !move_fire_i && !fill_push_i && store_ready_i &&
+                   !store_pending_i) begin
+        store_push_o = 1'b1;
+        state_d      = PF_EXT_WAIT;
+      end else if (state_q == PF_EXT_WAIT && store_got_i && !move_fire_i) begin
         state_d = PF_READY;
       end
     end
   end
 
-  assign store_handle_o = walk_ready_o ? walk_i.rec.head : rec_o.head;
+  always_comb begin
+    if (walk_ready_o) begin
+      store_handle_o = walk_i.rec.head;
+    end else if (state_q == PF_EXT_READ) begin
+      store_handle_o = head_o.next;
+    end else begin
+      store_handle_o = rec_o.head;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= PF_IDLE;
+      state_q     <= PF_IDLE;
+      ext_valid_q <= 1'b0;
     end else begin
       state_q <= state_d;
+      if (walk_ready_o) begin
+        ext_valid_q <= 1'b0;
+      end else if (state_q == PF_EXT_WAIT && store_got_i) begin
+        ext_valid_q <= 1'b1;
+      end
     end
   end
 
@@ -127,6 +157,9 @@ module ame_match_lookahead
     end
     if (store_got_i && state_q == PF_WAIT) begin
       head_o <= store_rsp_i;
+    end
+    if (store_got_i && state_q == PF_EXT_WAIT) begin
+      ext_o <= store_rsp_i;
     end
   end
 

@@ -119,11 +119,18 @@ module ame_match_sweep
   logic ice_return_q, ice_return_d;
   handle_t ice_handle_q, ice_handle_d;
   store_rsp_t ice_rsp_q, ice_rsp_d;
+  // verilator lint_off UNUSEDSIGNAL
+  store_rsp_t ext_rec;
+  // verilator lint_on UNUSEDSIGNAL
   iceberg_ext_t ext_in;
   qty_t ext_display;
   qty_t ext_size;
   qty_t ext_hidden;
   logic ext_alone;
+  qty_t main_display;
+  logic main_alone;
+  logic ice_sizing;
+  logic ext_prefetched_q, ext_prefetched_d;
 
   // Self-trade prevention
   logic stp_cancel_q, stp_cancel_d;
@@ -148,6 +155,8 @@ module ame_match_sweep
   price_t            next_price;
   sweep_end_e        next_end_cause;
   store_rsp_t        next_head;
+  logic              next_ext_valid;
+  store_rsp_t        next_ext;
   handle_t           prefetch_handle;
 
   store_rsp_t        order_in;
@@ -183,13 +192,19 @@ module ame_match_sweep
   assign entry = walk_i[0];
 
   // The display quantity's upper bits sit in the extension's previous link
-  assign ext_in = iceberg_ext_t'(store_rsp_i[0].body);
-  assign ext_display = {store_rsp_i[0].prev[ExtDisplayHighW-1:0], ext_in.display_low};
+  assign ext_rec = state_q == SW_ORDER ? next_ext : store_rsp_i[0];
+  assign ext_in = iceberg_ext_t'(ext_rec.body);
+  assign ext_display = {ext_rec.prev[ExtDisplayHighW-1:0], ext_in.display_low};
   assign ext_alone = (iceberg_q ? order_rsp_q.next : order_q) == level_rec_q.tail;
 
   // A refresh in place sizes the next slice from the registers
-  assign ext_size = state_q == SW_EXT ? ext_display : {ext_high_q, ext_low_q};
-  assign ext_hidden = state_q == SW_EXT ? ext_in.hidden_qty : hidden_q;
+  assign ext_size = state_q == SW_ICE_AGAIN ? {ext_high_q, ext_low_q} : ext_display;
+  assign ext_hidden = state_q == SW_ICE_AGAIN ? hidden_q : ext_in.hidden_qty;
+
+  // An iceberg at the head of a new level may come with its extension already read
+  assign main_display = state_q == SW_ORDER ? order_in.body.display_qty :
+      order_rsp_q.body.display_qty;
+  assign main_alone = state_q == SW_ORDER ? order_in.next == level_rec_q.tail : ext_alone;
 
   // Cancel aggressor, and the reserved action, stop at once
   assign stp_hit = FeatStp && req_q.stp_group != '0 &&
@@ -236,7 +251,9 @@ module ame_match_sweep
       .store_handle_o(fok_handle)
   );
 
-  ame_match_lookahead u_lookahead (
+  ame_match_lookahead #(
+      .FeatIceberg(FeatIceberg)
+  ) u_lookahead (
       .clk_i,
       .rst_ni,
       .start_i        (state_q == SW_IDLE && start_i),
@@ -264,55 +281,59 @@ module ame_match_sweep
       .rec_o          (next_rec),
       .price_o        (next_price),
       .end_cause_o    (next_end_cause),
-      .head_o         (next_head)
+      .head_o         (next_head),
+      .ext_valid_o    (next_ext_valid),
+      .ext_o          (next_ext)
   );
 
   always_comb begin
-    state_d         = state_q;
-    remaining_d     = remaining_q;
-    filled_d        = filled_q;
-    last_fill_d     = last_fill_q;
-    volume_d        = volume_q;
-    level_d         = level_q;
-    level_rec_d     = level_rec_q;
-    level_price_d   = level_price_q;
-    from_prefetch_d = from_prefetch_q;
-    order_d         = order_q;
-    order_rsp_d     = order_rsp_q;
-    fill_d          = fill_q;
-    passive_done_d  = passive_done_q;
-    level_gone_d    = level_gone_q;
-    iceberg_d       = iceberg_q;
-    refresh_d       = refresh_q;
-    to_tail_d       = to_tail_q;
-    ext_next_d      = ext_next_q;
-    ext_low_d       = ext_low_q;
-    ext_high_d      = ext_high_q;
-    head_read_d     = head_read_q;
-    link_forward_d  = link_forward_q;
-    ice_cached_d    = ice_cached_q;
-    ice_return_d    = ice_return_q;
-    ice_handle_d    = ice_handle_q;
-    ice_rsp_d       = ice_rsp_q;
-    hidden_d        = hidden_q;
-    shown_d         = shown_q;
-    passive_left_d  = passive_left_q;
-    old_tail_d      = old_tail_q;
-    stp_cancel_d    = stp_cancel_q;
-    fok_restart     = 1'b0;
+    state_d          = state_q;
+    remaining_d      = remaining_q;
+    filled_d         = filled_q;
+    last_fill_d      = last_fill_q;
+    volume_d         = volume_q;
+    level_d          = level_q;
+    level_rec_d      = level_rec_q;
+    level_price_d    = level_price_q;
+    from_prefetch_d  = from_prefetch_q;
+    order_d          = order_q;
+    order_rsp_d      = order_rsp_q;
+    fill_d           = fill_q;
+    passive_done_d   = passive_done_q;
+    level_gone_d     = level_gone_q;
+    iceberg_d        = iceberg_q;
+    refresh_d        = refresh_q;
+    to_tail_d        = to_tail_q;
+    ext_next_d       = ext_next_q;
+    ext_low_d        = ext_low_q;
+    ext_high_d       = ext_high_q;
+    head_read_d      = head_read_q;
+    link_forward_d   = link_forward_q;
+    ice_cached_d     = ice_cached_q;
+    ice_return_d     = ice_return_q;
+    ice_handle_d     = ice_handle_q;
+    ice_rsp_d        = ice_rsp_q;
+    ext_prefetched_d = ext_prefetched_q;
+    ice_sizing       = 1'b0;
+    hidden_d         = hidden_q;
+    shown_d          = shown_q;
+    passive_left_d   = passive_left_q;
+    old_tail_d       = old_tail_q;
+    stp_cancel_d     = stp_cancel_q;
+    fok_restart      = 1'b0;
 
-    done_o          = 1'b0;
-    end_cause       = SWEEP_FILLED;
-    emit_o          = 1'b0;
-    emit_oc_o       = fill_oc_i;
-    map_push_o      = 1'b0;
-    map_req_o       = '{op: MAP_DELETE_HANDLE, key: '0, handle: order_q};
-    fill_store_push = 1'b0;
-    fill_capture    = '0;
-    fill_req        = '0;
-    lx_push_o       = 1'b0;
-    lx_req_o        = '0;
-    move_fire       = 1'b0;
+    done_o           = 1'b0;
+    end_cause        = SWEEP_FILLED;
+    emit_o           = 1'b0;
+    emit_oc_o        = fill_oc_i;
+    map_push_o       = 1'b0;
+    map_req_o        = '{op: MAP_DELETE_HANDLE, key: '0, handle: order_q};
+    fill_store_push  = 1'b0;
+    fill_capture     = '0;
+    fill_req         = '0;
+    lx_push_o        = 1'b0;
+    lx_req_o         = '0;
+    move_fire        = 1'b0;
 
     unique case (state_q)
       SW_IDLE: begin
@@ -366,6 +387,17 @@ module ame_match_sweep
             fill_req.handle = order_in.next;
             state_d         = SW_EXT;
           end
+        end else if (order_ready && store_ready_i && FeatIceberg &&
+                     order_in.body.kind == KIND_ICEBERG_MAIN && from_prefetch_q &&
+                     ext_prefetched_q) begin
+          from_prefetch_d = 1'b0;
+          link_forward_d  = 1'b0;
+          ice_cached_d    = 1'b0;
+          order_d         = order_in.handle;
+          order_rsp_d     = order_in;
+          stp_cancel_d    = 1'b0;
+          iceberg_d       = 1'b1;
+          ice_sizing      = 1'b1;
         end else if (order_ready && store_ready_i && FeatIceberg &&
                      order_in.body.kind == KIND_ICEBERG_MAIN) begin
           from_prefetch_d = 1'b0;
@@ -494,29 +526,7 @@ module ame_match_sweep
           hidden_d   = ext_in.hidden_qty;
           state_d    = SW_ICE_SIZE;
         end else if (store_got_i[0] || state_q == SW_ICE_AGAIN) begin
-          if (state_q == SW_EXT) begin
-            ext_next_d = store_rsp_i[0].next;
-            ext_low_d  = ext_in.display_low;
-            ext_high_d = store_rsp_i[0].prev[ExtDisplayHighW-1:0];
-          end
-          hidden_d = ext_hidden;
-          shown_d = ext_size <= ext_hidden ? ext_size : ext_hidden;
-          passive_done_d = order_rsp_q.body.display_qty <= remaining_q && ext_hidden == '0;
-          refresh_d = order_rsp_q.body.display_qty <= remaining_q && ext_hidden != '0;
-          fill_d = order_rsp_q.body.display_qty <= remaining_q ?
-              order_rsp_q.body.display_qty : remaining_q;
-
-          // The order behind the iceberg is read now and comes back with the fill
-          head_read_d = 1'b0;
-          if (state_q == SW_EXT && order_rsp_q.body.display_qty < remaining_q && !ext_alone &&
-              store_ready_i) begin
-            fill_store_push = 1'b1;
-            fill_capture    = 2'b01;
-            fill_req.op     = STORE_READ;
-            fill_req.handle = store_rsp_i[0].next;
-            head_read_d     = 1'b1;
-          end
-          state_d = SW_ICE_SIZE;
+          ice_sizing = 1'b1;
         end
       end
 
@@ -678,6 +688,31 @@ module ame_match_sweep
       default: state_d = SW_IDLE;
     endcase
 
+    // Iceberg fill and refresh sizes. The order behind the iceberg is read now and comes back
+    // with the fill.
+    if (ice_sizing) begin
+      if (state_q != SW_ICE_AGAIN) begin
+        ext_next_d = ext_rec.next;
+        ext_low_d  = ext_in.display_low;
+        ext_high_d = ext_rec.prev[ExtDisplayHighW-1:0];
+      end
+      hidden_d = ext_hidden;
+      shown_d = ext_size <= ext_hidden ? ext_size : ext_hidden;
+      passive_done_d = main_display <= remaining_q && ext_hidden == '0;
+      refresh_d = main_display <= remaining_q && ext_hidden != '0;
+      fill_d = main_display <= remaining_q ? main_display : remaining_q;
+      head_read_d = 1'b0;
+      if (state_q != SW_ICE_AGAIN && main_display < remaining_q && !main_alone && store_ready_i)
+      begin
+        fill_store_push = 1'b1;
+        fill_capture    = 2'b01;
+        fill_req.op     = STORE_READ;
+        fill_req.handle = ext_rec.next;
+        head_read_d     = 1'b1;
+      end
+      state_d = SW_ICE_SIZE;
+    end
+
     // Level move, straight from the last fill of a level when the next one is ready
     if (move_fire) begin
       if (next_end) begin
@@ -685,13 +720,14 @@ module ame_match_sweep
         end_cause = next_end_cause;
         state_d   = SW_IDLE;
       end else begin
-        level_d         = next_level;
-        link_forward_d  = 1'b0;
-        ice_cached_d    = 1'b0;
-        level_rec_d     = next_rec;
-        level_price_d   = next_price;
-        from_prefetch_d = 1'b1;
-        state_d         = SW_ORDER;
+        level_d          = next_level;
+        link_forward_d   = 1'b0;
+        ice_cached_d     = 1'b0;
+        level_rec_d      = next_rec;
+        level_price_d    = next_price;
+        from_prefetch_d  = 1'b1;
+        ext_prefetched_d = next_ext_valid;
+        state_d          = SW_ORDER;
       end
     end
 
@@ -722,19 +758,21 @@ module ame_match_sweep
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q         <= SW_IDLE;
-      from_prefetch_q <= 1'b0;
-      filled_q        <= 1'b0;
-      iceberg_q       <= 1'b0;
-      link_forward_q  <= 1'b0;
-      ice_cached_q    <= 1'b0;
+      state_q          <= SW_IDLE;
+      from_prefetch_q  <= 1'b0;
+      filled_q         <= 1'b0;
+      iceberg_q        <= 1'b0;
+      link_forward_q   <= 1'b0;
+      ice_cached_q     <= 1'b0;
+      ext_prefetched_q <= 1'b0;
     end else begin
-      state_q         <= state_d;
-      from_prefetch_q <= from_prefetch_d;
-      filled_q        <= filled_d;
-      iceberg_q       <= iceberg_d;
-      link_forward_q  <= link_forward_d;
-      ice_cached_q    <= ice_cached_d;
+      state_q          <= state_d;
+      from_prefetch_q  <= from_prefetch_d;
+      filled_q         <= filled_d;
+      iceberg_q        <= iceberg_d;
+      link_forward_q   <= link_forward_d;
+      ice_cached_q     <= ice_cached_d;
+      ext_prefetched_q <= ext_prefetched_d;
     end
   end
 
