@@ -68,8 +68,8 @@ random, register, iceberg, call-phase, instrument-rule, build-option and the
 random feature tests, with the model configured for the reduced build. In
 this release the default build also leaves the auction out, and the tests
 that need the uncross or the replace of an iceberg are listed as expected
-failures in ``dv/top/test_top.py``. The
-model's own tests cover those rules in full.
+failures in ``dv/top/test_top.py``. The model's own tests cover those rules
+in full.
 
 Formal
 ~~~~~~
