@@ -597,10 +597,7 @@ order, each failure a reject:
 #. in a call phase the order is a limit day order, and without the auction
    option it would not cross the best opposite level (``CALL_PHASE``),
 #. in continuous trading a post-only order would not cross the best opposite
-   level (``POST_ONLY_CROSS``),
-#. in this release, the order is not an FOK order of a session with an STP
-   group (``NOT_SUPPORTED``), because the FOK pass over the orders of a group
-   is not built yet.
+   level (``POST_ONLY_CROSS``).
 
 A market order has no price. Checks 2, 3 and 5 are skipped for it, its price
 field is not read, and its reports carry price 0 where they would carry its
@@ -690,7 +687,9 @@ self-trade cancels that the pass met. Otherwise its accept report is followed
 by one cancel of the whole quantity (``FOK_KILL``), and the book is unchanged.
 The pass runs inside the FOK's own message and holds the sequence behind it
 for at most 16 cycles plus 4 cycles per level it visits, or, with an STP
-group, 4 cycles per order it visits.
+group, 4 cycles per order it visits and 2 more for each iceberg among them.
+An iceberg costs more because the pass reads its extension too, for the
+hidden quantity and for the link to the next order.
 
 Post-only orders
 ~~~~~~~~~~~~~~~~

@@ -193,10 +193,7 @@ class Book:
     """Session stage and book engine, one sequenced item at a time."""
 
     def __init__(self, feat_iceberg=True, feat_auction=True, feat_stp=True, feat_snapshot=True,
-                 order_capacity=NUM_ORDERS, level_capacity=NUM_LEVELS, unbuilt=False):
-        # unbuilt: model the FOK pass over an STP group's orders, which this release rejects
-        # with NOT_SUPPORTED
-        self.unbuilt = unbuilt
+                 order_capacity=NUM_ORDERS, level_capacity=NUM_LEVELS):
         self.feat_iceberg = feat_iceberg
         self.feat_auction = feat_auction
         self.feat_stp = feat_stp
@@ -507,10 +504,6 @@ class Book:
                 return Rsn.CALL_PHASE
         elif msg.post_only and self.would_cross(msg.instrument, msg.side, msg.price):
             return Rsn.POST_ONLY_CROSS
-        # This release has no FOK pass over the orders of an STP group
-        if (not self.unbuilt and msg.tif == Tif.FOK and self.feat_stp
-                and self.sessions[item.port].cfg.stp_group != 0):
-            return Rsn.NOT_SUPPORTED
         return Rsn.NONE
 
     # New orders

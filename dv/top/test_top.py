@@ -40,7 +40,6 @@ SUITES = {
 # Tests that fail today. Each is a known issue of the README, and stays in the
 # suite so that a fix shows up as a pass.
 UNCROSS = "the uncross execution is not built, so the default build leaves the auction out"
-FOK_GROUP = "the FOK pass over the orders of an STP group is not built (NOT_SUPPORTED)"
 KNOWN_FAILING = {
     ("default", "UncrossCaseTest"): UNCROSS,
     ("default", "UncrossTest"): UNCROSS,
@@ -49,10 +48,6 @@ KNOWN_FAILING = {
     ("default", "HaltCallTest"): UNCROSS,
     ("default", "KillTest"): UNCROSS,
     ("default", "UncrossStallTest"): UNCROSS,
-    ("default", "FokTest"): FOK_GROUP,
-    ("default", "StpRefreshTest"): FOK_GROUP,
-    ("default", "FokStpSliceTest"): FOK_GROUP,
-    ("default", "RemovedOptionTest"): FOK_GROUP,
 }
 
 
