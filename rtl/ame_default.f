@@ -22,6 +22,7 @@ rtl/ame_trading_ctrl.sv
 rtl/ame_match_chan.sv
 rtl/ame_match_entry.sv
 rtl/ame_match_sweep.sv
+rtl/ame_match_uncross.sv
 rtl/ame_match_unlink.sv
 rtl/ame_match_rest.sv
 rtl/ame_match_cmd.sv

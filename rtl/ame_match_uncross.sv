@@ -1,0 +1,705 @@
+// Auction uncross execution: the head of the best bid level fills against the head of the best
+// ask level at the uncross price until the auction's volume is done.
+//
+// Each side keeps its current level, the next level from its own walk (bids on walk 0, asks on
+// walk 1) and its head order, using store capture slot 0 for bids and 1 for asks. A fill is
+// decided in one cycle once both heads are known. The order that follows a used-up head is read
+// in that same cycle for the bid and in the next one for the ask, and the writes, frees, map
+// deletes, level removes and outcomes of the fill go out while those reads are on their way. An
+// iceberg head reads its extension first, and a refresh that moves it to the tail reads the new
+// head only after the link writes.
+
+`include "ame_assert.svh"
+
+module ame_match_uncross
+  import ame_pkg::*;
+#(
+    parameter bit FeatIceberg = DefFeatIceberg
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Only the price of the request is read, the volume comes unsaturated
+    // verilator lint_off UNUSEDSIGNAL
+    input  sweep_req_t              req_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                    start_i,
+    input  logic       [45:0] volume_i,
+    input  instr_t                  instrument_i,
+    input  price_t                  base_i,
+    output logic                    busy_o,
+    output logic                    done_o,
+    output sweep_rsp_t              rsp_o,
+
+    input  logic     out_free_i,
+    output logic     emit_o,
+    output outcome_t emit_oc_o,
+
+    input  logic     map_ready_i,
+    output logic     map_push_o,
+    output map_req_t map_req_o,
+
+    input  logic             store_ready_i,
+    input  logic       [1:0] store_got_i,
+    input  store_rsp_t       store_rsp_i    [2],
+    output logic             store_push_o,
+    output logic       [1:0] store_capture_o,
+    output store_req_t       store_req_o,
+
+    input  logic    lx_ready_i,
+    output logic    lx_push_o,
+    output lx_req_t lx_req_o,
+
+    output logic        [NumWalks-1:0] walk_start_o,
+    output walk_req_t                  walk_req_o  [NumWalks],
+    input  logic        [NumWalks-1:0] walk_valid_i,
+    output logic        [NumWalks-1:0] walk_ready_o,
+    input  walk_level_t                walk_i      [NumWalks],
+    output logic        [NumWalks-1:0] walk_stop_o
+);
+
+  localparam int unsigned VolumeW = 46;
+  localparam int unsigned NumSides = 2;
+  localparam int unsigned Bid = 0;
+  localparam int unsigned Ask = 1;
+
+  // Store requests of one fill, in issue order: main record, extension, link, per side
+  localparam int unsigned OpsPerSide = 3;
+  localparam int unsigned NumOps = NumSides * OpsPerSide;
+  localparam int unsigned OpMain = 0;
+  localparam int unsigned OpExt = 1;
+  localparam int unsigned OpLink = 2;
+
+  typedef enum logic [2:0] {
+    UX_IDLE,
+    UX_DECIDE,
+    UX_POST,
+    UX_OPS,
+    UX_END_BID,
+    UX_END_ASK
+  } uncross_state_e;
+
+  typedef enum logic [2:0] {
+    HD_NONE,
+    HD_READ,
+    HD_WAIT,
+    HD_EXT_READ,
+    HD_EXT_WAIT,
+    HD_HOLD,
+    HD_READY
+  } head_state_e;
+
+  uncross_state_e state_q, state_d;
+  logic [VolumeW-1:0] remaining_q, remaining_d;
+  logic [VolumeW-1:0] volume_q, volume_d;
+  price_t price_q;
+  instr_t instrument_q;
+
+  // Current and next level of each side
+  logic lv_valid_q[NumSides], lv_valid_d[NumSides];
+  level_id_t lv_id_q[NumSides], lv_id_d[NumSides];
+  level_rec_t lv_rec_q[NumSides], lv_rec_d[NumSides];
+  price_t lv_price_q[NumSides], lv_price_d[NumSides];
+  logic lv_gone_q[NumSides], lv_gone_d[NumSides];
+  logic nl_valid_q[NumSides], nl_valid_d[NumSides];
+  logic nl_ok_q[NumSides];
+  level_id_t nl_id_q[NumSides];
+  level_rec_t nl_rec_q[NumSides];
+  price_t nl_price_q[NumSides];
+
+  // Head order of each side
+  head_state_e hs_q[NumSides], hs_d[NumSides];
+  handle_t read_handle_q[NumSides], read_handle_d[NumSides];
+  store_rsp_t hd_q[NumSides], hd_d[NumSides];
+  qty_t hidden_q[NumSides], hidden_d[NumSides];
+  qty_t peak_q[NumSides], peak_d[NumSides];
+  qty_t shown_q[NumSides], shown_d[NumSides];
+  qty_t open_q[NumSides], open_d[NumSides];
+  logic [ExtDisplayLowW-1:0] ext_low_q[NumSides], ext_low_d[NumSides];
+  handle_t ext_next_q[NumSides], ext_next_d[NumSides];
+
+  // Fill in progress
+  qty_t fill_q, fill_d;
+  logic last_q, last_d;
+  logic stuck_q, stuck_d;
+  logic done_q[NumSides], done_d[NumSides];
+  logic refresh_q[NumSides], refresh_d[NumSides];
+  logic to_tail_q[NumSides], to_tail_d[NumSides];
+  logic gone_q[NumSides], gone_d[NumSides];
+  handle_t succ_q[NumSides], succ_d[NumSides];
+  handle_t old_tail_q[NumSides], old_tail_d[NumSides];
+  logic adjust_q, adjust_d;
+
+  // Requests of the fill, loaded after the decision and issued from the masks
+  logic [NumOps-1:0] ops_q, ops_d;
+  logic [NumSides-1:0] map_q, map_d;
+  logic [NumSides-1:0] lx_q, lx_d;
+  logic [1:0] emit_q, emit_d;
+  store_req_t op_req_q[NumOps], op_req_d[NumOps];
+  lx_req_t remove_q[NumSides], remove_d[NumSides];
+  handle_t party_q[NumSides], party_d[NumSides];
+  session_t session_q[NumSides], session_d[NumSides];
+  qty_t leaves_q[NumSides], leaves_d[NumSides];
+  price_t md_price_q[NumSides], md_price_d[NumSides];
+
+  // Decision inputs
+  store_rsp_t head[NumSides];
+  logic iceberg_head[NumSides];
+  logic head_ready[NumSides];
+  qty_t display[NumSides];
+  logic taken[NumSides];
+  logic fill_done[NumSides];
+  logic fill_refresh[NumSides];
+  logic at_tail[NumSides];
+  logic fill_gone[NumSides];
+  logic need_read[NumSides];
+  handle_t successor[NumSides];
+  logic bid_le_ask, ask_le_bid;
+  logic bid_le_rest, ask_le_bid_rest, rest_le_bid, rest_le_ask;
+  logic fill_last;
+  logic decide;
+
+  // Extension reads
+  iceberg_ext_t ext_in[NumSides];
+  qty_t ext_display[NumSides];
+
+  // Channel use in this cycle
+  logic op_push;
+  logic background_push;
+  logic pop[NumSides];
+  logic entry_cross[NumSides];
+
+  assign busy_o = state_q != UX_IDLE;
+
+  // Walks over both sides
+  always_comb begin
+    for (int w = 0; w < NumWalks; w++) begin
+      walk_req_o[w]            = '0;
+      walk_req_o[w].instrument = instrument_i;
+      walk_req_o[w].side       = w == Bid ? SIDE_BUY : SIDE_SELL;
+      walk_req_o[w].base       = base_i;
+      walk_start_o[w]          = state_q == UX_IDLE && start_i;
+      walk_stop_o[w]           = done_o;
+      walk_ready_o[w]          = pop[w];
+    end
+  end
+
+  // Level tests on the popped entries
+  assign entry_cross[Bid] = $signed(walk_i[Bid].price) >= $signed(price_q);
+  assign entry_cross[Ask] = $signed(walk_i[Ask].price) <= $signed(price_q);
+
+  // Heads, straight from the capture slot when a plain order has just come back
+  always_comb begin
+    for (int s = 0; s < NumSides; s++) begin
+      head[s] = hs_q[s] == HD_WAIT ? store_rsp_i[s] : hd_q[s];
+      iceberg_head[s] = FeatIceberg && head[s].body.kind == KIND_ICEBERG_MAIN;
+      head_ready[s] = hs_q[s] == HD_READY ||
+          (hs_q[s] == HD_WAIT && store_got_i[s] && !iceberg_head[s]);
+      display[s] = head[s].body.display_qty;
+      ext_in[s] = iceberg_ext_t'(store_rsp_i[s].body);
+      ext_display[s] = {store_rsp_i[s].prev[ExtDisplayHighW-1:0], ext_in[s].display_low};
+    end
+  end
+
+  // Fill size: the smallest of the two displayed quantities and the volume left
+  assign bid_le_ask      = display[Bid] <= display[Ask];
+  assign ask_le_bid      = display[Ask] <= display[Bid];
+  assign bid_le_rest     = VolumeW'(display[Bid]) <= remaining_q;
+  assign ask_le_bid_rest = VolumeW'(display[Ask]) <= remaining_q;
+  assign rest_le_bid     = remaining_q <= VolumeW'(display[Bid]);
+  assign rest_le_ask     = remaining_q <= VolumeW'(display[Ask]);
+  assign taken[Bid]      = bid_le_ask && bid_le_rest;
+  assign taken[Ask]      = ask_le_bid && ask_le_bid_rest;
+  assign fill_last       = rest_le_bid && rest_le_ask;
+
+  always_comb begin
+    for (int s = 0; s < NumSides; s++) begin
+      fill_done[s] = taken[s] && (!iceberg_head[s] || hidden_q[s] == '0);
+      fill_refresh[s] = taken[s] && iceberg_head[s] && hidden_q[s] != '0;
+      at_tail[s] = (iceberg_head[s] ? head[s].next : head[s].handle) == lv_rec_q[s].tail;
+      fill_gone[s] = fill_done[s] && at_tail[s];
+      successor[s] = fill_gone[s] ? nl_rec_q[s].head : iceberg_head[s] ? ext_next_q[s] :
+          head[s].next;
+      need_read[s] = fill_done[s] && !fill_last && !(fill_gone[s] && !nl_ok_q[s]);
+    end
+  end
+
+  assign decide = state_q == UX_DECIDE && head_ready[Bid] && head_ready[Ask] &&
+      nl_valid_q[Bid] && nl_valid_q[Ask] && store_ready_i;
+
+  always_comb begin
+    state_d      = state_q;
+    remaining_d  = remaining_q;
+    volume_d     = volume_q;
+    fill_d       = fill_q;
+    last_d       = last_q;
+    stuck_d      = stuck_q;
+    adjust_d     = adjust_q;
+    ops_d        = ops_q;
+    map_d        = map_q;
+    lx_d         = lx_q;
+    emit_d       = emit_q;
+    op_req_d     = op_req_q;
+    remove_d     = remove_q;
+    party_d      = party_q;
+    session_d    = session_q;
+    leaves_d     = leaves_q;
+    md_price_d   = md_price_q;
+    lv_valid_d   = lv_valid_q;
+    lv_id_d      = lv_id_q;
+    lv_rec_d     = lv_rec_q;
+    lv_price_d   = lv_price_q;
+    lv_gone_d    = lv_gone_q;
+    nl_valid_d   = nl_valid_q;
+    hs_d         = hs_q;
+    read_handle_d = read_handle_q;
+    hd_d         = hd_q;
+    hidden_d     = hidden_q;
+    peak_d       = peak_q;
+    shown_d      = shown_q;
+    open_d       = open_q;
+    ext_low_d    = ext_low_q;
+    ext_next_d   = ext_next_q;
+    done_d       = done_q;
+    refresh_d    = refresh_q;
+    to_tail_d    = to_tail_q;
+    gone_d       = gone_q;
+    succ_d       = succ_q;
+    old_tail_d   = old_tail_q;
+
+    done_o          = 1'b0;
+    emit_o          = 1'b0;
+    emit_oc_o       = '0;
+    map_push_o      = 1'b0;
+    map_req_o       = '0;
+    store_push_o    = 1'b0;
+    store_capture_o = '0;
+    store_req_o     = '0;
+    lx_push_o       = 1'b0;
+    lx_req_o        = '0;
+    op_push         = 1'b0;
+    background_push = 1'b0;
+
+    // Heads and extensions coming back
+    for (int s = 0; s < NumSides; s++) begin
+      if (hs_q[s] == HD_WAIT && store_got_i[s] && iceberg_head[s]) begin
+        hd_d[s] = store_rsp_i[s];
+        hs_d[s] = HD_EXT_READ;
+      end
+      if (hs_q[s] == HD_EXT_WAIT && store_got_i[s]) begin
+        ext_next_d[s] = store_rsp_i[s].next;
+        ext_low_d[s]  = ext_in[s].display_low;
+        hidden_d[s]   = ext_in[s].hidden_qty;
+        peak_d[s]     = ext_display[s];
+        shown_d[s]    = ext_display[s] <= ext_in[s].hidden_qty ? ext_display[s] :
+            ext_in[s].hidden_qty;
+        open_d[s]     = hd_q[s].body.display_qty + ext_in[s].hidden_qty;
+        hs_d[s]       = HD_READY;
+      end
+    end
+
+    unique case (state_q)
+      UX_IDLE: begin
+        if (start_i) begin
+          remaining_d = volume_i;
+          volume_d    = '0;
+          stuck_d     = 1'b0;
+          ops_d       = '0;
+          map_d       = '0;
+          lx_d        = '0;
+          emit_d      = '0;
+          adjust_d    = 1'b0;
+          for (int s = 0; s < NumSides; s++) begin
+            lv_valid_d[s] = 1'b0;
+            lv_gone_d[s]  = 1'b0;
+            nl_valid_d[s] = 1'b0;
+            hs_d[s]       = HD_NONE;
+          end
+          state_d = UX_DECIDE;
+        end
+      end
+
+      // Both heads known: size the fill and read the bid's next head
+      UX_DECIDE: begin
+        if (decide) begin
+          fill_d = taken[Bid] ? display[Bid] : taken[Ask] ? display[Ask] : qty_t'(remaining_q);
+          last_d = fill_last;
+          stuck_d = 1'b0;
+          for (int s = 0; s < NumSides; s++) begin
+            hd_d[s]       = head[s];
+            hs_d[s]       = HD_READY;
+            done_d[s]     = fill_done[s];
+            refresh_d[s]  = fill_refresh[s];
+            to_tail_d[s]  = fill_refresh[s] && !at_tail[s];
+            gone_d[s]     = fill_gone[s];
+            succ_d[s]     = successor[s];
+            old_tail_d[s] = lv_rec_q[s].tail;
+            open_d[s]     = iceberg_head[s] ? open_q[s] : display[s];
+            if (fill_gone[s] && !fill_last && !nl_ok_q[s]) begin
+              stuck_d = 1'b1;
+            end
+            if (need_read[s]) begin
+              hs_d[s]          = HD_READ;
+              read_handle_d[s] = successor[s];
+            end else if (fill_refresh[s] && !at_tail[s] && !fill_last) begin
+              hs_d[s]          = HD_HOLD;
+              read_handle_d[s] = ext_next_q[s];
+            end
+            ops_d[s*OpsPerSide+OpMain] = 1'b1;
+            ops_d[s*OpsPerSide+OpExt]  = iceberg_head[s] && taken[s];
+            ops_d[s*OpsPerSide+OpLink] = fill_refresh[s] && !at_tail[s];
+            map_d[s]                   = fill_done[s];
+            lx_d[s]                    = fill_gone[s];
+          end
+          emit_d = {fill_gone[Bid] && fill_gone[Ask], 1'b1};
+
+          if (need_read[Bid]) begin
+            store_push_o       = 1'b1;
+            store_capture_o    = 2'b01;
+            store_req_o.op     = STORE_READ;
+            store_req_o.handle = successor[Bid];
+            hs_d[Bid]          = HD_WAIT;
+          end
+          state_d = UX_POST;
+        end
+      end
+
+      // Level records, head copies and the requests of the fill
+      UX_POST: begin
+        remaining_d = remaining_q - VolumeW'(fill_q);
+        volume_d    = volume_q + VolumeW'(fill_q);
+        adjust_d    = refresh_q[Bid] || refresh_q[Ask];
+        for (int s = 0; s < NumSides; s++) begin
+          party_d[s]   = hd_q[s].handle;
+          session_d[s] = hd_q[s].body.session;
+          md_price_d[s] = lv_price_q[s];
+
+          lv_rec_d[s].total_qty   = lv_rec_q[s].total_qty - fill_q;
+          lv_rec_d[s].display_qty = lv_rec_q[s].display_qty - fill_q;
+          if (done_q[s] && !gone_q[s]) begin
+            lv_rec_d[s].head = succ_q[s];
+          end
+          if (to_tail_q[s]) begin
+            lv_rec_d[s].head = ext_next_q[s];
+            lv_rec_d[s].tail = hd_q[s].next;
+          end
+
+          remove_d[s]       = '0;
+          remove_d[s].op    = LX_REMOVE;
+          remove_d[s].key   = lv_rec_q[s].key;
+          remove_d[s].level = lv_id_q[s];
+
+          hd_d[s].body.display_qty = refresh_q[s] ? shown_q[s] : hd_q[s].body.display_qty - fill_q;
+          if (refresh_q[s]) begin
+            hidden_d[s] = hidden_q[s] - shown_q[s];
+          end
+          if (done_q[s]) begin
+            leaves_d[s] = '0;
+          end else if (refresh_q[s]) begin
+            leaves_d[s] = hidden_q[s];
+          end else begin
+            leaves_d[s] = open_q[s] - fill_q;
+          end
+          open_d[s] = leaves_d[s];
+
+          op_req_d[s*OpsPerSide+OpMain] = '0;
+          if (done_q[s]) begin
+            op_req_d[s*OpsPerSide+OpMain].op      = STORE_FREE;
+            op_req_d[s*OpsPerSide+OpMain].handle  = hd_q[s].handle;
+            op_req_d[s*OpsPerSide+OpMain].session = hd_q[s].body.session;
+          end else begin
+            op_req_d[s*OpsPerSide+OpMain].op      = STORE_WRITE;
+            op_req_d[s*OpsPerSide+OpMain].handle  = hd_q[s].handle;
+            op_req_d[s*OpsPerSide+OpMain].we_body = 1'b1;
+            op_req_d[s*OpsPerSide+OpMain].body    = hd_d[s].body;
+            op_req_d[s*OpsPerSide+OpMain].we_prev = to_tail_q[s];
+            op_req_d[s*OpsPerSide+OpMain].prev    = old_tail_q[s];
+          end
+
+          op_req_d[s*OpsPerSide+OpExt] = '0;
+          op_req_d[s*OpsPerSide+OpExt].handle = hd_q[s].next;
+          if (done_q[s]) begin
+            op_req_d[s*OpsPerSide+OpExt].op = STORE_FREE_EXT;
+          end else begin
+            op_req_d[s*OpsPerSide+OpExt].op = STORE_WRITE;
+            op_req_d[s*OpsPerSide+OpExt].we_body = 1'b1;
+            op_req_d[s*OpsPerSide+OpExt].body = order_body_t'(iceberg_ext_t
+'{display_low: ext_low_q[s], hidden_qty: hidden_d[s]}
+            );
+          end
+
+          op_req_d[s*OpsPerSide+OpLink]         = '0;
+          op_req_d[s*OpsPerSide+OpLink].op      = STORE_WRITE;
+          op_req_d[s*OpsPerSide+OpLink].handle  = old_tail_q[s];
+          op_req_d[s*OpsPerSide+OpLink].we_next = 1'b1;
+          op_req_d[s*OpsPerSide+OpLink].next    = hd_q[s].handle;
+
+          // An emptied level gives way to the next one, unless the uncross ends with it
+          if (gone_q[s] && !last_q && nl_ok_q[s]) begin
+            lv_id_d[s]    = nl_id_q[s];
+            lv_rec_d[s]   = nl_rec_q[s];
+            lv_price_d[s] = nl_price_q[s];
+            nl_valid_d[s] = 1'b0;
+          end else if (gone_q[s]) begin
+            lv_gone_d[s] = 1'b1;
+          end
+        end
+        state_d = UX_OPS;
+      end
+
+      // One store request a cycle, and the map, level and output requests alongside
+      UX_OPS: begin
+        if (adjust_q) begin
+          adjust_d = 1'b0;
+          for (int s = 0; s < NumSides; s++) begin
+            if (refresh_q[s]) begin
+              lv_rec_d[s].display_qty = lv_rec_q[s].display_qty + shown_q[s];
+              shown_d[s] = peak_q[s] <= hidden_q[s] ? peak_q[s] : hidden_q[s];
+            end
+          end
+        end
+
+        if (store_ready_i) begin
+          for (int op = 0; op < NumOps; op++) begin
+            if (ops_q[op] && !op_push) begin
+              op_push      = 1'b1;
+              store_push_o = 1'b1;
+              store_req_o  = op_req_q[op];
+              ops_d[op]    = 1'b0;
+              if (op % OpsPerSide == OpLink && hs_q[op/OpsPerSide] == HD_HOLD) begin
+                hs_d[op/OpsPerSide] = HD_READ;
+              end
+            end
+          end
+        end
+
+        if (map_ready_i) begin
+          for (int s = 0; s < NumSides; s++) begin
+            if (map_q[s] && !map_push_o) begin
+              map_push_o = 1'b1;
+              map_req_o  = '{op: MAP_DELETE_HANDLE, key: '0, handle: party_q[s]};
+              map_d[s]   = 1'b0;
+            end
+          end
+        end
+
+        if (lx_ready_i) begin
+          for (int s = 0; s < NumSides; s++) begin
+            if (lx_q[s] && !lx_push_o) begin
+              lx_push_o = 1'b1;
+              lx_req_o  = remove_q[s];
+              lx_d[s]   = 1'b0;
+            end
+          end
+        end
+
+        // The fill names the bid's emptied level, or else the ask's
+        if (out_free_i && emit_q[0]) begin
+          emit_o                    = 1'b1;
+          emit_oc_o.kind            = OC_FILL;
+          emit_oc_o.uncross         = 1'b1;
+          emit_oc_o.session         = session_q[Bid];
+          emit_oc_o.instrument      = instrument_q;
+          emit_oc_o.side            = SIDE_BUY;
+          emit_oc_o.clordid         = clordid_t'(party_q[Bid]);
+          emit_oc_o.handle_valid    = 1'b1;
+          emit_oc_o.handle          = party_q[Bid];
+          emit_oc_o.price           = price_q;
+          emit_oc_o.quantity        = fill_q;
+          emit_oc_o.leaves          = leaves_q[Bid];
+          emit_oc_o.passive_session = session_q[Ask];
+          emit_oc_o.passive_handle  = party_q[Ask];
+          emit_oc_o.passive_leaves  = leaves_q[Ask];
+          emit_oc_o.md_valid        = gone_q[Bid] || gone_q[Ask];
+          emit_oc_o.md_side         = gone_q[Bid] ? SIDE_BUY : SIDE_SELL;
+          emit_oc_o.md_price        = gone_q[Bid] ? md_price_q[Bid] : md_price_q[Ask];
+          emit_d[0]                 = 1'b0;
+        end else if (out_free_i && emit_q[1]) begin
+          emit_o               = 1'b1;
+          emit_oc_o.kind       = OC_LEVEL;
+          emit_oc_o.instrument = instrument_q;
+          emit_oc_o.side       = SIDE_SELL;
+          emit_oc_o.price      = md_price_q[Ask];
+          emit_oc_o.md_valid   = 1'b1;
+          emit_oc_o.md_side    = SIDE_SELL;
+          emit_oc_o.md_price   = md_price_q[Ask];
+          emit_d[1]            = 1'b0;
+        end
+
+        if (ops_d == '0 && map_d == '0 && lx_d == '0 && emit_d == '0) begin
+          state_d = last_q || stuck_q ? UX_END_BID : UX_DECIDE;
+        end
+      end
+
+      // Levels left with quantity are written back and shown, bids first
+      UX_END_BID, UX_END_ASK: begin
+        if (lv_gone_q[state_q == UX_END_ASK] || !lv_valid_q[state_q == UX_END_ASK]) begin
+          state_d = state_q == UX_END_ASK ? UX_IDLE : UX_END_ASK;
+          done_o  = state_q == UX_END_ASK;
+        end else if (lx_ready_i && out_free_i) begin
+          lx_push_o            = 1'b1;
+          lx_req_o.op          = LX_WRITE;
+          lx_req_o.level       = lv_id_q[state_q == UX_END_ASK];
+          lx_req_o.rec         = lv_rec_q[state_q == UX_END_ASK];
+          emit_o               = 1'b1;
+          emit_oc_o.kind       = OC_LEVEL;
+          emit_oc_o.instrument = instrument_q;
+          emit_oc_o.side       = state_q == UX_END_ASK ? SIDE_SELL : SIDE_BUY;
+          emit_oc_o.price      = lv_price_q[state_q == UX_END_ASK];
+          emit_oc_o.quantity   = lv_rec_q[state_q == UX_END_ASK].display_qty;
+          emit_oc_o.md_valid   = 1'b1;
+          emit_oc_o.md_side    = emit_oc_o.side;
+          emit_oc_o.md_price   = emit_oc_o.price;
+          emit_oc_o.md_qty     = emit_oc_o.quantity;
+          state_d              = state_q == UX_END_ASK ? UX_IDLE : UX_END_ASK;
+          done_o               = state_q == UX_END_ASK;
+        end
+      end
+
+      default: state_d = UX_IDLE;
+    endcase
+
+    // Head and extension reads, when the fill's own requests leave the store free
+    if (state_q inside {UX_DECIDE, UX_POST, UX_OPS} && !store_push_o && store_ready_i) begin
+      for (int s = 0; s < NumSides; s++) begin
+        if (!background_push && hs_q[s] == HD_READ) begin
+          background_push    = 1'b1;
+          store_push_o       = 1'b1;
+          store_capture_o    = s == Bid ? 2'b01 : 2'b10;
+          store_req_o        = '0;
+          store_req_o.op     = STORE_READ;
+          store_req_o.handle = read_handle_q[s];
+          hs_d[s]            = HD_WAIT;
+        end else if (!background_push && hs_q[s] == HD_EXT_READ) begin
+          background_push    = 1'b1;
+          store_push_o       = 1'b1;
+          store_capture_o    = s == Bid ? 2'b01 : 2'b10;
+          store_req_o        = '0;
+          store_req_o.op     = STORE_READ;
+          store_req_o.handle = hd_q[s].next;
+          hs_d[s]            = HD_EXT_WAIT;
+        end
+      end
+    end
+
+    // Levels from the walks: the first becomes current, the one after is kept ready
+    for (int s = 0; s < NumSides; s++) begin
+      pop[s] = 1'b0;
+      if (state_q inside {UX_DECIDE, UX_POST, UX_OPS} && walk_valid_i[s]) begin
+        if (!lv_valid_q[s]) begin
+          pop[s]           = 1'b1;
+          lv_valid_d[s]    = 1'b1;
+          lv_id_d[s]       = walk_i[s].level;
+          lv_rec_d[s]      = walk_i[s].rec;
+          lv_price_d[s]    = walk_i[s].price;
+          hs_d[s]          = HD_READ;
+          read_handle_d[s] = walk_i[s].rec.head;
+        end else if (!nl_valid_q[s]) begin
+          pop[s]        = 1'b1;
+          nl_valid_d[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign rsp_o = '{
+          end_cause: stuck_q ? SWEEP_NO_CROSS : SWEEP_FILLED,
+          remaining: remaining_q[VolumeW-1:$bits(qty_t)] != '0 ? '1 : qty_t'(remaining_q),
+          filled: volume_q != '0,
+          last_fill: price_q,
+          volume: volume_q
+      };
+
+  // Registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= UX_IDLE;
+      ops_q    <= '0;
+      map_q    <= '0;
+      lx_q     <= '0;
+      emit_q   <= '0;
+      adjust_q <= 1'b0;
+      for (int s = 0; s < NumSides; s++) begin
+        hs_q[s]       <= HD_NONE;
+        lv_valid_q[s] <= 1'b0;
+        nl_valid_q[s] <= 1'b0;
+        lv_gone_q[s]  <= 1'b0;
+      end
+    end else begin
+      state_q    <= state_d;
+      ops_q      <= ops_d;
+      map_q      <= map_d;
+      lx_q       <= lx_d;
+      emit_q     <= emit_d;
+      adjust_q   <= adjust_d;
+      hs_q       <= hs_d;
+      lv_valid_q <= lv_valid_d;
+      nl_valid_q <= nl_valid_d;
+      lv_gone_q  <= lv_gone_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    remaining_q   <= remaining_d;
+    volume_q      <= volume_d;
+    fill_q        <= fill_d;
+    last_q        <= last_d;
+    stuck_q       <= stuck_d;
+    op_req_q      <= op_req_d;
+    remove_q      <= remove_d;
+    party_q       <= party_d;
+    session_q     <= session_d;
+    leaves_q      <= leaves_d;
+    md_price_q    <= md_price_d;
+    lv_id_q       <= lv_id_d;
+    lv_rec_q      <= lv_rec_d;
+    lv_price_q    <= lv_price_d;
+    read_handle_q <= read_handle_d;
+    hd_q          <= hd_d;
+    hidden_q      <= hidden_d;
+    peak_q        <= peak_d;
+    shown_q       <= shown_d;
+    open_q        <= open_d;
+    ext_low_q     <= ext_low_d;
+    ext_next_q    <= ext_next_d;
+    done_q        <= done_d;
+    refresh_q     <= refresh_d;
+    to_tail_q     <= to_tail_d;
+    gone_q        <= gone_d;
+    succ_q        <= succ_d;
+    old_tail_q    <= old_tail_d;
+    if (state_q == UX_IDLE && start_i) begin
+      price_q      <= req_i.limit;
+      instrument_q <= instrument_i;
+    end
+    for (int s = 0; s < NumSides; s++) begin
+      if (pop[s] && lv_valid_q[s]) begin
+        nl_id_q[s]    <= walk_i[s].level;
+        nl_rec_q[s]   <= walk_i[s].rec;
+        nl_price_q[s] <= walk_i[s].price;
+        nl_ok_q[s]    <= !walk_i[s].last && entry_cross[s];
+      end
+    end
+  end
+
+  `AME_ASSERT(StartWhenIdle_A, start_i |-> state_q == UX_IDLE, clk_i, rst_ni)
+  `AME_ASSERT(OneStorePush_A, !(op_push && background_push), clk_i, rst_ni)
+  `AME_ASSERT(PushWhenReady_A, store_push_o |-> store_ready_i, clk_i, rst_ni)
+  `AME_ASSERT(BidPopOnValid_A, pop[Bid] |-> walk_valid_i[Bid], clk_i, rst_ni)
+  `AME_ASSERT(AskPopOnValid_A, pop[Ask] |-> walk_valid_i[Ask], clk_i, rst_ni)
+  `AME_ASSERT(FirstLevelsCross_A, pop[Bid] && !lv_valid_q[Bid] |-> !walk_i[Bid].last &&
+              entry_cross[Bid], clk_i, rst_ni)
+  `AME_ASSERT(VolumeCovered_A, !stuck_q, clk_i, rst_ni)
+  `AME_ASSERT(FillAtPrice_A, decide |-> fill_d != '0, clk_i, rst_ni)
+  `AME_ASSERT(HeadsInLevel_A, decide |-> lv_valid_q[Bid] && lv_valid_q[Ask] &&
+              !lv_gone_q[Bid] && !lv_gone_q[Ask], clk_i, rst_ni)
+  `AME_ASSERT(NoPushWhenIdle_A, state_q == UX_IDLE |-> !store_push_o && !pop[Bid] && !pop[Ask],
+              clk_i, rst_ni)
+
+  `AME_COVER(BothLevelsGone_C, decide && fill_gone[Bid] && fill_gone[Ask], clk_i, rst_ni)
+  `AME_COVER(BidRefresh_C, decide && fill_refresh[Bid], clk_i, rst_ni)
+  `AME_COVER(AskRefresh_C, decide && fill_refresh[Ask], clk_i, rst_ni)
+  `AME_COVER(SelfFill_C, emit_o && emit_oc_o.kind == OC_FILL &&
+             emit_oc_o.session == emit_oc_o.passive_session, clk_i, rst_ni)
+
+endmodule
