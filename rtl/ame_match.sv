@@ -203,18 +203,29 @@ module ame_match
 
   // Uncross
   logic auction_start, auction_busy, auction_done, auction_crossed, auction_walks;
-  instr_t auction_instr;
-  price_t auction_base, auction_price;
-  // Without the auction option nothing reads the reference price
+  price_t auction_price;
+  // Without the auction option nothing reads the instrument, base, reference price or uncross
+  // request, and the request control takes only the executed volume
   // verilator lint_off UNUSEDSIGNAL
+  instr_t auction_instr;
+  price_t auction_base;
   price_t auction_ref_price;
+  sweep_req_t uncross_req;
+  sweep_rsp_t unx_rsp;
   // verilator lint_on UNUSEDSIGNAL
   logic [45:0] auction_volume;
   logic [NumWalks-1:0] auction_walk_start, auction_walk_ready, auction_walk_stop;
   walk_req_t auction_walk_req[NumWalks];
   logic uncross, uncross_start;
-  sweep_req_t uncross_req;
-  outcome_t uncross_oc;
+  logic unx_busy, unx_done;
+  logic unx_emit, unx_map_push, unx_store_push, unx_lx_push;
+  logic [1:0] unx_store_capture;
+  outcome_t unx_oc;
+  map_req_t unx_map_req;
+  store_req_t unx_store_req;
+  lx_req_t unx_lx_req;
+  logic [NumWalks-1:0] unx_walk_start, unx_walk_ready, unx_walk_stop;
+  walk_req_t unx_walk_req[NumWalks];
   logic order_sweep_start;
   logic early_start, early_walk_q, early_walk_d;
   walk_req_t early_walk_req;
@@ -421,8 +432,8 @@ module ame_match
       .tob_valid_i,
       .tob_slot_i,
       .sweep_start_o    (order_sweep_start),
-      .sweep_busy_i     (sweep_busy && !uncross),
-      .sweep_done_i     (sweep_done && !uncross),
+      .sweep_busy_i     (sweep_busy),
+      .sweep_done_i     (sweep_done),
       .sweep_rsp_i      (sweep_rsp),
       .unlink_replace_o (unlink_replace),
       .unlink_go_o      (unlink_go),
@@ -515,7 +526,8 @@ module ame_match
       .uncross_o          (uncross),
       .uncross_start_o    (uncross_start),
       .uncross_req_o      (uncross_req),
-      .sweep_done_i       (sweep_done),
+      .uncross_done_i     (unx_done),
+      .uncross_volume_i   (unx_rsp.volume),
       .walk_start_o   (kill_walk_start),
       .walk_req_o     (kill_walk_req),
       .walk_valid_i,
@@ -535,7 +547,7 @@ module ame_match
   assign tc_last_instr_o = cmd_last_valid ? cmd_last_instr : order_last_instr;
   assign tc_last_price_o = cmd_last_valid ? cmd_last_price : order_last_price;
 
-  // Uncross price search
+  // Uncross price search and execution
   if (FeatAuction) begin : gen_auction
     ame_auction u_auction (
         .clk_i,
@@ -556,6 +568,42 @@ module ame_match
         .walk_i,
         .walk_stop_o (auction_walk_stop)
     );
+
+    ame_match_uncross #(
+        .FeatIceberg(FeatIceberg)
+    ) u_uncross (
+        .clk_i,
+        .rst_ni,
+        .req_i          (uncross_req),
+        .start_i        (uncross_start),
+        .volume_i       (auction_volume),
+        .instrument_i   (auction_instr),
+        .base_i         (auction_base),
+        .busy_o         (unx_busy),
+        .done_o         (unx_done),
+        .rsp_o          (unx_rsp),
+        .out_free_i     (out_free),
+        .emit_o         (unx_emit),
+        .emit_oc_o      (unx_oc),
+        .map_ready_i    (map_ready),
+        .map_push_o     (unx_map_push),
+        .map_req_o      (unx_map_req),
+        .store_ready_i  (store_ready),
+        .store_got_i    (store_got),
+        .store_rsp_i    (store_rsp),
+        .store_push_o   (unx_store_push),
+        .store_capture_o(unx_store_capture),
+        .store_req_o    (unx_store_req),
+        .lx_ready_i     (lx_ready),
+        .lx_push_o      (unx_lx_push),
+        .lx_req_o       (unx_lx_req),
+        .walk_start_o   (unx_walk_start),
+        .walk_req_o     (unx_walk_req),
+        .walk_valid_i   (uncross ? walk_valid_i : '0),
+        .walk_ready_o   (unx_walk_ready),
+        .walk_i,
+        .walk_stop_o    (unx_walk_stop)
+    );
   end else begin : gen_no_auction
     assign auction_busy = 1'b0;
     assign auction_done = auction_start;
@@ -565,16 +613,25 @@ module ame_match
     assign auction_walk_start = '0;
     assign auction_walk_ready = '0;
     assign auction_walk_stop = '0;
+    assign unx_busy = 1'b0;
+    assign unx_done = uncross_start;
+    assign unx_rsp = '0;
+    assign unx_emit = 1'b0;
+    assign unx_oc = '0;
+    assign unx_map_push = 1'b0;
+    assign unx_map_req = '0;
+    assign unx_store_push = 1'b0;
+    assign unx_store_capture = '0;
+    assign unx_store_req = '0;
+    assign unx_lx_push = 1'b0;
+    assign unx_lx_req = '0;
+    assign unx_walk_start = '0;
+    assign unx_walk_ready = '0;
+    assign unx_walk_stop = '0;
     for (genvar w = 0; w < NumWalks; w++) begin : gen_walk
       assign auction_walk_req[w] = '0;
+      assign unx_walk_req[w] = '0;
     end
-  end
-
-  // Fills of the uncross carry the instrument only, the sweep fills in both orders
-  always_comb begin
-    uncross_oc            = '0;
-    uncross_oc.instrument = auction_instr;
-    uncross_oc.side       = SIDE_BUY;
   end
 
   // Depth snapshots, which borrow the walks while the sweep is idle
@@ -643,20 +700,22 @@ module ame_match
   end
 
   // Walk ports go to the engine that is running. The auction stops its walks in the cycle of
-  // its done, after its busy has dropped.
+  // its done, after its busy has dropped, and the uncross execution holds them from its start
+  // to its done.
   assign snap_walks = snap_busy || snap_start;
   assign auction_walks = auction_busy || auction_done;
   assign walk_start_o = snap_walks ? snap_walk_start : auction_walks ? auction_walk_start :
-      early_start ? NumWalks'(1) : early_walk_q ? sweep_walk_start & ~NumWalks'(1) :
-      sweep_walk_start | kill_walk_start;
+      uncross ? unx_walk_start : early_start ? NumWalks'(1) :
+      early_walk_q ? sweep_walk_start & ~NumWalks'(1) : sweep_walk_start | kill_walk_start;
   assign walk_ready_o = snap_walks ? snap_walk_ready : auction_walks ? auction_walk_ready :
-      kill_walks ? kill_walk_ready : sweep_walk_ready;
+      uncross ? unx_walk_ready : kill_walks ? kill_walk_ready : sweep_walk_ready;
   assign walk_stop_o = snap_walks ? snap_walk_stop : auction_walks ? auction_walk_stop :
-      early_walk_q && order_done ? NumWalks'(1) : sweep_walk_stop | kill_walk_stop;
+      uncross ? unx_walk_stop : early_walk_q && order_done ? NumWalks'(1) :
+      sweep_walk_stop | kill_walk_stop;
   for (genvar w = 0; w < NumWalks; w++) begin : gen_walk_req
     assign walk_req_o[w] = snap_walks ? snap_walk_req[w] : auction_walks ? auction_walk_req[w] :
-        early_start ? early_walk_req : kill_walk_start[w] || kill_walks ? kill_walk_req[w] :
-        sweep_walk_req[w];
+        uncross ? unx_walk_req[w] : early_start ? early_walk_req :
+        kill_walk_start[w] || kill_walks ? kill_walk_req[w] : sweep_walk_req[w];
   end
 
   ame_match_sweep #(
@@ -667,9 +726,9 @@ module ame_match
       .clk_i,
       .rst_ni,
       .start_i        (sweep_start),
-      .req_i          (uncross ? uncross_req : sweep_req),
-      .base_i         (uncross ? auction_base : base),
-      .fill_oc_i      (uncross ? uncross_oc : order_oc),
+      .req_i          (sweep_req),
+      .base_i         (base),
+      .fill_oc_i      (order_oc),
       .stp_group_i    (stp_group),
       .busy_o         (sweep_busy),
       .done_o         (sweep_done),
@@ -799,27 +858,30 @@ module ame_match
   );
 
   // Channel and output sharing
-  assign sweep_start = order_sweep_start || uncross_start;
+  assign sweep_start = order_sweep_start;
   assign map_push = ctrl_map_push || order_map_push || sweep_map_push || unlink_map_push ||
-      rest_map_push;
+      rest_map_push || unx_map_push;
   assign map_capture = ctrl_map_capture || order_map_capture || rest_map_capture;
-  assign map_push_req = sweep_map_push ? sweep_map_req : unlink_map_push ? unlink_map_req :
+  assign map_push_req = sweep_map_push ? sweep_map_req : unx_map_push ? unx_map_req :
+      unlink_map_push ? unlink_map_req :
       rest_map_push ? rest_map_req : order_map_push ? order_map_req : ctrl_map_req;
   assign store_push = sweep_store_push || unlink_store_push || rest_store_push ||
-      order_store_push;
-  assign store_capture = sweep_store_capture | {1'b0, unlink_store_capture} |
+      order_store_push || unx_store_push;
+  assign store_capture = sweep_store_capture | unx_store_capture | {1'b0, unlink_store_capture} |
       {1'b0, rest_store_capture};
-  assign store_push_req = sweep_store_push ? sweep_store_req : unlink_store_push ?
+  assign store_push_req = sweep_store_push ? sweep_store_req : unx_store_push ? unx_store_req :
+      unlink_store_push ?
       unlink_store_req : rest_store_push ? rest_store_req : order_store_req;
   assign lx_push = order_lx_push || sweep_lx_push || unlink_lx_push || rest_lx_push ||
-      cmd_lx_push;
+      cmd_lx_push || unx_lx_push;
   assign lx_capture = order_lx_capture | {1'b0, unlink_lx_capture} | {1'b0, rest_lx_capture} |
       {1'b0, cmd_lx_capture};
-  assign lx_push_req = sweep_lx_push ? sweep_lx_req : unlink_lx_push ? unlink_lx_req :
+  assign lx_push_req = sweep_lx_push ? sweep_lx_req : unx_lx_push ? unx_lx_req :
+      unlink_lx_push ? unlink_lx_req :
       rest_lx_push ? rest_lx_req : cmd_lx_push ? cmd_lx_req : order_lx_req;
   assign emit = ctrl_emit || order_emit || sweep_emit || unlink_emit || rest_emit || cmd_emit ||
-      snap_emit;
-  assign emit_oc = sweep_emit ? sweep_oc : unlink_emit ? unlink_oc : rest_emit ? rest_oc :
+      snap_emit || unx_emit;
+  assign emit_oc = sweep_emit ? sweep_oc : unx_emit ? unx_oc : unlink_emit ? unlink_oc : rest_emit ? rest_oc :
       cmd_emit ? cmd_oc : order_emit ? order_emit_oc : snap_emit ? snap_oc : ctrl_oc;
   assign tc_read_valid_o = ctrl_tc_read_valid || unlink_tc_read_valid || cmd_tc_read_valid;
   assign tc_read_instr_o = unlink_tc_read_valid ? unlink_tc_read_instr : cmd_tc_read_valid ?
@@ -855,17 +917,22 @@ module ame_match
 
   `AME_ASSERT_HANDSHAKE(OutHeld, out_valid_o, out_ready_i, out_o, clk_i, rst_ni)
   `AME_ASSERT(OneEmitter, $onehot0({ctrl_emit, order_emit, sweep_emit, unlink_emit, rest_emit,
-                                     cmd_emit, snap_emit}), clk_i, rst_ni)
+                                     cmd_emit, snap_emit, unx_emit}), clk_i, rst_ni)
   `AME_ASSERT(EarlyWalkOnlyInOrder, early_walk_q |-> order_busy, clk_i, rst_ni)
-  `AME_ASSERT(WalksApart, $onehot0({snap_busy, sweep_busy, auction_busy}), clk_i, rst_ni)
+  `AME_ASSERT(WalksApart, $onehot0({snap_busy, sweep_busy, auction_busy, unx_busy}), clk_i,
+              rst_ni)
   `AME_ASSERT(OneMapPusher, $onehot0({ctrl_map_push, order_map_push, sweep_map_push,
-                                       unlink_map_push, rest_map_push}), clk_i, rst_ni)
+                                       unlink_map_push, rest_map_push, unx_map_push}), clk_i,
+              rst_ni)
   `AME_ASSERT(OneStorePusher, $onehot0({sweep_store_push, unlink_store_push, rest_store_push,
-                                         order_store_push}),
+                                         order_store_push, unx_store_push}),
               clk_i, rst_ni)
   `AME_ASSERT(OneLxPusher, $onehot0({order_lx_push, sweep_lx_push, unlink_lx_push, rest_lx_push,
-                                      cmd_lx_push}),
+                                      cmd_lx_push, unx_lx_push}),
               clk_i, rst_ni)
-  `AME_ASSERT(EnginesApart, $onehot0({sweep_busy, unlink_busy, rest_busy}), clk_i, rst_ni)
+  `AME_ASSERT(EnginesApart, $onehot0({sweep_busy, unlink_busy, rest_busy, unx_busy}), clk_i,
+              rst_ni)
+  `AME_ASSERT(UncrossVolume, unx_done && FeatAuction |-> unx_rsp.volume == auction_volume,
+              clk_i, rst_ni)
 
 endmodule

@@ -85,7 +85,8 @@ module ame_match_cmd
     output logic                   uncross_o,
     output logic                   uncross_start_o,
     output sweep_req_t             uncross_req_o,
-    input  logic                   sweep_done_i,
+    input  logic                   uncross_done_i,
+    input  logic       [       45:0] uncross_volume_i,
 
     // Instrument kill: the walks give the levels, the unlink engine cancels
     output logic        [NumWalks-1:0] walk_start_o,
@@ -453,9 +454,11 @@ module ame_match_cmd
         state_d         = CM_UNX_WAIT;
       end
 
+      // The auction message gives the volume that was executed
       CM_UNX_WAIT: begin
-        if (sweep_done_i) begin
-          state_d = CM_UNX_EMIT;
+        if (uncross_done_i) begin
+          unx_volume_d = uncross_volume_i;
+          state_d      = CM_UNX_EMIT;
         end
       end
 
