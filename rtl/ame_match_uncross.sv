@@ -614,6 +614,8 @@ module ame_match_uncross
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q  <= UX_IDLE;
+      last_q   <= 1'b0;
+      stuck_q  <= 1'b0;
       ops_q    <= '0;
       map_q    <= '0;
       lx_q     <= '0;
@@ -627,6 +629,8 @@ module ame_match_uncross
       end
     end else begin
       state_q    <= state_d;
+      last_q     <= last_d;
+      stuck_q    <= stuck_d;
       ops_q      <= ops_d;
       map_q      <= map_d;
       lx_q       <= lx_d;
@@ -643,8 +647,6 @@ module ame_match_uncross
     remaining_q   <= remaining_d;
     volume_q      <= volume_d;
     fill_q        <= fill_d;
-    last_q        <= last_d;
-    stuck_q       <= stuck_d;
     op_req_q      <= op_req_d;
     remove_q      <= remove_d;
     party_q       <= party_d;
