@@ -66,9 +66,7 @@ ports are 64 bits wide with an 8-bit ``tkeep`` and ``tlast``; they carry no
 
 The top-level parameters ``FeatAuction``, ``FeatIceberg``, ``FeatStp`` and
 ``FeatSnapshot`` select the build options. The reduced build has all four
-off. The default build has the iceberg, self-trade prevention and snapshot
-options on, and in this release it leaves the auction out, because the
-uncross execution is not built yet (see build options).
+off. The default build has all four on (see build options).
 
 Byte order
 ~~~~~~~~~~
@@ -1458,11 +1456,8 @@ Build options
 -------------
 
 The auction, iceberg, self-trade prevention and snapshot options are
-top-level parameters. The reduced build leaves all four out. The default
-build has all but the auction in this release: the price search of the
-uncross is built and tested on its own, but the uncross execution is not, so
-the default build leaves the auction out and ``FEATURES`` reads ``0xe``.
-Without an option the block behaves as follows:
+top-level parameters. The reduced build leaves all four out, and the default
+build has all four, so its ``FEATURES`` reads ``0xf``. Without an option the block behaves as follows:
 
 .. list-table::
    :header-rows: 1

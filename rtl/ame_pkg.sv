@@ -12,9 +12,7 @@ package ame_pkg;
   localparam bit DefFeatStp = 1'b0;
   localparam bit DefFeatSnapshot = 1'b0;
 `else
-  // The uncross execution is not built yet, so the default build leaves the
-  // auction out and behaves as the build without it
-  localparam bit DefFeatAuction = 1'b0;
+  localparam bit DefFeatAuction = 1'b1;
   localparam bit DefFeatIceberg = 1'b1;
   localparam bit DefFeatStp = 1'b1;
   localparam bit DefFeatSnapshot = 1'b1;

@@ -9,8 +9,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from common import ame_sim  # noqa: E402
 
-# The default build leaves the auction out until the uncross execution is built
-BUILDS = {"default": ("ame_default.f", {}, "0111"), "reduced": ("ame_reduced.f", {"AME_REDUCED": 1}, "0000")}
+BUILDS = {"default": ("ame_default.f", {}, "1111"), "reduced": ("ame_reduced.f", {"AME_REDUCED": 1}, "0000")}
 
 # Test classes per testbench module and build. Each module gets a build of its
 # own, so the modules run side by side on separate workers.
@@ -34,17 +33,9 @@ SUITES = {
 
 # Tests that fail today. Each is a known issue of the README, and stays in the
 # suite so that a fix shows up as a pass.
-UNCROSS = "the uncross execution is not built, so the default build leaves the auction out"
 FOK_GROUP = "the FOK pass over the orders of an STP group is not built (NOT_SUPPORTED)"
 TICK_STAMP = "a tick raised just after a command is queued takes the command's stamp"
 KNOWN_FAILING = {
-    ("default", "UncrossCaseTest"): UNCROSS,
-    ("default", "UncrossTest"): UNCROSS,
-    ("default", "CallRandomTest"): UNCROSS,
-    ("default", "VolatilityTest"): UNCROSS,
-    ("default", "HaltCallTest"): UNCROSS,
-    ("default", "KillTest"): UNCROSS,
-    ("default", "UncrossStallTest"): UNCROSS,
     ("default", "FokTest"): FOK_GROUP,
     ("default", "StpRefreshTest"): FOK_GROUP,
     ("default", "ReplaceTest"): "the replace of an iceberg is not built (NOT_SUPPORTED)",

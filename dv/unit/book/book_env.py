@@ -164,8 +164,7 @@ class BookEnv:
     def __init__(self, dut, salt):
         self.dut = dut
         self.rng = ame_tb.rng(salt)
-        # The book is built with the package's default options, which leave the auction out
-        self.model = BookModel(feat_auction=False, **capacities())
+        self.model = BookModel(**capacities())
         self.stream = Stream()
         self.cycle = 0
         self.errors = []

@@ -48,16 +48,16 @@ are in `doc/design_review.rst`. Software sees the block through
   ownership bitmaps, price-level index with two-level bitmaps, level
   directory, level pool and a two-walk level stream that keeps prepared
   levels ahead of the sweep, all at full size.
-- The uncross price search (`ame_auction`), built and tested as a unit.
+- The auction uncross: the price search (`ame_auction`) and the execution
+  (`ame_match_uncross`), which fills the best bid head against the best ask
+  head at the uncross price.
 - Execution reports, market data (levels, trades, states, snapshots) and the
   journal, with per-port 256-entry egress queues and high-water disconnect.
 - APB4 register file with counters and a sequenced command queue.
 
-The uncross execution is not built yet, so the default build leaves the
-auction option out and behaves as the build without it (`FEATURES` reads
-`0xe`). An FOK order of a session with an STP group and a cancel-replace of an
+An FOK order of a session with an STP group and a cancel-replace of an
 iceberg are rejected with `NOT_SUPPORTED`. The specification states the full
-rules of all three.
+rules of both.
 
 ## Build and test
 
@@ -127,12 +127,6 @@ Each line is a known weakness or a missed target of this release, with its
 reason. The top-level tests that fail on them are listed in `dv/top/test_top.py`
 and run in CI as expected failures.
 
-- The uncross execution (the sweep's uncross mode) is not built. The price
-  search and its sequencing exist, but without the execution the default build
-  leaves the auction option out, so a crossing order in a call phase is
-  rejected, a band breach cancels the remainder and the interruption takes
-  cancels only. `UncrossTest`, `UncrossCaseTest`, `CallRandomTest`,
-  `VolatilityTest`, `HaltCallTest`, `KillTest` and `UncrossStallTest` fail.
 - The FOK pass over the orders of an STP group is not built, so such an FOK is
   rejected with `NOT_SUPPORTED` (`FokTest`, `StpRefreshTest` fail).
 - The replace of an iceberg is not built and is rejected with
