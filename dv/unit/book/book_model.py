@@ -31,7 +31,7 @@ RSN_MASS_CANCEL, RSN_DISCONNECT, RSN_SESSION_KILL, RSN_INSTR_KILL = 41, 42, 43, 
 RSN_BAND_BREACH = 45
 
 OC_INPUT, OC_ACCEPTED, OC_REJECTED, OC_FILL, OC_CANCELLED, OC_REPLACED = 0, 1, 2, 3, 4, 5
-OC_MASS_DONE, OC_SESSION, OC_STATE, OC_SNAPSHOT, OC_LEVEL = 6, 7, 8, 10, 11
+OC_MASS_DONE, OC_SESSION, OC_STATE, OC_AUCTION, OC_SNAPSHOT, OC_LEVEL = 6, 7, 8, 9, 10, 11
 SNAP_BEGIN, SNAP_LEVEL, SNAP_END = 1, 2, 3
 
 ORD_LIMIT, ORD_MARKET = 0, 1
@@ -61,7 +61,11 @@ COMPARED = {
     OC_SESSION: ("session", "item"),
     OC_STATE: ("instrument", "quantity", "price"),
     OC_SNAPSHOT: ("snap_part", "instrument", "side", "price", "quantity"),
+    OC_AUCTION: ("instrument", "price", "quantity"),
 }
+# An uncross fill without a level update, and the level updates of the uncross
+UNCROSS_FILL = tuple(name for name in COMPARED[OC_FILL] if not name.startswith("md_")) + ("md_valid",)
+UNCROSS_LEVEL = ("instrument", "md_valid", "md_side", "md_price", "md_qty")
 COMMAND_REJECT = ("reason", "session", "instrument")
 
 
@@ -92,6 +96,7 @@ class Order:
     qty: int
     ext: int = None
     shown: int = None
+    peak: int = None
 
     def __post_init__(self):
         if self.shown is None:
@@ -166,6 +171,20 @@ class BookModel:
         self.free.append(order.handle)
         if order.ext is not None:
             self.free.append(order.ext)
+
+    def take(self, order, fill):
+        """Fill a resting order; an iceberg whose display is used up refreshes to the tail."""
+        key = (order.instrument, order.side, order.price)
+        level = self.levels[key]
+        order.qty -= fill
+        order.shown -= fill
+        level.total -= fill
+        if order.qty == 0:
+            self.remove_order(order)
+        elif order.shown == 0:
+            order.shown = min(order.peak, order.qty)
+            level.orders.remove(order.handle)
+            level.orders.append(order.handle)
 
     def process(self, req):
         """Outcomes of one book request, as a list of dicts of compared fields."""
@@ -315,12 +334,7 @@ class BookModel:
             fill = min(remaining, passive.shown)
             remaining -= fill
             passive_after = passive.qty - fill
-            if passive_after == 0:
-                self.remove_order(passive)
-            else:
-                passive.qty = passive_after
-                passive.shown -= fill
-                self.levels[key].total -= fill
+            self.take(passive, fill)
             self.fills += 1
             last_fill = best
             out.append(dict(base, kind=OC_FILL, price=best, quantity=fill, leaves=remaining,
@@ -359,7 +373,8 @@ class BookModel:
                         ext = self.alloc()
                 shown = min(msg.orig, remaining) if ext is not None else remaining
                 self.orders[handle] = Order(handle, port, msg.clordid, msg.instrument, msg.side,
-                                            price, remaining, ext, shown)
+                                            price, remaining, ext, shown,
+                                            msg.orig if ext is not None else None)
                 self.map[(port, msg.clordid)] = handle
                 level = self.levels.setdefault(key, Level())
                 self.prices.setdefault(key[:2], set()).add(price)
@@ -483,6 +498,9 @@ class BookModel:
                 continue
             rec.vi_count = min(rec.vi_count + 1, 255)
             if rec.vi_count >= rec.vi_ticks:
+                price = self.uncross(instrument, out)
+                if price is not None:
+                    rec.last_price = price
                 rec.state = CONTINUOUS
                 out.append(dict(kind=OC_STATE, instrument=instrument, quantity=CONTINUOUS,
                                 price=rec.ref_price))
@@ -560,6 +578,10 @@ class BookModel:
         if not ok:
             out.append(reject)
             return
+        if new.state == CONTINUOUS and rec.state != CONTINUOUS:
+            price = self.uncross(instrument, out)
+            if price is not None:
+                new.last_price = price
         self.instruments[instrument] = new
         out.append(dict(kind=OC_STATE, instrument=instrument, quantity=new.state,
                         price=new.ref_price))
@@ -573,3 +595,76 @@ class BookModel:
                 if old_block <= block < old_block + 8 and not new_block <= block < new_block + 8:
                     return False
         return True
+
+    # Auction uncross
+
+    def uncross_price(self, instrument):
+        """Price and volume of the uncross, or None when the book is not crossed."""
+        bids = {p: self.levels[(instrument, BUY, p)].total for p in self.prices.get((instrument, BUY), ())}
+        asks = {p: self.levels[(instrument, SELL, p)].total for p in self.prices.get((instrument, SELL), ())}
+        if not bids or not asks or max(bids) < min(asks):
+            return None
+        low, high = min(asks), max(bids)
+        rows = []
+        for price in sorted(p for p in set(bids) | set(asks) if low <= p <= high):
+            buy = sum(q for p, q in bids.items() if p >= price)
+            sell = sum(q for p, q in asks.items() if p <= price)
+            rows.append((price, buy, sell, min(buy, sell), abs(buy - sell)))
+        volume = max(row[3] for row in rows)
+        rows = [row for row in rows if row[3] == volume]
+        surplus = min(row[4] for row in rows)
+        rows = [row for row in rows if row[4] == surplus]
+        if all(row[1] > row[2] for row in rows):
+            rows = [max(rows)]
+        elif all(row[1] < row[2] for row in rows):
+            rows = [min(rows)]
+        reference = self.instruments[instrument].ref_price
+        distance = min(abs(row[0] - reference) for row in rows)
+        rows = [row for row in rows if abs(row[0] - reference) == distance]
+        return max(rows)[0], volume
+
+    def uncross(self, instrument, out):
+        """Executes a crossed book at one price; returns that price, or None."""
+        if not self.feat_auction:
+            return None
+        found = self.uncross_price(instrument)
+        if found is None:
+            return None
+        price, volume = found
+        remaining = volume
+        last = {}
+        while remaining:
+            bid, ask = self.best(instrument, BUY), self.best(instrument, SELL)
+            assert bid is not None and ask is not None and bid >= price >= ask
+            buy = self.orders[self.levels[(instrument, BUY, bid)].orders[0]]
+            sell = self.orders[self.levels[(instrument, SELL, ask)].orders[0]]
+            fill = min(buy.shown, sell.shown, remaining)
+            remaining -= fill
+            self.take(buy, fill)
+            self.take(sell, fill)
+            self.fills += 1
+            last = {BUY: bid, SELL: ask}
+            bid_gone = (instrument, BUY, bid) not in self.levels
+            ask_gone = (instrument, SELL, ask) not in self.levels
+            record = dict(kind=OC_FILL, uncross=1, session=buy.session, instrument=instrument,
+                          side=BUY, clordid=buy.handle, handle_valid=1, handle=buy.handle,
+                          price=price, quantity=fill, leaves=buy.qty,
+                          passive_session=sell.session, passive_handle=sell.handle,
+                          passive_leaves=sell.qty, md_valid=int(bid_gone or ask_gone),
+                          md_side=BUY if bid_gone else SELL, md_price=bid if bid_gone else ask,
+                          md_qty=0)
+            if not record["md_valid"]:
+                record["compare"] = UNCROSS_FILL
+            out.append(record)
+            if bid_gone and ask_gone:
+                out.append(dict(kind=OC_LEVEL, instrument=instrument, md_valid=1, md_side=SELL,
+                                md_price=ask, md_qty=0, compare=UNCROSS_LEVEL))
+        for side in (BUY, SELL):
+            key = (instrument, side, last[side])
+            if key in self.levels:
+                out.append(dict(kind=OC_LEVEL, instrument=instrument, md_valid=1, md_side=side,
+                                md_price=last[side], md_qty=self.level_qty(key),
+                                compare=UNCROSS_LEVEL))
+        out.append(dict(kind=OC_AUCTION, instrument=instrument, price=price,
+                        quantity=min(volume, QTY_MAX)))
+        return price

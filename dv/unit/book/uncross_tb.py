@@ -1,0 +1,163 @@
+"""Auction uncross on the real structure units, checked against the book model."""
+
+import cocotb
+
+from book_env import BookEnv
+from book_model import (BUY, CMD_INSTR_STATE, CMD_SET_BANDS, CMD_SET_LIMITS, CMD_SET_REF_PRICE,
+                        EV_TICK, OC_AUCTION, OC_FILL, SELL, STATE_HALT, STATE_OPEN,
+                        STATE_PREOPEN, STATE_RESUME, TIF_IOC)
+
+FILL_TARGET = 4
+ICEBERG_SHIFT = 8 << 32
+
+
+async def setup(dut, salt, instruments):
+    env = BookEnv(dut, salt)
+    await env.start()
+    s = env.stream
+    await env.run([s.event(CMD_SET_LIMITS, instrument=i, arg=ICEBERG_SHIFT) for i in instruments]
+                  + [s.event(CMD_INSTR_STATE, instrument=i, arg=STATE_PREOPEN)
+                     for i in instruments])
+    return env
+
+
+async def uncross(env, instrument, resting, limit=FILL_TARGET, fills=None, event=None):
+    """Rest the orders in the call, open, and check the outcomes and the fill spacing."""
+    s = env.stream
+    await env.run(resting)
+    opening = event or s.event(CMD_INSTR_STATE, instrument=instrument, arg=STATE_OPEN)
+    accepted, outs = await env.run([opening], idle_limit=4000)
+    env.assert_clean()
+    cycles = [cycle for cycle, kind, _ in outs if kind == OC_FILL]
+    gaps = [b - a for a, b in zip(cycles, cycles[1:])]
+    auction = [cycle for cycle, kind, _ in outs if kind == OC_AUCTION]
+    if fills is not None:
+        assert len(cycles) == fills, f"{len(cycles)} fills, expected {fills}"
+    if gaps:
+        env.dut._log.info("%d fills, cycles between fills worst %d mean %.2f, %d cycles from the "
+                          "command to the auction outcome", len(cycles), max(gaps),
+                          sum(gaps) / len(gaps), auction[0] - accepted[0])
+        if limit is not None:
+            assert max(gaps) <= limit, f"{max(gaps)} cycles between two fills of the uncross"
+    return cycles, gaps
+
+
+@cocotb.test()
+async def one_order_levels(dut):
+    """One order per level on each side, every fill empties a level on one side or both."""
+    env = await setup(dut, "one_order_levels", (1,))
+    s = env.stream
+    bids = [s.new(p % 8, 1, BUY, 300 - p, 5) for p in range(20)]
+    asks = [s.new((p + 3) % 8, 1, SELL, 281 + p, 5) for p in range(20)]
+    await uncross(env, 1, bids + asks, fills=10)
+
+
+@cocotb.test()
+async def deep_levels(dut):
+    """Several orders per level with different sizes, so fills end inside levels."""
+    env = await setup(dut, "deep_levels", (2,))
+    s = env.stream
+    resting = []
+    for level in range(6):
+        for order in range(4):
+            resting.append(s.new(order, 2, BUY, 310 - level, 1 + (order * 3 + level) % 7))
+            resting.append(s.new(order + 4, 2, SELL, 300 + level, 2 + (order * 5 + level) % 6))
+    await uncross(env, 2, resting)
+
+
+@cocotb.test()
+async def bid_icebergs(dut):
+    """Icebergs refresh on the bid side, alone in a level and among other orders."""
+    env = await setup(dut, "bid_icebergs", (3,))
+    s = env.stream
+    resting = [s.new(0, 3, BUY, 205, 40, orig=3), s.new(1, 3, BUY, 204, 30, orig=4),
+               s.new(2, 3, BUY, 204, 5), s.new(3, 3, BUY, 204, 6, orig=2)]
+    resting += [s.new(4 + i % 4, 3, SELL, 200 + i % 3, 2 + i % 5) for i in range(24)]
+    await uncross(env, 3, resting, limit=None)
+
+
+@cocotb.test()
+async def ask_icebergs(dut):
+    """Icebergs refresh on the ask side, and on both sides at once."""
+    env = await setup(dut, "ask_icebergs", (4,))
+    s = env.stream
+    resting = [s.new(0, 4, SELL, 195, 40, orig=3), s.new(1, 4, SELL, 196, 30, orig=4),
+               s.new(2, 4, SELL, 196, 5), s.new(3, 4, SELL, 196, 6, orig=2)]
+    resting += [s.new(4 + i % 4, 4, BUY, 200 - i % 3, 2 + i % 5) for i in range(24)]
+    await uncross(env, 4, resting, limit=None)
+    await env.run([s.event(CMD_INSTR_STATE, instrument=4, arg=STATE_HALT),
+                   s.event(CMD_INSTR_STATE, instrument=4, arg=0),
+                   s.event(CMD_INSTR_STATE, instrument=4, arg=STATE_PREOPEN)])
+    both = [s.new(0, 4, SELL, 150, 60, orig=5), s.new(1, 4, BUY, 150, 45, orig=7),
+            s.new(2, 4, SELL, 150, 4), s.new(3, 4, BUY, 150, 3)]
+    await uncross(env, 4, both, limit=None)
+
+
+@cocotb.test()
+async def self_fill(dut):
+    """Orders of one session on both sides trade as self-fills."""
+    env = await setup(dut, "self_fill", (5,))
+    s = env.stream
+    resting = [s.new(6, 5, BUY, 120, 7), s.new(6, 5, SELL, 118, 4), s.new(2, 5, SELL, 119, 9),
+               s.new(6, 5, BUY, 119, 2)]
+    await uncross(env, 5, resting)
+
+
+@cocotb.test()
+async def whole_window(dut):
+    """Bids and asks on every tick of the window: 512 candidate prices."""
+    env = await setup(dut, "whole_window", (6,))
+    s = env.stream
+    resting = [s.new(p % 8, 6, BUY, p, 1) for p in range(512)]
+    resting += [s.new((p + 1) % 8, 6, SELL, p, 1) for p in range(512)]
+    await uncross(env, 6, resting, fills=256)
+
+
+@cocotb.test()
+async def interruption_end(dut):
+    """A volatility interruption leaves the book crossed and its last tick uncrosses it."""
+    env = await setup(dut, "interruption_end", (7,))
+    s = env.stream
+    e = s.event
+    await env.run([e(CMD_INSTR_STATE, instrument=7, arg=STATE_OPEN),
+                   e(CMD_SET_REF_PRICE, instrument=7, arg=400),
+                   e(CMD_SET_BANDS, instrument=7, arg=5 << 32),
+                   e(CMD_SET_LIMITS, instrument=7, arg=ICEBERG_SHIFT | 2 << 40),
+                   s.new(1, 7, SELL, 403, 2), s.new(1, 7, SELL, 410, 6),
+                   s.new(2, 7, BUY, 412, 9),
+                   s.new(3, 7, SELL, 405, 3), s.new(4, 7, BUY, 408, 4, orig=1),
+                   s.new(5, 7, SELL, 401, 5, tif=TIF_IOC), e(EV_TICK)])
+    await uncross(env, 7, [], limit=None, event=e(EV_TICK))
+
+
+@cocotb.test()
+async def random_books(dut):
+    """Random crossed books with icebergs under output back-pressure, opened or resumed."""
+    env = await setup(dut, "random_books", (8, 9))
+    s = env.stream
+    e = s.event
+    rng = env.rng
+    for round_index in range(12):
+        instrument = 8 + round_index % 2
+        resting = []
+        for _ in range(rng.randrange(4, 40)):
+            side = rng.choice((BUY, SELL))
+            price = 250 + rng.randint(-6, 6)
+            quantity = rng.randint(1, 30)
+            extra = dict(orig=rng.randint(1, 6)) if rng.random() < 0.3 else {}
+            resting.append(s.new(rng.randrange(8), instrument, side, price, quantity, **extra))
+        await env.run(resting, out_prob=0.6)
+        if rng.random() < 0.5:
+            await env.run([e(CMD_INSTR_STATE, instrument=instrument, arg=STATE_OPEN)],
+                          out_prob=rng.choice((1.0, 0.3)), idle_limit=4000)
+        else:
+            await env.run([e(CMD_INSTR_STATE, instrument=instrument, arg=STATE_OPEN),
+                           e(CMD_INSTR_STATE, instrument=instrument, arg=STATE_HALT),
+                           e(CMD_INSTR_STATE, instrument=instrument, arg=STATE_RESUME)],
+                          out_prob=0.5, idle_limit=4000)
+        await env.run([s.mass(port) for port in range(8)]
+                      + [e(CMD_INSTR_STATE, instrument=instrument, arg=0),
+                         e(CMD_INSTR_STATE, instrument=instrument, arg=STATE_PREOPEN)],
+                      out_prob=0.7)
+    env.assert_clean()
+    dut._log.info("random books: %d fills", env.model.fills)
