@@ -153,6 +153,7 @@ module ame_match_uncross
   logic at_tail[NumSides];
   logic fill_gone[NumSides];
   logic need_read[NumSides];
+  logic early_refresh[NumSides];
   handle_t successor[NumSides];
   logic bid_le_ask, ask_le_bid;
   logic bid_le_rest, ask_le_bid_rest, rest_le_bid, rest_le_ask;
@@ -220,12 +221,18 @@ module ame_match_uncross
       fill_gone[s] = fill_done[s] && at_tail[s];
       successor[s] = fill_gone[s] ? nl_rec_q[s].head : iceberg_head[s] ? ext_next_q[s] :
           head[s].next;
-      need_read[s] = fill_done[s] && !fill_last && !(fill_gone[s] && !nl_ok_q[s]);
+      // A refreshed iceberg's successor is read at once unless the link write changes it
+      early_refresh[s] = fill_refresh[s] && !at_tail[s] && ext_next_q[s] != lv_rec_q[s].tail;
+      if (early_refresh[s]) begin
+        successor[s] = ext_next_q[s];
+      end
+      need_read[s] = !fill_last && ((fill_done[s] && !(fill_gone[s] && !nl_ok_q[s])) ||
+          early_refresh[s]);
     end
   end
 
   assign decide = state_q == UX_DECIDE && head_ready[Bid] && head_ready[Ask] &&
-      nl_valid_q[Bid] && nl_valid_q[Ask] && store_ready_i;
+      nl_valid_q[Bid] && nl_valid_q[Ask] && (store_ready_i || !need_read[Bid]);
 
   always_comb begin
     state_d      = state_q;
