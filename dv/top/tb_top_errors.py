@@ -744,14 +744,16 @@ class InstrumentRulesTest(CheckTest):
     def check(self, env, model):
         errors = self.errors
 
-        # Commands in journal order: state report or reject
+        # Commands in journal order: state report or reject, after the trades of an uncross
         outcomes = []
         for index, record in enumerate(model.journal):
             if record.is_input and record.item.is_event and record.item.message().code >= Ev.CMD_INSTR_STATE:
-                following = model.journal[index + 1].report
-                if following.rtype == Rtype.JNL_STATE:
+                answers = [later for later in model.journal[index + 1:]
+                           if later.is_input or later.report.rtype != Rtype.JNL_TRADE][:1]
+                following = answers[0].report if answers and not answers[0].is_input else None
+                if following is not None and following.rtype == Rtype.JNL_STATE:
                     outcomes.append(following.quantity)
-                elif following.rtype == Rtype.REJECTED:
+                elif following is not None and following.rtype == Rtype.REJECTED:
                     outcomes.append(following.reason)
                 else:
                     outcomes.append(None)
