@@ -1616,8 +1616,8 @@ uses the leaf RAM, the directory and the pool only in cycles where the
 request channel does not need them for the request it is offering, and it
 asks only while a queue has room.
 
-The sweep, the auction price search, the depth snapshot and the instrument
-kill share the two walks in time. The match engine routes the walk ports to
+The sweep, the auction price search, the uncross execution, the depth
+snapshot and the instrument kill share the two walks in time. The match engine routes the walk ports to
 the one engine that is running, and the engines use the same names with the
 directions turned round (``walk_start_o`` and so on).
 

@@ -5,7 +5,8 @@
 // drives the sweep, rest and unlink engines, cancels to the unlink engine, and commands and ticks
 // to the command engine, which may start a snapshot or an uncross. All of them share our channels
 // to the structure units and our output register, only one of them pushes or emits in a cycle,
-// and the level stream's walks belong to the sweep, the auction, the snapshot or a kill.
+// and the level stream's walks belong to the sweep, the auction search, the uncross execution,
+// the snapshot or a kill.
 
 `include "ame_assert.svh"
 

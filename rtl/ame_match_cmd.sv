@@ -6,8 +6,8 @@
 // same cycle, so the record and the report can never disagree. A tick counts the interruptions
 // in the trading controller, ends those it completes in ascending instrument order and then
 // starts the depth snapshot of the next instrument in turn. Every move into continuous trading
-// first has the auction search for an uncross price and, on a crossed book, runs the sweep in
-// uncross mode at that price before the auction message and the state report.
+// first has the auction search for an uncross price and, on a crossed book, runs the uncross
+// execution at that price before the auction message and the state report.
 
 `include "ame_assert.svh"
 
@@ -184,7 +184,7 @@ module ame_match_cmd
   assign tc_last_instr_o     = unx_instr_q;
   assign tc_last_price_o     = unx_price_q;
 
-  // Both sides rest, so the sweep takes no band, STP or FOK and fills at the one price
+  // Both sides rest, so the uncross takes no band, STP or FOK and fills at the one price
   always_comb begin
     uncross_req_o          = '0;
     uncross_req_o.uncross  = 1'b1;
@@ -448,7 +448,8 @@ module ame_match_cmd
         end
       end
 
-      // The auction stops its walks in the cycle of its done, so the sweep starts a cycle later
+      // The auction stops its walks in the cycle of its done, so the execution starts a cycle
+      // later
       CM_UNX_SWEEP: begin
         uncross_start_o = 1'b1;
         state_d         = CM_UNX_WAIT;
