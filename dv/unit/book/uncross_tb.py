@@ -21,8 +21,8 @@ async def setup(dut, salt, instruments):
     return env
 
 
-async def uncross(env, instrument, resting, limit=FILL_TARGET, fills=None, event=None):
-    """Rest the orders in the call, open, and check the outcomes and the fill spacing."""
+async def uncross(env, instrument, resting, fills=None, event=None):
+    """Rest the orders in the call, open, check the outcomes and note the fill spacing."""
     s = env.stream
     await env.run(resting)
     opening = event or s.event(CMD_INSTR_STATE, instrument=instrument, arg=STATE_OPEN)
@@ -35,11 +35,17 @@ async def uncross(env, instrument, resting, limit=FILL_TARGET, fills=None, event
         assert len(cycles) == fills, f"{len(cycles)} fills, expected {fills}"
     if gaps:
         env.dut._log.info("%d fills, cycles between fills worst %d mean %.2f, %d cycles from the "
-                          "command to the auction outcome", len(cycles), max(gaps),
-                          sum(gaps) / len(gaps), auction[0] - accepted[0])
-        if limit is not None:
-            assert max(gaps) <= limit, f"{max(gaps)} cycles between two fills of the uncross"
+                          "command to the first fill, %d from there to the auction outcome",
+                          len(cycles), max(gaps), sum(gaps) / len(gaps),
+                          cycles[0] - accepted[0], auction[0] - cycles[0])
+        env.worst_gap = max(getattr(env, "worst_gap", 0), max(gaps))
     return cycles, gaps
+
+
+def check_rate(env):
+    """The fill rate is checked last, so that a slow case still has its outcomes checked."""
+    worst = getattr(env, "worst_gap", 0)
+    assert worst <= FILL_TARGET, f"{worst} cycles between two fills of the uncross"
 
 
 @cocotb.test()
@@ -50,6 +56,7 @@ async def one_order_levels(dut):
     bids = [s.new(p % 8, 1, BUY, 300 - p, 5) for p in range(20)]
     asks = [s.new((p + 3) % 8, 1, SELL, 281 + p, 5) for p in range(20)]
     await uncross(env, 1, bids + asks, fills=10)
+    check_rate(env)
 
 
 @cocotb.test()
@@ -63,6 +70,7 @@ async def deep_levels(dut):
             resting.append(s.new(order, 2, BUY, 310 - level, 1 + (order * 3 + level) % 7))
             resting.append(s.new(order + 4, 2, SELL, 300 + level, 2 + (order * 5 + level) % 6))
     await uncross(env, 2, resting)
+    check_rate(env)
 
 
 @cocotb.test()
@@ -73,7 +81,8 @@ async def bid_icebergs(dut):
     resting = [s.new(0, 3, BUY, 205, 40, orig=3), s.new(1, 3, BUY, 204, 30, orig=4),
                s.new(2, 3, BUY, 204, 5), s.new(3, 3, BUY, 204, 6, orig=2)]
     resting += [s.new(4 + i % 4, 3, SELL, 200 + i % 3, 2 + i % 5) for i in range(24)]
-    await uncross(env, 3, resting, limit=None)
+    await uncross(env, 3, resting)
+    check_rate(env)
 
 
 @cocotb.test()
@@ -84,13 +93,14 @@ async def ask_icebergs(dut):
     resting = [s.new(0, 4, SELL, 195, 40, orig=3), s.new(1, 4, SELL, 196, 30, orig=4),
                s.new(2, 4, SELL, 196, 5), s.new(3, 4, SELL, 196, 6, orig=2)]
     resting += [s.new(4 + i % 4, 4, BUY, 200 - i % 3, 2 + i % 5) for i in range(24)]
-    await uncross(env, 4, resting, limit=None)
+    await uncross(env, 4, resting)
     await env.run([s.event(CMD_INSTR_STATE, instrument=4, arg=STATE_HALT),
                    s.event(CMD_INSTR_STATE, instrument=4, arg=0),
                    s.event(CMD_INSTR_STATE, instrument=4, arg=STATE_PREOPEN)])
     both = [s.new(0, 4, SELL, 150, 60, orig=5), s.new(1, 4, BUY, 150, 45, orig=7),
             s.new(2, 4, SELL, 150, 4), s.new(3, 4, BUY, 150, 3)]
-    await uncross(env, 4, both, limit=None)
+    await uncross(env, 4, both)
+    check_rate(env)
 
 
 @cocotb.test()
@@ -101,6 +111,7 @@ async def self_fill(dut):
     resting = [s.new(6, 5, BUY, 120, 7), s.new(6, 5, SELL, 118, 4), s.new(2, 5, SELL, 119, 9),
                s.new(6, 5, BUY, 119, 2)]
     await uncross(env, 5, resting)
+    check_rate(env)
 
 
 @cocotb.test()
@@ -111,6 +122,7 @@ async def whole_window(dut):
     resting = [s.new(p % 8, 6, BUY, p, 1) for p in range(512)]
     resting += [s.new((p + 1) % 8, 6, SELL, p, 1) for p in range(512)]
     await uncross(env, 6, resting, fills=256)
+    check_rate(env)
 
 
 @cocotb.test()
@@ -127,7 +139,8 @@ async def interruption_end(dut):
                    s.new(2, 7, BUY, 412, 9),
                    s.new(3, 7, SELL, 405, 3), s.new(4, 7, BUY, 408, 4, orig=1),
                    s.new(5, 7, SELL, 401, 5, tif=TIF_IOC), e(EV_TICK)])
-    await uncross(env, 7, [], limit=None, event=e(EV_TICK))
+    await uncross(env, 7, [], event=e(EV_TICK))
+    check_rate(env)
 
 
 @cocotb.test()
