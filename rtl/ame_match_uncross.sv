@@ -21,15 +21,15 @@ module ame_match_uncross
 
     // Only the price of the request is read, the volume comes unsaturated
     // verilator lint_off UNUSEDSIGNAL
-    input  sweep_req_t              req_i,
+    input  sweep_req_t        req_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                    start_i,
+    input  logic              start_i,
     input  logic       [45:0] volume_i,
-    input  instr_t                  instrument_i,
-    input  price_t                  base_i,
-    output logic                    busy_o,
-    output logic                    done_o,
-    output sweep_rsp_t              rsp_o,
+    input  instr_t            instrument_i,
+    input  price_t            base_i,
+    output logic              busy_o,
+    output logic              done_o,
+    output sweep_rsp_t        rsp_o,
 
     input  logic     out_free_i,
     output logic     emit_o,
@@ -235,44 +235,44 @@ module ame_match_uncross
       nl_valid_q[Bid] && nl_valid_q[Ask] && (store_ready_i || !need_read[Bid]);
 
   always_comb begin
-    state_d      = state_q;
-    remaining_d  = remaining_q;
-    volume_d     = volume_q;
-    fill_d       = fill_q;
-    last_d       = last_q;
-    stuck_d      = stuck_q;
-    adjust_d     = adjust_q;
-    ops_d        = ops_q;
-    map_d        = map_q;
-    lx_d         = lx_q;
-    emit_d       = emit_q;
-    op_req_d     = op_req_q;
-    remove_d     = remove_q;
-    party_d      = party_q;
-    session_d    = session_q;
-    leaves_d     = leaves_q;
-    md_price_d   = md_price_q;
-    lv_valid_d   = lv_valid_q;
-    lv_id_d      = lv_id_q;
-    lv_rec_d     = lv_rec_q;
-    lv_price_d   = lv_price_q;
-    lv_gone_d    = lv_gone_q;
-    nl_valid_d   = nl_valid_q;
-    hs_d         = hs_q;
-    read_handle_d = read_handle_q;
-    hd_d         = hd_q;
-    hidden_d     = hidden_q;
-    peak_d       = peak_q;
-    shown_d      = shown_q;
-    open_d       = open_q;
-    ext_low_d    = ext_low_q;
-    ext_next_d   = ext_next_q;
-    done_d       = done_q;
-    refresh_d    = refresh_q;
-    to_tail_d    = to_tail_q;
-    gone_d       = gone_q;
-    succ_d       = succ_q;
-    old_tail_d   = old_tail_q;
+    state_d         = state_q;
+    remaining_d     = remaining_q;
+    volume_d        = volume_q;
+    fill_d          = fill_q;
+    last_d          = last_q;
+    stuck_d         = stuck_q;
+    adjust_d        = adjust_q;
+    ops_d           = ops_q;
+    map_d           = map_q;
+    lx_d            = lx_q;
+    emit_d          = emit_q;
+    op_req_d        = op_req_q;
+    remove_d        = remove_q;
+    party_d         = party_q;
+    session_d       = session_q;
+    leaves_d        = leaves_q;
+    md_price_d      = md_price_q;
+    lv_valid_d      = lv_valid_q;
+    lv_id_d         = lv_id_q;
+    lv_rec_d        = lv_rec_q;
+    lv_price_d      = lv_price_q;
+    lv_gone_d       = lv_gone_q;
+    nl_valid_d      = nl_valid_q;
+    hs_d            = hs_q;
+    read_handle_d   = read_handle_q;
+    hd_d            = hd_q;
+    hidden_d        = hidden_q;
+    peak_d          = peak_q;
+    shown_d         = shown_q;
+    open_d          = open_q;
+    ext_low_d       = ext_low_q;
+    ext_next_d      = ext_next_q;
+    done_d          = done_q;
+    refresh_d       = refresh_q;
+    to_tail_d       = to_tail_q;
+    gone_d          = gone_q;
+    succ_d          = succ_q;
+    old_tail_d      = old_tail_q;
 
     done_o          = 1'b0;
     emit_o          = 1'b0;
@@ -295,13 +295,12 @@ module ame_match_uncross
       end
       if (hs_q[s] == HD_EXT_WAIT && store_got_i[s]) begin
         ext_next_d[s] = store_rsp_i[s].next;
-        ext_low_d[s]  = ext_in[s].display_low;
-        hidden_d[s]   = ext_in[s].hidden_qty;
-        peak_d[s]     = ext_display[s];
-        shown_d[s]    = ext_display[s] <= ext_in[s].hidden_qty ? ext_display[s] :
-            ext_in[s].hidden_qty;
-        open_d[s]     = hd_q[s].body.display_qty + ext_in[s].hidden_qty;
-        hs_d[s]       = HD_READY;
+        ext_low_d[s] = ext_in[s].display_low;
+        hidden_d[s] = ext_in[s].hidden_qty;
+        peak_d[s] = ext_display[s];
+        shown_d[s] = ext_display[s] <= ext_in[s].hidden_qty ? ext_display[s] : ext_in[s].hidden_qty;
+        open_d[s] = hd_q[s].body.display_qty + ext_in[s].hidden_qty;
+        hs_d[s] = HD_READY;
       end
     end
 
@@ -329,8 +328,8 @@ module ame_match_uncross
       // Both heads known: size the fill and read the bid's next head
       UX_DECIDE: begin
         if (decide) begin
-          fill_d = taken[Bid] ? display[Bid] : taken[Ask] ? display[Ask] : qty_t'(remaining_q);
-          last_d = fill_last;
+          fill_d  = taken[Bid] ? display[Bid] : taken[Ask] ? display[Ask] : qty_t'(remaining_q);
+          last_d  = fill_last;
           stuck_d = 1'b0;
           for (int s = 0; s < NumSides; s++) begin
             hd_d[s]       = head[s];
@@ -377,11 +376,11 @@ module ame_match_uncross
         volume_d    = volume_q + VolumeW'(fill_q);
         adjust_d    = refresh_q[Bid] || refresh_q[Ask];
         for (int s = 0; s < NumSides; s++) begin
-          party_d[s]   = hd_q[s].handle;
+          party_d[s] = hd_q[s].handle;
           session_d[s] = hd_q[s].body.session;
           md_price_d[s] = lv_price_q[s];
 
-          lv_rec_d[s].total_qty   = lv_rec_q[s].total_qty - fill_q;
+          lv_rec_d[s].total_qty = lv_rec_q[s].total_qty - fill_q;
           lv_rec_d[s].display_qty = lv_rec_q[s].display_qty - fill_q;
           if (done_q[s] && !gone_q[s]) begin
             lv_rec_d[s].head = succ_q[s];
@@ -391,10 +390,10 @@ module ame_match_uncross
             lv_rec_d[s].tail = hd_q[s].next;
           end
 
-          remove_d[s]       = '0;
-          remove_d[s].op    = LX_REMOVE;
-          remove_d[s].key   = lv_rec_q[s].key;
-          remove_d[s].level = lv_id_q[s];
+          remove_d[s]              = '0;
+          remove_d[s].op           = LX_REMOVE;
+          remove_d[s].key          = lv_rec_q[s].key;
+          remove_d[s].level        = lv_id_q[s];
 
           hd_d[s].body.display_qty = refresh_q[s] ? shown_q[s] : hd_q[s].body.display_qty - fill_q;
           if (refresh_q[s]) begin
@@ -540,20 +539,20 @@ module ame_match_uncross
 
       // Levels left with quantity are written back and shown, bids first
       UX_END_BID, UX_END_ASK: begin
-        if (lv_gone_q[state_q == UX_END_ASK] || !lv_valid_q[state_q == UX_END_ASK]) begin
+        if (lv_gone_q[state_q==UX_END_ASK] || !lv_valid_q[state_q==UX_END_ASK]) begin
           state_d = state_q == UX_END_ASK ? UX_IDLE : UX_END_ASK;
           done_o  = state_q == UX_END_ASK;
         end else if (lx_ready_i && out_free_i) begin
           lx_push_o            = 1'b1;
           lx_req_o.op          = LX_WRITE;
-          lx_req_o.level       = lv_id_q[state_q == UX_END_ASK];
-          lx_req_o.rec         = lv_rec_q[state_q == UX_END_ASK];
+          lx_req_o.level       = lv_id_q[state_q==UX_END_ASK];
+          lx_req_o.rec         = lv_rec_q[state_q==UX_END_ASK];
           emit_o               = 1'b1;
           emit_oc_o.kind       = OC_LEVEL;
           emit_oc_o.instrument = instrument_q;
           emit_oc_o.side       = state_q == UX_END_ASK ? SIDE_SELL : SIDE_BUY;
-          emit_oc_o.price      = lv_price_q[state_q == UX_END_ASK];
-          emit_oc_o.quantity   = lv_rec_q[state_q == UX_END_ASK].display_qty;
+          emit_oc_o.price      = lv_price_q[state_q==UX_END_ASK];
+          emit_oc_o.quantity   = lv_rec_q[state_q==UX_END_ASK].display_qty;
           emit_oc_o.md_valid   = 1'b1;
           emit_oc_o.md_side    = emit_oc_o.side;
           emit_oc_o.md_price   = emit_oc_o.price;
@@ -696,19 +695,21 @@ module ame_match_uncross
   `AME_ASSERT(PushWhenReady_A, store_push_o |-> store_ready_i, clk_i, rst_ni)
   `AME_ASSERT(BidPopOnValid_A, pop[Bid] |-> walk_valid_i[Bid], clk_i, rst_ni)
   `AME_ASSERT(AskPopOnValid_A, pop[Ask] |-> walk_valid_i[Ask], clk_i, rst_ni)
-  `AME_ASSERT(FirstLevelsCross_A, pop[Bid] && !lv_valid_q[Bid] |-> !walk_i[Bid].last &&
-              entry_cross[Bid], clk_i, rst_ni)
+  `AME_ASSERT(FirstLevelsCross_A,
+              pop[Bid] && !lv_valid_q[Bid] |-> !walk_i[Bid].last && entry_cross[Bid], clk_i, rst_ni)
   `AME_ASSERT(VolumeCovered_A, !stuck_q, clk_i, rst_ni)
   `AME_ASSERT(FillAtPrice_A, decide |-> fill_d != '0, clk_i, rst_ni)
-  `AME_ASSERT(HeadsInLevel_A, decide |-> lv_valid_q[Bid] && lv_valid_q[Ask] &&
-              !lv_gone_q[Bid] && !lv_gone_q[Ask], clk_i, rst_ni)
+  `AME_ASSERT(HeadsInLevel_A,
+              decide |-> lv_valid_q[Bid] && lv_valid_q[Ask] && !lv_gone_q[Bid] && !lv_gone_q[Ask],
+              clk_i, rst_ni)
   `AME_ASSERT(NoPushWhenIdle_A, state_q == UX_IDLE |-> !store_push_o && !pop[Bid] && !pop[Ask],
               clk_i, rst_ni)
 
   `AME_COVER(BothLevelsGone_C, decide && fill_gone[Bid] && fill_gone[Ask], clk_i, rst_ni)
   `AME_COVER(BidRefresh_C, decide && fill_refresh[Bid], clk_i, rst_ni)
   `AME_COVER(AskRefresh_C, decide && fill_refresh[Ask], clk_i, rst_ni)
-  `AME_COVER(SelfFill_C, emit_o && emit_oc_o.kind == OC_FILL &&
-             emit_oc_o.session == emit_oc_o.passive_session, clk_i, rst_ni)
+  `AME_COVER(SelfFill_C,
+             emit_o && emit_oc_o.kind == OC_FILL && emit_oc_o.session == emit_oc_o.passive_session,
+             clk_i, rst_ni)
 
 endmodule
