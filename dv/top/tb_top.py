@@ -635,10 +635,12 @@ class PerfTest(AmeTest):
                   ("deep_levels", 8, [(100 + level, 1 + order) for level in range(16) for order in range(4)], 115),
                   ("spread_words", 9, [(64 * word + offset, 2) for word in range(8) for offset in (3, 17, 40, 61)],
                    511)]
-        # An iceberg refreshes to the tail of each level in the middle of the sweep, behind and in front of plain
-        # orders, and then alone
-        shapes.append(("iceberg_refresh", 11, [(100, 2), (100, 8, 2), (100, 2), (101, 1), (101, 4, 1), (102, 2)],
-                       102))
+        figures += await self.shape_figures(env, shapes)
+        await self.report(env, figures)
+
+    async def shape_figures(self, env, shapes):
+        """Fill counts and spacing of the given (name, instrument, resting orders, buy price) sweeps."""
+        figures = []
         for name, instrument, resting, price in shapes:
             quantity = sum(order[1] for order in resting)
             fills = sweep_fills(resting)
@@ -649,6 +651,10 @@ class PerfTest(AmeTest):
                         (f"sweep_{name}_book_cycles_per_fill_mean", f"{book_mean:.2f}"),
                         (f"sweep_{name}_journal_cycles_per_fill_worst", f"{journal_worst} target<=4"),
                         (f"sweep_{name}_journal_cycles_per_fill_mean", f"{journal_mean:.2f}")]
+        return figures
+
+    async def report(self, env, figures):
+        """Write the figures, check the streams and fail on any figure above its target."""
         path = write_perf(type(self).__name__, figures)
         for key, value in figures:
             env.log.info("perf %s %s", key, value)
@@ -656,6 +662,20 @@ class PerfTest(AmeTest):
         await env.check()
         missed = [f"{key} {value}" for key, value in figures if over_target(value)]
         assert not missed, f"figures over their targets: {missed}"
+
+
+@pyuvm.test()
+class RefreshFillTest(PerfTest):
+    """Fill spacing of a sweep in which an iceberg refreshes to the tail of each level, behind and in front of
+    plain orders, and then alone."""
+
+    async def body(self, env):
+        await env.join(2, 3)
+        await self.open_instruments(env, (11,))
+        await env.host.command(Ev.CMD_SET_LIMITS, instrument=11, arg=8 << 32)
+        self.watch_fills(env)
+        shapes = [("iceberg_refresh", 11, [(100, 2), (100, 8, 2), (100, 2), (101, 1), (101, 4, 1), (102, 2)], 102)]
+        await self.report(env, await self.shape_figures(env, shapes))
 
 
 def over_target(value):

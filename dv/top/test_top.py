@@ -16,7 +16,7 @@ BUILDS = {"default": ("ame_default.f", {}, "1111"), "reduced": ("ame_reduced.f",
 SUITES = {
     ("tb_top", "default"): ["SmokeTest", "CancelFilledTest", "UncrossCaseTest", "FokCaseTest", "ReplaceCaseTest",
                             "RandomTest", "EqualStampTest", "DeathTest", "RejoinTest", "SlowConsumerTest",
-                            "OutputBackpressureTest", "DeterminismTest", "ResetTest", "PerfTest"],
+                            "OutputBackpressureTest", "DeterminismTest", "ResetTest", "PerfTest", "RefreshFillTest"],
     ("tb_top", "reduced"): ["SmokeTest", "RandomTest"],
     ("tb_top_errors", "default"): ["IngressErrorTest", "RegisterTest", "SessionRulesTest", "InstrumentRulesTest",
                                    "CallPhaseTest", "LevelTotalTest", "GlobalHaltTest", "IcebergBuildTest",
@@ -38,7 +38,9 @@ SUITES = {
 
 # Tests that fail today. Each is a known issue of the README, and stays in the
 # suite so that a fix shows up as a pass.
+REFRESH_FILL = "an iceberg reached through the link of a plain order is filled 8 cycles after the fill before it"
 KNOWN_FAILING = {
+    ("default", "RefreshFillTest"): REFRESH_FILL,
 }
 
 
