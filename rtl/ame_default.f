@@ -21,6 +21,7 @@ rtl/ame_level_index.sv
 rtl/ame_trading_ctrl.sv
 rtl/ame_match_chan.sv
 rtl/ame_match_entry.sv
+rtl/ame_match_front.sv
 rtl/ame_match_sweep.sv
 rtl/ame_match_unlink.sv
 rtl/ame_match_rest.sv

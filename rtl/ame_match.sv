@@ -121,15 +121,15 @@ module ame_match
 
   // Channels to the structure units, driven by us or by the engine that is running
   logic map_push, map_ready;
-  logic     [0:0] map_got;
-  logic     [0:0] map_capture;
+  logic     [1:0] map_got;
+  logic     [1:0] map_capture;
   // The map is never waited on as a whole, only for the response kept
   // verilator lint_off UNUSEDSIGNAL
   logic           map_idle;
-  logic     [0:0] map_pending;
+  logic     [1:0] map_pending;
   // verilator lint_on UNUSEDSIGNAL
   map_req_t       map_push_req;
-  map_rsp_t       map_rsp      [1];
+  map_rsp_t       map_rsp      [2];
   logic store_push, store_ready, store_idle;
   logic [1:0] store_capture, store_got;
   // Only the prefetch slot is checked before reuse
@@ -146,6 +146,24 @@ module ame_match
   // verilator lint_on UNUSEDSIGNAL
   lx_req_t lx_push_req;
   lx_rsp_t lx_rsp[2];
+
+  // Front stage of new orders, on map and level capture slot 1
+  localparam int unsigned FrontSlot = 1;
+  logic front_start, front_behind, front_same_instr, front_head, front_busy, front_done;
+  order_msg_t front_msg;
+  session_t front_session;
+  map_key_t front_ahead_key;
+  instr_rec_t front_rec;
+  reason_e front_reason, front_late_reason;
+  logic front_match, front_own_found, front_dup;
+  level_id_t front_own_level;
+  logic front_tc_grant, front_tc_read_valid, front_tob_read;
+  instr_t front_tc_read_instr, front_tob_instr, order_tob_instr;
+  side_e front_tob_side, order_tob_side;
+  logic front_map_grant, front_map_push, front_lx_grant, front_lx_push;
+  map_req_t front_map_req;
+  lx_req_t front_lx_req;
+  logic back_map_push, back_lx_push;
 
   // Request control
   logic ctrl_emit, ctrl_map_push, ctrl_map_capture;
@@ -258,8 +276,9 @@ module ame_match
   lx_req_t rest_lx_req;
 
   ame_match_chan #(
-      .req_t(map_req_t),
-      .rsp_t(map_rsp_t)
+      .req_t   (map_req_t),
+      .rsp_t   (map_rsp_t),
+      .Captures(2)
   ) u_map_chan (
       .clk_i,
       .rst_ni,
@@ -346,6 +365,14 @@ module ame_match
       .map_capture_o        (ctrl_map_capture),
       .map_req_o            (ctrl_map_req),
       .lx_idle_i            (lx_idle),
+      .front_start_o        (front_start),
+      .front_msg_o          (front_msg),
+      .front_session_o      (front_session),
+      .front_behind_o       (front_behind),
+      .front_same_instr_o   (front_same_instr),
+      .front_ahead_key_o    (front_ahead_key),
+      .front_head_o         (front_head),
+      .front_done_i         (front_done),
       .order_start_o        (order_start),
       .order_busy_i         (order_busy),
       .order_done_i         (order_done),
@@ -368,6 +395,51 @@ module ame_match
       .tc_halt_clear_o
   );
 
+  ame_match_front #(
+      .FeatAuction(FeatAuction)
+  ) u_front (
+      .clk_i,
+      .rst_ni,
+      .start_i        (front_start),
+      .msg_i          (front_msg),
+      .session_i      (front_session),
+      .behind_i       (front_behind),
+      .same_instr_i   (front_same_instr),
+      .ahead_key_i    (front_ahead_key),
+      .head_i         (front_head),
+      .busy_o         (front_busy),
+      .done_o         (front_done),
+      .rec_o          (front_rec),
+      .reason_o       (front_reason),
+      .late_reason_o  (front_late_reason),
+      .match_o        (front_match),
+      .own_found_o    (front_own_found),
+      .own_level_o    (front_own_level),
+      .dup_o          (front_dup),
+      .tc_grant_i     (front_tc_grant),
+      .tc_read_valid_o(front_tc_read_valid),
+      .tc_read_instr_o(front_tc_read_instr),
+      .tc_read_rec_i,
+      .tc_halt_i,
+      .tob_read_o     (front_tob_read),
+      .tob_instr_o    (front_tob_instr),
+      .tob_side_o     (front_tob_side),
+      .tob_valid_i,
+      .tob_slot_i,
+      .map_grant_i    (front_map_grant),
+      .map_got_i      (map_got[FrontSlot]),
+      .map_status_i   (map_rsp[FrontSlot].status),
+      .map_push_o     (front_map_push),
+      .map_req_o      (front_map_req),
+      .lx_idle_i      (lx_idle),
+      .lx_grant_i     (front_lx_grant),
+      .lx_got_i       (lx_got[FrontSlot]),
+      .lx_ok_i        (lx_rsp[FrontSlot].ok),
+      .lx_level_i     (lx_rsp[FrontSlot].level),
+      .lx_push_o      (front_lx_push),
+      .lx_req_o       (front_lx_req)
+  );
+
   ame_match_order #(
       .FeatAuction(FeatAuction),
       .FeatIceberg(FeatIceberg)
@@ -382,6 +454,14 @@ module ame_match
       .busy_o           (order_busy),
       .done_o           (order_done),
       .kick_o           (order_kick),
+      .front_done_i       (front_done),
+      .front_rec_i        (front_rec),
+      .front_reason_i     (front_reason),
+      .front_late_reason_i(front_late_reason),
+      .front_match_i      (front_match),
+      .front_own_found_i  (front_own_found),
+      .front_own_level_i  (front_own_level),
+      .front_dup_i        (front_dup),
       .out_free_i       (out_free),
       .emit_o           (order_emit),
       .emit_oc_o        (order_emit_oc),
@@ -416,8 +496,8 @@ module ame_match
       .free_head_i,
       .iceberg_o        (iceberg),
       .display_o        (display),
-      .tob_instr_o,
-      .tob_side_o,
+      .tob_instr_o      (order_tob_instr),
+      .tob_side_o       (order_tob_side),
       .tob_valid_i,
       .tob_slot_i,
       .sweep_start_o    (order_sweep_start),
@@ -622,7 +702,7 @@ module ame_match
     early_walk_req            = '0;
     early_walk_req.instrument = instr_t'(msg.instrument);
     early_walk_req.side       = msg.side == SIDE_BUY ? SIDE_SELL : SIDE_BUY;
-    early_walk_req.base       = tc_read_rec_i.base;
+    early_walk_req.base       = front_rec.base;
   end
 
   always_comb begin
@@ -798,32 +878,43 @@ module ame_match
       .lx_req_o     (rest_lx_req)
   );
 
-  // Channel and output sharing
+  // Channel and output sharing. The back end wins every channel, and the front stage takes a cycle
+  // in which none of its engines pushes.
   assign sweep_start = order_sweep_start || uncross_start;
-  assign map_push = ctrl_map_push || order_map_push || sweep_map_push || unlink_map_push ||
+  assign back_map_push = ctrl_map_push || order_map_push || sweep_map_push || unlink_map_push ||
       rest_map_push;
-  assign map_capture = ctrl_map_capture || order_map_capture || rest_map_capture;
+  assign back_lx_push = order_lx_push || sweep_lx_push || unlink_lx_push || rest_lx_push ||
+      cmd_lx_push;
+  assign front_map_grant = map_ready && !back_map_push;
+  assign front_lx_grant = lx_ready && !back_lx_push;
+  assign front_tc_grant = !(ctrl_tc_read_valid || unlink_tc_read_valid || cmd_tc_read_valid);
+  assign map_push = back_map_push || front_map_push;
+  assign map_capture = {front_map_push, ctrl_map_capture || order_map_capture || rest_map_capture};
   assign map_push_req = sweep_map_push ? sweep_map_req : unlink_map_push ? unlink_map_req :
-      rest_map_push ? rest_map_req : order_map_push ? order_map_req : ctrl_map_req;
+      rest_map_push ? rest_map_req : order_map_push ? order_map_req : ctrl_map_push ?
+      ctrl_map_req : front_map_req;
   assign store_push = sweep_store_push || unlink_store_push || rest_store_push ||
       order_store_push;
   assign store_capture = sweep_store_capture | {1'b0, unlink_store_capture} |
       {1'b0, rest_store_capture};
   assign store_push_req = sweep_store_push ? sweep_store_req : unlink_store_push ?
       unlink_store_req : rest_store_push ? rest_store_req : order_store_req;
-  assign lx_push = order_lx_push || sweep_lx_push || unlink_lx_push || rest_lx_push ||
-      cmd_lx_push;
+  assign lx_push = back_lx_push || front_lx_push;
   assign lx_capture = order_lx_capture | {1'b0, unlink_lx_capture} | {1'b0, rest_lx_capture} |
-      {1'b0, cmd_lx_capture};
+      {1'b0, cmd_lx_capture} | {front_lx_push, 1'b0};
   assign lx_push_req = sweep_lx_push ? sweep_lx_req : unlink_lx_push ? unlink_lx_req :
-      rest_lx_push ? rest_lx_req : cmd_lx_push ? cmd_lx_req : order_lx_req;
+      rest_lx_push ? rest_lx_req : cmd_lx_push ? cmd_lx_req : order_lx_push ? order_lx_req :
+      front_lx_req;
   assign emit = ctrl_emit || order_emit || sweep_emit || unlink_emit || rest_emit || cmd_emit ||
       snap_emit;
   assign emit_oc = sweep_emit ? sweep_oc : unlink_emit ? unlink_oc : rest_emit ? rest_oc :
       cmd_emit ? cmd_oc : order_emit ? order_emit_oc : snap_emit ? snap_oc : ctrl_oc;
-  assign tc_read_valid_o = ctrl_tc_read_valid || unlink_tc_read_valid || cmd_tc_read_valid;
+  assign tc_read_valid_o = ctrl_tc_read_valid || unlink_tc_read_valid || cmd_tc_read_valid ||
+      front_tc_read_valid;
   assign tc_read_instr_o = unlink_tc_read_valid ? unlink_tc_read_instr : cmd_tc_read_valid ?
-      cmd_tc_read_instr : ctrl_tc_read_instr;
+      cmd_tc_read_instr : ctrl_tc_read_valid ? ctrl_tc_read_instr : front_tc_read_instr;
+  assign tob_instr_o = front_tob_read ? front_tob_instr : order_tob_instr;
+  assign tob_side_o = front_tob_read ? front_tob_side : order_tob_side;
 
   // Output register
   assign out_free = !out_valid_q || out_ready_i;
@@ -859,13 +950,17 @@ module ame_match
   `AME_ASSERT(EarlyWalkOnlyInOrder, early_walk_q |-> order_busy, clk_i, rst_ni)
   `AME_ASSERT(WalksApart, $onehot0({snap_busy, sweep_busy, auction_busy}), clk_i, rst_ni)
   `AME_ASSERT(OneMapPusher, $onehot0({ctrl_map_push, order_map_push, sweep_map_push,
-                                       unlink_map_push, rest_map_push}), clk_i, rst_ni)
+                                       unlink_map_push, rest_map_push, front_map_push}),
+              clk_i, rst_ni)
   `AME_ASSERT(OneStorePusher, $onehot0({sweep_store_push, unlink_store_push, rest_store_push,
                                          order_store_push}),
               clk_i, rst_ni)
   `AME_ASSERT(OneLxPusher, $onehot0({order_lx_push, sweep_lx_push, unlink_lx_push, rest_lx_push,
-                                      cmd_lx_push}),
+                                      cmd_lx_push, front_lx_push}),
               clk_i, rst_ni)
   `AME_ASSERT(EnginesApart, $onehot0({sweep_busy, unlink_busy, rest_busy}), clk_i, rst_ni)
+  `AME_ASSERT(FrontAlone, front_busy |-> !cmd_busy && !snap_busy && !auction_busy, clk_i, rst_ni)
+  `AME_ASSERT(OneRecordReader, $onehot0({ctrl_tc_read_valid, unlink_tc_read_valid,
+                                          cmd_tc_read_valid, front_tc_read_valid}), clk_i, rst_ni)
 
 endmodule

@@ -1,9 +1,11 @@
-// Request control of the match engine: takes one book request at a time and writes its outcomes.
+// Request control of the match engine: takes the book requests in order and writes their outcomes.
 //
 // We write the input record of every request and hand it to the engine that runs it: new orders
 // and cancel-replaces to the order path, cancels and mass cancels to the unlink engine and
 // instrument commands to the command engine. Session events and the global halt are handled
-// here, and every request ends with exactly one MAP_KICK.
+// here, and every request ends with exactly one MAP_KICK. A new order may be taken while the new
+// order ahead of it is still in the order path, and its lookups then run in the front stage; every
+// other request waits until the one ahead is done.
 
 `include "ame_assert.svh"
 
@@ -36,6 +38,16 @@ module ame_match_ctrl
     output logic     map_capture_o,
     output map_req_t map_req_o,
     input  logic     lx_idle_i,
+
+    // Front stage
+    output logic       front_start_o,
+    output order_msg_t front_msg_o,
+    output session_t   front_session_o,
+    output logic       front_behind_o,
+    output logic       front_same_instr_o,
+    output map_key_t   front_ahead_key_o,
+    output logic       front_head_o,
+    input  logic       front_done_i,
 
     // Engines
     output logic     order_start_o,
@@ -75,6 +87,12 @@ module ame_match_ctrl
 
   state_e state_q, state_d;
   book_req_t req_q, req_d;
+
+  // New order taken behind the one in the order path
+  logic next_valid_q, next_valid_d;
+  book_req_t next_q, next_d;
+  logic in_front;
+  logic take_next;
   reason_e reason_q, reason_d;
 
   // Whole-message views, of which each state reads a few fields
@@ -104,7 +122,21 @@ module ame_match_ctrl
       CMD_KILL_INSTR});
   assign order_request = msg.msg_type == MSG_NEW_ORDER || msg.msg_type == MSG_REPLACE;
 
-  assign in_ready_o = init_done_i && (state_q == S_IDLE || (state_q == S_KICK && map_ready_i));
+  // Only a new order the session stage passed goes through the front stage, and it is taken
+  // early only behind a new order
+  assign in_front = !in_i.item.is_event && in_i.verdict == RSN_NONE &&
+      in_msg.msg_type == MSG_NEW_ORDER;
+  assign take_next = init_done_i && !next_valid_q && state_q == S_ORDER &&
+      !req_q.item.is_event && msg.msg_type == MSG_NEW_ORDER && in_front;
+  assign in_ready_o = init_done_i && !next_valid_q &&
+      (state_q == S_IDLE || (state_q == S_KICK && map_ready_i) || take_next);
+
+  assign front_msg_o = in_msg;
+  assign front_session_o = in_i.item.port;
+  assign front_behind_o = state_q == S_ORDER;
+  assign front_same_instr_o = in_msg.instrument == msg.instrument;
+  assign front_ahead_key_o = '{session: session, clordid: msg.clordid};
+  assign front_head_o = state_q == S_START;
   assign msg_o = msg;
   assign session_o = session;
   assign is_event_o = req_q.item.is_event;
@@ -137,6 +169,9 @@ module ame_match_ctrl
   always_comb begin
     state_d          = state_q;
     req_d            = req_q;
+    next_valid_d     = next_valid_q;
+    next_d           = next_q;
+    front_start_o    = 1'b0;
     reason_d         = reason_q;
 
     emit_o           = 1'b0;
@@ -165,11 +200,16 @@ module ame_match_ctrl
           map_push_o = 1'b1;
           state_d    = S_IDLE;
         end
-        if (in_ready_o && in_valid_i) begin
+        if (next_valid_q && (state_q == S_IDLE || map_ready_i)) begin
+          req_d        = next_q;
+          next_valid_d = 1'b0;
+          state_d      = S_START;
+        end else if (in_ready_o && in_valid_i) begin
           req_d = in_i;
           tc_read_valid_o = 1'b1;
           tc_read_instr_o = in_i.item.is_event ? instr_t'(in_event.instrument) :
               instr_t'(in_msg.instrument);
+          front_start_o = in_front;
           state_d = S_START;
         end
       end
@@ -184,7 +224,8 @@ module ame_match_ctrl
             reason_d = req_q.verdict;
             state_d  = out_free_i ? S_REJECT : S_START;
           end else if (order_request) begin
-            if (out_free_i && map_ready_i && lx_idle_i) begin
+            if (out_free_i && map_ready_i && lx_idle_i &&
+                (msg.msg_type != MSG_NEW_ORDER || front_done_i)) begin
               emit_o        = 1'b1;
               order_start_o = 1'b1;
               state_d       = S_ORDER;
@@ -245,8 +286,18 @@ module ame_match_ctrl
 
       // The order path's rest sends the MAP_KICK itself
       S_ORDER: begin
+        if (in_valid_i && take_next) begin
+          next_valid_d  = 1'b1;
+          next_d        = in_i;
+          front_start_o = 1'b1;
+        end
         if (order_done_i) begin
           state_d = order_kick_i ? S_KICK : S_IDLE;
+          if (!order_kick_i && next_valid_q) begin
+            req_d        = next_q;
+            next_valid_d = 1'b0;
+            state_d      = S_START;
+          end
         end
       end
 
@@ -284,14 +335,17 @@ module ame_match_ctrl
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= S_IDLE;
+      state_q      <= S_IDLE;
+      next_valid_q <= 1'b0;
     end else begin
-      state_q <= state_d;
+      state_q      <= state_d;
+      next_valid_q <= next_valid_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
     req_q    <= req_d;
+    next_q   <= next_d;
     reason_q <= reason_d;
   end
 
@@ -322,5 +376,7 @@ module ame_match_ctrl
 
   `AME_ASSERT(OrderOnlyInOrder, order_busy_i |-> state_q == S_ORDER, clk_i, rst_ni)
   `AME_ASSERT(CmdOnlyInCmd, cmd_busy_i |-> state_q == S_CMD, clk_i, rst_ni)
+  `AME_ASSERT(NextOnlyBehindOrder, next_valid_q |-> state_q inside {S_ORDER, S_KICK, S_IDLE},
+              clk_i, rst_ni)
 
 endmodule

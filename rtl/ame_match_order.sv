@@ -1,8 +1,7 @@
 // Order path of the match engine: new orders and cancel-replaces, from entry to remainder.
 //
-// A new order goes through the entry checks while its map lookup, own-level find and the read of
-// the best opposite level are in flight, and is then handed to the sweep engine and the rest
-// engine. A cancel-replace has the unlink engine read the live order and hold, is checked against
+// A new order comes with the lookups and entry checks of the front stage, and is handed to the
+// sweep engine and the rest engine. A cancel-replace has the unlink engine read the live order and hold, is checked against
 // it, and then either shrinks in place or runs again as a limit day order with its own handle.
 // The request control starts us in the cycle it writes the input record.
 
@@ -25,6 +24,16 @@ module ame_match_order
     output logic        busy_o,
     output logic        done_o,
     output logic        kick_o,
+
+    // Front stage results of a new order
+    input  logic        front_done_i,
+    input  instr_rec_t  front_rec_i,
+    input  reason_e     front_reason_i,
+    input  reason_e     front_late_reason_i,
+    input  logic        front_match_i,
+    input  logic        front_own_found_i,
+    input  level_id_t   front_own_level_i,
+    input  logic        front_dup_i,
     input  logic        out_free_i,
     output logic        emit_o,
     output outcome_t    emit_oc_o,
@@ -112,9 +121,6 @@ module ame_match_order
   typedef enum logic [4:0] {
     S_IDLE,
     S_REJECT,
-    S_CHECK1,
-    S_CHECK2,
-    S_CHECK3,
     S_CHECK4,
     S_ACCEPT,
     S_SWEEP,
@@ -150,6 +156,7 @@ module ame_match_order
   // Entry checks
   reason_e late_reason_q, late_reason_d;
   logic match_q, match_d;
+  logic dup_q, dup_d;
 
   // Aggressor
   qty_t remaining_q, remaining_d;
@@ -327,6 +334,7 @@ module ame_match_order
     reason_d         = reason_q;
     late_reason_d    = late_reason_q;
     match_d          = match_q;
+    dup_d            = dup_q;
     remaining_d      = remaining_q;
     handle_valid_d   = handle_valid_q;
     handle_d         = handle_q;
@@ -387,13 +395,14 @@ module ame_match_order
           unlink_replace_o = 1'b1;
           state_d          = S_R_CHECK1;
         end else if (start_i) begin
-          map_push_o    = 1'b1;
-          map_capture_o = 1'b1;
-          lx_push_o     = 1'b1;
-          lx_capture_o  = 2'(1 << OwnSlot);
-          lx_req_o.op   = LX_FIND;
-          lx_req_o.key  = own_key;
-          state_d       = S_CHECK1;
+          irec_d        = front_rec_i;
+          reason_d      = front_reason_i;
+          late_reason_d = front_late_reason_i;
+          match_d       = front_match_i;
+          own_found_d   = front_own_found_i;
+          own_level_d   = front_own_level_i;
+          dup_d         = front_dup_i;
+          state_d       = S_CHECK4;
         end
       end
 
@@ -407,32 +416,12 @@ module ame_match_order
         finish           = out_free_i;
       end
 
-      // Entry checks
-      S_CHECK1: begin
-        entry_step = 1'b1;
-        state_d    = S_CHECK2;
-      end
-
-      S_CHECK2: begin
-        reason_d      = entry_reason;
-        late_reason_d = entry_late_reason;
-        match_d       = entry_match;
-        state_d      = S_CHECK3;
-      end
-
-      S_CHECK3: begin
-        if (lx_got_i) begin
-          own_found_d = lx_ok_i;
-          own_level_d = lx_level_i;
-          state_d     = S_CHECK4;
-        end
-      end
-
+      // Entry checks, from the front stage
       S_CHECK4: begin
-        if (map_got_i) begin
+        if (front_done_i) begin
           if (reason_q != RSN_NONE) begin
             state_d = S_REJECT;
-          end else if (map_status_i == MAP_OK) begin
+          end else if (dup_q) begin
             reason_d = RSN_DUPLICATE_ID;
             state_d  = S_REJECT;
           end else if (late_reason_q != RSN_NONE) begin
@@ -785,6 +774,7 @@ module ame_match_order
     reason_q       <= reason_d;
     late_reason_q  <= late_reason_d;
     match_q        <= match_d;
+    dup_q          <= dup_d;
     remaining_q    <= remaining_d;
     handle_valid_q <= handle_valid_d;
     handle_q       <= handle_d;
