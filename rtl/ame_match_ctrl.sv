@@ -93,6 +93,16 @@ module ame_match_ctrl
   book_req_t next_q, next_d;
   logic in_front;
   logic take_next;
+  logic kick_q, kick_d;
+
+  // The cache is exact only for pairs the level index has no write for. An order may start with
+  // the writes of a new order before it still in flight, and the front stage then treats that
+  // order's instrument like its own.
+  logic last_order_q, last_order_d;
+  logic [7:0] last_instr_q, last_instr_d;
+  logic stale_q, stale_d;
+  logic [7:0] stale_instr_q, stale_instr_d;
+  logic lx_clear;
   reason_e reason_q, reason_d;
 
   // Whole-message views, of which each state reads a few fields
@@ -134,7 +144,9 @@ module ame_match_ctrl
   assign front_msg_o = in_msg;
   assign front_session_o = in_i.item.port;
   assign front_behind_o = state_q == S_ORDER;
-  assign front_same_instr_o = in_msg.instrument == msg.instrument;
+  assign front_same_instr_o = in_msg.instrument == msg.instrument ||
+      (stale_q && in_msg.instrument == stale_instr_q);
+  assign lx_clear = lx_idle_i || (last_order_q && !stale_q);
   assign front_ahead_key_o = '{session: session, clordid: msg.clordid};
   assign front_head_o = state_q == S_START;
   assign msg_o = msg;
@@ -172,6 +184,11 @@ module ame_match_ctrl
     next_valid_d     = next_valid_q;
     next_d           = next_q;
     front_start_o    = 1'b0;
+    kick_d           = kick_q;
+    last_order_d     = last_order_q;
+    last_instr_d     = last_instr_q;
+    stale_d          = stale_q && !lx_idle_i;
+    stale_instr_d    = stale_instr_q;
     reason_d         = reason_q;
 
     emit_o           = 1'b0;
@@ -214,9 +231,14 @@ module ame_match_ctrl
         end
       end
 
-      // Input record, then dispatch
+      // Input record, then dispatch. The MAP_KICK of an order that handed over straight away goes
+      // out here.
       S_START: begin
         emit_oc_o = input_oc_o;
+        if (kick_q) begin
+          map_push_o = map_ready_i;
+          kick_d     = !map_ready_i;
+        end
 
         if (!req_q.item.is_event) begin
           if (req_q.verdict != RSN_NONE) begin
@@ -224,11 +246,15 @@ module ame_match_ctrl
             reason_d = req_q.verdict;
             state_d  = out_free_i ? S_REJECT : S_START;
           end else if (order_request) begin
-            if (out_free_i && map_ready_i && lx_idle_i &&
-                (msg.msg_type != MSG_NEW_ORDER || front_done_i)) begin
+            if (out_free_i && map_ready_i && (msg.msg_type == MSG_NEW_ORDER ?
+                front_done_i && lx_clear : lx_idle_i)) begin
               emit_o        = 1'b1;
               order_start_o = 1'b1;
               state_d       = S_ORDER;
+              if (!lx_idle_i) begin
+                stale_d       = 1'b1;
+                stale_instr_d = last_instr_q;
+              end
             end
           end else if (msg.msg_type == MSG_CANCEL) begin
             if (out_free_i && map_ready_i) begin
@@ -292,10 +318,13 @@ module ame_match_ctrl
           front_start_o = 1'b1;
         end
         if (order_done_i) begin
-          state_d = order_kick_i ? S_KICK : S_IDLE;
-          if (!order_kick_i && next_valid_q) begin
+          state_d      = order_kick_i ? S_KICK : S_IDLE;
+          last_order_d = msg.msg_type == MSG_NEW_ORDER;
+          last_instr_d = msg.instrument;
+          if (next_valid_q) begin
             req_d        = next_q;
             next_valid_d = 1'b0;
+            kick_d       = order_kick_i;
             state_d      = S_START;
           end
         end
@@ -330,16 +359,31 @@ module ame_match_ctrl
 
       default: state_d = S_IDLE;
     endcase
+
+    // Only a new order's writes are known by instrument
+    if (state_q inside {S_UNLINK, S_SESSION, S_CMD, S_REJECT}) begin
+      last_order_d = 1'b0;
+    end
   end
 
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= S_IDLE;
-      next_valid_q <= 1'b0;
+      state_q       <= S_IDLE;
+      next_valid_q  <= 1'b0;
+      kick_q        <= 1'b0;
+      last_order_q  <= 1'b0;
+      last_instr_q  <= '0;
+      stale_q       <= 1'b0;
+      stale_instr_q <= '0;
     end else begin
-      state_q      <= state_d;
-      next_valid_q <= next_valid_d;
+      state_q       <= state_d;
+      next_valid_q  <= next_valid_d;
+      kick_q        <= kick_d;
+      last_order_q  <= last_order_d;
+      last_instr_q  <= last_instr_d;
+      stale_q       <= stale_d;
+      stale_instr_q <= stale_instr_d;
     end
   end
 
@@ -376,6 +420,8 @@ module ame_match_ctrl
 
   `AME_ASSERT(OrderOnlyInOrder, order_busy_i |-> state_q == S_ORDER, clk_i, rst_ni)
   `AME_ASSERT(CmdOnlyInCmd, cmd_busy_i |-> state_q == S_CMD, clk_i, rst_ni)
+  `AME_ASSERT(KickOnlyBeforeOrder, kick_q |-> state_q == S_START && !req_q.item.is_event &&
+              msg.msg_type == MSG_NEW_ORDER && req_q.verdict == RSN_NONE, clk_i, rst_ni)
   `AME_ASSERT(NextOnlyBehindOrder, next_valid_q |-> state_q inside {S_ORDER, S_KICK, S_IDLE},
               clk_i, rst_ni)
 

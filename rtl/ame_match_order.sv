@@ -403,6 +403,12 @@ module ame_match_order
           own_level_d   = front_own_level_i;
           dup_d         = front_dup_i;
           state_d       = S_CHECK4;
+          // An order that passed every check is accepted in the next cycle, an FOK always
+          // takes the check state
+          if (front_reason_i == RSN_NONE && !front_dup_i && front_late_reason_i == RSN_NONE &&
+              !is_fok) begin
+            state_d = S_ACCEPT;
+          end
         end
       end
 
