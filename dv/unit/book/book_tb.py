@@ -5,6 +5,7 @@ import os
 import cocotb
 
 from book_env import BookEnv
+from model.structures import map_hash
 from book_model import (
     BUY, CMD_INSTR_STATE, CMD_KILL_INSTR, CMD_KILL_SESSION, CMD_RECENTER, CMD_RESUME_ALL,
     CMD_SET_BANDS, CMD_SET_LIMITS, CMD_SET_REF_PRICE, CMD_SET_TICK, CMD_UNKILL_SESSION,
@@ -644,4 +645,114 @@ async def test_random_types(dut):
                 req = s.mass(port)
             reqs.append(req)
         await env.run(reqs, in_prob=0.8, out_prob=0.5)
+    env.assert_clean()
+
+
+def same_bucket(session, clordid, other_session, start):
+    """A client order ID of other_session whose table-0 map bucket is that of (session, clordid)."""
+    bucket = map_hash(0, session << 32 | clordid)[0]
+    candidate = start
+    while map_hash(0, other_session << 32 | candidate)[0] != bucket:
+        candidate += 1
+    return candidate
+
+
+@cocotb.test()
+async def test_overlap_hazards(dut):
+    a, b, c = 33, 34, 35
+    env = await setup(dut, "overlap", instruments=(a, b, c))
+    s = env.stream
+
+    def pairs():
+        reqs = []
+        # Cancel of the order just rested, on its own and behind an order on another instrument
+        first = s.new(0, a, BUY, 100, 5)
+        reqs += [first, s.cancel(0, first.msg.clordid)]
+        second = s.new(0, a, BUY, 101, 5)
+        reqs += [second, s.new(1, b, SELL, 300, 1), s.cancel(0, second.msg.clordid)]
+
+        # Two orders creating the same new level, back to back and with another order between
+        reqs += [s.new(1, a, SELL, 120, 3), s.new(2, a, SELL, 120, 4)]
+        reqs += [s.new(1, b, SELL, 120, 3), s.new(3, c, BUY, 50, 1), s.new(2, b, SELL, 120, 4)]
+
+        # A fill that empties a level, then an order resting at that price on either side
+        reqs += [s.new(3, a, BUY, 120, 7), s.new(4, a, SELL, 120, 2), s.new(5, a, BUY, 120, 2),
+                 s.new(5, a, BUY, 120, 3)]
+
+        # The handles freed by a fill, taken by the next order on another instrument and on the
+        # same one
+        reqs += [s.new(6, b, BUY, 120, 7), s.new(7, c, SELL, 60, 5)]
+        reqs += [s.new(0, a, SELL, 130, 1), s.new(1, a, BUY, 130, 1), s.new(2, a, SELL, 131, 1)]
+
+        # The key of the order ahead: still resting, never rested, and just filled
+        rests = s.new(3, b, BUY, 90, 2)
+        reqs += [rests, s.new(3, c, SELL, 70, 1, clordid=rests.msg.clordid)]
+        ioc = s.new(3, a, SELL, 400, 1, tif=TIF_IOC)
+        reqs += [ioc, s.new(3, c, SELL, 71, 1, clordid=ioc.msg.clordid)]
+        filled = s.new(4, a, SELL, 140, 2)
+        reqs += [filled, s.new(5, b, BUY, 80, 1), s.new(6, a, BUY, 140, 2),
+                 s.new(4, b, SELL, 200, 1, clordid=filled.msg.clordid)]
+        gone = s.new(4, c, SELL, 141, 2)
+        reqs += [gone, s.new(6, c, BUY, 141, 2),
+                 s.new(4, b, SELL, 201, 1, clordid=gone.msg.clordid)]
+
+        # Two keys on one map bucket, one behind the other
+        s.clordid += 1
+        key = s.clordid
+        other = same_bucket(4, key, 5, key + 1)
+        s.clordid = other
+        reqs += [s.new(4, a, BUY, 95, 1, clordid=key), s.new(5, b, SELL, 300, 1, clordid=other),
+                 s.new(4, c, BUY, 40, 1, clordid=other), s.new(5, a, BUY, 94, 1, clordid=key)]
+
+        # A mass cancel, then orders of the session whose ownership words it cleared
+        reqs += [s.new(7, a, BUY, 99, 1), s.new(7, b, BUY, 99, 1), s.mass(7),
+                 s.new(7, a, BUY, 99, 2), s.new(7, b, SELL, 99, 1), s.mass(7, instrument=a),
+                 s.new(7, a, SELL, 130, 1)]
+
+        # Market and IOC orders behind resting ones
+        reqs += [s.new(0, b, SELL, 120, 2), s.new(1, b, BUY, 0, 3, ord_type=ORD_MARKET),
+                 s.new(2, c, BUY, 100, 9, tif=TIF_IOC), s.new(2, a, SELL, 90, 9, tif=TIF_IOC)]
+        return reqs
+
+    await env.run(pairs())
+    await env.run([s.mass(port) for port in range(8)])
+    await env.run(pairs(), out_prob=0.5)
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_random_one_side(dut):
+    instrument = 36
+    env = await setup(dut, "one side", instruments=(instrument,))
+    s = env.stream
+    rng = env.rng
+    live = []
+    for _ in range(int(os.environ.get("BOOK_RANDOM_ROUNDS", "4"))):
+        reqs = []
+        for _ in range(250):
+            roll = rng.random()
+            port = rng.randrange(8)
+            price = 250 + rng.randint(-3, 3)
+            if roll < 0.6:
+                req = s.new(port, instrument, BUY, price, rng.randint(1, 6))
+                live.append((port, req.msg.clordid))
+            elif roll < 0.7:
+                # Sells that take out the best levels
+                req = s.new(port, instrument, SELL, price - 2, rng.randint(1, 12),
+                            tif=rng.choice((TIF_IOC, 0)))
+                live.append((port, req.msg.clordid))
+            elif roll < 0.88 and live:
+                port, clordid = live.pop(rng.randrange(len(live)))
+                req = s.cancel(port, clordid)
+            elif roll < 0.93 and live:
+                port, clordid = live[rng.randrange(len(live))]
+                req = s.new(port, instrument, BUY, price, 1, clordid=clordid)
+            elif roll < 0.97 and live:
+                port, clordid = live.pop(rng.randrange(len(live)))
+                req = s.replace(port, clordid, instrument, BUY, price, rng.randint(1, 6))
+                live.append((port, req.msg.clordid))
+            else:
+                req = s.mass(port)
+            reqs.append(req)
+        await env.run(reqs, in_prob=1.0, out_prob=rng.choice((1.0, 0.6)))
     env.assert_clean()

@@ -13,7 +13,7 @@ ENGINE = ["ame_pkg", "ame_match_chan", "ame_match_entry", "ame_match_front", "am
           "ame_match_rest", "ame_match_cmd", "ame_match_order", "ame_match_ctrl", "ame_match", "ame_trading_ctrl", "ame_book"]
 STANDINS = [HERE / "standins" / f"{name}.sv"
             for name in ("ame_order_map", "ame_order_store", "ame_level_index")]
-TESTS = 17
+TESTS = 19
 
 # Stand-in builds: map entries short of handles, handles short, and full size
 STANDIN_CONFIGS = {
