@@ -138,6 +138,11 @@ module ame_match
   // verilator lint_on UNUSEDSIGNAL
   store_req_t store_push_req;
   store_rsp_t store_rsp[2];
+
+  // Responses still to come up to the last free-list request the store has taken
+  logic [3:0] store_count_q, store_count_d;
+  logic [3:0] free_left_q, free_left_d;
+  logic store_fire, free_op, free_quiet;
   logic lx_push, lx_ready, lx_idle;
   logic [1:0] lx_capture, lx_got;
   // Own-level and top reads are never started with one still pending
@@ -481,6 +486,7 @@ module ame_match
       .map_capture_o    (order_map_capture),
       .map_req_o        (order_map_req),
       .store_idle_i     (store_idle),
+      .free_quiet_i     (free_quiet),
       .store_ready_i    (store_ready),
       .store_push_o     (order_store_push),
       .store_req_o      (order_store_req),
@@ -916,6 +922,31 @@ module ame_match
   assign tob_instr_o = front_tob_read ? front_tob_instr : order_tob_instr;
   assign tob_side_o = front_tob_read ? front_tob_side : order_tob_side;
 
+  // Free-list head. It moves only when the store takes an allocate or a free, so an order may be
+  // accepted once every such request is answered, with reads and writes still in flight.
+  assign store_fire = store_req_valid_o && store_req_ready_i;
+  assign free_op = store_req_o.op inside {STORE_ALLOC, STORE_FREE, STORE_ALLOC_EXT,
+      STORE_FREE_EXT};
+  assign free_quiet = free_left_q == '0 && !(store_req_valid_o && free_op);
+
+  always_comb begin
+    store_count_d = store_count_q + 4'(store_fire) - 4'(store_rsp_valid_i);
+    free_left_d   = free_left_q - 4'(store_rsp_valid_i && free_left_q != '0);
+    if (store_fire && free_op) begin
+      free_left_d = store_count_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_count_q <= '0;
+      free_left_q   <= '0;
+    end else begin
+      store_count_q <= store_count_d;
+      free_left_q   <= free_left_d;
+    end
+  end
+
   // Output register
   assign out_free = !out_valid_q || out_ready_i;
   assign out_valid_o = out_valid_q;
@@ -959,6 +990,7 @@ module ame_match
                                       cmd_lx_push, front_lx_push}),
               clk_i, rst_ni)
   `AME_ASSERT(EnginesApart, $onehot0({sweep_busy, unlink_busy, rest_busy}), clk_i, rst_ni)
+  `AME_ASSERT(FreeLeftInFlight, free_left_q <= store_count_q, clk_i, rst_ni)
   `AME_ASSERT(FrontAlone, front_busy |-> !cmd_busy && !snap_busy && !auction_busy, clk_i, rst_ni)
   `AME_ASSERT(OneRecordReader, $onehot0({ctrl_tc_read_valid, unlink_tc_read_valid,
                                           cmd_tc_read_valid, front_tc_read_valid}), clk_i, rst_ni)

@@ -57,6 +57,7 @@ module ame_match_order
     output logic              map_capture_o,
     output map_req_t          map_req_o,
     input  logic              store_idle_i,
+    input  logic              free_quiet_i,
     input  logic              store_ready_i,
     output logic              store_push_o,
     output store_req_t        store_req_o,
@@ -445,7 +446,7 @@ module ame_match_order
 
       // The handle promised here is the free-list head, which is what the rest will allocate
       S_ACCEPT: begin
-        if (out_free_i && store_idle_i && map_ready_i && lx_ready_i) begin
+        if (out_free_i && free_quiet_i && map_ready_i && lx_ready_i) begin
           emit_o                 = 1'b1;
           emit_oc_o.kind         = OC_ACCEPTED;
           emit_oc_o.handle_valid = handle_free;

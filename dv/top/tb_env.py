@@ -725,6 +725,8 @@ class Env:
             await self.cycles(16)
             busy = any(g.busy for g in self.gateways) or any(
                 int(getattr(self.dut, f"{p.prefix}_tvalid_o").value) for p in self.outputs() if not p.sink.pause)
+            # A long mass cancel can keep the outputs silent while the sequencer still holds messages
+            busy = busy or bool(int(getattr(self.dut, "seq_valid", 0).value if hasattr(self.dut, "seq_valid") else 0))
             quiet = 0 if busy else quiet + 1
             if quiet >= 12:
                 return
