@@ -1680,3 +1680,104 @@ best level is removed. When a best-first walk on that side has popped the
 removed level within its last four entries, the new best is the next entry
 it popped that is still in the book, or its queue head, and the removal is
 answered in 3 cycles without a search.
+
+Order pipeline
+~~~~~~~~~~~~~~
+
+The book engine runs a new order in two stages. The front stage reads the
+instrument record and the top-of-book cache of the opposite side, sends the
+map lookup of the client order ID and the find of the order's own level on
+its own capture slots of the map and level-index channels, and runs the two
+cycles of entry checks. The back end then writes the accepted outcome and
+sweeps, rests or cancels the remainder, as described under new orders. While
+one new order is in the back end, the request control takes the next request
+into the front stage if it is a new order that the session stage passed, so
+the lookups of message ``N+1`` run during the sweep or rest of message ``N``.
+The front stage holds its results until ``N`` is done, and only then is the
+input record of ``N+1`` written, so every stream sees the outcomes of one
+message after those of the message before it, as if the two had run one
+after the other.
+
+::
+
+    message N     take | front stage | input | accept | sweep, rest or remainder | kick
+    message N+1                      take | front stage ....... hold | input | accept | ...
+
+    front stage   record and cache read | entry check | entry check | wait for responses
+                  map lookup and own-level find sent in free cycles
+
+The front stage takes at least 5 cycles, and more when the back end keeps the
+channels busy. The hand-over costs no cycle beyond the input record. ``N``'s
+MAP_KICK goes out in the cycle of ``N+1``'s input record, and an order that
+passed every check is accepted in the next cycle (an FOK order takes one more
+cycle). The handle of the accepted outcome is read from the free list in the
+back end, once every allocate and free that the store has taken is answered,
+so handles are given out in message order.
+
+Every other request waits until the request ahead of it is done, and no
+request is taken into the front stage behind it. These are cancels, mass
+cancels, cancel-replaces, session events (port up, down and dead, slow
+consumer, session kill and unkill), instrument commands, ticks, the journal
+stall and resume, and messages the session stage rejected. Because of this,
+the STP group table, the global halt and every instrument state that a
+command or a tick sets are stable while a front stage runs.
+
+The back end wins every shared channel (map, order store and level index) and
+the instrument-record read. The front stage sends a request or reads the
+record only in a cycle in which no engine of the back end does.
+
+Hazards are found by instrument and by map key. A new order's levels,
+directory buckets, leaf words, best levels, last trade price and state all
+belong to its instrument, and the lookups of the front stage see every
+request taken on a channel before them, so only the cache read, the record
+read and the map lookup can be stale.
+
+.. list-table:: Front-stage hazards
+   :header-rows: 1
+
+   * - Resource
+     - Written by ``N``
+     - Read early by ``N+1``
+     - Detection
+     - Action
+     - Cost
+   * - instrument record (last trade price, state), level records,
+       directory buckets, leaf words, top-of-book cache, own level
+     - sweep, rest, volatility interruption
+     - record read, cache read, own-level find
+     - same instrument as ``N``, or as the new order before ``N`` while the
+       level index has not been idle since ``N`` started
+     - the front stage waits until ``N`` is done and the level index is
+       idle, then runs
+     - the whole front stage, 5 cycles after the wait, as without overlap
+   * - order-ID map, the key of ``N+1``
+     - rest (insert of ``N``'s key), sweep (delete of the keys of filled
+       orders)
+     - map lookup
+     - the lookup hits, or the key of ``N+1`` is the key of ``N``
+     - the lookup is sent again once ``N`` is done
+     - 4 cycles after ``N`` is done
+   * - order-ID map, other keys (shared bucket, stash, relocation)
+     - rest, sweep, MAP_KICK
+     - map lookup
+     - none needed, a lookup answers for its key alone
+     - none
+     - 0
+   * - free list (handles)
+     - rest (allocate), sweep (free)
+     - none, the handle is read in the back end
+     - allocate or free of the store not yet answered
+     - the accepted outcome waits
+     - up to 3 cycles after a sweep that freed handles
+   * - ownership words, session table
+     - mass cancels and session events
+     - none
+     - these requests drain the pipeline
+     - none
+     - 0
+
+For example, a buy that fills the last ask at 120 on instrument 3 is followed
+by a sell at 120 on instrument 3. The sell's front stage waits in the hold
+state until the buy is done, so it finds the ask level gone and rests as a new
+level. Had the sell been for instrument 4, it would have read its record, its
+cache and its own level while the buy was still sweeping.
