@@ -93,6 +93,11 @@ module ame_match_ctrl
   book_req_t next_q, next_d;
   logic in_front;
   logic take_next;
+  logic next_front;
+  // verilator lint_off UNUSEDSIGNAL
+  order_msg_t next_msg;
+  event_msg_t next_event;
+  // verilator lint_on UNUSEDSIGNAL
   logic kick_q, kick_d;
 
   // The cache is exact only for pairs the level index has no write for. An order may start with
@@ -132,12 +137,17 @@ module ame_match_ctrl
       CMD_KILL_INSTR});
   assign order_request = msg.msg_type == MSG_NEW_ORDER || msg.msg_type == MSG_REPLACE;
 
-  // Only a new order the session stage passed goes through the front stage, and it is taken
-  // early only behind a new order
+  // Behind a new order we take any request into the next slot, so that our ready does not
+  // depend on the request offered. Only a new order the session stage passed goes through the
+  // front stage, every other request waits there until the order ahead is done.
   assign in_front = !in_i.item.is_event && in_i.verdict == RSN_NONE &&
       in_msg.msg_type == MSG_NEW_ORDER;
   assign take_next = init_done_i && !next_valid_q && state_q == S_ORDER &&
-      !req_q.item.is_event && msg.msg_type == MSG_NEW_ORDER && in_front;
+      !req_q.item.is_event && msg.msg_type == MSG_NEW_ORDER;
+  assign next_msg = order_msg_t'(next_q.item.payload);
+  assign next_event = event_msg_t'(next_q.item.payload);
+  assign next_front = !next_q.item.is_event && next_q.verdict == RSN_NONE &&
+      next_msg.msg_type == MSG_NEW_ORDER;
   assign in_ready_o = init_done_i && !next_valid_q &&
       (state_q == S_IDLE || (state_q == S_KICK && map_ready_i) || take_next);
 
@@ -218,9 +228,12 @@ module ame_match_ctrl
           state_d    = S_IDLE;
         end
         if (next_valid_q && (state_q == S_IDLE || map_ready_i)) begin
-          req_d        = next_q;
-          next_valid_d = 1'b0;
-          state_d      = S_START;
+          req_d           = next_q;
+          next_valid_d    = 1'b0;
+          tc_read_valid_o = 1'b1;
+          tc_read_instr_o = next_q.item.is_event ? instr_t'(next_event.instrument) :
+              instr_t'(next_msg.instrument);
+          state_d         = S_START;
         end else if (in_ready_o && in_valid_i) begin
           req_d = in_i;
           tc_read_valid_o = 1'b1;
@@ -315,17 +328,19 @@ module ame_match_ctrl
         if (in_valid_i && take_next) begin
           next_valid_d  = 1'b1;
           next_d        = in_i;
-          front_start_o = 1'b1;
+          front_start_o = in_front;
         end
         if (order_done_i) begin
           state_d      = order_kick_i ? S_KICK : S_IDLE;
           last_order_d = msg.msg_type == MSG_NEW_ORDER;
           last_instr_d = msg.instrument;
-          if (next_valid_q) begin
-            req_d        = next_q;
-            next_valid_d = 1'b0;
-            kick_d       = order_kick_i;
-            state_d      = S_START;
+          if (next_valid_q && next_front) begin
+            req_d           = next_q;
+            next_valid_d    = 1'b0;
+            kick_d          = order_kick_i;
+            tc_read_valid_o = 1'b1;
+            tc_read_instr_o = instr_t'(next_msg.instrument);
+            state_d         = S_START;
           end
         end
       end
