@@ -1691,8 +1691,10 @@ its own capture slots of the map and level-index channels, and runs the two
 cycles of entry checks. The back end then writes the accepted outcome and
 sweeps, rests or cancels the remainder, as described under new orders. While
 one new order is in the back end, the request control takes the next request
-into the front stage if it is a new order that the session stage passed, so
-the lookups of message ``N+1`` run during the sweep or rest of message ``N``.
+into a one-entry slot, whatever it is, so that its ready does not depend on
+the request offered. If that request is a new order that the session stage
+passed, its front stage starts at once, so the lookups of message ``N+1`` run
+during the sweep or rest of message ``N``.
 The front stage holds its results until ``N`` is done, and only then is the
 input record of ``N+1`` written, so every stream sees the outcomes of one
 message after those of the message before it, as if the two had run one
@@ -1714,8 +1716,8 @@ cycle). The handle of the accepted outcome is read from the free list in the
 back end, once every allocate and free that the store has taken is answered,
 so handles are given out in message order.
 
-Every other request waits until the request ahead of it is done, and no
-request is taken into the front stage behind it. These are cancels, mass
+Every other request waits in the slot until the request ahead of it is done,
+and no request is taken behind it. These are cancels, mass
 cancels, cancel-replaces, session events (port up, down and dead, slow
 consumer, session kill and unkill), instrument commands, ticks, the journal
 stall and resume, and messages the session stage rejected. Because of this,
