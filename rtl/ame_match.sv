@@ -1,11 +1,13 @@
-// Matching engine: runs one book request at a time against the order map, order store, level
-// index and trading controller, and writes the request's outcomes in order.
+// Matching engine: runs the book requests against the order map, order store, level index and
+// trading controller, and writes each request's outcomes in order.
 //
 // The request control takes each request and hands orders and replaces to the order path, which
 // drives the sweep, rest and unlink engines, cancels to the unlink engine, and commands and ticks
-// to the command engine, which may start a snapshot or an uncross. All of them share our channels
-// to the structure units and our output register, only one of them pushes or emits in a cycle,
-// and the level stream's walks belong to the sweep, the auction, the snapshot or a kill.
+// to the command engine, which may start a snapshot or an uncross. The lookups and entry checks of
+// a new order run in the front stage, which may work on the next new order while the one ahead
+// sweeps or rests and yields every channel to it. All of them share our channels to the
+// structure units and our output register, only one of them pushes or emits in a cycle, and the
+// level stream's walks belong to the sweep, the auction, the snapshot or a kill.
 
 `include "ame_assert.svh"
 

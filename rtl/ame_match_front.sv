@@ -79,7 +79,7 @@ module ame_match_front
   // verilator lint_off UNUSEDSIGNAL
   order_msg_t msg_q;
   // verilator lint_on UNUSEDSIGNAL
-  session_t session_q;
+  session_t   session_q;
   logic behind_q, behind_d;
   logic same_key_q;
   logic map_sent_q, map_sent_d;
