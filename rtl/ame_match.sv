@@ -1,12 +1,14 @@
-// Matching engine: runs one book request at a time against the order map, order store, level
-// index and trading controller, and writes the request's outcomes in order.
+// Matching engine: runs the book requests against the order map, order store, level index and
+// trading controller, and writes each request's outcomes in order.
 //
 // The request control takes each request and hands orders and replaces to the order path, which
 // drives the sweep, rest and unlink engines, cancels to the unlink engine, and commands and ticks
-// to the command engine, which may start a snapshot or an uncross. All of them share our channels
-// to the structure units and our output register, only one of them pushes or emits in a cycle,
-// and the level stream's walks belong to the sweep, the auction search, the uncross execution,
-// the snapshot or a kill.
+// to the command engine, which may start a snapshot or an uncross. The lookups and entry checks of
+// a new order run in the front stage, which may work on the next new order while the one ahead
+// sweeps or rests and yields every channel to it. All of them share our channels to the
+// structure units and our output register, only one of them pushes or emits in a cycle, and the
+// level stream's walks belong to the sweep, the auction search, the uncross execution, the
+// snapshot or a kill.
 
 `include "ame_assert.svh"
 
@@ -122,15 +124,15 @@ module ame_match
 
   // Channels to the structure units, driven by us or by the engine that is running
   logic map_push, map_ready;
-  logic     [0:0] map_got;
-  logic     [0:0] map_capture;
+  logic     [1:0] map_got;
+  logic     [1:0] map_capture;
   // The map is never waited on as a whole, only for the response kept
   // verilator lint_off UNUSEDSIGNAL
   logic           map_idle;
-  logic     [0:0] map_pending;
+  logic     [1:0] map_pending;
   // verilator lint_on UNUSEDSIGNAL
   map_req_t       map_push_req;
-  map_rsp_t       map_rsp      [1];
+  map_rsp_t       map_rsp      [2];
   logic store_push, store_ready, store_idle;
   logic [1:0] store_capture, store_got;
   // Only the prefetch slot is checked before reuse
@@ -139,6 +141,11 @@ module ame_match
   // verilator lint_on UNUSEDSIGNAL
   store_req_t store_push_req;
   store_rsp_t store_rsp[2];
+
+  // Responses still to come up to the last free-list request the store has taken
+  logic [3:0] store_count_q, store_count_d;
+  logic [3:0] free_left_q, free_left_d;
+  logic store_fire, free_op, free_quiet;
   logic lx_push, lx_ready, lx_idle;
   logic [1:0] lx_capture, lx_got;
   // Own-level and top reads are never started with one still pending
@@ -147,6 +154,24 @@ module ame_match
   // verilator lint_on UNUSEDSIGNAL
   lx_req_t lx_push_req;
   lx_rsp_t lx_rsp[2];
+
+  // Front stage of new orders, on map and level capture slot 1
+  localparam int unsigned FrontSlot = 1;
+  logic front_start, front_behind, front_same_instr, front_head, front_busy, front_done;
+  order_msg_t front_msg;
+  session_t front_session;
+  map_key_t front_ahead_key;
+  instr_rec_t front_rec;
+  reason_e front_reason, front_late_reason;
+  logic front_match, front_own_found, front_dup;
+  level_id_t front_own_level;
+  logic front_tc_grant, front_tc_read_valid, front_tob_read;
+  instr_t front_tc_read_instr, front_tob_instr, order_tob_instr;
+  side_e front_tob_side, order_tob_side;
+  logic front_map_grant, front_map_push, front_lx_grant, front_lx_push;
+  map_req_t front_map_req;
+  lx_req_t front_lx_req;
+  logic back_map_push, back_lx_push;
 
   // Request control
   logic ctrl_emit, ctrl_map_push, ctrl_map_capture;
@@ -284,8 +309,9 @@ module ame_match
   lx_req_t rest_lx_req;
 
   ame_match_chan #(
-      .req_t(map_req_t),
-      .rsp_t(map_rsp_t)
+      .req_t   (map_req_t),
+      .rsp_t   (map_rsp_t),
+      .Captures(2)
   ) u_map_chan (
       .clk_i,
       .rst_ni,
@@ -372,6 +398,14 @@ module ame_match
       .map_capture_o        (ctrl_map_capture),
       .map_req_o            (ctrl_map_req),
       .lx_idle_i            (lx_idle),
+      .front_start_o        (front_start),
+      .front_msg_o          (front_msg),
+      .front_session_o      (front_session),
+      .front_behind_o       (front_behind),
+      .front_same_instr_o   (front_same_instr),
+      .front_ahead_key_o    (front_ahead_key),
+      .front_head_o         (front_head),
+      .front_done_i         (front_done),
       .order_start_o        (order_start),
       .order_busy_i         (order_busy),
       .order_done_i         (order_done),
@@ -394,6 +428,51 @@ module ame_match
       .tc_halt_clear_o
   );
 
+  ame_match_front #(
+      .FeatAuction(FeatAuction)
+  ) u_front (
+      .clk_i,
+      .rst_ni,
+      .start_i        (front_start),
+      .msg_i          (front_msg),
+      .session_i      (front_session),
+      .behind_i       (front_behind),
+      .same_instr_i   (front_same_instr),
+      .ahead_key_i    (front_ahead_key),
+      .head_i         (front_head),
+      .busy_o         (front_busy),
+      .done_o         (front_done),
+      .rec_o          (front_rec),
+      .reason_o       (front_reason),
+      .late_reason_o  (front_late_reason),
+      .match_o        (front_match),
+      .own_found_o    (front_own_found),
+      .own_level_o    (front_own_level),
+      .dup_o          (front_dup),
+      .tc_grant_i     (front_tc_grant),
+      .tc_read_valid_o(front_tc_read_valid),
+      .tc_read_instr_o(front_tc_read_instr),
+      .tc_read_rec_i,
+      .tc_halt_i,
+      .tob_read_o     (front_tob_read),
+      .tob_instr_o    (front_tob_instr),
+      .tob_side_o     (front_tob_side),
+      .tob_valid_i,
+      .tob_slot_i,
+      .map_grant_i    (front_map_grant),
+      .map_got_i      (map_got[FrontSlot]),
+      .map_status_i   (map_rsp[FrontSlot].status),
+      .map_push_o     (front_map_push),
+      .map_req_o      (front_map_req),
+      .lx_idle_i      (lx_idle),
+      .lx_grant_i     (front_lx_grant),
+      .lx_got_i       (lx_got[FrontSlot]),
+      .lx_ok_i        (lx_rsp[FrontSlot].ok),
+      .lx_level_i     (lx_rsp[FrontSlot].level),
+      .lx_push_o      (front_lx_push),
+      .lx_req_o       (front_lx_req)
+  );
+
   ame_match_order #(
       .FeatAuction(FeatAuction),
       .FeatIceberg(FeatIceberg)
@@ -408,6 +487,14 @@ module ame_match
       .busy_o           (order_busy),
       .done_o           (order_done),
       .kick_o           (order_kick),
+      .front_done_i       (front_done),
+      .front_rec_i        (front_rec),
+      .front_reason_i     (front_reason),
+      .front_late_reason_i(front_late_reason),
+      .front_match_i      (front_match),
+      .front_own_found_i  (front_own_found),
+      .front_own_level_i  (front_own_level),
+      .front_dup_i        (front_dup),
       .out_free_i       (out_free),
       .emit_o           (order_emit),
       .emit_oc_o        (order_emit_oc),
@@ -421,16 +508,11 @@ module ame_match
       .base_o           (base),
       .sweep_req_o      (sweep_req),
       .map_ready_i      (map_ready),
-      .map_got_i        (map_got[0]),
-      .map_status_i     (map_rsp[0].status),
       .map_push_o       (order_map_push),
       .map_capture_o    (order_map_capture),
       .map_req_o        (order_map_req),
-      .store_idle_i     (store_idle),
+      .free_quiet_i     (free_quiet),
       .lx_ready_i       (lx_ready),
-      .lx_got_i         (lx_got[OwnSlot]),
-      .lx_ok_i          (lx_rsp[OwnSlot].ok),
-      .lx_level_i       (lx_rsp[OwnSlot].level),
       .lx_push_o        (order_lx_push),
       .lx_capture_o     (order_lx_capture),
       .lx_req_o         (order_lx_req),
@@ -439,8 +521,8 @@ module ame_match
       .free_head_i,
       .iceberg_o        (iceberg),
       .display_o        (display),
-      .tob_instr_o,
-      .tob_side_o,
+      .tob_instr_o      (order_tob_instr),
+      .tob_side_o       (order_tob_side),
       .tob_valid_i,
       .tob_slot_i,
       .sweep_start_o    (order_sweep_start),
@@ -695,7 +777,7 @@ module ame_match
     early_walk_req            = '0;
     early_walk_req.instrument = instr_t'(msg.instrument);
     early_walk_req.side       = msg.side == SIDE_BUY ? SIDE_SELL : SIDE_BUY;
-    early_walk_req.base       = tc_read_rec_i.base;
+    early_walk_req.base       = front_rec.base;
   end
 
   always_comb begin
@@ -944,35 +1026,70 @@ module ame_match
       .lx_req_o     (rest_lx_req)
   );
 
-  // Channel and output sharing
+  // Channel and output sharing. The back end wins every channel, and the front stage takes a cycle
+  // in which none of its engines pushes.
   assign sweep_start = order_sweep_start;
-  assign map_push = ctrl_map_push || order_map_push || sweep_map_push || unlink_map_push ||
+  assign back_map_push = ctrl_map_push || order_map_push || sweep_map_push || unlink_map_push ||
       rest_map_push || replace_map_push || unx_map_push;
-  assign map_capture = ctrl_map_capture || order_map_capture || rest_map_capture ||
-      replace_map_capture;
+  assign back_lx_push = order_lx_push || sweep_lx_push || unlink_lx_push || rest_lx_push ||
+      cmd_lx_push || replace_lx_push || unx_lx_push;
+  assign front_map_grant = map_ready && !back_map_push;
+  assign front_lx_grant = lx_ready && !back_lx_push;
+  assign front_tc_grant = !(ctrl_tc_read_valid || unlink_tc_read_valid || cmd_tc_read_valid);
+  assign map_push = back_map_push || front_map_push;
+  assign map_capture = {front_map_push, ctrl_map_capture || order_map_capture || rest_map_capture ||
+      replace_map_capture};
   assign map_push_req = sweep_map_push ? sweep_map_req : unx_map_push ? unx_map_req :
       unlink_map_push ? unlink_map_req : rest_map_push ? rest_map_req :
-      order_map_push ? order_map_req : replace_map_push ? replace_map_req : ctrl_map_req;
+      order_map_push ? order_map_req : replace_map_push ? replace_map_req :
+      ctrl_map_push ? ctrl_map_req : front_map_req;
   assign store_push = sweep_store_push || unlink_store_push || rest_store_push ||
       replace_store_push || unx_store_push;
   assign store_capture = sweep_store_capture | unx_store_capture | {1'b0, unlink_store_capture} |
       {1'b0, rest_store_capture};
   assign store_push_req = sweep_store_push ? sweep_store_req : unx_store_push ? unx_store_req :
       unlink_store_push ? unlink_store_req : rest_store_push ? rest_store_req : replace_store_req;
-  assign lx_push = order_lx_push || sweep_lx_push || unlink_lx_push || rest_lx_push ||
-      cmd_lx_push || replace_lx_push || unx_lx_push;
+  assign lx_push = back_lx_push || front_lx_push;
   assign lx_capture = order_lx_capture | {1'b0, unlink_lx_capture} | {1'b0, rest_lx_capture} |
-      {1'b0, cmd_lx_capture} | replace_lx_capture;
+      {1'b0, cmd_lx_capture} | replace_lx_capture | {front_lx_push, 1'b0};
   assign lx_push_req = sweep_lx_push ? sweep_lx_req : unx_lx_push ? unx_lx_req :
       unlink_lx_push ? unlink_lx_req : rest_lx_push ? rest_lx_req : cmd_lx_push ? cmd_lx_req :
-      replace_lx_push ? replace_lx_req : order_lx_req;
+      replace_lx_push ? replace_lx_req : order_lx_push ? order_lx_req : front_lx_req;
   assign emit = ctrl_emit || order_emit || sweep_emit || unlink_emit || rest_emit || cmd_emit ||
       snap_emit || unx_emit;
   assign emit_oc = sweep_emit ? sweep_oc : unx_emit ? unx_oc : unlink_emit ? unlink_oc : rest_emit ? rest_oc :
       cmd_emit ? cmd_oc : order_emit ? order_emit_oc : snap_emit ? snap_oc : ctrl_oc;
-  assign tc_read_valid_o = ctrl_tc_read_valid || unlink_tc_read_valid || cmd_tc_read_valid;
+  assign tc_read_valid_o = ctrl_tc_read_valid || unlink_tc_read_valid || cmd_tc_read_valid ||
+      front_tc_read_valid;
   assign tc_read_instr_o = unlink_tc_read_valid ? unlink_tc_read_instr : cmd_tc_read_valid ?
-      cmd_tc_read_instr : ctrl_tc_read_instr;
+      cmd_tc_read_instr : ctrl_tc_read_valid ? ctrl_tc_read_instr : front_tc_read_instr;
+  assign tob_instr_o = front_tob_read ? front_tob_instr : order_tob_instr;
+  assign tob_side_o = front_tob_read ? front_tob_side : order_tob_side;
+
+  // Free-list head. It moves only when the store takes an allocate or a free, so an order may be
+  // accepted once every such request is answered, with reads and writes still in flight.
+  assign store_fire = store_req_valid_o && store_req_ready_i;
+  assign free_op = store_req_o.op inside {STORE_ALLOC, STORE_FREE, STORE_ALLOC_EXT,
+      STORE_FREE_EXT};
+  assign free_quiet = free_left_q == '0 && !(store_req_valid_o && free_op);
+
+  always_comb begin
+    store_count_d = store_count_q + 4'(store_fire) - 4'(store_rsp_valid_i);
+    free_left_d   = free_left_q - 4'(store_rsp_valid_i && free_left_q != '0);
+    if (store_fire && free_op) begin
+      free_left_d = store_count_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_count_q <= '0;
+      free_left_q   <= '0;
+    end else begin
+      store_count_q <= store_count_d;
+      free_left_q   <= free_left_d;
+    end
+  end
 
   // Output register
   assign out_free = !out_valid_q || out_ready_i;
@@ -1010,16 +1127,21 @@ module ame_match
               rst_ni)
   `AME_ASSERT(OneMapPusher, $onehot0({ctrl_map_push, order_map_push, sweep_map_push,
                                        unlink_map_push, rest_map_push, replace_map_push,
-                                       unx_map_push}), clk_i, rst_ni)
+                                       unx_map_push, front_map_push}), clk_i, rst_ni)
   `AME_ASSERT(OneStorePusher, $onehot0({sweep_store_push, unlink_store_push, rest_store_push,
                                          replace_store_push, unx_store_push}),
               clk_i, rst_ni)
   `AME_ASSERT(OneLxPusher, $onehot0({order_lx_push, sweep_lx_push, unlink_lx_push, rest_lx_push,
-                                      cmd_lx_push, replace_lx_push, unx_lx_push}),
+                                      cmd_lx_push, replace_lx_push, unx_lx_push, front_lx_push}),
               clk_i, rst_ni)
   `AME_ASSERT(EnginesApart, $onehot0({sweep_busy, unlink_busy, rest_busy, unx_busy}), clk_i,
               rst_ni)
   `AME_ASSERT(UncrossVolume, unx_done && FeatAuction |-> unx_rsp.volume == auction_volume,
               clk_i, rst_ni)
+  `AME_ASSERT(FreeLeftInFlight, free_left_q <= store_count_q, clk_i, rst_ni)
+  `AME_ASSERT(FrontAlone, front_busy |-> !cmd_busy && !snap_busy && !auction_busy && !unx_busy,
+              clk_i, rst_ni)
+  `AME_ASSERT(OneRecordReader, $onehot0({ctrl_tc_read_valid, unlink_tc_read_valid,
+                                          cmd_tc_read_valid, front_tc_read_valid}), clk_i, rst_ni)
 
 endmodule

@@ -1,9 +1,11 @@
-// Request control of the match engine: takes one book request at a time and writes its outcomes.
+// Request control of the match engine: takes the book requests in order and writes their outcomes.
 //
 // We write the input record of every request and hand it to the engine that runs it: new orders
 // and cancel-replaces to the order path, cancels and mass cancels to the unlink engine and
 // instrument commands to the command engine. Session events and the global halt are handled
-// here, and every request ends with exactly one MAP_KICK.
+// here, and every request ends with exactly one MAP_KICK. A new order may be taken while the new
+// order ahead of it is still in the order path, and its lookups then run in the front stage; every
+// other request waits until the one ahead is done.
 
 `include "ame_assert.svh"
 
@@ -36,6 +38,16 @@ module ame_match_ctrl
     output logic     map_capture_o,
     output map_req_t map_req_o,
     input  logic     lx_idle_i,
+
+    // Front stage
+    output logic       front_start_o,
+    output order_msg_t front_msg_o,
+    output session_t   front_session_o,
+    output logic       front_behind_o,
+    output logic       front_same_instr_o,
+    output map_key_t   front_ahead_key_o,
+    output logic       front_head_o,
+    input  logic       front_done_i,
 
     // Engines
     output logic     order_start_o,
@@ -75,6 +87,27 @@ module ame_match_ctrl
 
   state_e state_q, state_d;
   book_req_t req_q, req_d;
+
+  // New order taken behind the one in the order path
+  logic next_valid_q, next_valid_d;
+  book_req_t next_q, next_d;
+  logic in_front;
+  logic take_next;
+  logic next_front;
+  // verilator lint_off UNUSEDSIGNAL
+  order_msg_t next_msg;
+  event_msg_t next_event;
+  // verilator lint_on UNUSEDSIGNAL
+  logic kick_q, kick_d;
+
+  // The cache is exact only for pairs the level index has no write for. An order may start with
+  // the writes of a new order before it still in flight, and the front stage then treats that
+  // order's instrument like its own.
+  logic last_order_q, last_order_d;
+  logic [7:0] last_instr_q, last_instr_d;
+  logic stale_q, stale_d;
+  logic [7:0] stale_instr_q, stale_instr_d;
+  logic lx_clear;
   reason_e reason_q, reason_d;
 
   // Whole-message views, of which each state reads a few fields
@@ -104,7 +137,28 @@ module ame_match_ctrl
       CMD_KILL_INSTR});
   assign order_request = msg.msg_type == MSG_NEW_ORDER || msg.msg_type == MSG_REPLACE;
 
-  assign in_ready_o = init_done_i && (state_q == S_IDLE || (state_q == S_KICK && map_ready_i));
+  // Behind a new order we take any request into the next slot, so that our ready does not
+  // depend on the request offered. Only a new order the session stage passed goes through the
+  // front stage, every other request waits there until the order ahead is done.
+  assign in_front = !in_i.item.is_event && in_i.verdict == RSN_NONE &&
+      in_msg.msg_type == MSG_NEW_ORDER;
+  assign take_next = init_done_i && !next_valid_q && state_q == S_ORDER &&
+      !req_q.item.is_event && msg.msg_type == MSG_NEW_ORDER;
+  assign next_msg = order_msg_t'(next_q.item.payload);
+  assign next_event = event_msg_t'(next_q.item.payload);
+  assign next_front = !next_q.item.is_event && next_q.verdict == RSN_NONE &&
+      next_msg.msg_type == MSG_NEW_ORDER;
+  assign in_ready_o = init_done_i && !next_valid_q &&
+      (state_q == S_IDLE || (state_q == S_KICK && map_ready_i) || take_next);
+
+  assign front_msg_o = in_msg;
+  assign front_session_o = in_i.item.port;
+  assign front_behind_o = state_q == S_ORDER;
+  assign front_same_instr_o = in_msg.instrument == msg.instrument ||
+      (stale_q && in_msg.instrument == stale_instr_q);
+  assign lx_clear = lx_idle_i || (last_order_q && !stale_q);
+  assign front_ahead_key_o = '{session: session, clordid: msg.clordid};
+  assign front_head_o = state_q == S_START;
   assign msg_o = msg;
   assign session_o = session;
   assign is_event_o = req_q.item.is_event;
@@ -137,6 +191,14 @@ module ame_match_ctrl
   always_comb begin
     state_d          = state_q;
     req_d            = req_q;
+    next_valid_d     = next_valid_q;
+    next_d           = next_q;
+    front_start_o    = 1'b0;
+    kick_d           = kick_q;
+    last_order_d     = last_order_q;
+    last_instr_d     = last_instr_q;
+    stale_d          = stale_q && !lx_idle_i;
+    stale_instr_d    = stale_instr_q;
     reason_d         = reason_q;
 
     emit_o           = 1'b0;
@@ -165,18 +227,31 @@ module ame_match_ctrl
           map_push_o = 1'b1;
           state_d    = S_IDLE;
         end
-        if (in_ready_o && in_valid_i) begin
+        if (next_valid_q && (state_q == S_IDLE || map_ready_i)) begin
+          req_d           = next_q;
+          next_valid_d    = 1'b0;
+          tc_read_valid_o = 1'b1;
+          tc_read_instr_o = next_q.item.is_event ? instr_t'(next_event.instrument) :
+              instr_t'(next_msg.instrument);
+          state_d         = S_START;
+        end else if (in_ready_o && in_valid_i) begin
           req_d = in_i;
           tc_read_valid_o = 1'b1;
           tc_read_instr_o = in_i.item.is_event ? instr_t'(in_event.instrument) :
               instr_t'(in_msg.instrument);
+          front_start_o = in_front;
           state_d = S_START;
         end
       end
 
-      // Input record, then dispatch
+      // Input record, then dispatch. The MAP_KICK of an order that handed over straight away goes
+      // out here.
       S_START: begin
         emit_oc_o = input_oc_o;
+        if (kick_q) begin
+          map_push_o = map_ready_i;
+          kick_d     = !map_ready_i;
+        end
 
         if (!req_q.item.is_event) begin
           if (req_q.verdict != RSN_NONE) begin
@@ -184,10 +259,15 @@ module ame_match_ctrl
             reason_d = req_q.verdict;
             state_d  = out_free_i ? S_REJECT : S_START;
           end else if (order_request) begin
-            if (out_free_i && map_ready_i && lx_idle_i) begin
+            if (out_free_i && map_ready_i && (msg.msg_type == MSG_NEW_ORDER ?
+                front_done_i && lx_clear : lx_idle_i)) begin
               emit_o        = 1'b1;
               order_start_o = 1'b1;
               state_d       = S_ORDER;
+              if (!lx_idle_i) begin
+                stale_d       = 1'b1;
+                stale_instr_d = last_instr_q;
+              end
             end
           end else if (msg.msg_type == MSG_CANCEL) begin
             if (out_free_i && map_ready_i) begin
@@ -245,8 +325,23 @@ module ame_match_ctrl
 
       // The order path's rest sends the MAP_KICK itself
       S_ORDER: begin
+        if (in_valid_i && take_next) begin
+          next_valid_d  = 1'b1;
+          next_d        = in_i;
+          front_start_o = in_front;
+        end
         if (order_done_i) begin
-          state_d = order_kick_i ? S_KICK : S_IDLE;
+          state_d      = order_kick_i ? S_KICK : S_IDLE;
+          last_order_d = msg.msg_type == MSG_NEW_ORDER;
+          last_instr_d = msg.instrument;
+          if (next_valid_q && next_front) begin
+            req_d           = next_q;
+            next_valid_d    = 1'b0;
+            kick_d          = order_kick_i;
+            tc_read_valid_o = 1'b1;
+            tc_read_instr_o = instr_t'(next_msg.instrument);
+            state_d         = S_START;
+          end
         end
       end
 
@@ -279,19 +374,37 @@ module ame_match_ctrl
 
       default: state_d = S_IDLE;
     endcase
+
+    // Only a new order's writes are known by instrument
+    if (state_q inside {S_UNLINK, S_SESSION, S_CMD, S_REJECT}) begin
+      last_order_d = 1'b0;
+    end
   end
 
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= S_IDLE;
+      state_q       <= S_IDLE;
+      next_valid_q  <= 1'b0;
+      kick_q        <= 1'b0;
+      last_order_q  <= 1'b0;
+      last_instr_q  <= '0;
+      stale_q       <= 1'b0;
+      stale_instr_q <= '0;
     end else begin
-      state_q <= state_d;
+      state_q       <= state_d;
+      next_valid_q  <= next_valid_d;
+      kick_q        <= kick_d;
+      last_order_q  <= last_order_d;
+      last_instr_q  <= last_instr_d;
+      stale_q       <= stale_d;
+      stale_instr_q <= stale_instr_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
     req_q    <= req_d;
+    next_q   <= next_d;
     reason_q <= reason_d;
   end
 
@@ -322,5 +435,9 @@ module ame_match_ctrl
 
   `AME_ASSERT(OrderOnlyInOrder, order_busy_i |-> state_q == S_ORDER, clk_i, rst_ni)
   `AME_ASSERT(CmdOnlyInCmd, cmd_busy_i |-> state_q == S_CMD, clk_i, rst_ni)
+  `AME_ASSERT(KickOnlyBeforeOrder, kick_q |-> state_q == S_START && !req_q.item.is_event &&
+              msg.msg_type == MSG_NEW_ORDER && req_q.verdict == RSN_NONE, clk_i, rst_ni)
+  `AME_ASSERT(NextOnlyBehindOrder, next_valid_q |-> state_q inside {S_ORDER, S_KICK, S_IDLE},
+              clk_i, rst_ni)
 
 endmodule
