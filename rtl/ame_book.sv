@@ -171,7 +171,9 @@ module ame_book
       .rsp_o      (map_rsp)
   );
 
-  ame_order_store u_order_store (
+  ame_order_store #(
+      .FeatIceberg(FeatIceberg)
+  ) u_order_store (
       .clk_i,
       .rst_ni,
       .init_done_o (store_init_done),
@@ -185,7 +187,9 @@ module ame_book
       .free_head_o (free_head)
   );
 
-  ame_level_index u_level_index (
+  ame_level_index #(
+      .FeatAuction(FeatAuction)
+  ) u_level_index (
       .clk_i,
       .rst_ni,
       .init_done_o     (lx_init_done),
@@ -207,8 +211,10 @@ module ame_book
       .tob_level_o     (tob_level)
   );
 
-
-  ame_trading_ctrl u_trading_ctrl (
+  ame_trading_ctrl #(
+      .FeatAuction(FeatAuction),
+      .FeatIceberg(FeatIceberg)
+  ) u_trading_ctrl (
       .clk_i,
       .rst_ni,
       .read_valid_i   (tc_read_valid),

@@ -13,7 +13,8 @@
 module ame_level_index
   import ame_pkg::*;
 #(
-    parameter int unsigned DirKickSteps = 2
+    parameter int unsigned DirKickSteps = 2,
+    parameter bit          FeatAuction  = DefFeatAuction
 ) (
     input  logic       clk_i,
     input  logic       rst_ni,
@@ -473,7 +474,9 @@ module ame_level_index
     end
   end
 
-  ame_level_stream u_stream (
+  ame_level_stream #(
+      .FeatAuction(FeatAuction)
+  ) u_stream (
       .clk_i,
       .rst_ni,
       .walk_start_i,

@@ -12,7 +12,8 @@
 module ame_level_stream
   import ame_pkg::*;
 #(
-    parameter int unsigned Depth = 4
+    parameter int unsigned Depth       = 4,
+    parameter bit          FeatAuction = DefFeatAuction
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -191,10 +192,21 @@ module ame_level_stream
   logic                    turn_q;
   logic     [NumWalks-1:0] leaf_take;
   logic     [NumWalks-1:0] find_take;
+  logic     [NumWalks-1:0] start_reverse;
+  logic     [NumWalks-1:0] walk_reverse;
 
   for (genvar w = 0; w < NumWalks; w++) begin : g_pair
     assign walk_pair_o[w] = '{instrument: req_q[w].instrument, side: req_q[w].side, slot: '0};
     assign pop[w] = walk_valid_o[w] && walk_ready_i[w];
+
+    // Only the auction's price search walks worst first
+    if (FeatAuction) begin : g_reverse
+      assign start_reverse[w] = walk_req_i[w].reverse;
+      assign walk_reverse[w]  = req_q[w].reverse;
+    end else begin : g_no_reverse
+      assign start_reverse[w] = 1'b0;
+      assign walk_reverse[w]  = 1'b0;
+    end
   end
 
   always_comb begin
@@ -388,7 +400,7 @@ module ame_level_stream
 
       // Cursor and bit limit of a (re)start
       start_descending = walk_start_i[w] ? (walk_req_i[w].side == SIDE_BUY) ^
-          walk_req_i[w].reverse : descending_q[w];
+          start_reverse[w] : descending_q[w];
       start_base = walk_start_i[w] ? walk_req_i[w].base[SlotW-1:BitW]
                                    : req_q[w].base[SlotW-1:BitW];
       start_offset = offset_of(resume_from, start_base);
@@ -587,7 +599,7 @@ module ame_level_stream
     known_slot_o = '0;
     known_level_o = '0;
     for (int w = 0; w < NumWalks; w++) begin
-      if (active_q[w] && history_q[w] && !req_q[w].reverse &&
+      if (active_q[w] && history_q[w] && !walk_reverse[w] &&
           req_q[w].instrument == known_key_i.instrument && req_q[w].side == known_key_i.side) begin
         // The nearest newer entry still in the book, else the queue head
         newer_found = walk_valid_o[w];

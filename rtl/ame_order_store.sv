@@ -10,7 +10,8 @@ module ame_order_store
   import ame_pkg::*;
 #(
     parameter int unsigned NumHandles    = NumOrders,
-    parameter int unsigned PrefetchDepth = 4
+    parameter int unsigned PrefetchDepth = 4,
+    parameter bit          FeatIceberg   = DefFeatIceberg
 ) (
     input  logic       clk_i,
     input  logic       rst_ni,
@@ -142,7 +143,8 @@ module ame_order_store
   assign is_write = req_i.op == STORE_WRITE;
   assign is_alloc = req_i.op == STORE_ALLOC || req_i.op == STORE_ALLOC_EXT;
   assign is_free = req_i.op == STORE_FREE || req_i.op == STORE_FREE_EXT;
-  assign own_skip = req_i.op == STORE_ALLOC_EXT || req_i.op == STORE_FREE_EXT;
+  // Iceberg extensions take a handle without an ownership bit
+  assign own_skip = FeatIceberg && (req_i.op == STORE_ALLOC_EXT || req_i.op == STORE_FREE_EXT);
   assign is_find = req_i.op == STORE_OWN_FIND;
 
   // Request gating

@@ -9,7 +9,10 @@
 // and market data are put in at the output, in the order the records leave.
 module ame_report
   import ame_pkg::*;
-(
+#(
+    parameter bit FeatAuction  = DefFeatAuction,
+    parameter bit FeatSnapshot = DefFeatSnapshot
+) (
     input  logic     clk_i,
     input  logic     rst_ni,
     input  logic     in_valid_i,
@@ -131,11 +134,57 @@ module ame_report
     input_header.session = head.item.port;
   end
 
+  // Auction formatting
   // An uncross fill has no aggressor. The buy order takes the aggressor's
   // fields, every record shows the bit clear, and the client order ID field
   // carries the buy order's handle so that both orders are named.
-  assign fill_aggressor = !head.uncross;
-  assign fill_clordid   = head.uncross ? clordid_t'(head.handle) : head.clordid;
+  logic    auction_md;
+  md_msg_t auction_msg;
+
+  if (FeatAuction) begin : g_auction
+    assign fill_aggressor = !head.uncross;
+    assign fill_clordid = head.uncross ? clordid_t'(head.handle) : head.clordid;
+    assign auction_md = 1'b1;
+    assign auction_msg = md_message(
+        MD_AUCTION, head.instrument, SIDE_BUY, head.price, head.quantity
+    );
+  end else begin : g_no_auction
+    assign fill_aggressor = 1'b1;
+    assign fill_clordid   = head.clordid;
+    assign auction_md     = 1'b0;
+    assign auction_msg    = '0;
+
+    `AME_ASSERT(NoAuction_A, !(head_valid && (head.kind == OC_AUCTION || head.uncross)), clk_i,
+                rst_ni)
+  end
+
+  // Snapshot formatting
+  logic    snap_md;
+  md_msg_t snap_msg;
+
+  if (FeatSnapshot) begin : g_snapshot
+    always_comb begin
+      snap_md  = 1'b1;
+      snap_msg = '0;
+      case (head.snap_part)
+        SNAP_BEGIN: begin
+          snap_msg =
+              md_message(MD_SNAP_BEGIN, head.instrument, SIDE_BUY, head.price, head.quantity);
+        end
+        SNAP_LEVEL: begin
+          snap_msg =
+              md_message(MD_SNAP_LEVEL, head.instrument, head.side, head.price, head.quantity);
+        end
+        SNAP_END: snap_msg = md_message(MD_SNAP_END, head.instrument, SIDE_BUY, '0, head.quantity);
+        default:  snap_md = 1'b0;
+      endcase
+    end
+  end else begin : g_no_snapshot
+    assign snap_md  = 1'b0;
+    assign snap_msg = '0;
+
+    `AME_ASSERT(NoSnapshot_A, !(head_valid && head.kind == OC_SNAPSHOT), clk_i, rst_ni)
+  end
 
   always_comb begin
     trade_rec                  = outcome_record(head, JNL_TRADE);
@@ -211,7 +260,7 @@ module ame_report
           passive_rpt.session        = head.passive_session;
           passive_rpt.side           = side_e'(!head.side);
           passive_rpt.aggressor      = 1'b0;
-          passive_rpt.clordid        = head.uncross ? fill_clordid : '0;
+          passive_rpt.clordid        = fill_aggressor ? '0 : fill_clordid;
           passive_rpt.handle         = 16'(head.passive_handle);
           passive_rpt.leaves         = head.passive_leaves;
           passive_valid              = 1'b1;
@@ -234,26 +283,17 @@ module ame_report
       end
 
       OC_AUCTION: begin
-        md_needed = head.md_valid ? 2'd2 : 2'd1;
-        md_first  = md_message(MD_AUCTION, head.instrument, SIDE_BUY, head.price, head.quantity);
+        if (auction_md) begin
+          md_needed = head.md_valid ? 2'd2 : 2'd1;
+          md_first  = auction_msg;
+        end
       end
 
       OC_SNAPSHOT: begin
-        md_needed = head.md_valid ? 2'd2 : 2'd1;
-        case (head.snap_part)
-          SNAP_BEGIN: begin
-            md_first =
-                md_message(MD_SNAP_BEGIN, head.instrument, SIDE_BUY, head.price, head.quantity);
-          end
-          SNAP_LEVEL: begin
-            md_first =
-                md_message(MD_SNAP_LEVEL, head.instrument, head.side, head.price, head.quantity);
-          end
-          SNAP_END: begin
-            md_first = md_message(MD_SNAP_END, head.instrument, SIDE_BUY, '0, head.quantity);
-          end
-          default: md_needed = {1'b0, head.md_valid};
-        endcase
+        if (snap_md) begin
+          md_needed = head.md_valid ? 2'd2 : 2'd1;
+          md_first  = snap_msg;
+        end
       end
 
       // OC_LEVEL gives only its level update

@@ -10,8 +10,8 @@
 module ame_session
   import ame_pkg::*;
 #(
-    // Only FeatIceberg changes the checks here, the others keep the unit
-    // parameter lists alike.
+    // Only FeatIceberg and FeatStp change anything here, the others keep the
+    // unit parameter lists alike.
     /* verilator lint_off UNUSEDPARAM */
     parameter bit FeatAuction  = DefFeatAuction,
     parameter bit FeatIceberg  = DefFeatIceberg,
@@ -46,9 +46,17 @@ module ame_session
   endfunction
 
   function automatic session_cfg_t event_cfg(seq_item_t item);
-    event_msg_t event_msg;
+    event_msg_t   event_msg;
+    session_cfg_t cfg;
     event_msg = event_msg_t'(item.payload);
-    return session_cfg_t'(event_msg.arg[31:0]);
+    cfg = session_cfg_t'(event_msg.arg[31:0]);
+
+    // Without STP we drop the group and action here, so that no stage keeps them
+    if (!FeatStp) begin
+      cfg.stp_group  = '0;
+      cfg.stp_action = STP_CANCEL_RESTING;
+    end
+    return cfg;
   endfunction
 
   // Field checks, which need no session state

@@ -386,7 +386,10 @@ module ame_top
   );
 
   // Reports, market data and journal records
-  ame_report u_report (
+  ame_report #(
+    .FeatAuction (FeatAuction),
+    .FeatSnapshot(FeatSnapshot)
+  ) u_report (
     .clk_i       (clk_i),
     .rst_ni      (rst_n),
     .in_valid_i  (outcome_valid),

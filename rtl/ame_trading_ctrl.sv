@@ -11,7 +11,8 @@
 module ame_trading_ctrl
   import ame_pkg::*;
 #(
-    parameter bit FeatAuction = DefFeatAuction
+    parameter bit FeatAuction = DefFeatAuction,
+    parameter bit FeatIceberg = DefFeatIceberg
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -78,6 +79,8 @@ module ame_trading_ctrl
   instr_rec_t                 cmd_old_q;
 
   instr_rec_t                 cmd_new;
+  instr_rec_t                 cmd_store;
+  logic        [         4:0] iceberg_shift     [NumInstr];
   logic                       cmd_ok;
   logic                       cmd_recenter;
   logic                       cmd_to_continuous;
@@ -95,8 +98,11 @@ module ame_trading_ctrl
     end
   end
 
-  assign read_rec_o = table_q[read_instr_q];
-  assign halt_o     = halt_q;
+  always_comb begin
+    read_rec_o               = table_q[read_instr_q];
+    read_rec_o.iceberg_shift = iceberg_shift[read_instr_q];
+  end
+  assign halt_o = halt_q;
 
   // Command capture
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -109,10 +115,11 @@ module ame_trading_ctrl
     end else begin
       cmd_done_q <= cmd_valid_i;
       if (cmd_valid_i) begin
-        cmd_code_q  <= cmd_code_i;
+        cmd_code_q <= cmd_code_i;
         cmd_instr_q <= cmd_instr_i;
-        cmd_arg_q   <= cmd_arg_i;
-        cmd_old_q   <= table_q[cmd_instr_i[InstrW-1:0]];
+        cmd_arg_q <= cmd_arg_i;
+        cmd_old_q <= table_q[cmd_instr_i[InstrW-1:0]];
+        cmd_old_q.iceberg_shift <= iceberg_shift[cmd_instr_i[InstrW-1:0]];
       end
     end
   end
@@ -197,6 +204,34 @@ module ame_trading_ctrl
   // Without the auction no book can cross, so no move needs an uncross
   assign cmd_to_continuous_o = FeatAuction && cmd_ok && cmd_to_continuous;
 
+  // Iceberg ratio shifts
+  // The shifts live in their own array so that a build without icebergs has
+  // none. The table's own field is always written 0 and is removed.
+  always_comb begin
+    cmd_store               = cmd_new;
+    cmd_store.iceberg_shift = '0;
+  end
+
+  if (FeatIceberg) begin : g_iceberg
+    logic [4:0] shift_q[NumInstr];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        for (int i = 0; i < NumInstr; i++) begin
+          shift_q[i] <= '0;
+        end
+      end else if (cmd_commit_i) begin
+        shift_q[cmd_instr_q[InstrW-1:0]] <= cmd_new.iceberg_shift;
+      end
+    end
+
+    assign iceberg_shift = shift_q;
+  end else begin : g_no_iceberg
+    for (genvar i = 0; i < NumInstr; i++) begin : g_instr
+      assign iceberg_shift[i] = '0;
+    end
+  end
+
   // Interruption counts
   always_comb begin
     for (int i = 0; i < NumInstr; i++) begin
@@ -235,7 +270,7 @@ module ame_trading_ctrl
       // The count captured with the command goes back unchanged, which is exact because ticks
       // and band breaches are sequenced items of their own and never fall inside a command
       if (cmd_commit_i) begin
-        table_q[cmd_instr_q[InstrW-1:0]] <= cmd_new;
+        table_q[cmd_instr_q[InstrW-1:0]] <= cmd_store;
       end else if (last_valid_i) begin
         table_q[last_instr_i].last_price <= last_price_i;
       end
