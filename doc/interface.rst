@@ -1485,6 +1485,36 @@ Without an option the block behaves as follows:
 
 ``FEATURES`` shows which options are built.
 
+A left-out option also removes its hardware. Registers, table fields and
+engines that only an option needs sit in generate blocks and are not built
+without it. Where an option only changes one arm of a state machine that both
+builds share, the arm tests the parameter as a constant and synthesis removes
+the logic it drives. The volatility interruption and its tick counts exist in
+both builds, because the interruption is entered and left without the auction
+too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option left out
+     - Hardware removed
+   * - auction
+     - The price search of the uncross and its walks, the uncross request of
+       the trading controller, the auction message and uncross fill formats of
+       the report generator, and the worst-first walk order of the level
+       stream.
+   * - iceberg
+     - The iceberg ratio shift of every instrument record and the extension
+       handles of the order store. The iceberg paths of the book engine test
+       the parameter as a constant.
+   * - self-trade prevention
+     - The per-session STP table of the book engine, and the STP group and
+       action in the configuration that the session stage keeps for each
+       port. ``SESSION_CFG`` still stores and reads back both fields.
+   * - snapshot
+     - The ``SNAPSHOT_DEPTH`` register, the snapshot engine, and the snapshot
+       message formats of the report generator.
+
 Book structures
 ---------------
 

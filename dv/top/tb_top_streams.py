@@ -8,7 +8,7 @@ import pyuvm
 from model.codes import NUM_PORTS, Ev, InstrState, Md, Msg, OrdType, Rsn, Rtype, Side, StateCmd, Tif
 from model.layouts import OrderMsg, SessionCfg
 from tb_book import (ACCEPT, BookTest, arg_bands, arg_limits, cancelled, md_messages, port_reports,
-                     reject, scale)
+                     reject, replaced, scale)
 from tb_top import wait_sent
 
 BUY, SELL = Side.BUY, Side.SELL
@@ -404,6 +404,18 @@ class BuildOptionTest(BookTest):
         ids = self.order(env, 2, BUY, 201, 2, 4)
         self.expect(2, ids, [ACCEPT] if features["auction"] else [reject(Rsn.CALL_PHASE)], [])
         await self.settle(env)
+
+        # A replace in pre-open, first to a price that crosses, then to one that does not
+        low = self.order(env, 2, BUY, 195, 1, 4)
+        self.expect(2, low, [ACCEPT], [])
+        await self.settle(env)
+        self.replace(env, 2, low, BUY, 200, 1, 4, clordid=low)
+        self.expect(2, low, [replaced()] if features["auction"] else [reject(Rsn.CALL_PHASE)], [],
+                    msg_type=Msg.REPLACE, note="replace that crosses")
+        await self.settle(env)
+        ids = self.replace(env, 2, low, BUY, 197, 1, 4)
+        self.expect(2, ids, [replaced()], [], msg_type=Msg.REPLACE, note="replace that does not cross")
+        await self.settle(env)
         await self.command(env, Ev.CMD_INSTR_STATE, 4, StateCmd.OPEN)
         await env.cycles(200)
 
@@ -423,6 +435,10 @@ class BuildOptionTest(BookTest):
         ids = self.order(env, 2, BUY, 150, 1, 3)
         self.expect(2, ids, [ACCEPT] if features["auction"] else [reject(Rsn.INSTR_STATE)], [],
                     note="new order in the interruption")
+        await self.settle(env)
+        self.replace(env, 1, spare, SELL, 231, 1, 3, clordid=spare)
+        self.expect(1, spare, [replaced()] if features["auction"] else [reject(Rsn.INSTR_STATE)], [],
+                    msg_type=Msg.REPLACE, note="replace in the interruption")
         await self.settle(env)
         ids = self.cancel(env, 1, spare, 3)
         self.expect(1, ids, [cancelled(Rsn.USER_CANCEL)], msg_type=Msg.CANCEL, note="cancel in the interruption")

@@ -1,5 +1,7 @@
 """ame_report against the outcome model under random outcome streams and backpressure."""
 
+import os
+
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
@@ -16,7 +18,10 @@ COMMAND_CODES = (Ev.CMD_INSTR_STATE, Ev.CMD_SET_TICK, Ev.CMD_SET_BANDS, Ev.CMD_S
                  Ev.CMD_SET_REF_PRICE, Ev.CMD_RECENTER)
 REPORT_KINDS = (Oc.ACCEPTED, Oc.REJECTED, Oc.CANCELLED, Oc.REPLACED, Oc.MASS_DONE, Oc.SESSION,
                 Oc.FILL)
-ALL_KINDS = REPORT_KINDS + (Oc.INPUT, Oc.STATE, Oc.LEVEL, Oc.AUCTION, Oc.SNAPSHOT)
+AUCTION = os.environ.get("AME_FEAT_AUCTION", "1") == "1"
+SNAPSHOT = os.environ.get("AME_FEAT_SNAPSHOT", "1") == "1"
+ALL_KINDS = (REPORT_KINDS + (Oc.INPUT, Oc.STATE, Oc.LEVEL) + ((Oc.AUCTION,) if AUCTION else ()) +
+             ((Oc.SNAPSHOT,) if SNAPSHOT else ()))
 REMAINDER_REASONS = (Rsn.IOC_REMAINDER, Rsn.MARKET_REMAINDER, Rsn.BAND_BREACH, Rsn.STP,
                      Rsn.MAP_FULL, Rsn.LEVEL_FULL)
 
@@ -152,7 +157,7 @@ class Stream:
                 body.append(self.outcome(Oc.SESSION, session=session, reason=Rsn.NONE,
                                          md_valid=0, is_event=1, port=session,
                                          gseq=self.gseq, payload=payload))
-            elif code == Ev.CMD_INSTR_STATE and r.random() < 0.3:
+            elif code == Ev.CMD_INSTR_STATE and AUCTION and r.random() < 0.3:
                 body += self.uncross()
             elif code in COMMAND_CODES:
                 if r.random() < 0.5:
@@ -168,9 +173,10 @@ class Stream:
                 body.append(self.outcome(Oc.STATE, session=0, md_valid=0,
                                          quantity=InstrState.HALTED))
             elif code == Ev.TICK:
-                if r.random() < 0.3:
+                if AUCTION and r.random() < 0.3:
                     body += self.uncross()
-                body += self.snapshot()
+                if SNAPSHOT:
+                    body += self.snapshot()
         head.md_valid = 0
         item = [head] + body
         item[-1].last = 1
@@ -305,10 +311,13 @@ async def random_streams(dut):
     self_fills = sum(1 for o in outcomes if o.kind == Oc.FILL and o.session == o.passive_session)
     assert self_fills > 10 and exp.fills - self_fills > 10
     uncross = [o for o in outcomes if o.kind == Oc.FILL and o.uncross]
-    assert sum(o.session == o.passive_session for o in uncross) > 3
-    assert sum(o.session != o.passive_session for o in uncross) > 3
+    if AUCTION:
+        assert sum(o.session == o.passive_session for o in uncross) > 3
+        assert sum(o.session != o.passive_session for o in uncross) > 3
+    else:
+        assert not uncross
     parts = {o.snap_part for o in outcomes if o.kind == Oc.SNAPSHOT}
-    assert parts == {SNAP_BEGIN, SNAP_LEVEL, SNAP_END}
+    assert parts == ({SNAP_BEGIN, SNAP_LEVEL, SNAP_END} if SNAPSHOT else set())
     dut._log.info("%d outcomes, %d report groups, %d journal records, %d md messages, %d fills",
                   len(outcomes), len(exp.reports), len(exp.journal), len(exp.md), exp.fills)
 

@@ -1,4 +1,4 @@
-"""Unit tests of ame_trading_ctrl, with and without the auction option."""
+"""Unit tests of ame_trading_ctrl, with and without the auction and iceberg options."""
 
 import pytest
 
@@ -7,13 +7,13 @@ import ame_sim
 TESTS = 5
 
 
-@pytest.mark.parametrize("auction", [1, 0])
-def test_trading(auction):
+@pytest.mark.parametrize("auction,iceberg", [(1, 1), (0, 1), (1, 0)])
+def test_trading(auction, iceberg):
     ame_sim.run(
         "trading_tb",
         "ame_trading_ctrl",
         ame_sim.rtl("ame_pkg", "ame_trading_ctrl"),
-        parameters={"FeatAuction": auction},
-        extra_env={"AME_FEAT_AUCTION": str(auction)},
+        parameters={"FeatAuction": auction, "FeatIceberg": iceberg},
+        extra_env={"AME_FEAT_AUCTION": str(auction), "AME_FEAT_ICEBERG": str(iceberg)},
         expect_tests=TESTS,
     )

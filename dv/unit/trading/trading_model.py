@@ -71,8 +71,9 @@ class Result:
 
 
 class TradingModel:
-    def __init__(self, auction=True):
+    def __init__(self, auction=True, iceberg=True):
         self.auction = auction
+        self.iceberg = iceberg
         self.table = [Record() for _ in range(64)]
         self.halt = False
 
@@ -112,7 +113,8 @@ class TradingModel:
         elif code == CMD_SET_BANDS:
             new = replace(old, static_band=arg & M32, dynamic_band=(arg >> 32) & M32)
         elif code == CMD_SET_LIMITS:
-            new = replace(old, max_qty=arg & M32, iceberg_shift=(arg >> 32) & 31,
+            shift = (arg >> 32) & 31 if self.iceberg else 0
+            new = replace(old, max_qty=arg & M32, iceberg_shift=shift,
                           vi_ticks=(arg >> 40) & 0xFF)
         elif code == CMD_SET_REF_PRICE:
             new = replace(old, ref_price=signed32(arg), last_price=signed32(arg))

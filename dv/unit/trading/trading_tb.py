@@ -13,12 +13,13 @@ from trading_model import (CLOSE, CLOSED, CMD_INSTR_STATE, CMD_KILL_INSTR, CMD_R
                            unpack_record)
 
 AUCTION = os.environ.get("AME_FEAT_AUCTION", "1") == "1"
+ICEBERG = os.environ.get("AME_FEAT_ICEBERG", "1") == "1"
 
 
 class Harness:
     def __init__(self, dut):
         self.dut = dut
-        self.model = TradingModel(auction=AUCTION)
+        self.model = TradingModel(auction=AUCTION, iceberg=ICEBERG)
         self.commands = 0
         self.ticks = 0
         self.ends = 0
