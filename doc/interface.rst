@@ -1504,9 +1504,9 @@ too.
        the report generator, and the worst-first walk order of the level
        stream.
    * - iceberg
-     - The iceberg ratio shift of every instrument record and the extension
-       handles of the order store. The iceberg paths of the book engine test
-       the parameter as a constant.
+     - The iceberg ratio shift of every instrument record. The extension
+       requests of the order store and the iceberg paths of the book engine
+       test the parameter as a constant.
    * - self-trade prevention
      - The per-session STP table of the book engine, and the STP group and
        action in the configuration that the session stage keeps for each

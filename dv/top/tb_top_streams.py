@@ -407,7 +407,7 @@ class BuildOptionTest(BookTest):
 
         # A replace in pre-open, first to a price that crosses, then to one that does not
         low = self.order(env, 2, BUY, 195, 1, 4)
-        self.expect(2, low, [ACCEPT], [])
+        self.expect(2, low, [ACCEPT], [], msg_type=Msg.NEW_ORDER)
         await self.settle(env)
         self.replace(env, 2, low, BUY, 200, 1, 4, clordid=low)
         self.expect(2, low, [replaced()] if features["auction"] else [reject(Rsn.CALL_PHASE)], [],
