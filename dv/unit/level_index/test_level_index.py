@@ -1,4 +1,4 @@
-"""Unit tests of ame_level_index at full size."""
+"""Unit tests of ame_level_index at full size, with the auction's worst-first walks built."""
 
 import ame_sim
 
@@ -14,6 +14,7 @@ def test_level_index():
         ame_sim.rtl("ame_pkg", "ame_ram_sp", "ame_init_counter", "ame_level_pool", "ame_level_dir",
                     "ame_level_stream",
                     "ame_level_index"),
+        parameters={"FeatAuction": 1},
         max_cycles=400_000,
         expect_tests=len(TESTS),
     )
