@@ -11,7 +11,11 @@ module ame_level_index
 #(
   parameter int unsigned Capacity = `BOOK_LEVEL_CAP,
   parameter int unsigned Latency = 3,
-  parameter int unsigned StallMask = `BOOK_STALL_MASK
+  parameter int unsigned StallMask = `BOOK_STALL_MASK,
+  // The stand-in behaves alike with and without the option
+  /* verilator lint_off UNUSEDPARAM */
+  parameter bit FeatAuction = DefFeatAuction
+  /* verilator lint_on UNUSEDPARAM */
 ) (
   input  logic      clk_i,
   input  logic      rst_ni,

@@ -11,7 +11,11 @@ module ame_order_store
 #(
   parameter int unsigned Capacity = `BOOK_STORE_CAP,
   parameter int unsigned Latency = 2,
-  parameter int unsigned StallMask = `BOOK_STALL_MASK
+  parameter int unsigned StallMask = `BOOK_STALL_MASK,
+  // The stand-in behaves alike with and without the option
+  /* verilator lint_off UNUSEDPARAM */
+  parameter bit FeatIceberg = DefFeatIceberg
+  /* verilator lint_on UNUSEDPARAM */
 ) (
   input  logic       clk_i,
   input  logic       rst_ni,
