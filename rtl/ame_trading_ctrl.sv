@@ -102,6 +102,7 @@ module ame_trading_ctrl
     read_rec_o               = table_q[read_instr_q];
     read_rec_o.iceberg_shift = iceberg_shift[read_instr_q];
   end
+
   assign halt_o = halt_q;
 
   // Command capture
@@ -115,10 +116,11 @@ module ame_trading_ctrl
     end else begin
       cmd_done_q <= cmd_valid_i;
       if (cmd_valid_i) begin
-        cmd_code_q <= cmd_code_i;
+        cmd_code_q  <= cmd_code_i;
         cmd_instr_q <= cmd_instr_i;
-        cmd_arg_q <= cmd_arg_i;
-        cmd_old_q <= table_q[cmd_instr_i[InstrW-1:0]];
+        cmd_arg_q   <= cmd_arg_i;
+        cmd_old_q   <= table_q[cmd_instr_i[InstrW-1:0]];
+
         cmd_old_q.iceberg_shift <= iceberg_shift[cmd_instr_i[InstrW-1:0]];
       end
     end
