@@ -561,7 +561,8 @@ class HazardTest(GatedTest):
 
     async def band_reference_moved(self, env):
         """The band reference of each message is the last trade price that the fill just before set, and the
-        interruption that a breach starts refuses the very next order."""
+        interruption that a breach starts takes the very next order as a call phase, or refuses it without the
+        auction."""
         instr = 10
         await self.command(env, Ev.CMD_SET_BANDS, instr, arg_bands(dynamic=3))
         for price in (202, 205, 215, 216):
@@ -576,9 +577,14 @@ class HazardTest(GatedTest):
         await self.gate(env, "band reference after each fill")
         self.expect(0, first, [ACCEPT], [(202, 1)])
         self.expect(2, second, [ACCEPT], [(205, 1)], note="within the band of the fill just before")
-        self.expect(3, breach, [ACCEPT, cancelled(Rsn.BAND_BREACH), (Rtype.JNL_STATE, 0)], [],
-                    note="breach against the moved reference")
-        self.expect(0, refused, [reject(Rsn.INSTR_STATE)], note="order right behind the breach")
+        # With the auction the remainder rests in the interruption, which takes orders as a call phase
+        if env.scoreboard.features["auction"]:
+            self.expect(3, breach, [ACCEPT, (Rtype.JNL_STATE, 0)], [], note="breach against the moved reference")
+            self.expect(0, refused, [ACCEPT], [], note="order right behind the breach")
+        else:
+            self.expect(3, breach, [ACCEPT, cancelled(Rsn.BAND_BREACH), (Rtype.JNL_STATE, 0)], [],
+                        note="breach against the moved reference")
+            self.expect(0, refused, [reject(Rsn.INSTR_STATE)], note="order right behind the breach")
         self.expect(1, taken, [cancelled(Rsn.USER_CANCEL)], msg_type=Msg.CANCEL, note="cancel in the interruption")
 
     async def handles_from_fifo(self, env):
