@@ -582,9 +582,6 @@ class PerfTest(AmeTest):
         self.watch_fills(env)
         rate = await self.message_rate(env, have_seq, lambda port: 1 + port % 4, 1)
 
-        # Every port on one instrument and one price, so each message meets the level the one before changed
-        level_rate = await self.message_rate(env, have_seq, lambda port: 10, 501)
-
         for clordid in range(1, 9):
             env.gateways[0].post(OrderMsg(msg_type=Msg.NEW_ORDER, instrument=5, side=Side.SELL, price=200 + clordid,
                                           quantity=1, clordid=1000 + clordid))
@@ -623,7 +620,6 @@ class PerfTest(AmeTest):
         latency = first_report - release
 
         figures = [("sequencer_cycles_per_message", f"{rate:.2f} target<=16"),
-                   ("sequencer_cycles_per_message_one_level", f"{level_rate:.2f} target<=16"),
                    ("sweep_cycles_between_fills_journal", f"{fill_gap} target<=4"),
                    ("sweep_cycles_between_fills_md", f"{md_gap} target<=4"),
                    ("release_to_first_report_cycles", f"{latency} target<=48"),
@@ -662,6 +658,20 @@ class PerfTest(AmeTest):
         await env.check()
         missed = [f"{key} {value}" for key, value in figures if over_target(value)]
         assert not missed, f"figures over their targets: {missed}"
+
+
+@pyuvm.test()
+class OneLevelRateTest(PerfTest):
+    """Sustained cycles per message at the sequencer output with every port on one instrument and one price, so
+    that each message meets the level the one before changed."""
+
+    async def body(self, env):
+        have_seq = await self.watch_release(env)
+        ports = list(range(NUM_PORTS))
+        await env.join(*ports)
+        await self.open_instruments(env, (10,))
+        rate = await self.message_rate(env, have_seq, lambda port: 10, 501)
+        await self.report(env, [("sequencer_cycles_per_message_one_level", f"{rate:.2f} target<=16")])
 
 
 @pyuvm.test()

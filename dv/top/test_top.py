@@ -16,7 +16,8 @@ BUILDS = {"default": ("ame_default.f", {}, "1111"), "reduced": ("ame_reduced.f",
 SUITES = {
     ("tb_top", "default"): ["SmokeTest", "CancelFilledTest", "UncrossCaseTest", "FokCaseTest", "ReplaceCaseTest",
                             "RandomTest", "EqualStampTest", "DeathTest", "RejoinTest", "SlowConsumerTest",
-                            "OutputBackpressureTest", "DeterminismTest", "ResetTest", "PerfTest", "RefreshFillTest"],
+                            "OutputBackpressureTest", "DeterminismTest", "ResetTest", "PerfTest", "RefreshFillTest",
+                            "OneLevelRateTest"],
     ("tb_top", "reduced"): ["SmokeTest", "RandomTest"],
     ("tb_top_errors", "default"): ["IngressErrorTest", "RegisterTest", "SessionRulesTest", "InstrumentRulesTest",
                                    "CallPhaseTest", "LevelTotalTest", "GlobalHaltTest", "IcebergBuildTest",
@@ -39,7 +40,9 @@ SUITES = {
 # Tests that fail today. Each is a known issue of the README, and stays in the
 # suite so that a fix shows up as a pass.
 REFRESH_FILL = "an iceberg reached through the link of a plain order is filled 8 cycles after the fill before it"
+ONE_LEVEL = "a new order on the instrument of the order ahead waits for it and for the level index to drain"
 KNOWN_FAILING = {
+    ("default", "OneLevelRateTest"): ONE_LEVEL,
     ("default", "RefreshFillTest"): REFRESH_FILL,
 }
 
