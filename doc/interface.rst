@@ -299,9 +299,10 @@ Internal events
 Internal events enter one 16-entry queue in timestamp order, one every
 second cycle at most. A tick is stamped with its multiple of the tick
 interval, and every other event with ``time_i`` when it enters the queue,
-never below the stamp of the event queued before it. An event other than a
-tick enters only while the next tick is due above its stamp, so a tick whose
-multiple has been crossed enters first and keeps its own stamp. Requests that
+never below the stamp of the event queued before it. The timer raises a tick
+a few cycles after ``time_i`` crosses its multiple, so an event that enters
+the queue in those cycles can carry a later stamp than the multiple, and the
+tick is then stamped with that event's stamp. Requests that
 wait together enter in this order: timer tick, slow-consumer disconnects
 (lowest port first), port deaths (lowest port first), port up and down (lowest
 port first, a port's up before its down), journal stall, software commands.
@@ -478,9 +479,9 @@ gives the reject reason:
 
 Apart from the ``tif`` 3 check above, the order flags of a cancel or a mass
 cancel are not read, and neither is the display field of a cancel-replace,
-which carries the original client order ID. The session stage never gives
-``NOT_SUPPORTED``. The book engine gives it in this release for the case
-that is not built yet, named in the new-order checks.
+which carries the original client order ID. ``NOT_SUPPORTED`` keeps its
+code for later message kinds, and neither the session stage nor the book
+engine gives it in this release.
 
 Books
 -----

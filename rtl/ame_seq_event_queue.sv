@@ -2,9 +2,9 @@
 
 // Internal event source of the sequencer. Requests are latched per source and
 // taken one at a time in fixed priority. A tick brings its own stamp and the
-// others are stamped with the time of the cycle before the take, raised to the
-// last pushed stamp so the queue stays in timestamp order. We also publish a
-// time mark: no event that still has to enter the queue can be stamped below it.
+// others are stamped with time_i, raised to the last pushed stamp so the queue
+// stays in timestamp order. We also publish a time mark: no event that still
+// has to enter the queue can be stamped below it.
 module ame_seq_event_queue
   import ame_pkg::*;
 (
@@ -82,35 +82,6 @@ module ame_seq_event_queue
     end
   end
 
-  // Tick clearance: the next tick is due strictly above the time sampled a
-  // cycle ago. Events other than ticks are stamped with that sampled time and
-  // taken only while the tick is clear, so a tick that has crossed goes first
-  // and keeps its own multiple as stamp.
-  ts_t  time_q;
-  logic bound_valid_q;
-  logic bound_high_gt_q;
-  logic bound_high_eq_q;
-  logic bound_low_gt_q;
-  logic tick_clear;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      time_q          <= '0;
-      bound_valid_q   <= 1'b0;
-      bound_high_gt_q <= 1'b0;
-      bound_high_eq_q <= 1'b0;
-      bound_low_gt_q  <= 1'b0;
-    end else begin
-      time_q          <= time_i;
-      bound_valid_q   <= tick_bound_valid_i;
-      bound_high_gt_q <= tick_bound_i[63:HalfW] > time_i[63:HalfW];
-      bound_high_eq_q <= tick_bound_i[63:HalfW] == time_i[63:HalfW];
-      bound_low_gt_q  <= tick_bound_i[HalfW-1:0] > time_i[HalfW-1:0];
-    end
-  end
-
-  assign tick_clear = !bound_valid_q || bound_high_gt_q || (bound_high_eq_q && bound_low_gt_q);
-
   // Take: one event every second cycle at most, highest priority first
   logic                      stage_valid_q;
   logic                      push_ready;
@@ -149,7 +120,7 @@ module ame_seq_event_queue
   assign port_port = lowest(port_any);
   assign slow_port = lowest(slow_q);
   assign can_take = !stage_valid_q && push_ready;
-  assign can_take_other = can_take && !tick_valid_i && tick_clear;
+  assign can_take_other = can_take && !tick_valid_i;
 
   // A slow-consumer request goes ahead of the port requests, because the
   // report that raised it was sequenced before any port event still waiting
@@ -174,7 +145,7 @@ module ame_seq_event_queue
     clear_down      = '0;
     clear_slow      = '0;
     taken           = '0;
-    taken.timestamp = time_q;
+    taken.timestamp = time_i;
     if (take_tick) begin
       taken.code      = EV_TICK;
       taken.timestamp = tick_stamp_i;
@@ -367,8 +338,6 @@ module ame_seq_event_queue
               stage_valid_q |-> !(queue_valid && (pushed.timestamp < queue_head.timestamp)), clk_i,
               rst_ni)
   `AME_ASSERT(StampsRise, stage_valid_q |-> (pushed.timestamp >= last_stamp_q), clk_i, rst_ni)
-  `AME_ASSERT(TickKeepsStamp, (stage_valid_q && (stage_q.code == EV_TICK)) |-> keep_own, clk_i,
-              rst_ni)
   `AME_ASSERT(PushHasRoom, stage_valid_q |-> push_ready, clk_i, rst_ni)
   `AME_ASSERT(PopHasHead, pop_i |-> queue_valid, clk_i, rst_ni)
   `AME_ASSERT(QueueLevelBound, queue_level <= QueueLevelW'(QueueDepth), clk_i, rst_ni)
