@@ -5,9 +5,7 @@ The plan was reviewed before design work from the requirements and the plan
 alone, by working concrete cases through it. A second reading of the plan
 later added four cases. Each row gives the failing case in short, its
 severity, what was changed, and the test or run that covers it. Tests are
-named as ``folder::test`` under ``dv/``. A row that says "not built" covers a
-feature this release rejects. Its rule is in the specification and its case
-waits in the test plan below.
+named as ``folder::test`` under ``dv/``.
 
 Plan review
 -----------
@@ -47,14 +45,14 @@ Plan review
        behind the tail.
      - serious
      - A level ends only when the consumed handle equals the working tail,
-       and after a refresh the sweep reads the level's new head again instead
-       of using a prefetched copy.
+       and a refresh forwards its link writes into the sweep's working copy.
      - ``unit/book::test_sweep``, ``top::IcebergTest``,
        ``formal/level_list.sby`` (iceberg task)
    * - Uncross fills trip the dynamic band and the instrument never reopens.
      - serious
-     - Uncross fills skip the band check. Not built.
-     - not built
+     - Uncross fills skip the band check.
+     - ``unit/book::test_uncross_units`` (``interruption_end``),
+       ``top::VolatilityTest``
    * - Work in idle cycles makes map fullness and handle numbers depend on
        timing.
      - serious
@@ -90,8 +88,8 @@ Plan review
      - ``make synth`` storage report
    * - An FOK pass over orders plus 4-cycle fills costs 5 cycles a fill.
      - serious
-     - The pass reads level totals unless STP applies. FOK is not built.
-     - not built
+     - The pass reads level totals unless STP applies.
+     - ``top::FokTest``, ``unit/book::test_fok_group_pass``
    * - The journal needs 5 beats a fill.
      - serious
      - Market data is left out of the journal and a fill is one 4-beat trade
@@ -100,7 +98,7 @@ Plan review
    * - An iceberg takes two handles.
      - serious
      - Kept. The specification says an iceberg counts as two orders.
-     - not built
+     - ``top::StoreFullTest``, ``top::IcebergTest``
    * - A directory whose entries never move rejects levels before the pool is
        full.
      - minor
@@ -121,8 +119,8 @@ Plan review
      - ``unit/book::test_mass_cancel``
    * - Bid volume at or above a price is not known in one ascending pass.
      - minor
-     - Two passes or a running total. Not built.
-     - not built
+     - Two passes: the asks are totalled first, then a descending merge.
+     - ``unit/auction``, ``top::UncrossCaseTest``
 
 Second reading
 --------------
@@ -179,10 +177,9 @@ written, from the requirements, the plan and the specification alone.
        FOK passes and then stops half filled.
      - serious
      - Ahead of the first order of the group in its level only displayed
-       quantity counts. This release rejects an FOK of a session with an STP
-       group, because the pass over orders is not built.
-     - ``model::test_fok_visits_orders_with_a_group``, ``top::FokTest``
-       (fails, known issue)
+       quantity counts.
+     - ``model::test_fok_visits_orders_with_a_group``, ``top::FokTest``,
+       ``top::FokStpSliceTest``
    * - Snapshots of depth 255 on eight deep books hold the engine longer than
        the tick interval, and the message rate drops.
      - serious
@@ -193,10 +190,11 @@ written, from the requirements, the plan and the specification alone.
    * - A tick raised while the internal event queue is full is lost, or a
        port message passes its stamp.
      - serious
-     - A tick that waits for room holds the release rule, and crossings
-       passed while it waits give one tick at the largest multiple. Other
-       events raised into a full queue are not changed, see the known issues.
-     - ``unit/sequencer::tick_interval_changes``
+     - A tick that waits for room holds the release rule, and every multiple
+       passed while it waits gets its own tick. Other events wait behind it,
+       in the order the specification gives.
+     - ``unit/sequencer::tick_interval_changes``,
+       ``unit/sequencer::requests_into_full_queue``
    * - An iceberg with display 1 and a ratio shift of 31 makes one message
        run for about 2^31 fills.
      - serious
@@ -218,7 +216,7 @@ written, from the requirements, the plan and the specification alone.
      - minor
      - Stated in the specification, and the uncross fill figure in that book
        shape is the market data port's.
-     - not built, the uncross execution is a known issue
+     - ``unit/book::test_uncross_units``, ``top::UncrossTest``
    * - ``SNAPSHOT_DEPTH`` is read when the engine reaches a tick, so the
        snapshots depend on engine timing and a replay differs.
      - minor

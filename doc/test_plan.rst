@@ -491,12 +491,13 @@ it checks beyond the model comparison that every top-level test makes.
        gap-free numbers on every stream). ``top::LongRandomTest`` adds
        output backpressure on eight instruments.
 
-Several of these tests fail in this release and run as expected failures:
-the uncross tests (``UncrossTest``, ``UncrossCaseTest``, ``CallRandomTest``,
-``VolatilityTest``, ``HaltCallTest``, ``KillTest``, ``UncrossStallTest``),
-the tests of the FOK pass over a group (``FokTest``, ``StpRefreshTest``,
-``FokStpSliceTest`` and ``RemovedOptionTest`` in the default build),
-``ResumeStallRaceTest``, and ``SnapshotRandomTest`` for the tick stamp.
+Four checks of figures fail in this release and run as expected failures,
+each listed in the README's known issues: ``top::OneLevelRateTest`` (the
+message rate on one instrument and one price), ``top::RefreshFillTest`` and
+``unit/book::test_sweep_units[iceberg_refresh]`` (the first fill of an
+iceberg behind a plain order), and ``unit/book::test_uncross_fill_rate``
+(the uncross fill spacing). The outcomes of the same cases are checked by
+tests that pass.
 
 An iceberg whose total is exactly ``peak << shift`` and one above it, a shift
 that would overflow 32 bits, and a peak above 2^19 with a total of 2^32 - 1

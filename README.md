@@ -48,6 +48,9 @@ are in `doc/design_review.rst`. Software sees the block through
   ownership bitmaps, price-level index with two-level bitmaps, level
   directory, level pool and a two-walk level stream that keeps prepared
   levels ahead of the sweep, all at full size.
+- A book engine front stage that runs the lookups and entry checks of a new
+  order while the order ahead of it sweeps or rests, with hazards found by
+  instrument and map key.
 - The auction uncross: the price search (`ame_auction`) and the execution
   (`ame_match_uncross`), which fills the best bid head against the best ask
   head at the uncross price.
@@ -55,9 +58,8 @@ are in `doc/design_review.rst`. Software sees the block through
   journal, with per-port 256-entry egress queues and high-water disconnect.
 - APB4 register file with counters and a sequenced command queue.
 
-An FOK order of a session with an STP group and a cancel-replace of an
-iceberg are rejected with `NOT_SUPPORTED`. The specification states the full
-rules of both.
+Every message type and command of the specification is built, and no message
+is rejected with `NOT_SUPPORTED`.
 
 ## Build and test
 
@@ -92,11 +94,15 @@ storage report that it runs.
 
 | Figure | Target | Measured | Target met | Measured by |
 |---|---|---|---|---|
-| Cycles per message at the sequencer output, limit orders with at most one fill, spread over instruments | at most 16 | 15.75 | yes | `make test` |
-| Cycles between further fills, one order per level across the whole 512-tick window | at most 4 | 4 (mean 4.00) | yes | `make test` |
-| Cycles between further fills, 16 levels of 4 orders | at most 4 | 4 (mean 2.86 at the book, 4.00 at the journal) | yes | `make test` |
-| Cycles between further fills, levels with gaps in every leaf word | at most 4 | 4 (mean 4.00) | yes | `make test` |
-| Cycles from sequencer release to the first report beat, one level crossed | at most 48 | 14 | yes | `make test` |
+| Cycles per message at the sequencer output, limit orders with at most one fill, spread over instruments | at most 16 | 11.92 | yes | `make test` (`PerfTest`) |
+| Cycles per message at the sequencer output, limit orders with at most one fill, every port on one instrument and one price | at most 16 | 19.37 | no | `make test` (`OneLevelRateTest`, known failing) |
+| Cycles between further fills, one order per level across the whole 512-tick window | at most 4 | 4 (mean 4.00) | yes | `make test` (`PerfTest`) |
+| Cycles between further fills, 16 levels of 4 orders | at most 4 | 4 (mean 2.86 at the book, 4.00 at the journal) | yes | `make test` (`PerfTest`) |
+| Cycles between further fills, levels with gaps in every leaf word | at most 4 | 4 (mean 4.00) | yes | `make test` (`PerfTest`) |
+| Cycles between further fills, an iceberg refreshing in the middle of a sweep | at most 4 | 8 (mean 4.36) | no | `make test` (`RefreshFillTest`, known failing) |
+| Cycles from sequencer release to the first report beat, one level crossed | at most 48 | 14 | yes | `make test` (`PerfTest`) |
+| Cycles between uncross fills in the engine | at most 4 | 4 to 11 by book shape (below) | no | `make test` (`dv/unit/book`, `test_uncross_fill_rate`, known failing) |
+| Uncross of a book crossed on all 512 ticks on both sides, command to first fill | at most 1,064 for the search | 1,714 | no | `make test` (`dv/unit/book`, `whole_window`) |
 | Storage of the state that sizes a partition | at most 3 Mbit | 3,073,616 bits (2.931 Mbit) | yes | `make synth` |
 | Message buffers (ingress, egress, output FIFOs) | | 578,354 bits (0.552 Mbit) | | `make synth` |
 | All memory bits | | 3,638,244 bits (3.470 Mbit) | | `make synth` |
@@ -105,15 +111,19 @@ storage report that it runs.
 | Worst setup slack of the synthesized netlist, slow corner | 0 or more | +398.5 ps, no negative slack (worst path inside the level stream) | yes | `make synth` |
 | Line and branch coverage | at least 90 % | 98.3 % of lines, 95.2 % of branches, 31 of 31 cover points | yes | `make coverage` |
 
-The synthesis figures are from the synthesis step of `make synth` on this
-release's default build, with the units kept as hierarchy (the per-unit cell
-table is written to `build/synth/ame_default-units.txt`). The reduced build
-was not synthesized for this release, so the removal of its hardware is not
-shown. The largest unit is the trading controller (114,467 cells), whose
-instrument table and interruption counts are kept in flip-flops. The
-message-rate figure is measured on limit orders spread over
-many instruments only, and the mix concentrated on one level, the iceberg
-refresh inside a sweep and the FOK pass are not measured yet.
+The uncross figures come from the logs of `dv/unit/book/test_uncross.py`
+(`build/sim/uncross_units`). Between two fills the engine takes 7 cycles
+when every fill empties a level on both sides (8 on the whole window), 5 with
+several orders per level, 10 to 11 with icebergs refreshing and 4 on a
+self-fill. On the whole window the engine takes 1,714 cycles from the command
+to the first fill and 1,794 more to the auction message.
+
+The synthesis rows were measured by `make synth` on the RTL before this
+release added the front stage, the uncross execution, the FOK pass over STP
+groups and the replace engine, with the units kept as hierarchy (the per-unit
+cell table is written to `build/synth/ame_default-units.txt`). They are not
+yet repeated on this RTL, and the reduced build was not synthesized, so the
+removal of its hardware is not shown by a figure.
 
 The setup slack comes from `syn/synth_timing.tcl` on the synthesized netlist
 after the flow's design repair, at the slow corner with a 2,500 ps clock. It
@@ -127,28 +137,49 @@ Each line is a known weakness or a missed target of this release, with its
 reason. The top-level tests that fail on them are listed in `dv/top/test_top.py`
 and run in CI as expected failures.
 
-- The FOK pass over the orders of an STP group is not built, so such an FOK is
-  rejected with `NOT_SUPPORTED` (`FokTest`, `StpRefreshTest` fail).
-- The build options remove the auction and snapshot engines by generate
-  blocks, but the iceberg and STP logic is only gated by its parameter.
-  `make synth` reports both builds, but was not run on this release.
-- Book messages still run one at a time. The lookups of the next message do
-  not overlap the sweep, rest or unlink of the one before it, so the message
-  rate (15.75 cycles, `make test`) has almost no margin, and the mix
-  concentrated on one instrument and level is not measured.
-- An iceberg refresh inside a sweep reads the level's new head again instead
-  of forwarding into the prefetched copy, so a refresh fill takes more than 4
-  cycles. It is not measured.
-- A tick raised in the few cycles after a command was queued takes that
-  command's stamp instead of its multiple of the interval
-  (`SnapshotRandomTest` in both builds and `SnapshotLimitTest` fail on the
-  stamp check). The tick is still sequenced in order.
-- Crossings that pass while a tick waits for room in the internal event queue
-  give one tick. Other internal events raised into a full queue were not
-  analysed.
-- A resume-all written in the cycle in which a journal stall is detected
-  raises the stall request in two cycles, and the journal's `StallOnce_A`
-  assertion stops `ResumeStallRaceTest`.
+- New orders overlap in the book engine, but an order on the instrument of
+  the order ahead waits until that one is done and the level index is idle,
+  so the mix on one instrument and one price runs at 19.37 cycles a message
+  (`OneLevelRateTest` fails; it was 15.93 before the overlap). Cancels,
+  replaces, mass cancels, events and commands do not overlap.
+- The first fill of an iceberg reached through the link of a plain order
+  comes 8 cycles after the fill before it, because the main record and then
+  its extension are read one after the other (`RefreshFillTest` and
+  `dv/unit/book` `iceberg_refresh` fail). A level move onto an iceberg head
+  takes 5 cycles.
+- The uncross execution misses 4 cycles per fill: a fill that empties a
+  level on each side waits for two level removes, and a new iceberg head is
+  read with its extension one after the other (`test_uncross_fill_rate`
+  fails). The uncross of a book crossed over the whole window takes 1,714
+  cycles to its first fill against the 1,064 cycles the specification states
+  for the search, and the difference was not analysed.
+- The FOK pass with an STP group takes 4 cycles per order it visits and 2
+  more per iceberg, because it reads an iceberg's extension as well.
+- A tick raised in the few cycles after another event entered the internal
+  event queue takes that event's stamp instead of its multiple of the
+  interval, although it is still sequenced in order. `FeatureRandomTest` and
+  `SnapshotRandomTest` in both builds, `SnapshotLimitTest` and the sequencer
+  unit test `requests_into_full_queue` fail on the stamp check. A fix that
+  held other events while a tick was due was tried and taken out, because
+  commands then stopped entering the queue in `RandomTest` and
+  `LongRandomTest`, and the cause was not found.
+- A crossing of a tick multiple in the two cycles before an interval change
+  takes effect is not ticked. A slow-consumer request raised after a port-up
+  of the same port has entered the internal event queue is sequenced after
+  it, so software must wait for the slow-consumer event before it enables
+  the port again.
+- The build options remove the auction and snapshot engines, the iceberg
+  shifts, the worst-first walks, the auction and snapshot formatting and the
+  STP configuration by generate blocks. In the match engines (`ame_match_sweep`,
+  `ame_match_order`, `ame_match_entry`, `ame_match_rest`, `ame_match_unlink`,
+  `ame_match_cmd`) the iceberg, STP, auction and snapshot registers are still
+  only gated by their parameter, which synthesis removes but the RTL does not
+  show.
+- The interruption counts of the trading controller stay in the build
+  without the auction, because there an interruption still takes cancels
+  only and ends on a tick.
+- `ame_match.sv`, `ame_match_sweep.sv` and `ame_match_uncross.sv` hold more
+  than 600 lines of logic and should be split.
 - The level-list proof is bounded (8 handles and 2 lists to depth 26, 4
   handles with icebergs to depth 32) and drives the store and pool with the
   engines' request sequences from a harness, not the engines themselves. The
