@@ -160,9 +160,14 @@ and run in CI as expected failures.
   interval, although it is still sequenced in order. `FeatureRandomTest` and
   `SnapshotRandomTest` in both builds, `SnapshotLimitTest` and the sequencer
   unit test `requests_into_full_queue` fail on the stamp check. A fix that
-  held other events while a tick was due was tried and taken out, because
-  commands then stopped entering the queue in `RandomTest` and
-  `LongRandomTest`, and the cause was not found.
+  held other events while a tick was due was tried and taken out. While the
+  timer works out its first tick after an interval write (about 135 cycles),
+  its bound is the time of the write, so that fix held port joins and
+  commands for that long: in `RandomTest` the late join stamps dropped the
+  first messages as sent before the join, and in `LongRandomTest` the command
+  queue filled and refused a write. Holding events only while the timer's
+  bound is an exact multiple would keep the fix without the hold, and was
+  not built.
 - A crossing of a tick multiple in the two cycles before an interval change
   takes effect is not ticked. A slow-consumer request raised after a port-up
   of the same port has entered the internal event queue is sequenced after
