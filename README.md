@@ -103,12 +103,12 @@ storage report that it runs.
 | Cycles from sequencer release to the first report beat, one level crossed | at most 48 | 14 | yes | `make test` (`PerfTest`) |
 | Cycles between uncross fills in the engine | at most 4 | 4 to 11 by book shape (below) | no | `make test` (`dv/unit/book`, `test_uncross_fill_rate`, known failing) |
 | Uncross of a book crossed on all 512 ticks on both sides, command to first fill | at most 1,064 for the search | 1,714 | no | `make test` (`dv/unit/book`, `whole_window`) |
-| Storage of the state that sizes a partition | at most 3 Mbit | 3,073,616 bits (2.931 Mbit) | yes | `make synth` |
+| Storage of the state that sizes a partition | at most 3 Mbit | 3,073,936 bits (2.932 Mbit) | yes | `make synth` |
 | Message buffers (ingress, egress, output FIFOs) | | 578,354 bits (0.552 Mbit) | | `make synth` |
-| All memory bits | | 3,638,244 bits (3.470 Mbit) | | `make synth` |
-| Flip-flops outside memories | | 56,181 | | `make synth` |
-| Cells, macros, area | | 455,322 cells with 113 macros, 317,356 um2 | | `make synth` |
-| Worst setup slack of the synthesized netlist, slow corner | 0 or more | +398.5 ps, no negative slack (worst path inside the level stream) | yes | `make synth` |
+| All memory bits | | 3,638,566 bits (3.470 Mbit) | | `make synth` |
+| Flip-flops outside memories | | 62,305 | | `make synth` |
+| Cells, macros, area | | 489,288 cells with 113 macros, 322,162 um2 | | `make synth` |
+| Worst setup slack of the synthesized netlist, slow corner | 0 or more | not measured on this RTL (+398.5 ps on the RTL before this release's new engines) | unknown | `make synth` |
 | Line and branch coverage | at least 90 % | 98.3 % of lines, 95.2 % of branches, 31 of 31 cover points | yes | `make coverage` |
 
 The uncross figures come from the logs of `dv/unit/book/test_uncross.py`
@@ -118,12 +118,17 @@ several orders per level, 10 to 11 with icebergs refreshing and 4 on a
 self-fill. On the whole window the engine takes 1,714 cycles from the command
 to the first fill and 1,794 more to the auction message.
 
-The synthesis rows were measured by `make synth` on the RTL before this
-release added the front stage, the uncross execution, the FOK pass over STP
-groups and the replace engine, with the units kept as hierarchy (the per-unit
-cell table is written to `build/synth/ame_default-units.txt`). They are not
-yet repeated on this RTL, and the reduced build was not synthesized, so the
-removal of its hardware is not shown by a figure.
+The storage and cell rows come from the synthesis step of `make synth` on
+the default build of this release's RTL as it stood before the last change
+to the internal event queue (which only took logic out), with the units kept
+as hierarchy (the per-unit cell table is written to
+`build/synth/ame_default-units.txt`; the trading controller is the largest
+unit at 113,615 cells). The timing step and the synthesis of the reduced
+build had not finished when this release was cut, so the setup slack is not
+known on this RTL and the removal of the reduced build's hardware is not
+shown by a figure. The instrument table's constant iceberg field is still
+counted in the storage report, which makes the partition state 320 bits
+higher than the netlist holds.
 
 The setup slack comes from `syn/synth_timing.tcl` on the synthesized netlist
 after the flow's design repair, at the slow corner with a 2,500 ps clock. It
@@ -194,7 +199,7 @@ and run in CI as expected failures.
 - The proofs of the sequencer (depth 16, two ports, 8-bit stamps) and the free
   list (depth 44, 8 handles) are bounded.
 - Layout (`make pnr`) has not been run, and the synthesized top has about
-  400,000 cells, so it will have to be laid out unit by unit.
+  490,000 cells, so it will have to be laid out unit by unit.
 - A silent port is declared dead 5 to 13 cycles after its silence bound has
   passed, because the sequencer checks one port per cycle.
 - `EGRESS_DROP` can lag a flush by up to 256 cycles, because drop pulses are
