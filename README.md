@@ -198,6 +198,11 @@ and run in CI as expected failures.
   `formal/level_list.sby`) fails and is not run by `make formal`.
 - The proofs of the sequencer (depth 16, two ports, 8-bit stamps) and the free
   list (depth 44, 8 handles) are bounded.
+- The setup slack of this release's netlist was not measured, because the
+  timing step of `make synth` runs after both builds and had not finished.
+  The new engines (front stage, uncross, FOK pass, lookahead) add paths from
+  store responses through compares, so the +398.5 ps of the earlier RTL does
+  not carry over.
 - Layout (`make pnr`) has not been run, and the synthesized top has about
   490,000 cells, so it will have to be laid out unit by unit.
 - A silent port is declared dead 5 to 13 cycles after its silence bound has
