@@ -109,7 +109,7 @@ storage report that it runs.
 | Flip-flops outside memories | | 62,305 | | `make synth` |
 | Cells, macros, area | | 489,288 cells with 113 macros, 322,162 um2 | | `make synth` |
 | Worst setup slack of the synthesized netlist, slow corner | 0 or more | not measured on this RTL (+398.5 ps on the RTL before this release's new engines) | unknown | `make synth` |
-| Line and branch coverage | at least 90 % | 98.3 % of lines, 95.2 % of branches, 31 of 31 cover points | yes | `make coverage` |
+| Line and branch coverage | at least 90 % | 99.5 % of lines, 96.9 % of branches, 37 of 37 cover points | yes | `make coverage` |
 
 The uncross figures come from the logs of `dv/unit/book/test_uncross.py`
 (`build/sim/uncross_units`). Between two fills the engine takes 7 cycles
