@@ -13,6 +13,29 @@ __all__ = ["Book", "FreeList", "Model", "ModelError", "Outcome", "features_value
 TICK_FLOOR = 1024
 
 
+def uncross_choice(bids, asks, reference):
+    """Uncross price and volume of crossed level totals (price to total per side), by volume, surplus, market
+    pressure, distance to the reference price and then the higher price."""
+    low, high = min(asks), max(bids)
+    candidates = sorted(p for p in set(bids) | set(asks) if low <= p <= high)
+    table = []
+    for price in candidates:
+        buy = sum(q for p, q in bids.items() if p >= price)
+        sell = sum(q for p, q in asks.items() if p <= price)
+        table.append((price, buy, sell, min(buy, sell), abs(buy - sell)))
+    volume = max(row[3] for row in table)
+    table = [row for row in table if row[3] == volume]
+    surplus = min(row[4] for row in table)
+    table = [row for row in table if row[4] == surplus]
+    if all(row[1] > row[2] for row in table):
+        table = [max(table)]
+    elif all(row[1] < row[2] for row in table):
+        table = [min(table)]
+    distance = min(abs(row[0] - reference) for row in table)
+    table = [row for row in table if abs(row[0] - reference) == distance]
+    return max(table)[0], volume
+
+
 class ModelError(AssertionError):
     pass
 
@@ -899,25 +922,7 @@ class Book:
         """Uncross price and volume of a crossed book."""
         bids = {p: lvl.total for p, lvl in self.side_levels(instrument, Side.BUY).items()}
         asks = {p: lvl.total for p, lvl in self.side_levels(instrument, Side.SELL).items()}
-        low, high = min(asks), max(bids)
-        candidates = sorted(p for p in set(bids) | set(asks) if low <= p <= high)
-        table = []
-        for price in candidates:
-            buy = sum(q for p, q in bids.items() if p >= price)
-            sell = sum(q for p, q in asks.items() if p <= price)
-            table.append((price, buy, sell, min(buy, sell), abs(buy - sell)))
-        volume = max(row[3] for row in table)
-        table = [row for row in table if row[3] == volume]
-        surplus = min(row[4] for row in table)
-        table = [row for row in table if row[4] == surplus]
-        if all(row[1] > row[2] for row in table):
-            table = [max(table)]
-        elif all(row[1] < row[2] for row in table):
-            table = [min(table)]
-        reference = self.instruments[instrument].ref_price
-        distance = min(abs(row[0] - reference) for row in table)
-        table = [row for row in table if abs(row[0] - reference) == distance]
-        return max(table)[0], volume
+        return uncross_choice(bids, asks, self.instruments[instrument].ref_price)
 
     def uncross(self, instrument, outcomes):
         if not self.feat_auction:

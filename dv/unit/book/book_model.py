@@ -3,6 +3,8 @@
 from collections import deque
 from dataclasses import dataclass, field
 
+from model.ame_model import uncross_choice
+
 # Message and event codes
 MSG_NEW_ORDER, MSG_CANCEL, MSG_REPLACE, MSG_MASS_CANCEL = 1, 2, 3, 4
 EV_TICK, EV_PORT_UP, EV_PORT_DOWN, EV_PORT_DEAD, EV_SLOW_CONSUMER, EV_JOURNAL_STALL = range(1, 7)
@@ -663,24 +665,7 @@ class BookModel:
         asks = {p: self.levels[(instrument, SELL, p)].total for p in self.prices.get((instrument, SELL), ())}
         if not bids or not asks or max(bids) < min(asks):
             return None
-        low, high = min(asks), max(bids)
-        rows = []
-        for price in sorted(p for p in set(bids) | set(asks) if low <= p <= high):
-            buy = sum(q for p, q in bids.items() if p >= price)
-            sell = sum(q for p, q in asks.items() if p <= price)
-            rows.append((price, buy, sell, min(buy, sell), abs(buy - sell)))
-        volume = max(row[3] for row in rows)
-        rows = [row for row in rows if row[3] == volume]
-        surplus = min(row[4] for row in rows)
-        rows = [row for row in rows if row[4] == surplus]
-        if all(row[1] > row[2] for row in rows):
-            rows = [max(rows)]
-        elif all(row[1] < row[2] for row in rows):
-            rows = [min(rows)]
-        reference = self.instruments[instrument].ref_price
-        distance = min(abs(row[0] - reference) for row in rows)
-        rows = [row for row in rows if abs(row[0] - reference) == distance]
-        return max(rows)[0], volume
+        return uncross_choice(bids, asks, self.instruments[instrument].ref_price)
 
     def uncross(self, instrument, out):
         """Executes a crossed book at one price; returns that price, or None."""
