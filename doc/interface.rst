@@ -1771,28 +1771,30 @@ sweeps, rests or cancels the remainder, as described under new orders. While
 one new order is in the back end, the request control takes the next request
 into a one-entry slot, whatever it is, so that its ready does not depend on
 the request offered. If that request is a new order that the session stage
-passed, its front stage starts at once, so the lookups of message ``N+1`` run
-during the sweep or rest of message ``N``.
-The front stage holds its results until ``N`` is done, and only then is the
-input record of ``N+1`` written, so every stream sees the outcomes of one
-message after those of the message before it, as if the two had run one
-after the other.
+passed, its front stage starts at once, on any instrument, so the lookups of
+message ``N+1`` run during the sweep or rest of message ``N``.
+Until the order path takes them, the front stage keeps its results exact
+against everything that ``N`` writes, as described below. The input record
+of ``N+1`` is written only once ``N`` is done, so every stream sees the
+outcomes of one message after those of the message before it, as if the two
+had run one after the other.
 
 ::
 
     message N     take | front stage | input | accept | sweep, rest or remainder | kick
-    message N+1                      take | front stage ....... hold | input | accept | ...
+    message N+1                      take | front stage, then watch N ..... | input | accept | ...
 
-    front stage   record and cache read | entry check | entry check | wait for responses
+    front stage   record read | cache read | entry check | entry check | done
                   map lookup and own-level find sent in free cycles
 
-The front stage takes at least 5 cycles, and more when the back end keeps the
-channels busy. The hand-over costs no cycle beyond the input record. ``N``'s
-MAP_KICK goes out in the cycle of ``N+1``'s input record, and an order that
-passed every check is accepted in the next cycle (an FOK order takes one more
-cycle). The handle of the accepted outcome is read from the free list in the
-back end, once every allocate and free that the store has taken is answered,
-so handles are given out in message order.
+The results are ready 5 cycles after the take at the earliest, and later
+when the back end keeps the channels busy or the responses are late. The
+hand-over costs no cycle beyond the input record. ``N``'s MAP_KICK goes out
+in the cycle of ``N+1``'s input record, and an order that passed every check
+is accepted in the next cycle (an FOK order takes one more cycle). The
+handle of the accepted outcome is read from the free list in the back end,
+once every allocate and free that the store has taken is answered, so
+handles are given out in message order.
 
 Every other request waits in the slot until the request ahead of it is done,
 and no request is taken behind it. These are cancels, mass
@@ -1806,11 +1808,18 @@ The back end wins every shared channel (map, order store and level index) and
 the instrument-record read. The front stage sends a request or reads the
 record only in a cycle in which no engine of the back end does.
 
-Hazards are found by instrument and by map key. A new order's levels,
-directory buckets, leaf words, best levels, last trade price and state all
-belong to its instrument, and the lookups of the front stage see every
-request taken on a channel before them, so only the cache read, the record
-read and the map lookup can be stale.
+A request on a channel sees every request taken on that channel before it,
+so the own-level find and the map lookup are exact when they are sent, and
+level records, leaf words and directory buckets are read only through the
+channel. The level index shows a create or a remove in the top-of-book cache
+by the cycle in which its response arrives. The level-index channel is called
+quiet when every create and remove pushed on it has been answered, and the
+cache is then exact for every instrument and side. The front stage sees
+every request that the back end pushes on the level-index channel in the
+cycle it is pushed, and the last trade price and the start of an
+interruption that the order path writes to the instrument record. Hazards
+are found by level key, by instrument and side, and by map key, and each is
+resolved within the cost given below.
 
 .. list-table:: Front-stage hazards
    :header-rows: 1
@@ -1821,20 +1830,45 @@ read and the map lookup can be stale.
      - Detection
      - Action
      - Cost
-   * - instrument record (last trade price, state), level records,
-       directory buckets, leaf words, top-of-book cache, own level
-     - sweep, rest, volatility interruption
-     - record read, cache read, own-level find
-     - same instrument as ``N``, or as the new order before ``N`` while the
-       level index has not been idle since ``N`` started
-     - the front stage waits until ``N`` is done and the level index is
-       idle, then runs
-     - the whole front stage, 5 cycles after the wait, as without overlap
+   * - own level (directory entry and level id)
+     - rest (create), sweep (remove), rest after a failed map insert
+       (remove)
+     - own-level find
+     - a create or remove on the own level key of ``N+1``, pushed after
+       the find
+     - a remove of the level found clears the found flag, every other
+       change sends the find again once the answer to the last one is in
+     - 0 for a remove of the level found, otherwise 4 cycles after the
+       level index takes the find, which it does once the change's writes
+       have issued
+   * - top-of-book cache, opposite side of ``N+1``
+     - rest (create), sweep (remove)
+     - cache read
+     - the channel is not quiet when the cache is read, or a create or
+       remove on the instrument and opposite side of ``N+1`` is pushed
+       after
+     - the cache is read again once the channel is quiet, and the entry
+       checks run again
+     - 3 cycles after the change is answered
+   * - instrument record, last trade price
+     - the end of ``N`` when it filled
+     - record read
+     - the last price of ``N`` is for the instrument of ``N+1``
+     - the price is written into the record held
+     - 0
+   * - instrument record, state
+     - volatility interruption
+     - record read
+     - ``N`` starts an interruption on the instrument of ``N+1``
+     - the front stage runs again from the record read
+     - 5 cycles after the interruption starts, or more when the record
+       read is not free
    * - order-ID map, the key of ``N+1``
      - rest (insert of ``N``'s key), sweep (delete of the keys of filled
        orders)
      - map lookup
-     - the lookup hits, or the key of ``N+1`` is the key of ``N``
+     - ``N+1`` was taken behind ``N``, and the lookup hits or the key of
+       ``N+1`` is the key of ``N``
      - the lookup is sent again once ``N`` is done
      - 4 cycles after ``N`` is done
    * - order-ID map, other keys (shared bucket, stash, relocation)
@@ -1857,7 +1891,10 @@ read and the map lookup can be stale.
      - 0
 
 For example, a buy that fills the last ask at 120 on instrument 3 is followed
-by a sell at 120 on instrument 3. The sell's front stage waits in the hold
-state until the buy is done, so it finds the ask level gone and rests as a new
-level. Had the sell been for instrument 4, it would have read its record, its
-cache and its own level while the buy was still sweeping.
+by a sell at 120 on instrument 3. The sell's find went out during the sweep
+and found the ask level at 120. The sweep's remove of that level is pushed in
+the buy's last cycle and clears the sell's found flag, so the sell rests as a
+new level, and its input record follows the buy's outcomes at once. Had the
+buy instead rested as a new bid at 119, a sell at 119 behind it would have
+read the cache while the create was still in flight, and it reads the cache
+again once the create is answered, so it sweeps the buy.

@@ -157,7 +157,7 @@ module ame_match
 
   // Front stage of new orders, on map and level capture slot 1
   localparam int unsigned FrontSlot = 1;
-  logic front_start, front_behind, front_same_instr, front_head, front_busy, front_done;
+  logic front_start, front_behind, front_head, front_busy, front_done;
   order_msg_t front_msg;
   session_t front_session;
   map_key_t front_ahead_key;
@@ -172,6 +172,11 @@ module ame_match
   map_req_t front_map_req;
   lx_req_t front_lx_req;
   logic back_map_push, back_lx_push;
+
+  // Responses still to come up to the last create or remove the level index has taken
+  logic [3:0] lx_count_q, lx_count_d;
+  logic [3:0] change_left_q, change_left_d;
+  logic lx_fire, lx_change, lx_quiet;
 
   // Request control
   logic ctrl_emit, ctrl_map_push, ctrl_map_capture;
@@ -402,7 +407,6 @@ module ame_match
       .front_msg_o          (front_msg),
       .front_session_o      (front_session),
       .front_behind_o       (front_behind),
-      .front_same_instr_o   (front_same_instr),
       .front_ahead_key_o    (front_ahead_key),
       .front_head_o         (front_head),
       .front_done_i         (front_done),
@@ -437,9 +441,9 @@ module ame_match
       .msg_i          (front_msg),
       .session_i      (front_session),
       .behind_i       (front_behind),
-      .same_instr_i   (front_same_instr),
       .ahead_key_i    (front_ahead_key),
       .head_i         (front_head),
+      .take_i         (early_start),
       .busy_o         (front_busy),
       .done_o         (front_done),
       .rec_o          (front_rec),
@@ -459,12 +463,19 @@ module ame_match
       .tob_side_o     (front_tob_side),
       .tob_valid_i,
       .tob_slot_i,
+      .last_valid_i   (order_last_valid),
+      .last_instr_i   (order_last_instr),
+      .last_price_i   (order_last_price),
+      .vi_enter_i     (vi_enter_o),
+      .lx_quiet_i     (lx_quiet),
+      .lx_seen_i      (back_lx_push),
+      .lx_seen_op_i   (lx_push_req.op),
+      .lx_seen_key_i  (lx_push_req.key),
       .map_grant_i    (front_map_grant),
       .map_got_i      (map_got[FrontSlot]),
       .map_status_i   (map_rsp[FrontSlot].status),
       .map_push_o     (front_map_push),
       .map_req_o      (front_map_req),
-      .lx_idle_i      (lx_idle),
       .lx_grant_i     (front_lx_grant),
       .lx_got_i       (lx_got[FrontSlot]),
       .lx_ok_i        (lx_rsp[FrontSlot].ok),
@@ -487,7 +498,6 @@ module ame_match
       .busy_o           (order_busy),
       .done_o           (order_done),
       .kick_o           (order_kick),
-      .front_done_i       (front_done),
       .front_rec_i        (front_rec),
       .front_reason_i     (front_reason),
       .front_late_reason_i(front_late_reason),
@@ -1091,6 +1101,32 @@ module ame_match
     end
   end
 
+  // Level changes in flight. The level index shows a create or a remove in its top-of-book cache
+  // by the cycle its response arrives, so the cache is exact for every pair once the responses up
+  // to the last change taken are in.
+  assign lx_fire = lx_req_valid_o && lx_req_ready_i;
+  assign lx_change = lx_req_o.op inside {LX_CREATE, LX_REMOVE};
+  assign lx_quiet = !(lx_req_valid_o && lx_change) &&
+      (change_left_q == '0 || (change_left_q == 4'd1 && lx_rsp_valid_i));
+
+  always_comb begin
+    lx_count_d    = lx_count_q + 4'(lx_fire) - 4'(lx_rsp_valid_i);
+    change_left_d = change_left_q - 4'(lx_rsp_valid_i && change_left_q != '0);
+    if (lx_fire && lx_change) begin
+      change_left_d = lx_count_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lx_count_q    <= '0;
+      change_left_q <= '0;
+    end else begin
+      lx_count_q    <= lx_count_d;
+      change_left_q <= change_left_d;
+    end
+  end
+
   // Output register
   assign out_free = !out_valid_q || out_ready_i;
   assign out_valid_o = out_valid_q;
@@ -1139,6 +1175,7 @@ module ame_match
   `AME_ASSERT(UncrossVolume, unx_done && FeatAuction |-> unx_rsp.volume == auction_volume,
               clk_i, rst_ni)
   `AME_ASSERT(FreeLeftInFlight, free_left_q <= store_count_q, clk_i, rst_ni)
+  `AME_ASSERT(ChangeLeftInFlight, change_left_q <= lx_count_q, clk_i, rst_ni)
   `AME_ASSERT(FrontAlone, front_busy |-> !cmd_busy && !snap_busy && !auction_busy && !unx_busy,
               clk_i, rst_ni)
   `AME_ASSERT(OneRecordReader, $onehot0({ctrl_tc_read_valid, unlink_tc_read_valid,

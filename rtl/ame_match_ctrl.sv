@@ -4,8 +4,9 @@
 // and cancel-replaces to the order path, cancels and mass cancels to the unlink engine and
 // instrument commands to the command engine. Session events and the global halt are handled
 // here, and every request ends with exactly one MAP_KICK. A new order may be taken while the new
-// order ahead of it is still in the order path, and its lookups then run in the front stage; every
-// other request waits until the one ahead is done.
+// order ahead of it is still in the order path, and its lookups then run in the front stage, which
+// keeps them exact until the order path takes them. Every other request waits until the one ahead
+// is done.
 
 `include "ame_assert.svh"
 
@@ -44,7 +45,6 @@ module ame_match_ctrl
     output order_msg_t front_msg_o,
     output session_t   front_session_o,
     output logic       front_behind_o,
-    output logic       front_same_instr_o,
     output map_key_t   front_ahead_key_o,
     output logic       front_head_o,
     input  logic       front_done_i,
@@ -99,15 +99,6 @@ module ame_match_ctrl
   event_msg_t next_event;
   // verilator lint_on UNUSEDSIGNAL
   logic kick_q, kick_d;
-
-  // The cache is exact only for pairs the level index has no write for. An order may start with
-  // the writes of a new order before it still in flight, and the front stage then treats that
-  // order's instrument like its own.
-  logic last_order_q, last_order_d;
-  logic [7:0] last_instr_q, last_instr_d;
-  logic stale_q, stale_d;
-  logic [7:0] stale_instr_q, stale_instr_d;
-  logic lx_clear;
   reason_e reason_q, reason_d;
 
   // Whole-message views, of which each state reads a few fields
@@ -154,9 +145,6 @@ module ame_match_ctrl
   assign front_msg_o = in_msg;
   assign front_session_o = in_i.item.port;
   assign front_behind_o = state_q == S_ORDER;
-  assign front_same_instr_o = in_msg.instrument == msg.instrument ||
-      (stale_q && in_msg.instrument == stale_instr_q);
-  assign lx_clear = lx_idle_i || (last_order_q && !stale_q);
   assign front_ahead_key_o = '{session: session, clordid: msg.clordid};
   assign front_head_o = state_q == S_START;
   assign msg_o = msg;
@@ -195,10 +183,6 @@ module ame_match_ctrl
     next_d           = next_q;
     front_start_o    = 1'b0;
     kick_d           = kick_q;
-    last_order_d     = last_order_q;
-    last_instr_d     = last_instr_q;
-    stale_d          = stale_q && !lx_idle_i;
-    stale_instr_d    = stale_instr_q;
     reason_d         = reason_q;
 
     emit_o           = 1'b0;
@@ -259,15 +243,11 @@ module ame_match_ctrl
             reason_d = req_q.verdict;
             state_d  = out_free_i ? S_REJECT : S_START;
           end else if (order_request) begin
-            if (out_free_i && map_ready_i && (msg.msg_type == MSG_NEW_ORDER ?
-                front_done_i && lx_clear : lx_idle_i)) begin
+            if (out_free_i && map_ready_i && (msg.msg_type == MSG_NEW_ORDER ? front_done_i :
+                lx_idle_i)) begin
               emit_o        = 1'b1;
               order_start_o = 1'b1;
               state_d       = S_ORDER;
-              if (!lx_idle_i) begin
-                stale_d       = 1'b1;
-                stale_instr_d = last_instr_q;
-              end
             end
           end else if (msg.msg_type == MSG_CANCEL) begin
             if (out_free_i && map_ready_i) begin
@@ -331,9 +311,7 @@ module ame_match_ctrl
           front_start_o = in_front;
         end
         if (order_done_i) begin
-          state_d      = order_kick_i ? S_KICK : S_IDLE;
-          last_order_d = msg.msg_type == MSG_NEW_ORDER;
-          last_instr_d = msg.instrument;
+          state_d = order_kick_i ? S_KICK : S_IDLE;
           if (next_valid_q && next_front) begin
             req_d           = next_q;
             next_valid_d    = 1'b0;
@@ -374,31 +352,18 @@ module ame_match_ctrl
 
       default: state_d = S_IDLE;
     endcase
-
-    // Only a new order's writes are known by instrument
-    if (state_q inside {S_UNLINK, S_SESSION, S_CMD, S_REJECT}) begin
-      last_order_d = 1'b0;
-    end
   end
 
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= S_IDLE;
-      next_valid_q  <= 1'b0;
-      kick_q        <= 1'b0;
-      last_order_q  <= 1'b0;
-      last_instr_q  <= '0;
-      stale_q       <= 1'b0;
-      stale_instr_q <= '0;
+      state_q      <= S_IDLE;
+      next_valid_q <= 1'b0;
+      kick_q       <= 1'b0;
     end else begin
-      state_q       <= state_d;
-      next_valid_q  <= next_valid_d;
-      kick_q        <= kick_d;
-      last_order_q  <= last_order_d;
-      last_instr_q  <= last_instr_d;
-      stale_q       <= stale_d;
-      stale_instr_q <= stale_instr_d;
+      state_q      <= state_d;
+      next_valid_q <= next_valid_d;
+      kick_q       <= kick_d;
     end
   end
 

@@ -2,9 +2,11 @@
 //
 // We read the instrument record and the top-of-book cache, send the map lookup and the own-level
 // find, and run the entry checks, usually while the back end still sweeps or rests the order
-// before. The results are held until the order path takes them. An order on the instrument of the
-// order ahead waits until that one is done and the level index is idle, and a lookup that may
-// have raced a map write of the order ahead is sent again at that point.
+// ahead. Until the order path takes the results we watch the writes of the order ahead: a level
+// created or removed on our own key sends the find again, one on the opposite side reads the
+// cache again once the level index has answered it, and the last price and an interruption of
+// our instrument are applied to the record. A lookup that may have raced a map write of the order
+// ahead is sent again once that order is done.
 
 `include "ame_assert.svh"
 
@@ -20,9 +22,9 @@ module ame_match_front
     input  order_msg_t msg_i,
     input  session_t   session_i,
     input  logic       behind_i,
-    input  logic       same_instr_i,
     input  map_key_t   ahead_key_i,
     input  logic       head_i,
+    input  logic       take_i,
     output logic       busy_o,
     output logic       done_o,
 
@@ -47,13 +49,22 @@ module ame_match_front
     input  logic       tob_valid_i,
     input  slot_t      tob_slot_i,
 
+    // Writes of the order ahead
+    input logic       last_valid_i,
+    input instr_t     last_instr_i,
+    input price_t     last_price_i,
+    input logic       vi_enter_i,
+    input logic       lx_quiet_i,
+    input logic       lx_seen_i,
+    input lx_op_e     lx_seen_op_i,
+    input level_key_t lx_seen_key_i,
+
     // Structure channels, on capture slots of our own
     input  logic        map_grant_i,
     input  logic        map_got_i,
     input  map_status_e map_status_i,
     output logic        map_push_o,
     output map_req_t    map_req_o,
-    input  logic        lx_idle_i,
     input  logic        lx_grant_i,
     input  logic        lx_got_i,
     input  logic        lx_ok_i,
@@ -62,16 +73,14 @@ module ame_match_front
     output lx_req_t     lx_req_o
 );
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     F_IDLE,
-    F_HOLD,
     F_READ,
     F_LOOK,
+    F_RELOOK,
     F_CHECK1,
     F_CHECK2,
     F_WAIT,
-    F_REPLAY,
-    F_REPLAY_WAIT,
     F_DONE
   } state_e;
 
@@ -80,11 +89,22 @@ module ame_match_front
   order_msg_t msg_q;
   // verilator lint_on UNUSEDSIGNAL
   session_t   session_q;
-  logic behind_q, behind_d;
-  logic same_key_q;
-  logic map_sent_q, map_sent_d;
-  logic lx_sent_q, lx_sent_d;
-  logic entry_step;
+  logic       behind_q;
+  logic       same_key_q;
+  logic       entry_step;
+
+  // Map lookup: to send, sent, answered, and sent again after the order ahead
+  logic map_need_q, map_need_d;
+  logic map_wait_q, map_wait_d;
+  logic map_valid_q, map_valid_d;
+  logic map_again_q, map_again_d;
+
+  // Own-level find
+  logic find_need_q, find_wait_q, own_valid_q;
+  logic find_need_d, find_wait_d, own_valid_d;
+
+  // The cache may have missed a create or remove on the opposite side
+  logic tob_stale_q, tob_stale_d;
 
   // Results
   instr_rec_t rec_q, rec_d;
@@ -97,18 +117,31 @@ module ame_match_front
   level_id_t own_level_q, own_level_d;
   logic dup_q, dup_d;
 
-  instr_t   instr;
-  logic     is_buy;
-  logic     is_market;
-  map_key_t order_key;
-  reason_e  entry_reason;
-  reason_e  entry_late_reason;
-  logic     entry_match;
+  instr_t     instr;
+  logic       is_buy;
+  logic       is_market;
+  map_key_t   order_key;
+  level_key_t own_key;
+  side_e      other_side;
+  reason_e    entry_reason;
+  reason_e    entry_late_reason;
+  logic       entry_match;
+
+  // Writes seen
+  logic watching;
+  logic level_change;
+  logic own_hit;
+  logic other_hit;
+  logic last_hit;
+  logic vi_hit;
+  logic lookups_done;
 
   assign instr = instr_t'(msg_q.instrument);
   assign is_buy = msg_q.side == SIDE_BUY;
   assign is_market = msg_q.ord_type == ORD_MARKET;
   assign order_key = '{session: session_q, clordid: msg_q.clordid};
+  assign own_key = '{instrument: instr, side: msg_q.side, slot: price_slot(msg_q.price)};
+  assign other_side = is_buy ? SIDE_SELL : SIDE_BUY;
 
   ame_match_entry #(
       .FeatAuction(FeatAuction)
@@ -153,23 +186,38 @@ module ame_match_front
   assign dup_o = dup_q;
 
   assign tc_read_instr_o = instr;
-  assign tob_read_o = state_q == F_LOOK;
+  assign tob_read_o = state_q inside {F_LOOK, F_RELOOK};
   assign tob_instr_o = instr;
-  assign tob_side_o = is_buy ? SIDE_SELL : SIDE_BUY;
+  assign tob_side_o = other_side;
 
   always_comb begin
     map_req_o = '{op: MAP_LOOKUP, key: order_key, handle: '0};
     lx_req_o = '0;
     lx_req_o.op = LX_FIND;
-    lx_req_o.key = '{instrument: instr, side: msg_q.side, slot: price_slot(msg_q.price)};
+    lx_req_o.key = own_key;
   end
+
+  // Only a create or a remove moves a level or the cache. The record and the cache are ours from
+  // the cycle they are read.
+  assign watching = state_q inside {F_LOOK, F_RELOOK, F_CHECK1, F_CHECK2, F_WAIT, F_DONE};
+  assign level_change = lx_seen_i && lx_seen_op_i inside {LX_CREATE, LX_REMOVE};
+  assign own_hit = level_change && lx_seen_key_i == own_key;
+  assign other_hit = level_change && lx_seen_key_i.instrument == instr &&
+      lx_seen_key_i.side == other_side;
+  assign last_hit = watching && last_valid_i && last_instr_i == instr;
+  assign vi_hit = watching && vi_enter_i && last_instr_i == instr;
 
   // Control
   always_comb begin
     state_d         = state_q;
-    behind_d        = behind_q;
-    map_sent_d      = map_sent_q;
-    lx_sent_d       = lx_sent_q;
+    map_need_d      = map_need_q;
+    map_wait_d      = map_wait_q;
+    map_valid_d     = map_valid_q;
+    map_again_d     = map_again_q;
+    find_need_d     = find_need_q;
+    find_wait_d     = find_wait_q;
+    own_valid_d     = own_valid_q;
+    tob_stale_d     = tob_stale_q;
     rec_d           = rec_q;
     tob_valid_d     = tob_valid_q;
     level_price_d   = level_price_q;
@@ -185,46 +233,103 @@ module ame_match_front
     lx_push_o       = 1'b0;
     entry_step      = 1'b0;
 
-    // Lookups go out as soon as the channels are free of the back end
-    if (state_q inside {F_READ, F_LOOK, F_CHECK1, F_CHECK2, F_WAIT}) begin
-      map_push_o = !map_sent_q && map_grant_i;
-      lx_push_o  = !lx_sent_q && lx_grant_i;
-      map_sent_d = map_sent_q || map_push_o;
-      lx_sent_d  = lx_sent_q || lx_push_o;
+    // Lookups go out as soon as the channels are free of the back end. A lookup sent again waits
+    // for the order ahead to be done, and a find sent again waits for the answer to the last one,
+    // which holds the capture slot.
+    if (state_q != F_IDLE) begin
+      map_push_o = map_need_q && map_grant_i && (!map_again_q || head_i);
+      lx_push_o  = find_need_q && !find_wait_q && lx_grant_i;
+    end
+
+    // Map lookup. A hit may be a key the order ahead deletes, and a miss may be its own key.
+    if (map_push_o) begin
+      map_need_d = 1'b0;
+      map_wait_d = 1'b1;
+    end
+    if (map_wait_q && map_got_i) begin
+      map_wait_d = 1'b0;
+      dup_d      = map_status_i == MAP_OK;
+      if (behind_q && !map_again_q && (map_status_i == MAP_OK || same_key_q)) begin
+        map_need_d  = 1'b1;
+        map_again_d = 1'b1;
+      end else begin
+        map_valid_d = 1'b1;
+      end
+    end
+
+    // Own-level find. A removal of the level we found is applied, every other change of our key
+    // sends the find again behind it.
+    if (lx_push_o) begin
+      find_need_d = 1'b0;
+      find_wait_d = 1'b1;
+    end
+    if (find_wait_q && lx_got_i) begin
+      find_wait_d = 1'b0;
+      if (!find_need_q) begin
+        own_valid_d = 1'b1;
+        own_found_d = lx_ok_i;
+        own_level_d = lx_level_i;
+      end
+    end
+    if (own_hit) begin
+      if (lx_seen_op_i == LX_REMOVE && own_valid_q && !find_wait_q) begin
+        own_found_d = 1'b0;
+      end else begin
+        find_need_d = 1'b1;
+        own_valid_d = 1'b0;
+      end
+    end
+
+    if (watching && other_hit) begin
+      tob_stale_d = 1'b1;
+    end
+
+    // The entry checks do not read the last price, which only the sweep takes as band reference
+    if (last_hit) begin
+      rec_d.last_price = last_price_i;
     end
 
     unique case (state_q)
-      F_IDLE, F_DONE: begin
+      F_IDLE: begin
         if (start_i) begin
-          behind_d   = behind_i;
-          map_sent_d = 1'b0;
-          lx_sent_d  = 1'b0;
-          state_d    = behind_i && same_instr_i ? F_HOLD : F_READ;
+          map_need_d  = 1'b1;
+          map_wait_d  = 1'b0;
+          map_valid_d = 1'b0;
+          map_again_d = 1'b0;
+          find_need_d = 1'b1;
+          find_wait_d = 1'b0;
+          own_valid_d = 1'b0;
+          tob_stale_d = 1'b0;
+          state_d     = F_READ;
         end
       end
 
-      // Same instrument as the order ahead, which must have written everything first
-      F_HOLD: begin
-        if (head_i && lx_idle_i) begin
-          behind_d = 1'b0;
-          state_d  = F_READ;
-        end
-      end
-
-      // The cache is exact only with the level index idle, unless the order ahead is on
-      // another instrument and everything before it has drained
       F_READ: begin
-        if (tc_grant_i && (behind_q || lx_idle_i)) begin
+        if (tc_grant_i) begin
           tc_read_valid_o = 1'b1;
           state_d         = F_LOOK;
         end
       end
 
+      // The cache is exact once every create and remove taken before has been answered
       F_LOOK: begin
-        rec_d         = tc_read_rec_i;
+        rec_d = tc_read_rec_i;
+        if (last_hit) begin
+          rec_d.last_price = last_price_i;
+        end
         tob_valid_d   = tob_valid_i;
         level_price_d = level_price(tc_read_rec_i.base, tob_slot_i);
-        state_d       = F_CHECK1;
+        tob_stale_d   = !lx_quiet_i || other_hit;
+        state_d       = tob_stale_d ? F_RELOOK : F_CHECK1;
+      end
+
+      F_RELOOK: begin
+        if (lx_quiet_i) begin
+          tob_valid_d   = tob_valid_i;
+          level_price_d = level_price(rec_q.base, tob_slot_i);
+          tob_stale_d   = other_hit;
+          state_d       = tob_stale_d ? F_RELOOK : F_CHECK1;
+        end
       end
 
       F_CHECK1: begin
@@ -239,51 +344,51 @@ module ame_match_front
         state_d       = F_WAIT;
       end
 
-      // A hit may be a key the order ahead deletes, and a miss may be its own key, so either
-      // is looked up again once it is done
-      F_WAIT: begin
-        if (map_sent_q && lx_sent_q && map_got_i && lx_got_i) begin
-          own_found_d = lx_ok_i;
-          own_level_d = lx_level_i;
-          dup_d       = map_status_i == MAP_OK;
-          if (behind_q && (map_status_i == MAP_OK || same_key_q)) begin
-            state_d = F_REPLAY;
-          end else begin
-            state_d = F_DONE;
-          end
-        end
-      end
-
-      F_REPLAY: begin
-        if (head_i && map_grant_i) begin
-          map_push_o = 1'b1;
-          state_d    = F_REPLAY_WAIT;
-        end
-      end
-
-      F_REPLAY_WAIT: begin
-        if (map_got_i) begin
-          dup_d   = map_status_i == MAP_OK;
-          state_d = F_DONE;
-        end
-      end
-
-      default: state_d = F_IDLE;
+      default: ;
     endcase
+
+    // Settle once the checks are through, and leave again on a write of the order ahead
+    lookups_done = map_valid_d && own_valid_d;
+    if (state_q inside {F_CHECK2, F_WAIT, F_DONE}) begin
+      if (tob_stale_d) begin
+        state_d = F_RELOOK;
+      end else begin
+        state_d = lookups_done ? F_DONE : F_WAIT;
+      end
+    end
+
+    // An interruption changes what the entry checks see, so they run again on a new record
+    if (vi_hit) begin
+      state_d = F_READ;
+    end
+
+    if (take_i) begin
+      state_d = F_IDLE;
+    end
   end
 
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= F_IDLE;
-      behind_q   <= 1'b0;
-      map_sent_q <= 1'b0;
-      lx_sent_q  <= 1'b0;
+      state_q     <= F_IDLE;
+      map_need_q  <= 1'b0;
+      map_wait_q  <= 1'b0;
+      map_valid_q <= 1'b0;
+      map_again_q <= 1'b0;
+      find_need_q <= 1'b0;
+      find_wait_q <= 1'b0;
+      own_valid_q <= 1'b0;
+      tob_stale_q <= 1'b0;
     end else begin
-      state_q    <= state_d;
-      behind_q   <= behind_d;
-      map_sent_q <= map_sent_d;
-      lx_sent_q  <= lx_sent_d;
+      state_q     <= state_d;
+      map_need_q  <= map_need_d;
+      map_wait_q  <= map_wait_d;
+      map_valid_q <= map_valid_d;
+      map_again_q <= map_again_d;
+      find_need_q <= find_need_d;
+      find_wait_q <= find_wait_d;
+      own_valid_q <= own_valid_d;
+      tob_stale_q <= tob_stale_d;
     end
   end
 
@@ -291,6 +396,7 @@ module ame_match_front
     if (start_i) begin
       msg_q      <= msg_i;
       session_q  <= session_i;
+      behind_q   <= behind_i;
       same_key_q <= ahead_key_i == map_key_t'{session: session_i, clordid: msg_i.clordid};
     end
   end
@@ -307,8 +413,12 @@ module ame_match_front
     dup_q         <= dup_d;
   end
 
-  `AME_ASSERT(StartWhenFree, start_i |-> !busy_o, clk_i, rst_ni)
-  `AME_ASSERT(ReplayOnlyBehind, state_q == F_REPLAY |-> behind_q, clk_i, rst_ni)
+  `AME_ASSERT(StartWhenIdle, start_i |-> state_q == F_IDLE, clk_i, rst_ni)
+  `AME_ASSERT(TakeWhenDone, take_i |-> done_o, clk_i, rst_ni)
+  `AME_ASSERT(AgainOnlyBehind, map_again_q |-> behind_q, clk_i, rst_ni)
   `AME_ASSERT(OnePushPerLookup, map_push_o |-> map_grant_i, clk_i, rst_ni)
+  `AME_ASSERT(OneFindInFlight, lx_push_o |-> !find_wait_q, clk_i, rst_ni)
+  `AME_ASSERT(DoneSettled, done_o |-> map_valid_q && own_valid_q && !tob_stale_q &&
+              !map_wait_q && !find_wait_q, clk_i, rst_ni)
 
 endmodule

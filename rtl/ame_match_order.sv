@@ -26,7 +26,6 @@ module ame_match_order
     output logic        kick_o,
 
     // Front stage results of a new order
-    input  logic        front_done_i,
     input  instr_rec_t  front_rec_i,
     input  reason_e     front_reason_i,
     input  reason_e     front_late_reason_i,
@@ -378,18 +377,16 @@ module ame_match_order
 
       // Entry checks, from the front stage
       S_CHECK4: begin
-        if (front_done_i) begin
-          if (reason_q != RSN_NONE) begin
-            state_d = S_REJECT;
-          end else if (dup_q) begin
-            reason_d = RSN_DUPLICATE_ID;
-            state_d  = S_REJECT;
-          end else if (late_reason_q != RSN_NONE) begin
-            reason_d = late_reason_q;
-            state_d  = S_REJECT;
-          end else begin
-            state_d = S_ACCEPT;
-          end
+        if (reason_q != RSN_NONE) begin
+          state_d = S_REJECT;
+        end else if (dup_q) begin
+          reason_d = RSN_DUPLICATE_ID;
+          state_d  = S_REJECT;
+        end else if (late_reason_q != RSN_NONE) begin
+          reason_d = late_reason_q;
+          state_d  = S_REJECT;
+        end else begin
+          state_d = S_ACCEPT;
         end
       end
 
