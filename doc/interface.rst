@@ -1812,9 +1812,10 @@ A request on a channel sees every request taken on that channel before it,
 so the own-level find and the map lookup are exact when they are sent, and
 level records, leaf words and directory buckets are read only through the
 channel. The level index shows a create or a remove in the top-of-book cache
-by the cycle in which its response arrives. The level-index channel is called
-quiet when every create and remove pushed on it has been answered, and the
-cache is then exact for every instrument and side. The front stage sees
+by the cycle in which its response arrives, so the cache of one instrument
+and side is exact in a cycle in which no create or remove of that instrument
+and side waits in the channel or has been taken and not yet answered (the
+side is then called quiet). The front stage sees
 every request that the back end pushes on the level-index channel in the
 cycle it is pushed, and the last trade price and the start of an
 interruption that the order path writes to the instrument record. Hazards
@@ -1844,11 +1845,10 @@ resolved within the cost given below.
    * - top-of-book cache, opposite side of ``N+1``
      - rest (create), sweep (remove)
      - cache read
-     - the channel is not quiet when the cache is read, or a create or
-       remove on the instrument and opposite side of ``N+1`` is pushed
-       after
-     - the cache is read again once the channel is quiet, and the entry
-       checks run again
+     - the opposite side of ``N+1`` is not quiet when the cache is read, or
+       a create or remove on it is pushed after
+     - the cache is read again once the side is quiet, and the entry checks
+       run again
      - 3 cycles after the change is answered
    * - instrument record, last trade price
      - the end of ``N`` when it filled

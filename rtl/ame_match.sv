@@ -173,11 +173,6 @@ module ame_match
   lx_req_t front_lx_req;
   logic back_map_push, back_lx_push;
 
-  // Responses still to come up to the last create or remove the level index has taken
-  logic [3:0] lx_count_q, lx_count_d;
-  logic [3:0] change_left_q, change_left_d;
-  logic lx_fire, lx_change, lx_quiet;
-
   // Request control
   logic ctrl_emit, ctrl_map_push, ctrl_map_capture;
   outcome_t ctrl_oc;
@@ -467,7 +462,12 @@ module ame_match
       .last_instr_i   (order_last_instr),
       .last_price_i   (order_last_price),
       .vi_enter_i     (vi_enter_o),
-      .lx_quiet_i     (lx_quiet),
+      .lx_held_i      (lx_req_valid_o),
+      .lx_held_op_i   (lx_req_o.op),
+      .lx_held_instr_i(lx_req_o.key.instrument),
+      .lx_held_side_i (lx_req_o.key.side),
+      .lx_taken_i     (lx_req_valid_o && lx_req_ready_i),
+      .lx_answer_i    (lx_rsp_valid_i),
       .lx_seen_i      (back_lx_push),
       .lx_seen_op_i   (lx_push_req.op),
       .lx_seen_key_i  (lx_push_req.key),
@@ -1101,32 +1101,6 @@ module ame_match
     end
   end
 
-  // Level changes in flight. The level index shows a create or a remove in its top-of-book cache
-  // by the cycle its response arrives, so the cache is exact for every pair once the responses up
-  // to the last change taken are in.
-  assign lx_fire = lx_req_valid_o && lx_req_ready_i;
-  assign lx_change = lx_req_o.op inside {LX_CREATE, LX_REMOVE};
-  assign lx_quiet = !(lx_req_valid_o && lx_change) &&
-      (change_left_q == '0 || (change_left_q == 4'd1 && lx_rsp_valid_i));
-
-  always_comb begin
-    lx_count_d    = lx_count_q + 4'(lx_fire) - 4'(lx_rsp_valid_i);
-    change_left_d = change_left_q - 4'(lx_rsp_valid_i && change_left_q != '0);
-    if (lx_fire && lx_change) begin
-      change_left_d = lx_count_d;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lx_count_q    <= '0;
-      change_left_q <= '0;
-    end else begin
-      lx_count_q    <= lx_count_d;
-      change_left_q <= change_left_d;
-    end
-  end
-
   // Output register
   assign out_free = !out_valid_q || out_ready_i;
   assign out_valid_o = out_valid_q;
@@ -1175,7 +1149,6 @@ module ame_match
   `AME_ASSERT(UncrossVolume, unx_done && FeatAuction |-> unx_rsp.volume == auction_volume,
               clk_i, rst_ni)
   `AME_ASSERT(FreeLeftInFlight, free_left_q <= store_count_q, clk_i, rst_ni)
-  `AME_ASSERT(ChangeLeftInFlight, change_left_q <= lx_count_q, clk_i, rst_ni)
   `AME_ASSERT(FrontAlone, front_busy |-> !cmd_busy && !snap_busy && !auction_busy && !unx_busy,
               clk_i, rst_ni)
   `AME_ASSERT(OneRecordReader, $onehot0({ctrl_tc_read_valid, unlink_tc_read_valid,

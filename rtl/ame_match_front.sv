@@ -54,7 +54,12 @@ module ame_match_front
     input instr_t     last_instr_i,
     input price_t     last_price_i,
     input logic       vi_enter_i,
-    input logic       lx_quiet_i,
+    input logic       lx_held_i,
+    input lx_op_e     lx_held_op_i,
+    input instr_t     lx_held_instr_i,
+    input side_e      lx_held_side_i,
+    input logic       lx_taken_i,
+    input logic       lx_answer_i,
     input logic       lx_seen_i,
     input lx_op_e     lx_seen_op_i,
     input level_key_t lx_seen_key_i,
@@ -105,6 +110,17 @@ module ame_match_front
 
   // The cache may have missed a create or remove on the opposite side
   logic tob_stale_q, tob_stale_d;
+
+  // Level changes taken by the level index and not yet answered, and their instrument and side
+  // while that is only one
+  logic [3:0] lx_count_q, lx_count_d;
+  logic [3:0] change_left_q, change_left_d;
+  logic [3:0] change_after;
+  logic change_mixed_q, change_mixed_d;
+  instr_t change_instr_q, change_instr_d;
+  side_e change_side_q, change_side_d;
+  logic held_change;
+  logic cache_quiet;
 
   // Results
   instr_rec_t rec_q, rec_d;
@@ -206,6 +222,29 @@ module ame_match_front
       lx_seen_key_i.side == other_side;
   assign last_hit = watching && last_valid_i && last_instr_i == instr;
   assign vi_hit = watching && vi_enter_i && last_instr_i == instr;
+
+  // The level index shows a create or a remove in the cache by the cycle its response arrives, so
+  // the cache of our opposite side is exact once no change of that side is held or in flight
+  assign held_change = lx_held_i && lx_held_op_i inside {LX_CREATE, LX_REMOVE};
+  assign change_after = change_left_q - 4'(lx_answer_i && change_left_q != '0);
+  assign cache_quiet = !(held_change && lx_held_instr_i == instr &&
+      lx_held_side_i == other_side) && (change_after == '0 ||
+      (!change_mixed_q && !(change_instr_q == instr && change_side_q == other_side)));
+
+  always_comb begin
+    lx_count_d     = lx_count_q + 4'(lx_taken_i) - 4'(lx_answer_i);
+    change_left_d  = change_after;
+    change_mixed_d = change_mixed_q;
+    change_instr_d = change_instr_q;
+    change_side_d  = change_side_q;
+    if (lx_taken_i && held_change) begin
+      change_left_d  = lx_count_d;
+      change_mixed_d = change_after != '0 && (change_mixed_q ||
+          change_instr_q != lx_held_instr_i || change_side_q != lx_held_side_i);
+      change_instr_d = lx_held_instr_i;
+      change_side_d  = lx_held_side_i;
+    end
+  end
 
   // Control
   always_comb begin
@@ -311,7 +350,6 @@ module ame_match_front
         end
       end
 
-      // The cache is exact once every create and remove taken before has been answered
       F_LOOK: begin
         rec_d = tc_read_rec_i;
         if (last_hit) begin
@@ -319,12 +357,12 @@ module ame_match_front
         end
         tob_valid_d   = tob_valid_i;
         level_price_d = level_price(tc_read_rec_i.base, tob_slot_i);
-        tob_stale_d   = !lx_quiet_i || other_hit;
+        tob_stale_d   = !cache_quiet || other_hit;
         state_d       = tob_stale_d ? F_RELOOK : F_CHECK1;
       end
 
       F_RELOOK: begin
-        if (lx_quiet_i) begin
+        if (cache_quiet) begin
           tob_valid_d   = tob_valid_i;
           level_price_d = level_price(rec_q.base, tob_slot_i);
           tob_stale_d   = other_hit;
@@ -370,6 +408,22 @@ module ame_match_front
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      lx_count_q     <= '0;
+      change_left_q  <= '0;
+      change_mixed_q <= 1'b0;
+      change_instr_q <= '0;
+      change_side_q  <= SIDE_BUY;
+    end else begin
+      lx_count_q     <= lx_count_d;
+      change_left_q  <= change_left_d;
+      change_mixed_q <= change_mixed_d;
+      change_instr_q <= change_instr_d;
+      change_side_q  <= change_side_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       state_q     <= F_IDLE;
       map_need_q  <= 1'b0;
       map_wait_q  <= 1'b0;
@@ -413,6 +467,7 @@ module ame_match_front
     dup_q         <= dup_d;
   end
 
+  `AME_ASSERT(ChangeLeftInFlight, change_left_q <= lx_count_q, clk_i, rst_ni)
   `AME_ASSERT(StartWhenIdle, start_i |-> state_q == F_IDLE, clk_i, rst_ni)
   `AME_ASSERT(TakeWhenDone, take_i |-> done_o, clk_i, rst_ni)
   `AME_ASSERT(AgainOnlyBehind, map_again_q |-> behind_q, clk_i, rst_ni)

@@ -3,6 +3,7 @@
 import os
 
 import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly
 
 from book_env import BookEnv
 from model.structures import map_hash
@@ -907,3 +908,75 @@ async def test_random_one_side(dut):
             reqs.append(req)
         await env.run(reqs, in_prob=1.0, out_prob=rng.choice((1.0, 0.6)))
     env.assert_clean()
+
+
+LX_REMOVE = 2
+
+
+async def count_front_events(dut, counts):
+    """Counts the writes of the order ahead that the front stage acted on."""
+    front = dut.u_match.u_front
+    while True:
+        await FallingEdge(dut.clk_i)
+        await ReadOnly()
+        if int(front.state_q.value) != 0 and int(front.own_hit.value):
+            applied = int(front.lx_seen_op_i.value) == LX_REMOVE and int(front.own_valid_q.value)
+            key = "own remove" if applied else "own find again"
+            counts[key] = counts.get(key, 0) + 1
+        if int(front.watching.value) and int(front.other_hit.value):
+            counts["cache again"] = counts.get("cache again", 0) + 1
+        if int(front.last_hit.value):
+            counts["last price"] = counts.get("last price", 0) + 1
+        if int(front.vi_hit.value):
+            counts["interruption"] = counts.get("interruption", 0) + 1
+
+
+@cocotb.test()
+async def test_front_hazards(dut):
+    a, b = 44, 45
+    banded = (46, 47, 48)
+    env = await setup(dut, "front hazards", instruments=(a, b) + banded)
+    s = env.stream
+    e = s.event
+    counts = {}
+    watch = cocotb.start_soon(count_front_events(dut, counts))
+
+    def rounds(c):
+        reqs = []
+        # The sweep ahead removes the level of our own key
+        reqs += [s.new(0, a, SELL, 120, 1), s.new(1, a, BUY, 120, 1), s.new(2, a, SELL, 120, 2)]
+
+        # The rest ahead creates the level of our own key after its sweep
+        reqs += [s.new(3, a, SELL, 111, 1), s.new(4, a, BUY, 111, 3), s.new(5, a, BUY, 111, 1)]
+
+        # The rest ahead creates the best level of the other side: a post-only order now crosses
+        # it, and a plain one fills against it
+        reqs += [s.new(6, a, BUY, 105, 1), s.new(7, a, SELL, 105, 1, post_only=1),
+                 s.new(0, a, SELL, 105, 1)]
+
+        # The sweep ahead removes the best level of the other side
+        reqs += [s.new(1, b, SELL, 130, 1), s.new(2, b, SELL, 132, 1), s.new(3, b, BUY, 130, 1),
+                 s.new(4, b, BUY, 131, 1, post_only=1)]
+
+        # The fill ahead moves the band reference from 300 to 304, so 307 is inside the band
+        reqs += [e(CMD_SET_REF_PRICE, instrument=c, arg=300),
+                 e(CMD_SET_BANDS, instrument=c, arg=5 << 32),
+                 s.new(5, c, SELL, 304, 1), s.new(5, c, SELL, 307, 1), s.new(5, c, SELL, 311, 1),
+                 s.new(5, c, SELL, 313, 1),
+                 s.new(6, c, BUY, 304, 1), s.new(7, c, BUY, 309, 1, tif=TIF_IOC)]
+
+        # The sweep ahead breaches the band at 313, and the orders behind it meet the interruption
+        reqs += [s.new(6, c, BUY, 315, 2, tif=TIF_IOC), s.new(7, c, BUY, 0, 1, ord_type=ORD_MARKET),
+                 s.new(0, c, BUY, 308, 1), e(EV_TICK)]
+        reqs += [s.mass(port) for port in range(8)]
+        return reqs
+
+    await env.run(rounds(banded[0]))
+    await env.run(rounds(banded[1]), out_prob=0.5)
+    await env.run(rounds(banded[2]), out_prob=0.8, in_prob=0.9)
+    watch.kill()
+    env.assert_clean()
+    dut._log.info("front stage events: %s", counts)
+    missing = {"own remove", "own find again", "cache again", "last price",
+               "interruption"} - set(counts)
+    assert not missing, f"not exercised: {sorted(missing)}"
