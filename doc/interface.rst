@@ -1808,19 +1808,18 @@ The back end wins every shared channel (map, order store and level index) and
 the instrument-record read. The front stage sends a request or reads the
 record only in a cycle in which no engine of the back end does.
 
-A request on a channel sees every request taken on that channel before it,
-so the own-level find and the map lookup are exact when they are sent, and
-level records, leaf words and directory buckets are read only through the
-channel. The level index shows a create or a remove in the top-of-book cache
-by the cycle in which its response arrives, so the cache of one instrument
-and side is exact in a cycle in which no create or remove of that instrument
-and side waits in the channel or has been taken and not yet answered (the
-side is then called quiet). The front stage sees
-every request that the back end pushes on the level-index channel in the
-cycle it is pushed, and the last trade price and the start of an
-interruption that the order path writes to the instrument record. Hazards
-are found by level key, by instrument and side, and by map key, and each is
-resolved within the cost given below.
+A request on a channel sees every request taken on that channel before it, so
+the own-level find and the map lookup are exact when they are sent, and level
+records, leaf words and directory buckets are read only through the channel.
+The level index shows a create or a remove in the top-of-book cache by the
+cycle in which its response arrives, so the cache of one instrument and side
+is exact in a cycle in which no create or remove of that instrument and side
+waits in the channel or has been taken and not yet answered (the side is then
+called quiet). The front stage sees every request that the back end pushes on
+the level-index channel in the cycle it is pushed, and the last trade price
+and the start of an interruption that the order path writes to the instrument
+record. Hazards are found by level key, by instrument and side, and by map
+key, and each is resolved within the cost given below.
 
 .. list-table:: Front-stage hazards
    :header-rows: 1

@@ -2,11 +2,11 @@
 //
 // We read the instrument record and the top-of-book cache, send the map lookup and the own-level
 // find, and run the entry checks, usually while the back end still sweeps or rests the order
-// ahead. Until the order path takes the results we watch the writes of the order ahead: a level
-// created or removed on our own key sends the find again, one on the opposite side reads the
-// cache again once the level index has answered it, and the last price and an interruption of
-// our instrument are applied to the record. A lookup that may have raced a map write of the order
-// ahead is sent again once that order is done.
+// ahead. Until the order path takes the results we watch what that order writes: a removal of our
+// own level and its last price are applied, any other level change of our key or opposite side
+// sends the find or reads the cache again, and an interruption of our instrument runs the checks
+// again. A lookup that may have raced a map write of the order ahead is sent again once that
+// order is done.
 
 `include "ame_assert.svh"
 
@@ -379,7 +379,6 @@ module ame_match_front
         reason_d      = entry_reason;
         late_reason_d = entry_late_reason;
         match_d       = entry_match;
-        state_d       = F_WAIT;
       end
 
       default: ;
