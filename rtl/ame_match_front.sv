@@ -144,13 +144,13 @@ module ame_match_front
   logic       entry_match;
 
   // Writes seen
-  logic watching;
-  logic level_change;
-  logic own_hit;
-  logic other_hit;
-  logic last_hit;
-  logic vi_hit;
-  logic lookups_done;
+  logic       watching;
+  logic       level_change;
+  logic       own_hit;
+  logic       other_hit;
+  logic       last_hit;
+  logic       vi_hit;
+  logic       lookups_done;
 
   assign instr = instr_t'(msg_q.instrument);
   assign is_buy = msg_q.side == SIDE_BUY;
@@ -238,11 +238,11 @@ module ame_match_front
     change_instr_d = change_instr_q;
     change_side_d  = change_side_q;
     if (lx_taken_i && held_change) begin
-      change_left_d  = lx_count_d;
+      change_left_d = lx_count_d;
       change_mixed_d = change_after != '0 && (change_mixed_q ||
           change_instr_q != lx_held_instr_i || change_side_q != lx_held_side_i);
       change_instr_d = lx_held_instr_i;
-      change_side_d  = lx_held_side_i;
+      change_side_d = lx_held_side_i;
     end
   end
 
@@ -472,7 +472,8 @@ module ame_match_front
   `AME_ASSERT(AgainOnlyBehind, map_again_q |-> behind_q, clk_i, rst_ni)
   `AME_ASSERT(OnePushPerLookup, map_push_o |-> map_grant_i, clk_i, rst_ni)
   `AME_ASSERT(OneFindInFlight, lx_push_o |-> !find_wait_q, clk_i, rst_ni)
-  `AME_ASSERT(DoneSettled, done_o |-> map_valid_q && own_valid_q && !tob_stale_q &&
-              !map_wait_q && !find_wait_q, clk_i, rst_ni)
+  `AME_ASSERT(DoneSettled,
+              done_o |-> map_valid_q && own_valid_q && !tob_stale_q && !map_wait_q && !find_wait_q,
+              clk_i, rst_ni)
 
 endmodule
