@@ -35,6 +35,10 @@ SUITES = {
     ("tb_top_corner", "reduced"): ["RemovedOptionTest"],
     ("tb_top_streams", "reduced"): ["FeatureRandomTest", "SnapshotRandomTest", "BuildOptionTest"],
     ("tb_top_hazard", "default"): ["HazardTest", "OneInstrumentRandomTest"],
+    ("tb_top_states", "default"): ["TieBreakTest", "WindowUncrossTest", "MoveToContinuousTest",
+                                   "InterruptionRulesTest", "InterruptionStallTest", "KillPaceTest",
+                                   "ReducedStateTest", "StateRandomTest"],
+    ("tb_top_states", "reduced"): ["ReducedStateTest", "StateRandomTest"],
 }
 
 # Tests that fail today. Each is a known issue of the README, and stays in the
