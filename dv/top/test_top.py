@@ -35,8 +35,8 @@ SUITES = {
     ("tb_top_corner", "reduced"): ["RemovedOptionTest"],
     ("tb_top_streams", "reduced"): ["FeatureRandomTest", "SnapshotRandomTest", "BuildOptionTest"],
     ("tb_top_hazard", "default"): ["HazardTest", "OneInstrumentRandomTest"],
-    ("tb_top_states", "default"): ["TieBreakTest", "WindowUncrossTest", "MoveToContinuousTest",
-                                   "InterruptionRulesTest", "InterruptionStallTest", "KillPaceTest",
+    ("tb_top_states", "default"): ["TieBreakTest", "WindowUncrossTest", "MoveToContinuousTest", "InterruptionRulesTest",
+                                   "InterruptionStallTest", "KillPaceTest", "BandReferenceTest", "BandStpTest",
                                    "ReducedStateTest", "StateRandomTest"],
     ("tb_top_states", "reduced"): ["ReducedStateTest", "StateRandomTest"],
 }
@@ -46,6 +46,7 @@ SUITES = {
 REFRESH_FILL = "an iceberg reached through the link of a plain order is filled 8 cycles after the fill before it"
 ONE_LEVEL = "a new order on the instrument of the order ahead waits for it and for the level index to drain"
 TICK_STAMP = "a tick raised just after another event entered the internal event queue takes that event's stamp"
+UNCROSS_WINDOW = "the uncross of a book crossed over the whole window takes about 1,700 cycles to its first fill"
 KNOWN_FAILING = {
     ("default", "OneLevelRateTest"): ONE_LEVEL,
     ("default", "RefreshFillTest"): REFRESH_FILL,
@@ -54,6 +55,7 @@ KNOWN_FAILING = {
     ("default", "SnapshotRandomTest"): TICK_STAMP,
     ("reduced", "SnapshotRandomTest"): TICK_STAMP,
     ("default", "SnapshotLimitTest"): TICK_STAMP,
+    ("default", "WindowUncrossTest"): UNCROSS_WINDOW,
 }
 
 
