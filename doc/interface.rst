@@ -564,6 +564,9 @@ command is reported in the journal only, because it belongs to no session.
 Every move into continuous trading (open, a resume that returns to continuous
 trading, and the end of a volatility interruption) first runs the uncross
 when the book is crossed, so a book is never crossed in continuous trading.
+A close cancels nothing. A book that a call phase left crossed stays crossed
+while the instrument is closed, and the next open uncrosses it, whether it
+comes from the closed state or from a later pre-open.
 The volatility interruption is entered only through the dynamic band and left
 only on a timer tick, as described under volatility interruptions below.
 
