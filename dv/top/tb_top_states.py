@@ -478,7 +478,7 @@ class BandReferenceTest(BookTest):
     an uncross."""
 
     PORTS = (0, 1, 2)
-    INSTRUMENTS = (20, 21, 22, 24)
+    INSTRUMENTS = (20, 21, 22, 24, 26, 27)
     TICK_INTERVAL = 4096
 
     async def scenario(self, env):
@@ -543,6 +543,72 @@ class BandReferenceTest(BookTest):
         await self.settle(env)
         ids = self.order(env, 0, SELL, 190, 2, 24)
         self.expect(0, ids, [ACCEPT], [(202, 2)], note="within the band of 205 but not of 207")
+        await self.settle(env)
+
+        # A kill or a halt keeps the last trade price of 204 through the resume
+        for instrument in (26, 27):
+            self.order(env, 1, SELL, 204, 2, instrument)
+            self.order(env, 0, BUY, 204, 2, instrument)
+        await self.settle(env)
+        await self.command(env, Ev.CMD_KILL_INSTR, 26)
+        await self.command(env, Ev.CMD_INSTR_STATE, 27, StateCmd.HALT)
+        await env.cycles(100)
+        for instrument in (26, 27):
+            await self.command(env, Ev.CMD_INSTR_STATE, instrument, StateCmd.RESUME)
+        await env.cycles(100)
+        for instrument in (26, 27):
+            self.order(env, 1, BUY, 196, 2, instrument)
+        await self.settle(env)
+        for instrument in (26, 27):
+            ids = self.order(env, 0, SELL, 190, 2, instrument)
+            self.expect(0, ids, [ACCEPT, STATE], [], note="eight below the last trade price after the resume")
+        await self.settle(env)
+
+
+@pyuvm.test()
+class OverlapReferenceTest(BookTest):
+    """A message that moves the last trade price directly followed by a message on another instrument, and then a
+    sweep that only the new reference stops."""
+
+    PORTS = (0, 1, 2)
+    SWEPT = tuple(range(10, 18))
+    OTHER = tuple(range(50, 58))
+    INSTRUMENTS = SWEPT + OTHER
+
+    async def scenario(self, env):
+        for instrument in self.SWEPT:
+            await self.paced_command(env, Ev.CMD_SET_BANDS, instrument, arg=arg_bands(dynamic=6))
+        for instrument in self.SWEPT:
+            self.order(env, 1, SELL, 204, 2, instrument)
+            self.order(env, 1, SELL, 205, 2, instrument)
+            self.order(env, 1, BUY, 196, 2, instrument)
+        owned = {}
+        for instrument in self.OTHER:
+            self.order(env, 1, SELL, 210, 3, instrument)
+            owned[instrument] = self.order(env, 0, BUY, 190, 2, instrument)
+        await self.settle(env)
+
+        # Both messages from one port, so they are sequenced one after the other
+        for index, (swept, other) in enumerate(zip(self.SWEPT, self.OTHER)):
+            if index < 4:
+                ids = self.order(env, 0, BUY, 205, 4, swept)
+            else:
+                ids = self.market(env, 0, BUY, 4, swept)
+            self.expect(0, ids, None, [(204, 2), (205, 2)], note=f"fills on {swept}")
+            kind = index % 4
+            if kind == 0:
+                self.replace(env, 0, owned[other], BUY, 191, 2, other)
+            elif kind == 1:
+                self.cancel(env, 0, owned[other], other)
+            elif kind == 2:
+                self.order(env, 0, BUY, 210, 1, other)
+            else:
+                self.order(env, 0, BUY, 180, 1, other)
+            await self.settle(env)
+
+        for swept in self.SWEPT:
+            ids = self.order(env, 1, SELL, 190, 2, swept)
+            self.expect(1, ids, [ACCEPT, STATE], [], note=f"nine below the last trade price on {swept}")
         await self.settle(env)
 
 
