@@ -613,6 +613,53 @@ class OverlapReferenceTest(BookTest):
 
 
 @pyuvm.test()
+class FollowerReferenceTest(BookTest):
+    """A message that moves the last trade price directly followed by rejects, cancels or kills on its own
+    instrument, and then a sweep that only the new reference stops."""
+
+    PORTS = (0, 1, 2)
+    INSTRUMENTS = tuple(range(18, 25))
+
+    async def scenario(self, env):
+        for instrument in self.INSTRUMENTS:
+            await self.paced_command(env, Ev.CMD_SET_BANDS, instrument, arg=arg_bands(dynamic=6))
+        for instrument in self.INSTRUMENTS:
+            self.order(env, 1, SELL, 204, 2, instrument)
+            self.order(env, 1, SELL, 205, 2, instrument)
+            self.order(env, 1, BUY, 196, 2, instrument)
+        self.order(env, 1, SELL, 208, 1, 18)
+        live = self.order(env, 0, BUY, 150, 1, 19)
+        await self.settle(env)
+
+        followers = {
+            18: lambda: self.post_only(env, 0, BUY, 208, 1, 18),
+            19: lambda: self.order(env, 0, BUY, 150, 1, 19, clordid=live),
+            20: lambda: self.ioc(env, 0, BUY, 180, 1, 20),
+            22: lambda: self.fok(env, 0, BUY, 210, 50, 22),
+            23: lambda: self.order(env, 0, BUY, 600, 1, 23),
+            24: lambda: self.cancel(env, 0, 999, 24),
+        }
+        for instrument in self.INSTRUMENTS:
+            ids = self.order(env, 0, BUY, 205, 4, instrument)
+            self.expect(0, ids, [ACCEPT], [(204, 2), (205, 2)], note=f"fills on {instrument}")
+            if instrument in followers:
+                followers[instrument]()
+            else:
+                await self.command(env, Ev.CMD_INSTR_STATE, instrument, StateCmd.HALT)
+                for _ in range(4):
+                    self.order(env, 2, BUY, 199, 1, instrument)
+                await self.settle(env)
+                await self.command(env, Ev.CMD_INSTR_STATE, instrument, StateCmd.RESUME)
+                await env.cycles(60)
+            await self.settle(env)
+
+        for instrument in self.INSTRUMENTS:
+            ids = self.order(env, 1, SELL, 190, 2, instrument)
+            self.expect(1, ids, [ACCEPT, STATE], [], note=f"nine below the last trade price on {instrument}")
+        await self.settle(env)
+
+
+@pyuvm.test()
 class BandStpTest(BookTest):
     """Self-trade prevention on a level inside the band, after fills that did not move the reference."""
 

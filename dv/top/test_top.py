@@ -37,7 +37,7 @@ SUITES = {
     ("tb_top_hazard", "default"): ["HazardTest", "OneInstrumentRandomTest"],
     ("tb_top_states", "default"): ["TieBreakTest", "WindowUncrossTest", "MoveToContinuousTest", "InterruptionRulesTest",
                                    "InterruptionStallTest", "KillPaceTest", "BandReferenceTest", "BandStpTest",
-                                   "OverlapReferenceTest",
+                                   "OverlapReferenceTest", "FollowerReferenceTest",
                                    "ReducedStateTest", "StateRandomTest"],
     ("tb_top_states", "reduced"): ["ReducedStateTest", "StateRandomTest"],
 }
@@ -58,7 +58,7 @@ KNOWN_FAILING = {
     ("reduced", "SnapshotRandomTest"): TICK_STAMP,
     ("default", "SnapshotLimitTest"): TICK_STAMP,
     ("default", "WindowUncrossTest"): UNCROSS_WINDOW,
-    ("default", "StateRandomTest"): TICK_STAMP + ", and " + STALE_BAND,
+    ("default", "StateRandomTest"): STALE_BAND,
 }
 
 
