@@ -478,13 +478,14 @@ class BandReferenceTest(BookTest):
     an uncross."""
 
     PORTS = (0, 1, 2)
-    INSTRUMENTS = (20, 21, 22, 24, 26, 27)
+    INSTRUMENTS = (20, 21, 22, 24, 26, 27, 28)
     TICK_INTERVAL = 4096
 
     async def scenario(self, env):
         for instrument in self.INSTRUMENTS + (23,):
             await self.command(env, Ev.CMD_SET_BANDS, instrument, arg_bands(dynamic=4))
         await self.command(env, Ev.CMD_SET_LIMITS, 24, arg_limits(iceberg_shift=8, vi_ticks=1))
+        await self.command(env, Ev.CMD_SET_LIMITS, 28, arg_limits(iceberg_shift=8, vi_ticks=3))
         await self.command(env, Ev.CMD_SET_REF_PRICE, 23, 200)
         await self.command(env, Ev.CMD_INSTR_STATE, 23, StateCmd.PREOPEN)
         for price in (199, 197, 195):
@@ -525,24 +526,31 @@ class BandReferenceTest(BookTest):
         self.expect(0, ids, [ACCEPT, STATE], [], note="sell beyond the band of the last fill")
         await self.settle(env)
 
-        # An interruption that ends in an uncross at 207, then a fill at 205 moves the reference on
-        self.order(env, 1, SELL, 202, 2, 24)
-        self.order(env, 1, SELL, 210, 2, 24)
+        # Interruptions of one and three ticks that end in an uncross at 207, then a fill at 205 moves the
+        # reference on
+        for instrument in (24, 28):
+            self.order(env, 1, SELL, 202, 2, instrument)
+            self.order(env, 1, SELL, 210, 2, instrument)
         await self.settle(env)
-        ids = self.order(env, 0, BUY, 212, 4, 24)
-        self.expect(0, ids, [ACCEPT, STATE], [(202, 2)], note="breach")
+        for instrument in (24, 28):
+            ids = self.order(env, 0, BUY, 212, 4, instrument)
+            self.expect(0, ids, [ACCEPT, STATE], [(202, 2)], note="breach")
         await self.settle(env)
-        self.order(env, 2, SELL, 207, 2, 24)
+        for instrument in (24, 28):
+            self.order(env, 2, SELL, 207, 2, instrument)
         await self.settle(env)
-        await self.wait_ticks(env, 2)
-        self.order(env, 1, BUY, 205, 2, 24)
-        self.order(env, 1, BUY, 202, 2, 24)
+        await self.wait_ticks(env, 4)
+        for instrument in (24, 28):
+            self.order(env, 1, BUY, 205, 2, instrument)
+            self.order(env, 1, BUY, 202, 2, instrument)
         await self.settle(env)
-        ids = self.order(env, 0, SELL, 205, 2, 24)
-        self.expect(0, ids, [ACCEPT], [(205, 2)], note="first fill after the uncross")
+        for instrument in (24, 28):
+            ids = self.order(env, 0, SELL, 205, 2, instrument)
+            self.expect(0, ids, [ACCEPT], [(205, 2)], note="first fill after the uncross")
         await self.settle(env)
-        ids = self.order(env, 0, SELL, 190, 2, 24)
-        self.expect(0, ids, [ACCEPT], [(202, 2)], note="within the band of 205 but not of 207")
+        for instrument in (24, 28):
+            ids = self.order(env, 0, SELL, 190, 2, instrument)
+            self.expect(0, ids, [ACCEPT], [(202, 2)], note="within the band of 205 but not of 207")
         await self.settle(env)
 
         # A kill or a halt keeps the last trade price of 204 through the resume
