@@ -621,6 +621,47 @@ class OverlapReferenceTest(BookTest):
 
 
 @pyuvm.test()
+class UncrossPriceKeptTest(BookTest):
+    """An uncross moves the last trade price, a continuous fill moves it on, and then commands that do not uncross,
+    on the same and on another instrument, must leave it where the fill put it."""
+
+    PORTS = (0, 1, 2)
+    INSTRUMENTS = (30, 31, 32)
+
+    async def scenario(self, env):
+        for instrument in (30, 32):
+            await self.command(env, Ev.CMD_SET_BANDS, instrument, arg_bands(dynamic=4))
+            await self.command(env, Ev.CMD_SET_REF_PRICE, instrument, 200)
+            await self.command(env, Ev.CMD_INSTR_STATE, instrument, StateCmd.PREOPEN)
+            self.order(env, 1, BUY, 207, 3, instrument)
+            self.order(env, 2, SELL, 206, 3, instrument)
+        await self.settle(env)
+        for instrument in (30, 32):
+            await self.command(env, Ev.CMD_INSTR_STATE, instrument, StateCmd.OPEN)
+            await env.cycles(200)
+
+        # Fills three ticks below the uncross price move the reference down
+        for instrument in (30, 32):
+            self.order(env, 1, BUY, 203, 2, instrument)
+            self.order(env, 1, BUY, 199, 2, instrument)
+        await self.settle(env)
+        for instrument in (30, 32):
+            ids = self.order(env, 0, SELL, 203, 2, instrument)
+            self.expect(0, ids, [ACCEPT], [(203, 2)], note=f"fill inside the band of the uncross price on {instrument}")
+        await self.settle(env)
+
+        # A limit change on another instrument, and one on the instrument itself
+        await self.command(env, Ev.CMD_SET_LIMITS, 31, arg_limits(iceberg_shift=8, vi_ticks=2))
+        await self.settle(env)
+        await self.command(env, Ev.CMD_SET_LIMITS, 32, arg_limits(iceberg_shift=8, vi_ticks=2))
+        await self.settle(env)
+        for instrument in (30, 32):
+            ids = self.order(env, 0, SELL, 199, 2, instrument)
+            self.expect(0, ids, [ACCEPT], [(199, 2)], note=f"four below the last fill on {instrument}")
+        await self.settle(env)
+
+
+@pyuvm.test()
 class FollowerReferenceTest(BookTest):
     """A message that moves the last trade price directly followed by rejects, cancels or kills on its own
     instrument, and then a sweep that only the new reference stops."""

@@ -38,7 +38,7 @@ SUITES = {
     ("tb_top_states", "default"): ["TieBreakTest", "WindowUncrossTest", "MoveToContinuousTest", "InterruptionRulesTest",
                                    "InterruptionStallTest", "KillPaceTest", "BandReferenceTest", "BandStpTest",
                                    "OverlapReferenceTest", "FollowerReferenceTest",
-                                   "ReducedStateTest", "StateRandomTest"],
+                                   "UncrossPriceKeptTest", "ReducedStateTest", "StateRandomTest"],
     ("tb_top_states", "reduced"): ["ReducedStateTest", "StateRandomTest"],
 }
 
