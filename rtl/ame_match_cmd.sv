@@ -248,9 +248,11 @@ module ame_match_cmd
     walk_stop_o          = '0;
 
     unique case (state_q)
+      // A command that does not uncross must not write the last uncross price again
       CM_IDLE: begin
         if (start_i) begin
-          state_d = CM_WAIT;
+          uncrossed_d = 1'b0;
+          state_d     = CM_WAIT;
         end else if (tick_i) begin
           state_d = CM_TICK_SETTLE;
         end

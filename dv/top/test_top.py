@@ -48,7 +48,6 @@ REFRESH_FILL = "an iceberg reached through the link of a plain order is filled 8
 ONE_LEVEL = "a new order on the instrument of the order ahead waits for it and for the level index to drain"
 TICK_STAMP = "a tick raised just after another event entered the internal event queue takes that event's stamp"
 UNCROSS_WINDOW = "the uncross of a book crossed over the whole window takes about 1,700 cycles to its first fill"
-STALE_BAND = "in long mixed runs a sweep is checked against a last trade price older than the last fill"
 KNOWN_FAILING = {
     ("default", "OneLevelRateTest"): ONE_LEVEL,
     ("default", "RefreshFillTest"): REFRESH_FILL,
@@ -58,7 +57,6 @@ KNOWN_FAILING = {
     ("reduced", "SnapshotRandomTest"): TICK_STAMP,
     ("default", "SnapshotLimitTest"): TICK_STAMP,
     ("default", "WindowUncrossTest"): UNCROSS_WINDOW,
-    ("default", "StateRandomTest"): STALE_BAND,
 }
 
 
