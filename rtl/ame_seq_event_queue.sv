@@ -1,10 +1,11 @@
 `include "ame_assert.svh"
 
-// Internal event source of the sequencer. Requests are latched per source and
-// taken one at a time in fixed priority. A tick brings its own stamp and the
-// others are stamped with time_i, raised to the last pushed stamp so the queue
-// stays in timestamp order. We also publish a time mark: no event that still
-// has to enter the queue can be stamped below it.
+// Internal event source of the sequencer. Requests are latched per source,
+// taken one at a time in fixed priority, stamped with time_i and queued. Ticks
+// stay in the timer and meet the queue head at a one-entry release slot, which
+// takes whichever has the lower stamp, so a tick the timer raises late still
+// keeps its multiple. We also publish a time mark: nothing that is not yet in
+// the slot can be stamped below it.
 module ame_seq_event_queue
   import ame_pkg::*;
 (
@@ -86,9 +87,7 @@ module ame_seq_event_queue
   logic                      stage_valid_q;
   logic                      push_ready;
   logic                      can_take;
-  logic                      can_take_other;
   logic                      take;
-  logic                      take_tick;
   logic                      take_dead;
   logic                      take_port;
   logic                      take_slow;
@@ -120,24 +119,19 @@ module ame_seq_event_queue
   assign port_port = lowest(port_any);
   assign slow_port = lowest(slow_q);
   assign can_take = !stage_valid_q && push_ready;
-  assign can_take_other = can_take && !tick_valid_i;
 
   // A slow-consumer request goes ahead of the port requests, because the
   // report that raised it was sequenced before any port event still waiting
   // here, and a port-up must not be followed by the old connection's shutdown.
-  assign take_tick = can_take && tick_valid_i;
-  assign take_slow = can_take_other && (slow_q != '0);
-  assign take_dead = can_take_other && (slow_q == '0) && (dead_q != '0);
-  assign take_port = can_take_other && (slow_q == '0) && (dead_q == '0) && (port_any != '0);
-  assign take_stall = can_take_other && (slow_q == '0) && (dead_q == '0) && (port_any == '0)
-                    && stall_q;
-  assign take_cmd = can_take_other && (slow_q == '0) && (dead_q == '0) && (port_any == '0)
-                  && !stall_q && cmd_valid_i;
-  assign take = take_tick || take_slow || take_dead || take_port || take_stall || take_cmd;
+  assign take_slow = can_take && (slow_q != '0);
+  assign take_dead = can_take && (slow_q == '0) && (dead_q != '0);
+  assign take_port = can_take && (slow_q == '0) && (dead_q == '0) && (port_any != '0);
+  assign take_stall = can_take && (slow_q == '0) && (dead_q == '0) && (port_any == '0) && stall_q;
+  assign take_cmd = can_take && (slow_q == '0) && (dead_q == '0) && (port_any == '0) && !stall_q
+                  && cmd_valid_i;
+  assign take = take_slow || take_dead || take_port || take_stall || take_cmd;
 
-  assign tick_take_o = take_tick;
-  assign cmd_ready_o = can_take_other && (slow_q == '0) && (dead_q == '0) && (port_any == '0)
-                     && !stall_q;
+  assign cmd_ready_o = can_take && (slow_q == '0) && (dead_q == '0) && (port_any == '0) && !stall_q;
 
   always_comb begin
     clear_dead      = '0;
@@ -146,11 +140,7 @@ module ame_seq_event_queue
     clear_slow      = '0;
     taken           = '0;
     taken.timestamp = time_i;
-    if (take_tick) begin
-      taken.code      = EV_TICK;
-      taken.timestamp = tick_stamp_i;
-      taken.arg[7:0]  = snapshot_depth_i;
-    end else if (take_slow) begin
+    if (take_slow) begin
       taken.code    = EV_SLOW_CONSUMER;
       taken.session = 8'(slow_port);
       clear_slow[slow_port] = 1'b1;
@@ -194,15 +184,8 @@ module ame_seq_event_queue
     end
   end
 
-  // Stamp: compare with the last pushed stamp in the take cycle, push the
-  // larger one in the next
+  // Stamp stage, so the entry notice and the push come from flops
   queued_event_t stage_q;
-  ts_t           last_stamp_q;
-  logic          raise_high_gt_q;
-  logic          raise_high_eq_q;
-  logic          raise_low_ge_q;
-  logic          keep_own;
-  queued_event_t pushed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -214,27 +197,7 @@ module ame_seq_event_queue
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      stage_q         <= taken;
-      raise_high_gt_q <= taken.timestamp[63:HalfW] > last_stamp_q[63:HalfW];
-      raise_high_eq_q <= taken.timestamp[63:HalfW] == last_stamp_q[63:HalfW];
-      raise_low_ge_q  <= taken.timestamp[HalfW-1:0] >= last_stamp_q[HalfW-1:0];
-    end
-  end
-
-  assign keep_own = raise_high_gt_q || (raise_high_eq_q && raise_low_ge_q);
-
-  always_comb begin
-    pushed = stage_q;
-    if (!keep_own) begin
-      pushed.timestamp = last_stamp_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_stamp_q <= '0;
-    end else if (stage_valid_q) begin
-      last_stamp_q <= pushed.timestamp;
+      stage_q <= taken;
     end
   end
 
@@ -250,6 +213,7 @@ module ame_seq_event_queue
 
   // Queue
   logic                            queue_valid;
+  logic                            queue_go;
   logic          [    QueuedW-1:0] queue_data;
   logic          [QueueLevelW-1:0] queue_level;
   queued_event_t                   queue_head;
@@ -264,84 +228,225 @@ module ame_seq_event_queue
       .flush_i     (1'b0),
       .push_valid_i(stage_valid_q),
       .push_ready_o(push_ready),
-      .push_data_i (pushed),
+      .push_data_i (stage_q),
       .pop_valid_o (queue_valid),
-      .pop_ready_i (pop_i),
+      .pop_ready_i (queue_go),
       .pop_data_o  (queue_data),
       .level_o     (queue_level)
   );
 
   assign queue_head = queued_event_t'(queue_data);
 
-  always_comb begin
-    head_o            = '0;
-    head_o.timestamp  = queue_head.timestamp;
-    head_o.code       = queue_head.code;
-    head_o.session    = queue_head.session;
-    head_o.instrument = queue_head.instrument;
-    head_o.arg        = queue_head.arg;
+  // Release slot. The queue head is compared with the tick bound a cycle
+  // ahead, and goes first only when it lies below it. When a tick waits, the
+  // bound is its stamp, so the tick goes first on equal stamps. A compare is
+  // used only while the head it was made on is still the head. The bound may
+  // have moved since, but it only rises, or drops at an interval change to a
+  // time no earlier than the stamp of any queued event, so a stale compare
+  // never lets a head past a tick.
+  logic          head_fresh_q;
+  logic          head_bounded_q;
+  logic          head_high_lt_q;
+  logic          head_high_eq_q;
+  logic          head_low_lt_q;
+  logic          head_below;
+  logic          tick_go;
+  logic          slot_valid_q;
+  queued_event_t slot_q;
+  queued_event_t tick_event;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_fresh_q   <= 1'b0;
+      head_bounded_q <= 1'b0;
+    end else begin
+      head_fresh_q   <= queue_valid && !queue_go;
+      head_bounded_q <= tick_bound_valid_i;
+    end
   end
 
-  assign head_valid_o      = queue_valid;
-  assign entered_valid_o   = stage_valid_q;
-  assign entered_code_o    = pushed.code;
-  assign entered_session_o = pushed.session;
-  assign entered_stamp_o   = pushed.timestamp;
+  always_ff @(posedge clk_i) begin
+    head_high_lt_q <= queue_head.timestamp[63:HalfW] < tick_bound_i[63:HalfW];
+    head_high_eq_q <= queue_head.timestamp[63:HalfW] == tick_bound_i[63:HalfW];
+    head_low_lt_q  <= queue_head.timestamp[HalfW-1:0] < tick_bound_i[HalfW-1:0];
+  end
 
-  // Time mark: min(time_i, tick bound) three cycles late. An event taken now
-  // is in the queue two cycles later, so the mark the release rule sees is
-  // never above the stamp of an event it cannot see yet.
+  assign head_below = !head_bounded_q || head_high_lt_q || (head_high_eq_q && head_low_lt_q);
+  assign queue_go = !slot_valid_q && head_fresh_q && head_below;
+  assign tick_go = !slot_valid_q && tick_valid_i && !queue_go && (!queue_valid || head_fresh_q);
+  assign tick_take_o = tick_go;
+
+  always_comb begin
+    tick_event           = '0;
+    tick_event.timestamp = tick_stamp_i;
+    tick_event.code      = EV_TICK;
+    tick_event.arg[7:0]  = snapshot_depth_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q <= 1'b0;
+    end else if (queue_go || tick_go) begin
+      slot_valid_q <= 1'b1;
+    end else if (pop_i) begin
+      slot_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (queue_go) begin
+      slot_q <= queue_head;
+    end else if (tick_go) begin
+      slot_q <= tick_event;
+    end
+  end
+
+  always_comb begin
+    head_o            = '0;
+    head_o.timestamp  = slot_q.timestamp;
+    head_o.code       = slot_q.code;
+    head_o.session    = slot_q.session;
+    head_o.instrument = slot_q.instrument;
+    head_o.arg        = slot_q.arg;
+  end
+
+  assign head_valid_o      = slot_valid_q;
+  assign entered_valid_o   = stage_valid_q;
+  assign entered_code_o    = stage_q.code;
+  assign entered_session_o = stage_q.session;
+  assign entered_stamp_o   = stage_q.timestamp;
+
+  // Time mark: the lowest of the tick bound, the queue head and time_i, with
+  // time_i taken two cycles before the other two. The bound can drop to a
+  // time two cycles old, and an event in the stamp stage was stamped a cycle
+  // before, so the older time covers both. The mark is ready three cycles
+  // after the sample, which is no later than an event taken in the sample
+  // cycle can reach the slot.
+  ts_t  time_late_q      [2];
   ts_t  mark_time_q;
   ts_t  mark_bound_q;
+  ts_t  mark_head_q;
   logic mark_bound_valid_q;
-  ts_t  mark_time2_q;
-  ts_t  mark_bound2_q;
-  logic mark_use_bound_q;
-  logic mark_high_lt_q;
-  logic mark_high_eq_q;
-  logic mark_low_lt_q;
+  logic mark_head_valid_q;
+  ts_t  pick_time_q;
+  ts_t  pick_bound_q;
+  ts_t  pick_head_q;
+  logic pick_bound_valid_q;
+  logic pick_head_valid_q;
+  logic bound_time_high_lt_q;
+  logic bound_time_high_eq_q;
+  logic bound_time_low_lt_q;
+  logic head_time_high_lt_q;
+  logic head_time_high_eq_q;
+  logic head_time_low_lt_q;
+  logic head_bound_high_lt_q;
+  logic head_bound_high_eq_q;
+  logic head_bound_low_lt_q;
+  logic bound_below_time;
+  logic head_below_time;
+  logic head_below_bound;
+  logic use_bound;
+  logic use_head;
   ts_t  time_mark_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      time_late_q[0]     <= '0;
+      time_late_q[1]     <= '0;
       mark_time_q        <= '0;
       mark_bound_q       <= '0;
+      mark_head_q        <= '0;
       mark_bound_valid_q <= 1'b0;
-      mark_time2_q       <= '0;
-      mark_bound2_q      <= '0;
-      mark_use_bound_q   <= 1'b0;
-      mark_high_lt_q     <= 1'b0;
-      mark_high_eq_q     <= 1'b0;
-      mark_low_lt_q      <= 1'b0;
+      mark_head_valid_q  <= 1'b0;
+      pick_time_q        <= '0;
+      pick_bound_q       <= '0;
+      pick_head_q        <= '0;
+      pick_bound_valid_q <= 1'b0;
+      pick_head_valid_q  <= 1'b0;
       time_mark_q        <= '0;
     end else begin
-      mark_time_q <= time_i;
-      mark_bound_q <= tick_bound_i;
+      time_late_q[0]     <= time_i;
+      time_late_q[1]     <= time_late_q[0];
+
+      // Sample
+      mark_time_q        <= time_late_q[1];
+      mark_bound_q       <= tick_bound_i;
+      mark_head_q        <= queue_head.timestamp;
       mark_bound_valid_q <= tick_bound_valid_i;
+      mark_head_valid_q  <= queue_valid;
 
-      mark_time2_q <= mark_time_q;
-      mark_bound2_q <= mark_bound_q;
-      mark_use_bound_q <= mark_bound_valid_q;
-      mark_high_lt_q <= mark_bound_q[63:HalfW] < mark_time_q[63:HalfW];
-      mark_high_eq_q <= mark_bound_q[63:HalfW] == mark_time_q[63:HalfW];
-      mark_low_lt_q <= mark_bound_q[HalfW-1:0] < mark_time_q[HalfW-1:0];
+      // Compare
+      pick_time_q        <= mark_time_q;
+      pick_bound_q       <= mark_bound_q;
+      pick_head_q        <= mark_head_q;
+      pick_bound_valid_q <= mark_bound_valid_q;
+      pick_head_valid_q  <= mark_head_valid_q;
 
-      time_mark_q <= (mark_use_bound_q && (mark_high_lt_q || (mark_high_eq_q && mark_low_lt_q)))
-                   ? mark_bound2_q : mark_time2_q;
+      // Pick
+      if (use_head) begin
+        time_mark_q <= pick_head_q;
+      end else if (use_bound) begin
+        time_mark_q <= pick_bound_q;
+      end else begin
+        time_mark_q <= pick_time_q;
+      end
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    bound_time_high_lt_q <= mark_bound_q[63:HalfW] < mark_time_q[63:HalfW];
+    bound_time_high_eq_q <= mark_bound_q[63:HalfW] == mark_time_q[63:HalfW];
+    bound_time_low_lt_q  <= mark_bound_q[HalfW-1:0] < mark_time_q[HalfW-1:0];
+    head_time_high_lt_q  <= mark_head_q[63:HalfW] < mark_time_q[63:HalfW];
+    head_time_high_eq_q  <= mark_head_q[63:HalfW] == mark_time_q[63:HalfW];
+    head_time_low_lt_q   <= mark_head_q[HalfW-1:0] < mark_time_q[HalfW-1:0];
+    head_bound_high_lt_q <= mark_head_q[63:HalfW] < mark_bound_q[63:HalfW];
+    head_bound_high_eq_q <= mark_head_q[63:HalfW] == mark_bound_q[63:HalfW];
+    head_bound_low_lt_q  <= mark_head_q[HalfW-1:0] < mark_bound_q[HalfW-1:0];
+  end
+
+  assign bound_below_time = bound_time_high_lt_q || (bound_time_high_eq_q && bound_time_low_lt_q);
+  assign head_below_time = head_time_high_lt_q || (head_time_high_eq_q && head_time_low_lt_q);
+  assign head_below_bound = head_bound_high_lt_q || (head_bound_high_eq_q && head_bound_low_lt_q);
+  assign use_head = pick_head_valid_q && head_below_time && (!pick_bound_valid_q || head_below_bound);
+  assign use_bound = pick_bound_valid_q && bound_below_time;
 
   assign time_mark_o = time_mark_q;
 
   // Checks
   `AME_ASSERT(QueueOrdered,
-              stage_valid_q |-> !(queue_valid && (pushed.timestamp < queue_head.timestamp)), clk_i,
+              stage_valid_q |-> !(queue_valid && (stage_q.timestamp < queue_head.timestamp)), clk_i,
               rst_ni)
-  `AME_ASSERT(StampsRise, stage_valid_q |-> (pushed.timestamp >= last_stamp_q), clk_i, rst_ni)
   `AME_ASSERT(PushHasRoom, stage_valid_q |-> push_ready, clk_i, rst_ni)
-  `AME_ASSERT(PopHasHead, pop_i |-> queue_valid, clk_i, rst_ni)
+  `AME_ASSERT(PopHasHead, pop_i |-> slot_valid_q, clk_i, rst_ni)
   `AME_ASSERT(QueueLevelBound, queue_level <= QueueLevelW'(QueueDepth), clk_i, rst_ni)
   `AME_ASSERT(CommandCode, cmd_valid_i |-> (cmd_i.code >= CMD_INSTR_STATE), clk_i, rst_ni)
+  `AME_ASSERT(TickAtBound, tick_valid_i |-> (tick_bound_valid_i && (tick_bound_i == tick_stamp_i)),
+              clk_i, rst_ni)
+  `AME_ASSERT(QueueBeforeTick, (queue_go && tick_valid_i) |-> (queue_head.timestamp < tick_stamp_i),
+              clk_i, rst_ni)
+  `AME_ASSERT(TickBeforeQueue, (tick_go && queue_valid) |-> (tick_stamp_i <= queue_head.timestamp),
+              clk_i, rst_ni)
+  `AME_ASSERT(TimeMarkRises, time_mark_q >= $past(time_mark_q), clk_i, rst_ni)
   `AME_ASSERT_HANDSHAKE(CommandHandshake, cmd_valid_i, cmd_ready_o, cmd_i, clk_i, rst_ni)
+  `AME_ASSERT_HANDSHAKE(SlotHandshake, slot_valid_q, pop_i, slot_q, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Slot loads come out in stamp order, and never below the time mark
+  ts_t slot_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_last_q <= '0;
+    end else if (queue_go || tick_go) begin
+      slot_last_q <= queue_go ? queue_head.timestamp : tick_stamp_i;
+    end
+  end
+
+  `AME_ASSERT(SlotStampsRise, queue_go |-> (queue_head.timestamp >= slot_last_q), clk_i, rst_ni)
+  `AME_ASSERT(SlotTickRises, tick_go |-> (tick_stamp_i >= slot_last_q), clk_i, rst_ni)
+  `AME_ASSERT(SlotAboveMark, (queue_go || tick_go) |=> (slot_q.timestamp >= $past(time_mark_q)),
+              clk_i, rst_ni)
+`endif
 
 endmodule

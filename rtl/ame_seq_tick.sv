@@ -9,6 +9,8 @@
 // passed. Multiples that pass one at a time while a tick waits for room are
 // ticked one after another. A non-zero interval below MinInterval is used as
 // MinInterval, and a change of interval waits until no tick is due or waiting.
+// The new interval counts from the time the compares have just seen, so every
+// crossing of the old one up to that time has been ticked.
 module ame_seq_tick
   import ame_pkg::*;
 (
@@ -22,8 +24,9 @@ module ame_seq_tick
     input  logic tick_take_i,
 
     // No tick still to come is stamped below bound_o while bound_valid_o is
-    // set. It only rises while the interval holds. A new interval only gives
-    // ticks above the time of the change, so the user must also bound by time_i.
+    // set, and a waiting tick is stamped at it. It only rises while the
+    // interval holds. A change drops it to a time two cycles old, so the
+    // user must also bound by time_i delayed that much.
     output logic bound_valid_o,
     output ts_t  bound_o
 );
@@ -179,12 +182,15 @@ module ame_seq_tick
       step_seen_q    <= 1'b0;
       settle_q       <= '0;
     end else if (restart) begin
-      // Until the division ends, the time of the change bounds the first tick
+      // We restart on the time that due has just been worked out for, because
+      // a multiple crossed in the last two cycles is not due yet and would
+      // otherwise be lost. Until the division ends, this time bounds the
+      // first tick.
       state_q        <= (tick_interval_i == '0) ? TickOff : TickDivLow;
-      next_q         <= time_i;
+      next_q         <= compared_q;
       after_q        <= '1;
-      dividend_q     <= time_i;
-      divisor_time_q <= time_i;
+      dividend_q     <= compared_q;
+      divisor_time_q <= compared_q;
       remainder_q    <= '0;
       bit_count_q    <= '0;
       setup_q        <= 1'b1;

@@ -481,8 +481,9 @@ async def timer_ticks(dut):
     h.tick_interval = 0
     await h.run(300)
     ticks = [r.timestamp for r in h.events(EV_TICK)]
-    # The interval reaches the design in the cycle after it is set here
-    expected = seq_reference.tick_stamps(interval, h.time_log[set_at], h.time_log[set_at + 1:])
+    # The design sees the interval in the cycle it is set here, and counts it
+    # from the time two cycles before
+    expected = seq_reference.tick_stamps(interval, h.time_log[set_at - 2], h.time_log[set_at - 1:])
     assert ticks == expected[:len(ticks)], f"ticks {ticks[:8]} expected {expected[:8]}"
     assert len(expected) - len(ticks) <= 1, f"{len(ticks)} ticks, expected {len(expected)}"
     assert len(ticks) > 15
@@ -512,13 +513,17 @@ async def ticks_interleave_with_ports(dut):
 
 
 def tick_expectation(h, segments):
-    """Reference ticks for a run split into (interval, first index) segments."""
+    """Reference ticks for a run split into (interval, first index) segments.
+
+    Each interval counts from the time two cycles before the cycle it is set
+    in, and the one before it covers times up to there.
+    """
     expected = []
-    ends = [start for _, start in segments[1:]] + [len(h.time_log)]
+    ends = [start - 1 for _, start in segments[1:]] + [len(h.time_log)]
     for (value, start), end in zip(segments, ends):
         interval = seq_reference.effective_interval(value)
-        expected += seq_reference.tick_stamps(interval, h.time_log[start],
-                                              h.time_log[start + 1:end])
+        expected += seq_reference.tick_stamps(interval, h.time_log[start - 2],
+                                              h.time_log[start - 1:end])
     return expected
 
 
