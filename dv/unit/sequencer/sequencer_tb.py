@@ -97,6 +97,8 @@ class Harness:
         self.commands = deque()
         self.command_driven = None
         self.commands_taken = []
+        self.command_times = []
+        self.write_times = []
         self.slow_pulse = 0
         self.stall_pulse = 0
         self.cycles = 0
@@ -151,6 +153,7 @@ class Harness:
         if self.enable_write is not None:
             dut.port_enable_write_i.value = 1
             dut.port_enable_data_i.value = self.enable_write
+            self.write_times.append(self.time)
             self.enable_write = None
         else:
             dut.port_enable_write_i.value = 0
@@ -164,6 +167,7 @@ class Harness:
 
         if self.command_driven is None and self.commands:
             self.command_driven = self.commands.popleft()
+            self.command_times.append([self.time, None])
         if self.command_driven is not None:
             code, session, instrument, arg = self.command_driven
             dut.cmd_valid_i.value = 1
@@ -189,6 +193,7 @@ class Harness:
             self.released.append(Released(int(dut.out_o.value)))
         if self.command_driven is not None and int(dut.cmd_ready_o.value):
             self.commands_taken.append(self.command_driven)
+            self.command_times[-1][1] = self.time
             self.command_driven = None
         for port in self.ports:
             p = port.index
@@ -890,3 +895,102 @@ async def requests_into_full_queue(dut):
         f"last tick of the old interval {max(old)}, interval changed at {changed_at}"
     assert all(t % 2048 == 0 for t in new) and len(new) >= 3, new
     assert {b - a for a, b in zip(new, new[1:])} == {2048}, new
+
+
+def check_internal_order(h):
+    """Internal events rise in stamp order, a tick going first on equal stamps."""
+    events = h.events()
+    for a, b in zip(events, events[1:]):
+        assert a.timestamp <= b.timestamp, f"{a} before {b}"
+        assert not (a.timestamp == b.timestamp and a.code != EV_TICK and b.code == EV_TICK), \
+            f"{a} before the tick {b}"
+
+
+def check_commands_stamped_on_entry(h, limit):
+    """Every command enters within limit cycles and carries the time it entered."""
+    cmds = [e for e in h.events() if e.code >= CMD_INSTR_STATE]
+    assert len(cmds) == len(h.commands_taken)
+    for event, (shown, taken) in zip(cmds, h.command_times):
+        assert taken is not None and taken - shown <= 2 * limit, f"command shown at {shown} taken at {taken}"
+        assert event.timestamp == taken, f"{event} entered at {taken}"
+
+
+@cocotb.test()
+async def tick_races(dut):
+    """Events that enter around a tick, during the timer setup or after a step keep every tick on its multiple."""
+    h = Harness(dut, "tick-race")
+    await h.start()
+    h.time_steps = (2,)
+    await h.enable_all(0b1111)
+    for port in h.ports:
+        port.auto_heartbeat = True
+    segments = [(1024, len(h.time_log))]
+    h.tick_interval = 1024
+    await h.run_until(lambda: h.events(EV_TICK), 2000, "first tick")
+
+    # A command, then a port event, enters from four cycles before to four
+    # cycles after time reaches a multiple. Time moves 2 ns a cycle, so it
+    # meets every multiple exactly.
+    toggled = 0
+    writes_before = len(h.write_times)
+    for offset in range(-4, 5):
+        multiple = (h.time // 1024 + 2) * 1024
+        await h.run_until(lambda: h.time == multiple + 2 * offset - 2, 2000, "the command cycle")
+        h.commands.append((CMD_INSTR_STATE, 0, offset + 4, 0x7100 + offset + 4))
+        await h.run(10)
+        multiple += 1024
+        await h.run_until(lambda: h.time == multiple + 2 * offset - 2, 2000, "the write cycle")
+        toggled ^= 1 << (4 + (offset + 4) % 4)
+        h.write_enable(0b1111 | toggled)
+        await h.run(10)
+    await h.run(600)
+    changes = [e for e in h.events() if e.code in (EV_PORT_UP, EV_PORT_DOWN) and e.session >= 4]
+    assert len(changes) == 9, changes
+    for event, write in zip(changes, h.write_times[writes_before:]):
+        assert write < event.timestamp <= write + 2 * 3, f"{event} written at {write}"
+
+    # The new interval's first multiple comes about 60 cycles into the
+    # setup, and ports join and commands enter before and after it
+    h.write_enable(0b1111)
+    await h.run(50)
+    await h.run_until(lambda: h.time % 2048 == 2048 - 120, 2000, "the interval write")
+    segments.append((2048, len(h.time_log)))
+    h.tick_interval = 2048
+    writes_before = len(h.write_times)
+    for step, wait in enumerate((10, 30, 18, 4)):
+        await h.run(wait)
+        h.write_enable((1 << (5 + step)) - 1)
+        h.commands.extend((CMD_INSTR_STATE, 1, step, 0x7200 + 2 * step + k) for k in range(2))
+    await h.run(600)
+    joins = {e.session: e.timestamp for e in h.events(EV_PORT_UP) if e.session >= 4}
+    for port, write in zip(range(4, 8), h.write_times[writes_before:]):
+        assert write < joins[port] <= write + 2 * 3, f"port {port} joined at {joins[port]}, written at {write}"
+        assert h.ports[port].state == PORT_LIVE
+
+    # A step of time passes several multiples while commands enter during
+    # the division that finds the largest
+    h.time += 5 * 2048 + 6
+    for k in range(8):
+        h.commands.append((CMD_INSTR_STATE, 2, k, 0x7300 + k))
+        await h.run(15)
+    await h.run(600)
+    h.tick_interval = 0
+    segments.append((0, len(h.time_log)))
+    await h.run(300)
+
+    expected = tick_expectation(h, segments)
+    check_ticks(h, expected, 20)
+    check_internal_order(h)
+    check_commands_stamped_on_entry(h, 4)
+
+    # Messages sent after the joins all go out in the reference order
+    for port in h.ports:
+        port.auto_heartbeat = False
+    start = h.time + 100
+    streams = make_streams(ame_tb.rng("race-streams"), start, 1500)
+    for port in h.ports:
+        port.rate = 0.5
+    await run_streams(h, streams, start + 3000)
+    assert sum(port.dropped for port in h.ports) == 0
+    assert h.port_releases() == expected_order(streams)
+    h.check_common()

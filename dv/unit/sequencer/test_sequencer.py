@@ -10,11 +10,9 @@ TESTS = ["random_order_two_timings", "equal_stamps_rotate", "throughput", "death
          "port_leave", "timer_ticks", "ticks_interleave_with_ports", "tick_minimum_interval",
          "tick_interval_changes", "commands_and_requests", "reset_mid_traffic",
          "silence_bound_written_while_live", "enable_view_follows_writes", "enable_write_in_death_cycle",
-         "requests_into_full_queue"]
+         "requests_into_full_queue", "tick_races"]
 
-# Known failing, listed in the README: a tick raised just after another event
-# entered the queue takes that event's stamp
-KNOWN_FAILING = {"requests_into_full_queue"}
+KNOWN_FAILING = set()
 
 
 def cases():
