@@ -271,11 +271,11 @@ stamped ``t``, only when both of these hold:
 * every other live port ``q`` has a buffered head, or a watermark above
   ``t``, or a watermark equal to ``t`` and a larger rank than ``p``,
 * no internal event stamped at or below ``t`` can still be raised, that is
-  the internal queue holds an event (stamped at least ``t`` by the minimum
-  rule) or ``time_i`` has passed ``t``.
+  the next internal event is stamped above ``t``, or ``time_i`` has passed
+  ``t`` and the timer has ruled out a tick at or below ``t``.
 
-It may release the internal event at the head of its queue, stamped ``t``,
-when every live port has a buffered head or a watermark at or above ``t``.
+It may release the next internal event, stamped ``t``, when every live port
+has a buffered head or a watermark at or above ``t``.
 
 After a port's message is released, that port takes rank 7 and the ports that
 ranked behind it move up by one, so a burst at one timestamp alternates
@@ -296,16 +296,17 @@ an infinite watermark, and down, joining and dead ports are left out.
 Internal events
 ~~~~~~~~~~~~~~~
 
-Internal events enter one 16-entry queue in timestamp order, one every
-second cycle at most. A tick is stamped with its multiple of the tick
-interval, and every other event with ``time_i`` when it enters the queue,
-never below the stamp of the event queued before it. The timer raises a tick
-a few cycles after ``time_i`` crosses its multiple, so an event that enters
-the queue in those cycles can carry a later stamp than the multiple, and the
-tick is then stamped with that event's stamp. Requests that
-wait together enter in this order: timer tick, slow-consumer disconnects
-(lowest port first), port deaths (lowest port first), port up and down (lowest
-port first, a port's up before its down), journal stall, software commands.
+Internal events other than ticks enter one 16-entry queue, one every second
+cycle at most, and are stamped with ``time_i`` in the cycle they enter. A
+tick is stamped with its multiple of the tick interval and waits in the
+timer. The next internal event is the tick or the head of the queue,
+whichever has the lower stamp, and the tick when both are equal, so internal
+events are released in timestamp order. The timer raises a tick a few cycles
+after ``time_i`` crosses its multiple, and until then a queued event stamped
+at or above the multiple waits behind it. Requests that wait together enter
+the queue in this order: slow-consumer disconnects (lowest port first), port
+deaths (lowest port first), port up and down (lowest port first, a port's up
+before its down), journal stall, software commands.
 
 .. list-table:: Event codes (``event_msg_t.code``)
    :header-rows: 1
@@ -393,9 +394,6 @@ its own until there is room, and is stamped when it enters.
 
    * - Request
      - While it waits
-   * - tick
-     - keeps its stamp and goes ahead of every other request. Later multiples
-       wait behind it, each for a tick of its own.
    * - port dead
      - the port is already dead and left out of the release rule
    * - port up, port down
@@ -422,18 +420,24 @@ the tick interval, stamped at the largest multiple not above ``time_i``.
 When ``time_i`` steps by 1,024 ns or more in one cycle and passes several
 multiples, the multiples not yet ticked give one tick, stamped at the largest
 multiple passed. Multiples that ``time_i`` passes one at a time while a tick
-waits for room in the internal event queue each get their own tick, and these
-enter the queue in order as room appears. A tick that waits for room keeps
-the release rule from passing its stamp. The tick interval is ``TICK_INTERVAL``, except
-that a non-zero value below 1,024 ns is used as 1,024 ns (a value of 100
-gives ticks at multiples of 1,024). The minimum leaves the timer time to
-raise one tick per crossing. When the interval changes, the first tick of the
-new interval is at its first multiple above ``time_i`` in the cycle in which
-the change takes effect. That is the cycle after the write, unless the timer
-is busy with a tick that is due, waits for room or is still being worked out
-(up to 140 cycles after an earlier change or a step of ``time_i``). The
-change then waits for it, so no tick is lost. A zero interval stops the
-timer. Ticks drive every
+waits to be released each get their own tick, released in order. A tick that
+waits keeps the release rule from passing its stamp. The tick interval is
+``TICK_INTERVAL``, except that a non-zero value below 1,024 ns is used as
+1,024 ns (a value of 100 gives ticks at multiples of 1,024). The minimum
+leaves the timer time to raise one tick per crossing.
+
+When the interval changes, every multiple of the old interval up to the value
+of ``time_i`` two cycles before the change takes effect is ticked, and the
+first tick of the new interval is at its first multiple above that value. The
+change takes effect in the cycle after the write, unless the timer is busy
+with a tick that is due, waits to be released or is still being worked out.
+The change then waits for it, so no tick is lost. Working out the first
+multiple of a new interval, or the largest multiple a step of ``time_i`` has
+passed, takes up to 140 cycles. Until it is done, port messages and internal
+events stamped at or above the time the new interval counts from, or at or
+above the first multiple not ticked before the step, are held back by the
+release rule, although they still enter and are stamped as usual. A zero
+interval stops the timer. Ticks drive every
 time-based action after the sequencer, so those actions land at fixed places
 in the sequence.
 

@@ -40,7 +40,7 @@ module ame_seq_event_queue
     output logic        [7:0] entered_session_o,
     output ts_t               entered_stamp_o,
 
-    // Queue head
+    // Next event, from the release slot
     output logic       head_valid_o,
     output event_msg_t head_o,
     input  logic       pop_i,
@@ -322,7 +322,7 @@ module ame_seq_event_queue
   // before, so the older time covers both. The mark is ready three cycles
   // after the sample, which is no later than an event taken in the sample
   // cycle can reach the slot.
-  ts_t  time_late_q      [2];
+  ts_t  time_late_q          [2];
   ts_t  mark_time_q;
   ts_t  mark_bound_q;
   ts_t  mark_head_q;
@@ -415,16 +415,16 @@ module ame_seq_event_queue
 
   // Checks
   `AME_ASSERT(QueueOrdered,
-              stage_valid_q |-> !(queue_valid && (stage_q.timestamp < queue_head.timestamp)), clk_i,
-              rst_ni)
+              stage_valid_q |-> !(queue_valid && (stage_q.timestamp < queue_head.timestamp)),
+              clk_i, rst_ni)
   `AME_ASSERT(PushHasRoom, stage_valid_q |-> push_ready, clk_i, rst_ni)
   `AME_ASSERT(PopHasHead, pop_i |-> slot_valid_q, clk_i, rst_ni)
   `AME_ASSERT(QueueLevelBound, queue_level <= QueueLevelW'(QueueDepth), clk_i, rst_ni)
   `AME_ASSERT(CommandCode, cmd_valid_i |-> (cmd_i.code >= CMD_INSTR_STATE), clk_i, rst_ni)
   `AME_ASSERT(TickAtBound, tick_valid_i |-> (tick_bound_valid_i && (tick_bound_i == tick_stamp_i)),
               clk_i, rst_ni)
-  `AME_ASSERT(QueueBeforeTick, (queue_go && tick_valid_i) |-> (queue_head.timestamp < tick_stamp_i),
-              clk_i, rst_ni)
+  `AME_ASSERT(QueueBeforeTick,
+              (queue_go && tick_valid_i) |-> (queue_head.timestamp < tick_stamp_i), clk_i, rst_ni)
   `AME_ASSERT(TickBeforeQueue, (tick_go && queue_valid) |-> (tick_stamp_i <= queue_head.timestamp),
               clk_i, rst_ni)
   `AME_ASSERT(TimeMarkRises, time_mark_q >= $past(time_mark_q), clk_i, rst_ni)

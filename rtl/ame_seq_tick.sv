@@ -6,11 +6,11 @@
 // against time_i every cycle, and raise a tick stamped at the next multiple.
 // When a step of time has passed two or more multiples, the division runs
 // again on the sampled time so the tick is stamped at the largest multiple
-// passed. Multiples that pass one at a time while a tick waits for room are
-// ticked one after another. A non-zero interval below MinInterval is used as
-// MinInterval, and a change of interval waits until no tick is due or waiting.
-// The new interval counts from the time the compares have just seen, so every
-// crossing of the old one up to that time has been ticked.
+// passed. Multiples that pass one at a time while a tick waits to be taken
+// are ticked one after another. A non-zero interval below MinInterval is used
+// as MinInterval, and a change of interval waits until no tick is due or
+// waiting. The new interval counts from the time the compares have just seen,
+// so every crossing of the old one up to that time has been ticked.
 module ame_seq_tick
   import ame_pkg::*;
 (
@@ -59,10 +59,10 @@ module ame_seq_tick
   logic        idle;
   logic        restart;
 
-  // Interval changes restart the engine, with the time of that cycle. We
+  // Interval changes restart the engine, with the time due was checked on. We
   // detect the change on the raw value, so the clamp to the minimum stays off
   // the restart path, and the datapath uses the clamped period. A change
-  // waits while a tick is due, waits for room or is being computed, so no
+  // waits while a tick is due, waits to be taken or is being computed, so no
   // crossing the engine has seen is dropped, and the old period stays in use
   // until then.
   assign idle = (state_q == TickOff) || ((state_q == TickRun) && !due);
@@ -109,7 +109,7 @@ module ame_seq_tick
 
   // Steps of time_i by MinInterval or more in one cycle, flagged in step with
   // the compares above. Only a step merges multiples into one tick. Multiples
-  // that pass one at a time while a tick waits for room each get their own.
+  // that pass one at a time while a tick waits to be taken each get their own.
   localparam int unsigned StepShift = $clog2(MinInterval);
 
   logic [          HalfW:0] step_low;
@@ -182,10 +182,10 @@ module ame_seq_tick
       step_seen_q    <= 1'b0;
       settle_q       <= '0;
     end else if (restart) begin
-      // We restart on the time that due has just been worked out for, because
-      // a multiple crossed in the last two cycles is not due yet and would
-      // otherwise be lost. Until the division ends, this time bounds the
-      // first tick.
+      // We restart on the time that due was worked out for, so a multiple
+      // crossed in the last two cycles, which is not due yet, falls to the new
+      // interval instead of between the two. Until the division ends, this
+      // time bounds the first tick.
       state_q        <= (tick_interval_i == '0) ? TickOff : TickDivLow;
       next_q         <= compared_q;
       after_q        <= '1;

@@ -41,15 +41,9 @@ SUITES = {
 # suite so that a fix shows up as a pass.
 REFRESH_FILL = "an iceberg reached through the link of a plain order is filled 8 cycles after the fill before it"
 ONE_LEVEL = "a new order on the instrument of the order ahead waits for it and for the level index to drain"
-TICK_STAMP = "a tick raised just after another event entered the internal event queue takes that event's stamp"
 KNOWN_FAILING = {
     ("default", "OneLevelRateTest"): ONE_LEVEL,
     ("default", "RefreshFillTest"): REFRESH_FILL,
-    ("default", "FeatureRandomTest"): TICK_STAMP,
-    ("reduced", "FeatureRandomTest"): TICK_STAMP,
-    ("default", "SnapshotRandomTest"): TICK_STAMP,
-    ("reduced", "SnapshotRandomTest"): TICK_STAMP,
-    ("default", "SnapshotLimitTest"): TICK_STAMP,
 }
 
 

@@ -160,24 +160,13 @@ and run in CI as expected failures.
   for the search, and the difference was not analysed.
 - The FOK pass with an STP group takes 4 cycles per order it visits and 2
   more per iceberg, because it reads an iceberg's extension as well.
-- A tick raised in the few cycles after another event entered the internal
-  event queue takes that event's stamp instead of its multiple of the
-  interval, although it is still sequenced in order. `FeatureRandomTest` and
-  `SnapshotRandomTest` in both builds, `SnapshotLimitTest` and the sequencer
-  unit test `requests_into_full_queue` fail on the stamp check. A fix that
-  held other events while a tick was due was tried and taken out. While the
-  timer works out its first tick after an interval write (about 135 cycles),
-  its bound is the time of the write, so that fix held port joins and
-  commands for that long: in `RandomTest` the late join stamps dropped the
-  first messages as sent before the join, and in `LongRandomTest` the command
-  queue filled and refused a write. Holding events only while the timer's
-  bound is an exact multiple would keep the fix without the hold, and was
-  not built.
-- A crossing of a tick multiple in the two cycles before an interval change
-  takes effect is not ticked. A slow-consumer request raised after a port-up
-  of the same port has entered the internal event queue is sequenced after
-  it, so software must wait for the slow-consumer event before it enables
-  the port again.
+- After a `TICK_INTERVAL` write, or a step of `time_i` across two or more
+  multiples, the timer takes up to 140 cycles to work out its next multiple.
+  Port messages and internal events stamped after the write or the step still
+  enter on time, but are released only once it is done.
+- A slow-consumer request raised after a port-up of the same port has
+  entered the internal event queue is sequenced after it, so software must
+  wait for the slow-consumer event before it enables the port again.
 - The build options remove the auction and snapshot engines, the iceberg
   shifts, the worst-first walks, the auction and snapshot formatting and the
   STP configuration by generate blocks. In the match engines (`ame_match_sweep`,
