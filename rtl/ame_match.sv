@@ -923,7 +923,9 @@ module ame_match
       .unlink_key_i       (unlink_key)
   );
 
-  ame_match_unlink u_unlink (
+  ame_match_unlink #(
+      .FeatIceberg(FeatIceberg)
+  ) u_unlink (
       .clk_i,
       .rst_ni,
       .cancel_i       (unlink_cancel),

@@ -135,9 +135,7 @@ module ame_match_cmd
   // Tick processing
   logic [NumInstr-1:0] pending_q, pending_d;
   instr_t instr_q, instr_d;
-  instr_t snap_next_q, snap_next_d;
   price_t ref_price_q, ref_price_d;
-  instr_rec_t snap_rec_q, snap_rec_d;
   instr_t lowest;
   logic kill_side_q, kill_side_d;
   handle_t kill_handle_q, kill_handle_d;
@@ -147,7 +145,14 @@ module ame_match_cmd
   // verilator lint_on UNUSEDSIGNAL
   logic snap_on;
 
-  // Uncross of the instrument moving into continuous trading
+  // Next snapshot, registered only in a snapshot build
+  // verilator lint_off UNUSEDSIGNAL
+  instr_t snap_next_q, snap_next_d;
+  instr_rec_t snap_rec_q, snap_rec_d;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Uncross of the instrument moving into continuous trading, registered only in an auction build
+  // verilator lint_off UNUSEDSIGNAL
   logic from_tick_q, from_tick_d;
   instr_t unx_instr_q, unx_instr_d;
   price_t unx_base_q, unx_base_d;
@@ -155,6 +160,7 @@ module ame_match_cmd
   logic uncrossed_q, uncrossed_d;
   price_t unx_price_q, unx_price_d;
   logic [45:0] unx_volume_q, unx_volume_d;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Lowest instrument whose interruption ends
   always_comb begin
@@ -489,15 +495,11 @@ module ame_match_cmd
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= CM_IDLE;
-      snap_next_q <= '0;
-      pending_q   <= '0;
-      uncrossed_q <= 1'b0;
+      state_q   <= CM_IDLE;
+      pending_q <= '0;
     end else begin
-      state_q     <= state_d;
-      snap_next_q <= snap_next_d;
-      pending_q   <= pending_d;
-      uncrossed_q <= uncrossed_d;
+      state_q   <= state_d;
+      pending_q <= pending_d;
     end
   end
 
@@ -505,15 +507,62 @@ module ame_match_cmd
     reason_q    <= reason_d;
     instr_q     <= instr_d;
     ref_price_q <= ref_price_d;
-    snap_rec_q  <= snap_rec_d;
     kill_side_q <= kill_side_d;
     kill_handle_q <= kill_handle_d;
-    from_tick_q <= from_tick_d;
-    unx_instr_q <= unx_instr_d;
-    unx_base_q <= unx_base_d;
-    unx_ref_q <= unx_ref_d;
-    unx_price_q <= unx_price_d;
-    unx_volume_q <= unx_volume_d;
+  end
+
+  // Uncross state
+  if (FeatAuction) begin : g_auction
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        uncrossed_q <= 1'b0;
+      end else begin
+        uncrossed_q <= uncrossed_d;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      from_tick_q  <= from_tick_d;
+      unx_instr_q  <= unx_instr_d;
+      unx_base_q   <= unx_base_d;
+      unx_ref_q    <= unx_ref_d;
+      unx_price_q  <= unx_price_d;
+      unx_volume_q <= unx_volume_d;
+    end
+  end else begin : g_no_auction
+    assign uncrossed_q  = 1'b0;
+    assign from_tick_q  = 1'b0;
+    assign unx_instr_q  = '0;
+    assign unx_base_q   = '0;
+    assign unx_ref_q    = '0;
+    assign unx_price_q  = '0;
+    assign unx_volume_q = '0;
+
+    `AME_ASSERT(NoUncross_A,
+                !(state_q inside {CM_UNX_START, CM_UNX_SEARCH, CM_UNX_SWEEP, CM_UNX_WAIT,
+                                  CM_UNX_EMIT, CM_LAST_PRICE}),
+                clk_i, rst_ni)
+  end
+
+  // Snapshot state
+  if (FeatSnapshot) begin : g_snapshot
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        snap_next_q <= '0;
+      end else begin
+        snap_next_q <= snap_next_d;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      snap_rec_q <= snap_rec_d;
+    end
+  end else begin : g_no_snapshot
+    assign snap_next_q = '0;
+    assign snap_rec_q  = '0;
+
+    `AME_ASSERT(NoSnapshot_A, !(state_q inside {CM_SNAP_READ, CM_SNAP_START, CM_SNAP_WAIT}), clk_i,
+                rst_ni)
   end
 
   `AME_ASSERT(StartWhenIdle_A, start_i |-> state_q == CM_IDLE, clk_i, rst_ni)

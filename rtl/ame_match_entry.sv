@@ -9,7 +9,8 @@
 module ame_match_entry
   import ame_pkg::*;
 #(
-    parameter bit FeatAuction = DefFeatAuction
+    parameter bit FeatAuction = DefFeatAuction,
+    parameter bit FeatIceberg = DefFeatIceberg
 ) (
     input logic clk_i,
 
@@ -22,7 +23,10 @@ module ame_match_entry
     input logic       halt_i,
     input price_t     price_i,
     input qty_t       quantity_i,
+    // Only an iceberg build reads the display quantity
+    // verilator lint_off UNUSEDSIGNAL
     input qty_t       display_i,
+    // verilator lint_on UNUSEDSIGNAL
     input logic       is_buy_i,
     input logic       market_i,
     input logic       day_i,
@@ -47,9 +51,6 @@ module ame_match_entry
   logic [    32:0] ref_up_q;
   logic [    32:0] ref_down_q;
   logic [32:SlotW] window_offset_q;
-  logic            iceberg_q;
-  logic [    62:0] peak_q;
-  qty_t            quantity_q;
   // Only the bits above the slot are kept, the rest just make the borrow
   // verilator lint_off UNUSEDSIGNAL
   logic [    32:0] base_delta;
@@ -58,7 +59,6 @@ module ame_match_entry
   logic            takes_orders;
   logic            static_fail;
   logic            peak_fail;
-  logic [     4:0] peak_shift;
 
   assign base_delta = {price_i[31], price_i} - {rec_i.base[31], rec_i.base};
 
@@ -69,9 +69,6 @@ module ame_match_entry
       takes_orders = 1'b1;
     end
   end
-
-  // The ratio is held at 8 so that one iceberg gives at most 256 slices
-  assign peak_shift = rec_i.iceberg_shift > 5'd8 ? 5'd8 : rec_i.iceberg_shift;
 
   // Subtractions
   always_ff @(posedge clk_i) begin
@@ -88,9 +85,6 @@ module ame_match_entry
       ref_up_q <= {price_i[31], price_i} - {rec_i.ref_price[31], rec_i.ref_price};
       ref_down_q <= {rec_i.ref_price[31], rec_i.ref_price} - {price_i[31], price_i};
       window_offset_q <= base_delta[32:SlotW];
-      iceberg_q <= display_i != '0;
-      peak_q <= {31'b0, display_i} << peak_shift;
-      quantity_q <= quantity_i;
       cross_q <= tob_valid_i && (market_i ||
           (is_buy_i ? level_price_i <= price_i : level_price_i >= price_i));
     end
@@ -98,7 +92,29 @@ module ame_match_entry
 
   assign static_fail = static_on_q &&
       ($signed(ref_up_q) > $signed(static_band_q) || $signed(ref_down_q) > $signed(static_band_q));
-  assign peak_fail = iceberg_q && peak_q[62:32] == '0 && quantity_q > peak_q[31:0];
+
+  // Iceberg peak check
+  if (FeatIceberg) begin : g_iceberg
+    logic        iceberg_q;
+    logic [62:0] peak_q;
+    qty_t        quantity_q;
+    logic [ 4:0] peak_shift;
+
+    // The ratio is held at 8 so that one iceberg gives at most 256 slices
+    assign peak_shift = rec_i.iceberg_shift > 5'd8 ? 5'd8 : rec_i.iceberg_shift;
+
+    always_ff @(posedge clk_i) begin
+      if (step_i) begin
+        iceberg_q  <= display_i != '0;
+        peak_q     <= {31'b0, display_i} << peak_shift;
+        quantity_q <= quantity_i;
+      end
+    end
+
+    assign peak_fail = iceberg_q && peak_q[62:32] == '0 && quantity_q > peak_q[31:0];
+  end else begin : g_no_iceberg
+    assign peak_fail = 1'b0;
+  end
 
   // First failing reason
   always_comb begin

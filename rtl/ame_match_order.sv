@@ -177,7 +177,8 @@ module ame_match_order
   logic       entry_match;
 
   ame_match_entry #(
-      .FeatAuction(FeatAuction)
+      .FeatAuction(FeatAuction),
+      .FeatIceberg(FeatIceberg)
   ) u_entry (
       .clk_i,
       .step_i       (entry_step),

@@ -25,7 +25,10 @@ module ame_match_replace
     input  qty_t       quantity_i,
     input  level_key_t own_key_i,
     input  price_t     base_i,
+    // Only an iceberg build reads the ratio shift
+    // verilator lint_off UNUSEDSIGNAL
     input  logic [4:0] iceberg_shift_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic       busy_o,
 
     output logic    check_o,
@@ -115,19 +118,18 @@ module ame_match_replace
   reason_e late_reason_q, late_reason_d;
   logic match_q, match_d;
   price_t base_q;
-  logic [4:0] shift_q;
   handle_t handle_q, handle_d;
   logic refused_q, refused_d;
   logic keep;
   logic own_found_q, own_found_d;
   level_id_t own_level_q, own_level_d;
   logic iceberg_q, iceberg_d;
+  // Without icebergs the display and extension are never registered
+  // verilator lint_off UNUSEDSIGNAL
   qty_t display_q, display_d;
   handle_t extension_q, extension_d;
+  // verilator lint_on UNUSEDSIGNAL
 
-  // Peak of a replaced iceberg, against its own display quantity
-  logic [4:0] peak_shift;
-  logic [62:0] peak;
   logic peak_fail_q;
 
   map_key_t orig_key;
@@ -156,14 +158,42 @@ module ame_match_replace
   assign display_o = display_q;
   assign extension_o = extension_q;
 
-  // The unlink engine holds the display quantity from the read of the extension until its hold,
-  // so the compare is registered a cycle ahead of the check
-  assign peak_shift = shift_q > 5'd8 ? 5'd8 : shift_q;
-  assign peak = {31'b0, unlink_display_i} << peak_shift;
+  // Iceberg handles and peak
+  //
+  // The peak of a replaced iceberg is checked against its own display quantity. The unlink engine
+  // holds that quantity from the read of the extension until its hold, so the compare is
+  // registered a cycle ahead of the check.
+  if (FeatIceberg) begin : g_iceberg
+    logic [ 4:0] shift_q;
+    logic [ 4:0] peak_shift;
+    logic [62:0] peak;
 
-  always_ff @(posedge clk_i) begin
-    peak_fail_q <= FeatIceberg && unlink_iceberg_i && peak[62:32] == '0 &&
-        quantity_i > peak[31:0];
+    assign peak_shift = shift_q > 5'd8 ? 5'd8 : shift_q;
+    assign peak = {31'b0, unlink_display_i} << peak_shift;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        iceberg_q <= 1'b0;
+      end else begin
+        iceberg_q <= iceberg_d;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      display_q   <= display_d;
+      extension_q <= extension_d;
+      peak_fail_q <= unlink_iceberg_i && peak[62:32] == '0 && quantity_i > peak[31:0];
+      if (start_i) begin
+        shift_q <= iceberg_shift_i;
+      end
+    end
+  end else begin : g_no_iceberg
+    assign iceberg_q   = 1'b0;
+    assign display_q   = '0;
+    assign extension_q = '0;
+    assign peak_fail_q = 1'b0;
+
+    `AME_ASSERT(NoIceberg_A, !iceberg_d, clk_i, rst_ni)
   end
 
   // Price of the replaced order, for the update of the level it leaves
@@ -419,11 +449,9 @@ module ame_match_replace
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= R_IDLE;
-      iceberg_q <= 1'b0;
+      state_q <= R_IDLE;
     end else begin
-      state_q   <= state_d;
-      iceberg_q <= iceberg_d;
+      state_q <= state_d;
     end
   end
 
@@ -435,11 +463,8 @@ module ame_match_replace
     refused_q     <= refused_d;
     own_found_q   <= own_found_d;
     own_level_q   <= own_level_d;
-    display_q     <= display_d;
-    extension_q   <= extension_d;
     if (start_i) begin
-      base_q  <= base_i;
-      shift_q <= iceberg_shift_i;
+      base_q <= base_i;
     end
   end
 

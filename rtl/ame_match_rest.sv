@@ -20,7 +20,10 @@ module ame_match_rest
 
     input  logic       start_i,
     input  logic       keep_handle_i,
+    // The extension handles are read only in an iceberg build
+    // verilator lint_off UNUSEDSIGNAL
     input  handle_t    extension_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic       iceberg_i,
     input  logic       more_i,
     input  qty_t       display_i,
@@ -50,7 +53,9 @@ module ame_match_rest
 
     input  logic       store_ready_i,
     input  logic       store_got_i,
+    // verilator lint_off UNUSEDSIGNAL
     input  handle_t    store_handle_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic       store_push_o,
     output logic       store_capture_o,
     output store_req_t store_req_o,
@@ -80,11 +85,13 @@ module ame_match_rest
   qty_t own_display_q, own_display_d;
   logic iceberg_q, iceberg_d;
   qty_t shown_q, shown_d;
-  qty_t hidden_q;
+
+  // Extension record and the level write that waits for it
+  qty_t    hidden_q;
   handle_t ext_q;
+  qty_t    own_total_q;
 
   logic [32:0] own_total;
-  qty_t        own_total_q;
   logic        last_emit;
 
   assign busy_o    = state_q != RS_IDLE;
@@ -312,17 +319,31 @@ module ame_match_rest
     level_q       <= level_d;
     own_rec_q     <= own_rec_d;
     own_display_q <= own_display_d;
-    iceberg_q     <= iceberg_d;
     shown_q       <= shown_d;
-    hidden_q      <= remaining_i - shown_q;
-    if (state_q == RS_MAP) begin
-      own_total_q <= own_found_i ? own_total[31:0] : remaining_i;
+  end
+
+  if (FeatIceberg) begin : g_iceberg
+    always_ff @(posedge clk_i) begin
+      iceberg_q <= iceberg_d;
+      hidden_q  <= remaining_i - shown_q;
+      if (state_q == RS_MAP) begin
+        own_total_q <= own_found_i ? own_total[31:0] : remaining_i;
+      end
+      if (state_q == RS_EXT_WAIT && store_got_i) begin
+        ext_q <= store_handle_i;
+      end else if (start_i) begin
+        ext_q <= extension_i;
+      end
     end
-    if (state_q == RS_EXT_WAIT && store_got_i) begin
-      ext_q <= store_handle_i;
-    end else if (start_i) begin
-      ext_q <= extension_i;
-    end
+  end else begin : g_no_iceberg
+    assign iceberg_q   = 1'b0;
+    assign hidden_q    = '0;
+    assign ext_q       = '0;
+    assign own_total_q = '0;
+
+    `AME_ASSERT(NoIceberg_A, !iceberg_d, clk_i, rst_ni)
+    `AME_ASSERT(NoExtension_A, !(state_q inside {RS_EXT_ALLOC, RS_EXT_WAIT, RS_LEVEL, RS_EXT_BODY}),
+                clk_i, rst_ni)
   end
 
   // The control starts us only once both request channels can take a push

@@ -14,7 +14,9 @@
 
 module ame_match_unlink
   import ame_pkg::*;
-(
+#(
+    parameter bit FeatIceberg = DefFeatIceberg
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -113,7 +115,6 @@ module ame_match_unlink
   qty_t reduce_q, reduce_d;
   qty_t cut_q, cut_d;
   qty_t shown_q, shown_d;
-  qty_t hidden_q, hidden_d;
   logic [32:0] shown_less;
   session_t mass_session_q, mass_session_d;
   reason_e mass_reason_q, mass_reason_d;
@@ -127,10 +128,14 @@ module ame_match_unlink
   logic level_gone_q, level_gone_d;
   logic middle_q, middle_d;
 
-  // An iceberg's extension follows its main record, so the order's run of records ends there
+  // An iceberg's extension follows its main record, so the order's run of records ends there.
+  // Without icebergs the run is the order alone and these next values go nowhere.
   logic iceberg_q, iceberg_d;
+  // verilator lint_off UNUSEDSIGNAL
   qty_t display_q, display_d;
+  qty_t hidden_q, hidden_d;
   handle_t last_q, last_d;
+  // verilator lint_on UNUSEDSIGNAL
   handle_t after_q, after_d;
   qty_t open_q, open_d;
   unlink_state_e freed_next;
@@ -604,8 +609,6 @@ module ame_match_unlink
     more_q         <= more_d;
     cut_q          <= cut_d;
     shown_q        <= shown_d;
-    hidden_q       <= hidden_d;
-    display_q      <= display_d;
     mass_session_q <= mass_session_d;
     mass_reason_q  <= mass_reason_d;
     mass_bound_q   <= mass_bound_d;
@@ -617,10 +620,27 @@ module ame_match_unlink
     level_price_q  <= level_price_d;
     level_gone_q   <= level_gone_d;
     middle_q       <= middle_d;
-    iceberg_q      <= iceberg_d;
-    last_q         <= last_d;
     after_q        <= after_d;
     open_q         <= open_d;
+  end
+
+  // Iceberg extension
+  if (FeatIceberg) begin : g_iceberg
+    always_ff @(posedge clk_i) begin
+      iceberg_q <= iceberg_d;
+      display_q <= display_d;
+      hidden_q  <= hidden_d;
+      last_q    <= last_d;
+    end
+  end else begin : g_no_iceberg
+    assign iceberg_q = 1'b0;
+    assign display_q = '0;
+    assign hidden_q  = '0;
+    assign last_q    = order_q;
+
+    `AME_ASSERT(NoIceberg_A, !iceberg_d, clk_i, rst_ni)
+    `AME_ASSERT(NoExtension_A, !(state_q inside {UL_EXT, UL_REDUCE_EXT, UL_FREE_EXT}), clk_i,
+                rst_ni)
   end
 
   `AME_ASSERT(StartWhenIdle, (cancel_i || mass_i) |-> state_q == UL_IDLE, clk_i, rst_ni)
