@@ -48,6 +48,15 @@ module ame_match_fok
   fok_state_e state_q, state_d;
   qty_t need_q, need_d;
   logic enough_q, enough_d;
+
+  // Next level from the walk
+  logic nxt_valid_q, nxt_valid_d;
+  logic nxt_inside_q;
+  qty_t nxt_total_q;
+  logic walk_end_q;
+
+  // Group pass, registered only in an STP build
+  // verilator lint_off UNUSEDSIGNAL
   logic grouped_q;
   logic stop_q;
   logic [7:0] group_q;
@@ -58,19 +67,14 @@ module ame_match_fok
   qty_t level_need_q, level_need_d;
   logic covers_q;
   qty_t rest_q;
-
-  // Next level from the walk
-  logic nxt_valid_q, nxt_valid_d;
-  logic nxt_inside_q;
   handle_t nxt_head_q;
   handle_t nxt_tail_q;
-  qty_t nxt_total_q;
-  logic walk_end_q;
 
   // Read waiting for the store
   handle_t read_q, read_d;
   logic read_ext_q, read_ext_d;
   logic count_hidden_q, count_hidden_d;
+  // verilator lint_on UNUSEDSIGNAL
 
   logic issue;
   logic issue_ext;
@@ -273,28 +277,51 @@ module ame_match_fok
   end
 
   always_ff @(posedge clk_i) begin
-    need_q         <= need_d;
-    enough_q       <= enough_d;
-    tail_q         <= tail_d;
-    total_q        <= total_d;
-    level_need_q   <= level_need_d;
-    read_q         <= read_d;
-    read_ext_q     <= read_ext_d;
-    count_hidden_q <= count_hidden_d;
-    // Whole-level count, settled long before the level's tail comes back
-    covers_q       <= total_q >= level_need_q;
-    rest_q         <= level_need_q - total_q;
-    if (start_i) begin
-      grouped_q <= FeatStp && req_i.stp_group != '0;
-      stop_q    <= FeatStp && req_i.stp_group != '0 && req_i.stp_action != STP_CANCEL_RESTING;
-      group_q   <= req_i.stp_group;
-    end
+    need_q   <= need_d;
+    enough_q <= enough_d;
     if (walk_ready_o) begin
       nxt_inside_q <= walk_inside_i;
-      nxt_head_q   <= walk_i.rec.head;
-      nxt_tail_q   <= walk_i.rec.tail;
       nxt_total_q  <= walk_i.rec.total_qty;
     end
+  end
+
+  if (FeatStp) begin : g_stp
+    always_ff @(posedge clk_i) begin
+      tail_q         <= tail_d;
+      total_q        <= total_d;
+      level_need_q   <= level_need_d;
+      read_q         <= read_d;
+      read_ext_q     <= read_ext_d;
+      count_hidden_q <= count_hidden_d;
+      // Whole-level count, settled long before the level's tail comes back
+      covers_q       <= total_q >= level_need_q;
+      rest_q         <= level_need_q - total_q;
+      if (start_i) begin
+        grouped_q <= req_i.stp_group != '0;
+        stop_q    <= req_i.stp_group != '0 && req_i.stp_action != STP_CANCEL_RESTING;
+        group_q   <= req_i.stp_group;
+      end
+      if (walk_ready_o) begin
+        nxt_head_q <= walk_i.rec.head;
+        nxt_tail_q <= walk_i.rec.tail;
+      end
+    end
+  end else begin : g_no_stp
+    assign grouped_q      = 1'b0;
+    assign stop_q         = 1'b0;
+    assign group_q        = '0;
+    assign tail_q         = '0;
+    assign total_q        = '0;
+    assign level_need_q   = '0;
+    assign covers_q       = 1'b0;
+    assign rest_q         = '0;
+    assign nxt_head_q     = '0;
+    assign nxt_tail_q     = '0;
+    assign read_q         = '0;
+    assign read_ext_q     = 1'b0;
+    assign count_hidden_q = 1'b0;
+
+    `AME_ASSERT(NoGroupPass_A, !(state_q inside {FK_READ, FK_ORDER, FK_EXT}), clk_i, rst_ni)
   end
 
   `AME_ASSERT(StartWhenIdle_A, start_i |-> state_q == FK_IDLE, clk_i, rst_ni)
