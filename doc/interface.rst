@@ -1547,21 +1547,26 @@ too.
    * - Option left out
      - Hardware removed
    * - auction
-     - The price search of the uncross and its walks, the uncross request of
-       the trading controller, the auction message and uncross fill formats of
-       the report generator, and the worst-first walk order of the level
-       stream.
+     - The price search of the uncross and its walks, the uncross execution
+       and the uncross price and volume that the book engine holds between
+       them, the uncross request of the trading controller, the auction
+       message and uncross fill formats of the report generator, and the
+       worst-first walk order of the level stream.
    * - iceberg
-     - The iceberg ratio shift of every instrument record. The extension
-       requests of the order store and the iceberg paths of the book engine
-       test the parameter as a constant.
+     - The iceberg ratio shift of every instrument record, the peak checks of
+       new orders and cancel-replaces, and the extension registers of the
+       engines that rest, cancel and replace orders. The extension requests of
+       the order store and the iceberg paths of the sweep test the parameter
+       as a constant.
    * - self-trade prevention
-     - The per-session STP table of the book engine, and the STP group and
-       action in the configuration that the session stage keeps for each
+     - The per-session STP table of the book engine, the FOK pass that follows
+       a level's orders to pass over the aggressor's group, and the STP group
+       and action in the configuration that the session stage keeps for each
        port. ``SESSION_CFG`` still stores and reads back both fields.
    * - snapshot
-     - The ``SNAPSHOT_DEPTH`` register, the snapshot engine, and the snapshot
-       message formats of the report generator.
+     - The ``SNAPSHOT_DEPTH`` register, the snapshot engine and the book
+       engine's turn counter, and the snapshot message formats of the report
+       generator.
 
 Book structures
 ---------------
