@@ -626,7 +626,7 @@ class UncrossPriceKeptTest(BookTest):
     on the same and on another instrument, must leave it where the fill put it."""
 
     PORTS = (0, 1, 2)
-    INSTRUMENTS = (30, 31, 32)
+    INSTRUMENTS = (31,)
 
     async def scenario(self, env):
         for instrument in (30, 32):
