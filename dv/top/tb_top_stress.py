@@ -1,0 +1,398 @@
+"""Top-level stress tests of the book engine's overlap, with every message sequenced back to back."""
+
+import os
+import random
+
+import pyuvm
+
+from model.codes import NUM_ORDERS, Msg, OrdType, Rsn, Rtype, Side, Tif
+from model.layouts import OrderMsg, SessionCfg
+from tb_book import scale
+from tb_top import wait_sent
+from tb_top_hazard import PACER, QUIET, GatedTest
+
+BUY, SELL = Side.BUY, Side.SELL
+PORT_BURST = 48
+
+
+def other_side(side):
+    return SELL if side == BUY else BUY
+
+
+def behind(side, price, ticks):
+    """The price ticks behind price on the resting side."""
+    return price - ticks if side == BUY else price + ticks
+
+
+class LevelTraffic:
+    """Random messages of several sessions on one instrument, resting on a few prices next to the touch of each
+    resting side, and runs of messages that meet the same level one after the other."""
+
+    KINDS = {"rest": 30, "iceberg": 8, "post_only": 4, "cross": 10, "ioc": 6, "fok": 5, "market": 4, "sweep": 2,
+             "cancel": 10, "keep": 5, "lose": 5, "mass": 1, "bad": 2,
+             "emptied": 5, "new_level": 4, "after_mass": 2, "after_cancel": 4, "after_fill": 4}
+
+    def __init__(self, test, rng, instrument, touch, depth=2, max_qty=4, kinds=None):
+        self.test = test
+        self.rng = rng
+        self.instrument = instrument
+        self.touch = touch
+        self.sides = tuple(touch)
+        self.depth = depth
+        self.max_qty = max_qty
+        self.kinds = dict(kinds or self.KINDS)
+        self.live = {port: [] for port in test.SENDERS}
+        self.counts = {}
+
+    def forget(self):
+        for orders in self.live.values():
+            orders.clear()
+
+    # Single messages
+
+    def new(self, port, side, price, quantity, display=0, **fields):
+        msg = OrderMsg(msg_type=Msg.NEW_ORDER, instrument=self.instrument, side=side, price=price,
+                       quantity=quantity, orig_or_display=display, clordid=self.test.clordid(port), **fields)
+        if msg.ord_type == OrdType.LIMIT and msg.tif == Tif.DAY:
+            self.live[port].append([msg.clordid, side, price])
+            del self.live[port][:-48]
+        return port, msg
+
+    def resting_price(self, side, depth=None):
+        return behind(side, self.touch[side], self.rng.randint(0, self.depth if depth is None else depth))
+
+    def crossing_price(self, side):
+        """A limit for an aggressor against side, from one tick short of the touch to past the last level."""
+        return behind(side, self.touch[side], self.rng.randint(-1, self.depth + 2))
+
+    def rest(self, port, side=None, price=None):
+        side = self.rng.choice(self.sides) if side is None else side
+        price = self.resting_price(side) if price is None else price
+        return self.new(port, side, price, self.rng.randint(1, self.max_qty))
+
+    def iceberg(self, port, side=None, price=None):
+        side = self.rng.choice(self.sides) if side is None else side
+        price = self.resting_price(side) if price is None else price
+        display = self.rng.randint(1, 3)
+        return self.new(port, side, price, self.rng.randint(display + 1, 8 * display), display)
+
+    def aggressor(self, port, tif, quantity, against=None, price=None):
+        against = self.rng.choice(self.sides) if against is None else against
+        price = self.crossing_price(against) if price is None else price
+        return self.new(port, other_side(against), price, quantity, tif=tif)
+
+    def market(self, port, quantity):
+        against = self.rng.choice(self.sides)
+        tif = self.rng.choice((Tif.DAY, Tif.IOC, Tif.FOK))
+        return self.new(port, other_side(against), 0, quantity, ord_type=OrdType.MARKET, tif=tif)
+
+    def pick(self, port):
+        orders = self.live[port]
+        return self.rng.choice(orders[-12:]) if orders else None
+
+    def cancel(self, port):
+        entry = self.pick(port)
+        if entry is None:
+            return self.rest(port)
+        self.live[port].remove(entry)
+        return port, OrderMsg(msg_type=Msg.CANCEL, instrument=self.instrument, side=entry[1],
+                              orig_or_display=entry[0], clordid=self.test.clordid(port))
+
+    def replace(self, port, keep):
+        entry = self.pick(port)
+        if entry is None:
+            return self.rest(port)
+        orig, side, price = entry
+        if keep:
+            quantity = self.rng.randint(1, 2)
+        elif self.rng.random() < 0.5:
+            price = self.resting_price(side)
+            quantity = self.rng.randint(1, self.max_qty)
+        else:
+            quantity = self.rng.randint(self.max_qty, 3 * self.max_qty)
+        clordid = orig if self.rng.random() < 0.3 else self.test.clordid(port)
+        entry[0], entry[2] = clordid, price
+        return port, OrderMsg(msg_type=Msg.REPLACE, instrument=self.instrument, side=side, price=price,
+                              quantity=quantity, orig_or_display=orig, clordid=clordid)
+
+    def mass(self, port):
+        side = self.rng.choice(self.sides)
+        by_side = self.rng.random() < 0.3
+        self.live[port] = [o for o in self.live[port] if by_side and o[1] != side]
+        return port, OrderMsg(msg_type=Msg.MASS_CANCEL, instrument=self.instrument, side=side, mc_instr_filter=1,
+                              mc_side_filter=int(by_side), clordid=self.test.clordid(port))
+
+    def bad(self, port):
+        if self.live[port] and self.rng.random() < 0.5:
+            orig, side, price = self.live[port][-1]
+            return port, OrderMsg(msg_type=Msg.NEW_ORDER, instrument=self.instrument, side=side, price=price,
+                                  quantity=1, clordid=orig)
+        port, msg = self.rest(port)
+        self.live[port].pop()
+        msg.quantity = 0
+        return port, msg
+
+    # Runs of messages on one level
+
+    def emptied(self, ports):
+        """An IOC that takes the touch level and more, then orders resting on the price it emptied."""
+        side = self.rng.choice(self.sides)
+        price = self.touch[side]
+        run = [self.aggressor(ports[0], Tif.IOC, 4 * self.max_qty, against=side, price=price),
+               self.rest(ports[1], side, price)]
+        if self.rng.random() < 0.5:
+            run.append(self.rest(ports[2], other_side(side), price))
+        return run
+
+    def new_level(self, ports):
+        """Two orders, the first making a level just behind the others and the second joining it."""
+        side = self.rng.choice(self.sides)
+        price = behind(side, self.touch[side], self.depth + self.rng.randint(1, 3))
+        first = self.iceberg(ports[0], side, price) if self.rng.random() < 0.3 else self.rest(ports[0], side, price)
+        second = ports[0] if self.rng.random() < 0.3 else ports[1]
+        return [first, self.rest(second, side, price)]
+
+    def after_mass(self, ports):
+        """A mass cancel and the same session's order right behind it, which sets a bit in the word just cleared."""
+        run = [self.mass(ports[0]), self.rest(ports[0])]
+        if self.rng.random() < 0.5:
+            run.append(self.iceberg(ports[0]))
+        return run
+
+    def after_cancel(self, ports):
+        return [self.cancel(ports[0]), self.iceberg(ports[1]) if self.rng.random() < 0.3 else self.rest(ports[1])]
+
+    def after_fill(self, ports):
+        side = self.rng.choice(self.sides)
+        return [self.aggressor(ports[0], self.rng.choice((Tif.DAY, Tif.IOC)), self.rng.randint(1, self.max_qty),
+                               against=side, price=self.touch[side]),
+                self.rest(ports[1], side, self.touch[side])]
+
+    def next(self):
+        """The next message, or run of messages, as (port, message) pairs."""
+        rng = self.rng
+        ports = [rng.choice(self.test.SENDERS) for _ in range(3)]
+        port = ports[0]
+        kind = rng.choices(list(self.kinds), list(self.kinds.values()))[0]
+        self.counts[kind] = self.counts.get(kind, 0) + 1
+        if kind in ("emptied", "new_level", "after_mass", "after_cancel", "after_fill"):
+            return getattr(self, kind)(ports)
+        if kind == "rest":
+            return [self.rest(port)]
+        if kind == "iceberg":
+            return [self.iceberg(port)]
+        if kind == "post_only":
+            side = rng.choice(self.sides)
+            return [self.new(port, side, self.resting_price(side, 1), rng.randint(1, self.max_qty), post_only=1)]
+        if kind in ("cross", "ioc", "fok"):
+            tif = {"cross": Tif.DAY, "ioc": Tif.IOC, "fok": Tif.FOK}[kind]
+            return [self.aggressor(port, tif, rng.randint(1, 4 * self.max_qty))]
+        if kind == "market":
+            return [self.market(port, rng.randint(1, 3 * self.max_qty))]
+        if kind == "sweep":
+            if rng.random() < 0.5:
+                return [self.market(port, 50 * self.max_qty)]
+            side = rng.choice(self.sides)
+            return [self.aggressor(port, rng.choice((Tif.DAY, Tif.IOC, Tif.FOK)), 50 * self.max_qty, against=side,
+                                   price=behind(side, self.touch[side], self.depth + 4))]
+        if kind == "cancel":
+            return [self.cancel(port)]
+        if kind in ("keep", "lose"):
+            return [self.replace(port, kind == "keep")]
+        if kind == "mass":
+            return [self.mass(port)]
+        return [self.bad(port)]
+
+
+class StressTest(GatedTest):
+    """Bursts of generated messages from seven ports, each burst released back to back at the engine's rate and
+    checked against the model."""
+
+    SENDERS = tuple(range(7))
+    PORTS = SENDERS + (PACER,)
+    CONFIGS = {1: SessionCfg(stp_group=3, stp_action=0), 2: SessionCfg(stp_group=3, stp_action=1),
+               4: SessionCfg(stp_group=6, stp_action=2), 5: SessionCfg(stp_group=6, stp_action=3)}
+    FLUSH_AT_END = False
+    BURST = 160
+    WANTED = ()
+
+    def seed(self, env):
+        seed = int(os.environ.get("AME_STRESS_SEED", self.rng.getrandbits(32)))
+        env.log.info("%s seed %d (AME_STRESS_SEED=%d repeats the run)", type(self).__name__, seed, seed)
+        return random.Random(seed)
+
+    async def stream(self, env, messages, step, note):
+        """Post messages from step() in bursts, gating each, until messages have gone."""
+        sent = 0
+        bursts = 0
+        while sent < messages:
+            self.open_burst(env)
+            per_port = dict.fromkeys(self.SENDERS, 0)
+            count = 0
+            while count < self.BURST and max(per_port.values()) < PORT_BURST:
+                for port, msg in step():
+                    self.post(env, port, msg)
+                    per_port[port] += 1
+                    count += 1
+            sent += count
+            bursts += 1
+            await self.gate(env, f"{note} {bursts}")
+        return sent
+
+    def outcome_counts(self, journal):
+        counts = {}
+        for record in journal:
+            if record.is_input:
+                continue
+            key = Rtype(record.report.rtype).name
+            if record.report.rtype in (Rtype.CANCELLED, Rtype.REJECTED):
+                key += "." + Rsn(record.report.reason).name
+            counts[key] = counts.get(key, 0) + 1
+        return counts
+
+    def wanted(self, env):
+        features = env.scoreboard.features
+        return [name for name in self.WANTED
+                if not (name == "CANCELLED.STP" and not features["stp"])]
+
+    def check(self, env):
+        super().check(env)
+        counts = self.outcome_counts(self.model.journal)
+        env.log.info("%s outcomes %s", type(self).__name__, sorted(counts.items()))
+        missing = [name for name in self.wanted(env) if not counts.get(name)]
+        self.errors.expect(not missing, f"the run never gave {missing}")
+
+
+@pyuvm.test()
+class OneSideStressTest(StressTest):
+    """One instrument, mostly bids on three prices, every order type of the build and runs that meet the same
+    level. Then the store is filled with icebergs on other instruments to a few free handles, and the same
+    traffic goes on, so that a freed handle is taken by the next order that rests."""
+
+    INSTRUMENT = 3
+    FILL_INSTRUMENTS = tuple(range(20, 28))
+    INSTRUMENTS = (INSTRUMENT,) + FILL_INSTRUMENTS
+    HEADROOM = 4
+    WANTED = ("JNL_TRADE", "REPLACED", "CANCELLED.USER_CANCEL", "CANCELLED.IOC_REMAINDER",
+              "CANCELLED.MARKET_REMAINDER", "CANCELLED.FOK_KILL", "CANCELLED.STP", "CANCELLED.MASS_CANCEL",
+              "CANCELLED.STORE_FULL", "REJECTED.POST_ONLY_CROSS", "REJECTED.UNKNOWN_ORDER",
+              "REJECTED.DUPLICATE_ID", "MASS_DONE")
+
+    async def cases(self, env):
+        rng = self.seed(env)
+        self.traffic = LevelTraffic(self, rng, self.INSTRUMENT, {BUY: 200})
+        await self.stream(env, scale("AME_STRESS_MESSAGES", 1000), self.traffic.next, "one side")
+
+        # Every order goes, then the store fills to a few handles short of full
+        await self.flush(env)
+        self.traffic.forget()
+        self.full_from = len(env.jnl.frames)
+        env.gateways[PACER].heartbeat_every = 8
+        icebergs = (NUM_ORDERS - self.HEADROOM) // 2
+        for index in range(icebergs):
+            port = self.SENDERS[index % len(self.SENDERS)]
+            instrument = self.FILL_INSTRUMENTS[index % len(self.FILL_INSTRUMENTS)]
+            self.order(env, port, SELL, 300 + (index // 64) % 32, 3, instrument, display=1)
+        await wait_sent(env, self.SENDERS, limit=390000)
+        await env.cycles(400)
+        env.gateways[PACER].heartbeat_every = QUIET
+        await self.gate(env)
+        env.log.info("store filled to %d free handles", self.HEADROOM)
+        await self.stream(env, scale("AME_STRESS_FULL_MESSAGES", 500), self.traffic.next, "full store")
+        env.log.info("runs of the generator: %s", sorted(self.traffic.counts.items()))
+
+    def check(self, env):
+        super().check(env)
+
+        # Handles freed by one message and handed out by the next one, as the model gives them
+        reused = 0
+        previous = freed = set()
+        for record in self.model.journal:
+            report = record.report
+            if record.is_input:
+                previous, freed = freed, set()
+                continue
+            if report.rtype == Rtype.CANCELLED or (report.rtype == Rtype.JNL_TRADE and report.match_or_leaves2 == 0):
+                freed.add(report.handle)
+            if report.rtype == Rtype.ACCEPTED and report.handle in previous:
+                reused += 1
+        env.log.info("orders accepted on the handle the message before freed: %d", reused)
+        self.errors.expect(reused >= 10, f"only {reused} orders took the handle that the message before freed")
+
+
+@pyuvm.test()
+class TwoInstrumentStressTest(StressTest):
+    """Two instruments with levels on both sides, whose messages alternate one by one with now and then two of
+    one instrument in a row, so the order ahead and the one before it are each on the same or the other
+    instrument. Sweeps go through several levels and FOK orders are killed."""
+
+    INSTRUMENTS = (5, 6)
+    KINDS = dict(LevelTraffic.KINDS, sweep=6, fok=8, after_mass=1)
+    WANTED = ("JNL_TRADE", "REPLACED", "CANCELLED.USER_CANCEL", "CANCELLED.IOC_REMAINDER",
+              "CANCELLED.MARKET_REMAINDER", "CANCELLED.FOK_KILL", "CANCELLED.STP", "REJECTED.UNKNOWN_ORDER",
+              "MASS_DONE")
+
+    async def cases(self, env):
+        rng = self.seed(env)
+        books = [LevelTraffic(self, random.Random(rng.random()), instrument, {BUY: 199, SELL: 201}, depth=5,
+                              max_qty=6, kinds=self.KINDS) for instrument in self.INSTRUMENTS]
+        self.turn = 0
+
+        def step():
+            if rng.random() >= 0.2:
+                self.turn ^= 1
+            return books[self.turn].next()
+
+        await self.stream(env, scale("AME_STRESS_MESSAGES", 2000), step, "two instruments")
+        for book in books:
+            env.log.info("runs of the generator on instrument %d: %s", book.instrument, sorted(book.counts.items()))
+
+    def check(self, env):
+        super().check(env)
+        inputs = [r.item.message() for r in self.model.journal if r.is_input and not r.item.is_event]
+        pairs = [(a.instrument, b.instrument) for a, b in zip(inputs, inputs[1:])
+                 if a.msg_type != Msg.HEARTBEAT and b.msg_type != Msg.HEARTBEAT]
+        changes = sum(a != b for a, b in pairs)
+        env.log.info("successors on the other instrument: %d of %d", changes, len(pairs))
+        self.errors.expect(len(pairs) and changes > len(pairs) // 2,
+                           f"only {changes} of {len(pairs)} successors were on the other instrument")
+
+
+@pyuvm.test()
+class IcebergRefreshStressTest(StressTest):
+    """Icebergs of small peaks on one ask price, refreshed by small buys, while new orders, replaces that keep
+    and lose place, cancels and FOK orders arrive on the same level."""
+
+    INSTRUMENT = 8
+    PRICE = 205
+    WANTED = ("JNL_TRADE", "REPLACED", "CANCELLED.USER_CANCEL", "CANCELLED.IOC_REMAINDER",
+              "CANCELLED.FOK_KILL", "CANCELLED.STP", "REJECTED.UNKNOWN_ORDER")
+    KINDS = {"rest": 6, "iceberg": 18, "cross": 10, "ioc": 8, "fok": 4, "market": 3, "sweep": 1, "cancel": 8,
+             "keep": 8, "lose": 6, "mass": 1, "after_cancel": 4, "after_fill": 6}
+
+    async def cases(self, env):
+        rng = self.seed(env)
+        self.traffic = LevelTraffic(self, rng, self.INSTRUMENT, {SELL: self.PRICE}, depth=0, max_qty=3,
+                                    kinds=self.KINDS)
+        self.traffic.replace = self.replace
+        await self.stream(env, scale("AME_STRESS_MESSAGES", 1500), self.traffic.next, "iceberg level")
+        env.log.info("runs of the generator: %s", sorted(self.traffic.counts.items()))
+
+    def replace(self, port, keep):
+        """Replaces on the one price: a keep lowers the quantity, a loss raises it or moves a tick away and back."""
+        traffic = self.traffic
+        rng = traffic.rng
+        entry = traffic.pick(port)
+        if entry is None:
+            return traffic.iceberg(port)
+        orig, side, price = entry
+        if keep:
+            price, quantity = self.PRICE, rng.randint(1, 4)
+        elif rng.random() < 0.3 and price == self.PRICE:
+            price, quantity = self.PRICE + 1, rng.randint(1, 8)
+        else:
+            price, quantity = self.PRICE, rng.randint(4, 20)
+        clordid = orig if rng.random() < 0.3 else self.clordid(port)
+        entry[0], entry[2] = clordid, price
+        return port, OrderMsg(msg_type=Msg.REPLACE, instrument=self.INSTRUMENT, side=side, price=price,
+                              quantity=quantity, orig_or_display=orig, clordid=clordid)
