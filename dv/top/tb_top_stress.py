@@ -36,8 +36,10 @@ class LevelTraffic:
         self.test = test
         self.rng = rng
         self.instrument = instrument
-        self.touch = touch
         self.sides = tuple(touch)
+        self.touch = dict(touch)
+        for side in self.sides:
+            self.touch.setdefault(other_side(side), behind(side, touch[side], -1))
         self.depth = depth
         self.max_qty = max_qty
         self.kinds = dict(kinds or self.KINDS)
@@ -88,7 +90,7 @@ class LevelTraffic:
 
     def pick(self, port):
         orders = self.live[port]
-        return self.rng.choice(orders[-12:]) if orders else None
+        return self.rng.choice(orders[-6:]) if orders else None
 
     def cancel(self, port):
         entry = self.pick(port)
