@@ -252,7 +252,7 @@ class StressTest(GatedTest):
             counts[key] = counts.get(key, 0) + 1
         return counts
 
-    def wanted(self, env):
+    def wanted_outcomes(self, env):
         features = env.scoreboard.features
         return [name for name in self.WANTED
                 if not (name == "CANCELLED.STP" and not features["stp"])]
@@ -261,7 +261,7 @@ class StressTest(GatedTest):
         super().check(env)
         counts = self.outcome_counts(self.model.journal)
         env.log.info("%s outcomes %s", type(self).__name__, sorted(counts.items()))
-        missing = [name for name in self.wanted(env) if not counts.get(name)]
+        missing = [name for name in self.wanted_outcomes(env) if not counts.get(name)]
         self.errors.expect(not missing, f"the run never gave {missing}")
 
 
