@@ -5,7 +5,7 @@ import random
 
 import pyuvm
 
-from model.codes import NUM_ORDERS, Msg, OrdType, Rsn, Rtype, Side, Tif
+from model.codes import NUM_ORDERS, WIRE_NO_HANDLE, Msg, OrdType, Rsn, Rtype, Side, Tif
 from model.layouts import OrderMsg, SessionCfg
 from tb_book import scale
 from tb_top import wait_sent
@@ -32,8 +32,9 @@ class LevelTraffic:
              "cancel": 10, "keep": 5, "lose": 5, "mass": 1, "bad": 2,
              "emptied": 5, "new_level": 4, "after_mass": 2, "after_cancel": 4, "after_fill": 4}
 
-    def __init__(self, test, rng, instrument, touch, depth=2, max_qty=4, kinds=None):
+    def __init__(self, test, rng, instrument, touch, depth=2, max_qty=4, kinds=None, ports=None):
         self.test = test
+        self.ports = ports or test.SENDERS
         self.rng = rng
         self.instrument = instrument
         self.sides = tuple(touch)
@@ -43,7 +44,7 @@ class LevelTraffic:
         self.depth = depth
         self.max_qty = max_qty
         self.kinds = dict(kinds or self.KINDS)
-        self.live = {port: [] for port in test.SENDERS}
+        self.live = {port: [] for port in self.ports}
         self.counts = {}
 
     def forget(self):
@@ -173,7 +174,7 @@ class LevelTraffic:
     def next(self):
         """The next message, or run of messages, as (port, message) pairs."""
         rng = self.rng
-        ports = [rng.choice(self.test.SENDERS) for _ in range(3)]
+        ports = [rng.choice(self.ports) for _ in range(3)]
         port = ports[0]
         kind = rng.choices(list(self.kinds), list(self.kinds.values()))[0]
         self.counts[kind] = self.counts.get(kind, 0) + 1
@@ -267,40 +268,50 @@ class StressTest(GatedTest):
 
 @pyuvm.test()
 class OneSideStressTest(StressTest):
-    """One instrument, mostly bids on three prices, every order type of the build and runs that meet the same
-    level. Then the store is filled with icebergs on other instruments to a few free handles, and the same
-    traffic goes on, so that a freed handle is taken by the next order that rests."""
+    """One instrument, mostly bids on three prices, with every order type of the build and runs of messages
+    that meet the same level: a fill empties a level and the next order rests there, two orders make one new
+    level, and an order follows its own session's mass cancel."""
 
     INSTRUMENT = 3
-    FILL_INSTRUMENTS = tuple(range(20, 28))
-    INSTRUMENTS = (INSTRUMENT,) + FILL_INSTRUMENTS
-    HEADROOM = 4
+    INSTRUMENTS = (INSTRUMENT,)
     WANTED = ("JNL_TRADE", "REPLACED", "CANCELLED.USER_CANCEL", "CANCELLED.IOC_REMAINDER",
               "CANCELLED.MARKET_REMAINDER", "CANCELLED.FOK_KILL", "CANCELLED.STP", "CANCELLED.MASS_CANCEL",
-              "CANCELLED.STORE_FULL", "REJECTED.POST_ONLY_CROSS", "REJECTED.UNKNOWN_ORDER",
-              "REJECTED.DUPLICATE_ID", "MASS_DONE")
+              "REJECTED.POST_ONLY_CROSS", "REJECTED.UNKNOWN_ORDER", "REJECTED.DUPLICATE_ID", "MASS_DONE")
 
     async def cases(self, env):
-        rng = self.seed(env)
-        self.traffic = LevelTraffic(self, rng, self.INSTRUMENT, {BUY: 200})
-        await self.stream(env, scale("AME_STRESS_MESSAGES", 1000), self.traffic.next, "one side")
+        self.traffic = LevelTraffic(self, self.seed(env), self.INSTRUMENT, {BUY: 200})
+        await self.stream(env, scale("AME_STRESS_MESSAGES", 1500), self.traffic.next, "one side")
+        env.log.info("runs of the generator: %s", sorted(self.traffic.counts.items()))
 
-        # Every order goes, then the store fills to a few handles short of full
-        await self.flush(env)
-        self.traffic.forget()
-        self.full_from = len(env.jnl.frames)
+
+@pyuvm.test()
+class FullStoreStressTest(OneSideStressTest):
+    """The traffic of the one-side test with the store a few handles short of full, so that every handle freed
+    is taken by the next order that rests, and orders behind a mass cancel take the handles it just freed.
+
+    One port fills the store with icebergs on other instruments and then stays out of the traffic, because a
+    mass cancel with an instrument filter reads every order of its session."""
+
+    FILL_PORT = 6
+    FILL_INSTRUMENTS = tuple(range(20, 28))
+    INSTRUMENTS = (OneSideStressTest.INSTRUMENT,) + FILL_INSTRUMENTS
+    HEADROOM = 4
+    WANTED = OneSideStressTest.WANTED + ("CANCELLED.STORE_FULL",)
+
+    async def cases(self, env):
         env.gateways[PACER].heartbeat_every = 8
-        icebergs = (NUM_ORDERS - self.HEADROOM) // 2
-        for index in range(icebergs):
-            port = self.SENDERS[index % len(self.SENDERS)]
+        for index in range((NUM_ORDERS - self.HEADROOM) // 2):
             instrument = self.FILL_INSTRUMENTS[index % len(self.FILL_INSTRUMENTS)]
-            self.order(env, port, SELL, 300 + (index // 64) % 32, 3, instrument, display=1)
+            self.order(env, self.FILL_PORT, SELL, 300 + (index // 64) % 32, 3, instrument, display=1)
         await wait_sent(env, self.SENDERS, limit=390000)
         await env.cycles(400)
         env.gateways[PACER].heartbeat_every = QUIET
         await self.gate(env)
         env.log.info("store filled to %d free handles", self.HEADROOM)
-        await self.stream(env, scale("AME_STRESS_FULL_MESSAGES", 500), self.traffic.next, "full store")
+
+        ports = tuple(port for port in self.SENDERS if port != self.FILL_PORT)
+        self.traffic = LevelTraffic(self, self.seed(env), self.INSTRUMENT, {BUY: 200}, ports=ports)
+        await self.stream(env, scale("AME_STRESS_MESSAGES", 800), self.traffic.next, "full store")
         env.log.info("runs of the generator: %s", sorted(self.traffic.counts.items()))
 
     def check(self, env):
@@ -316,7 +327,7 @@ class OneSideStressTest(StressTest):
                 continue
             if report.rtype == Rtype.CANCELLED or (report.rtype == Rtype.JNL_TRADE and report.match_or_leaves2 == 0):
                 freed.add(report.handle)
-            if report.rtype == Rtype.ACCEPTED and report.handle in previous:
+            if report.rtype == Rtype.ACCEPTED and report.handle != WIRE_NO_HANDLE and report.handle in previous:
                 reused += 1
         env.log.info("orders accepted on the handle the message before freed: %d", reused)
         self.errors.expect(reused >= 10, f"only {reused} orders took the handle that the message before freed")

@@ -35,7 +35,8 @@ SUITES = {
     ("tb_top_corner", "reduced"): ["RemovedOptionTest"],
     ("tb_top_streams", "reduced"): ["FeatureRandomTest", "SnapshotRandomTest", "BuildOptionTest"],
     ("tb_top_hazard", "default"): ["HazardTest", "OneInstrumentRandomTest"],
-    ("tb_top_stress", "default"): ["OneSideStressTest", "TwoInstrumentStressTest", "IcebergRefreshStressTest"],
+    ("tb_top_stress", "default"): ["OneSideStressTest", "FullStoreStressTest", "TwoInstrumentStressTest",
+                                   "IcebergRefreshStressTest"],
     ("tb_top_stress", "reduced"): ["TwoInstrumentStressTest"],
 }
 
