@@ -280,7 +280,7 @@ class OneSideStressTest(StressTest):
 
     async def cases(self, env):
         self.traffic = LevelTraffic(self, self.seed(env), self.INSTRUMENT, {BUY: 200})
-        await self.stream(env, scale("AME_STRESS_MESSAGES", 1500), self.traffic.next, "one side")
+        await self.stream(env, scale("AME_STRESS_MESSAGES", 2500), self.traffic.next, "one side")
         env.log.info("runs of the generator: %s", sorted(self.traffic.counts.items()))
 
 
@@ -356,7 +356,7 @@ class TwoInstrumentStressTest(StressTest):
                 self.turn ^= 1
             return books[self.turn].next()
 
-        await self.stream(env, scale("AME_STRESS_MESSAGES", 2000), step, "two instruments")
+        await self.stream(env, scale("AME_STRESS_MESSAGES", 4500), step, "two instruments")
         for book in books:
             env.log.info("runs of the generator on instrument %d: %s", book.instrument, sorted(book.counts.items()))
 
@@ -377,6 +377,7 @@ class IcebergRefreshStressTest(StressTest):
     and lose place, cancels and FOK orders arrive on the same level."""
 
     INSTRUMENT = 8
+    INSTRUMENTS = (INSTRUMENT,)
     PRICE = 205
     WANTED = ("JNL_TRADE", "REPLACED", "CANCELLED.USER_CANCEL", "CANCELLED.IOC_REMAINDER",
               "CANCELLED.FOK_KILL", "CANCELLED.STP", "REJECTED.UNKNOWN_ORDER")
@@ -388,7 +389,7 @@ class IcebergRefreshStressTest(StressTest):
         self.traffic = LevelTraffic(self, rng, self.INSTRUMENT, {SELL: self.PRICE}, depth=0, max_qty=3,
                                     kinds=self.KINDS)
         self.traffic.replace = self.replace
-        await self.stream(env, scale("AME_STRESS_MESSAGES", 1500), self.traffic.next, "iceberg level")
+        await self.stream(env, scale("AME_STRESS_MESSAGES", 2500), self.traffic.next, "iceberg level")
         env.log.info("runs of the generator: %s", sorted(self.traffic.counts.items()))
 
     def replace(self, port, keep):
