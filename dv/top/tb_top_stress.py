@@ -30,7 +30,8 @@ class LevelTraffic:
 
     KINDS = {"rest": 30, "iceberg": 8, "post_only": 4, "cross": 10, "ioc": 6, "fok": 5, "market": 4, "sweep": 2,
              "cancel": 10, "keep": 5, "lose": 5, "mass": 1, "bad": 2,
-             "emptied": 5, "new_level": 4, "after_mass": 2, "after_cancel": 4, "after_fill": 4}
+             "emptied": 5, "new_level": 4, "after_mass": 2, "after_cancel": 4, "after_fill": 4, "chain": 4,
+             "same_key": 2}
 
     def __init__(self, test, rng, instrument, touch, depth=2, max_qty=4, kinds=None, ports=None):
         self.test = test
@@ -53,9 +54,10 @@ class LevelTraffic:
 
     # Single messages
 
-    def new(self, port, side, price, quantity, display=0, **fields):
+    def new(self, port, side, price, quantity, display=0, clordid=None, **fields):
         msg = OrderMsg(msg_type=Msg.NEW_ORDER, instrument=self.instrument, side=side, price=price,
-                       quantity=quantity, orig_or_display=display, clordid=self.test.clordid(port), **fields)
+                       quantity=quantity, orig_or_display=display, clordid=clordid or self.test.clordid(port),
+                       **fields)
         if msg.ord_type == OrdType.LIMIT and msg.tif == Tif.DAY:
             self.live[port].append([msg.clordid, side, price])
             del self.live[port][:-48]
@@ -93,16 +95,17 @@ class LevelTraffic:
         orders = self.live[port]
         return self.rng.choice(orders[-6:]) if orders else None
 
-    def cancel(self, port):
-        entry = self.pick(port)
+    def cancel(self, port, entry=None):
+        entry = entry or self.pick(port)
         if entry is None:
             return self.rest(port)
-        self.live[port].remove(entry)
+        if entry in self.live[port]:
+            self.live[port].remove(entry)
         return port, OrderMsg(msg_type=Msg.CANCEL, instrument=self.instrument, side=entry[1],
                               orig_or_display=entry[0], clordid=self.test.clordid(port))
 
-    def replace(self, port, keep):
-        entry = self.pick(port)
+    def replace(self, port, keep, entry=None):
+        entry = entry or self.pick(port)
         if entry is None:
             return self.rest(port)
         orig, side, price = entry
@@ -171,6 +174,26 @@ class LevelTraffic:
                                against=side, price=self.touch[side]),
                 self.rest(ports[1], side, self.touch[side])]
 
+    def chain(self, ports):
+        """An order and, right behind it, its own session's replaces and cancel, each naming the ID just given."""
+        port = ports[0]
+        run = [self.iceberg(port) if self.rng.random() < 0.3 else self.rest(port)]
+        entry = self.live[port][-1]
+        for _ in range(self.rng.randint(0, 2)):
+            run.append(self.replace(port, self.rng.random() < 0.5, entry))
+        if self.rng.random() < 0.6:
+            run.append(self.cancel(port, entry))
+        return run
+
+    def same_key(self, ports):
+        """An order that may fill whole, and a new order of the same session and client order ID behind it."""
+        port = ports[0]
+        side = self.rng.choice(self.sides)
+        first = self.aggressor(port, self.rng.choice((Tif.DAY, Tif.IOC)), self.rng.randint(1, 2 * self.max_qty),
+                               against=side)
+        price = self.resting_price(side)
+        return [first, self.new(port, side, price, self.rng.randint(1, self.max_qty), clordid=first[1].clordid)]
+
     def next(self):
         """The next message, or run of messages, as (port, message) pairs."""
         rng = self.rng
@@ -178,7 +201,7 @@ class LevelTraffic:
         port = ports[0]
         kind = rng.choices(list(self.kinds), list(self.kinds.values()))[0]
         self.counts[kind] = self.counts.get(kind, 0) + 1
-        if kind in ("emptied", "new_level", "after_mass", "after_cancel", "after_fill"):
+        if kind in ("emptied", "new_level", "after_mass", "after_cancel", "after_fill", "chain", "same_key"):
             return getattr(self, kind)(ports)
         if kind == "rest":
             return [self.rest(port)]
@@ -280,7 +303,7 @@ class OneSideStressTest(StressTest):
 
     async def cases(self, env):
         self.traffic = LevelTraffic(self, self.seed(env), self.INSTRUMENT, {BUY: 200})
-        await self.stream(env, scale("AME_STRESS_MESSAGES", 2500), self.traffic.next, "one side")
+        await self.stream(env, scale("AME_STRESS_MESSAGES", 5000), self.traffic.next, "one side")
         env.log.info("runs of the generator: %s", sorted(self.traffic.counts.items()))
 
 
@@ -295,7 +318,7 @@ class FullStoreStressTest(OneSideStressTest):
     FILL_PORT = 6
     FILL_INSTRUMENTS = tuple(range(20, 28))
     INSTRUMENTS = (OneSideStressTest.INSTRUMENT,) + FILL_INSTRUMENTS
-    HEADROOM = 4
+    HEADROOM = 12
     WANTED = OneSideStressTest.WANTED + ("CANCELLED.STORE_FULL",)
 
     async def cases(self, env):
@@ -311,7 +334,7 @@ class FullStoreStressTest(OneSideStressTest):
 
         ports = tuple(port for port in self.SENDERS if port != self.FILL_PORT)
         self.traffic = LevelTraffic(self, self.seed(env), self.INSTRUMENT, {BUY: 200}, ports=ports)
-        await self.stream(env, scale("AME_STRESS_MESSAGES", 800), self.traffic.next, "full store")
+        await self.stream(env, scale("AME_STRESS_MESSAGES", 2500), self.traffic.next, "full store")
         env.log.info("runs of the generator: %s", sorted(self.traffic.counts.items()))
 
     def check(self, env):
@@ -382,21 +405,21 @@ class IcebergRefreshStressTest(StressTest):
     WANTED = ("JNL_TRADE", "REPLACED", "CANCELLED.USER_CANCEL", "CANCELLED.IOC_REMAINDER",
               "CANCELLED.FOK_KILL", "CANCELLED.STP", "REJECTED.UNKNOWN_ORDER")
     KINDS = {"rest": 6, "iceberg": 18, "cross": 10, "ioc": 8, "fok": 4, "market": 3, "sweep": 1, "cancel": 8,
-             "keep": 8, "lose": 6, "mass": 1, "after_cancel": 4, "after_fill": 6}
+             "keep": 8, "lose": 6, "mass": 1, "after_cancel": 4, "after_fill": 6, "chain": 4}
 
     async def cases(self, env):
         rng = self.seed(env)
         self.traffic = LevelTraffic(self, rng, self.INSTRUMENT, {SELL: self.PRICE}, depth=0, max_qty=3,
                                     kinds=self.KINDS)
         self.traffic.replace = self.replace
-        await self.stream(env, scale("AME_STRESS_MESSAGES", 2500), self.traffic.next, "iceberg level")
+        await self.stream(env, scale("AME_STRESS_MESSAGES", 4500), self.traffic.next, "iceberg level")
         env.log.info("runs of the generator: %s", sorted(self.traffic.counts.items()))
 
-    def replace(self, port, keep):
+    def replace(self, port, keep, entry=None):
         """Replaces on the one price: a keep lowers the quantity, a loss raises it or moves a tick away and back."""
         traffic = self.traffic
         rng = traffic.rng
-        entry = traffic.pick(port)
+        entry = entry or traffic.pick(port)
         if entry is None:
             return traffic.iceberg(port)
         orig, side, price = entry
