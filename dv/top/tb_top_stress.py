@@ -5,9 +5,9 @@ import random
 
 import pyuvm
 
-from model.codes import NUM_ORDERS, WIRE_NO_HANDLE, Msg, OrdType, Rsn, Rtype, Side, Tif
+from model.codes import NUM_ORDERS, WIRE_NO_HANDLE, Ev, Msg, OrdType, Rsn, Rtype, Side, StateCmd, Tif
 from model.layouts import OrderMsg, SessionCfg
-from tb_book import scale
+from tb_book import arg_bands, scale
 from tb_top import wait_sent
 from tb_top_hazard import PACER, QUIET, GatedTest
 
@@ -252,6 +252,8 @@ class StressTest(GatedTest):
         sent = 0
         bursts = 0
         while sent < messages:
+            if bursts:
+                await self.between(env)
             self.open_burst(env)
             per_port = dict.fromkeys(self.SENDERS, 0)
             count = 0
@@ -264,6 +266,9 @@ class StressTest(GatedTest):
             bursts += 1
             await self.gate(env, f"{note} {bursts}")
         return sent
+
+    async def between(self, env):
+        pass
 
     def outcome_counts(self, journal):
         counts = {}
@@ -360,16 +365,25 @@ class FullStoreStressTest(OneSideStressTest):
 class TwoInstrumentStressTest(StressTest):
     """Two instruments with levels on both sides, whose messages alternate one by one with now and then two of
     one instrument in a row, so the order ahead and the one before it are each on the same or the other
-    instrument. Sweeps go through several levels and FOK orders are killed."""
+    instrument. Sweeps go through several levels and FOK orders are killed. The second instrument has a dynamic
+    band, so the last trade price and the state that one message sets are what the next one reads, and it is
+    closed and opened again between bursts to end its volatility interruptions."""
 
     INSTRUMENTS = (5, 6)
+    BAND = 4
     KINDS = dict(LevelTraffic.KINDS, sweep=6, fok=8, after_mass=1)
     WANTED = ("JNL_TRADE", "REPLACED", "CANCELLED.USER_CANCEL", "CANCELLED.IOC_REMAINDER",
-              "CANCELLED.MARKET_REMAINDER", "CANCELLED.FOK_KILL", "CANCELLED.STP", "REJECTED.UNKNOWN_ORDER",
-              "MASS_DONE")
+              "CANCELLED.MARKET_REMAINDER", "CANCELLED.FOK_KILL", "CANCELLED.STP", "CANCELLED.BAND_BREACH",
+              "REJECTED.UNKNOWN_ORDER", "MASS_DONE")
+
+    async def between(self, env):
+        for command in (StateCmd.CLOSE, StateCmd.OPEN):
+            await self.paced_command(env, Ev.CMD_INSTR_STATE, instrument=self.INSTRUMENTS[1], arg=command)
 
     async def cases(self, env):
         rng = self.seed(env)
+        await self.paced_command(env, Ev.CMD_SET_BANDS, instrument=self.INSTRUMENTS[1],
+                                 arg=arg_bands(dynamic=self.BAND))
         books = [LevelTraffic(self, random.Random(rng.random()), instrument, {BUY: 199, SELL: 201}, depth=5,
                               max_qty=6, kinds=self.KINDS) for instrument in self.INSTRUMENTS]
         self.turn = 0
