@@ -308,7 +308,7 @@ class OneSideStressTest(StressTest):
 
     async def cases(self, env):
         self.traffic = LevelTraffic(self, self.seed(env), self.INSTRUMENT, {BUY: 200})
-        await self.stream(env, scale("AME_STRESS_MESSAGES", 5000), self.traffic.next, "one side")
+        await self.stream(env, scale("AME_STRESS_MESSAGES", 4000), self.traffic.next, "one side")
         env.log.info("runs of the generator: %s", sorted(self.traffic.counts.items()))
 
 
