@@ -38,6 +38,11 @@ SUITES = {
     ("tb_top_stress", "default"): ["OneSideStressTest", "FullStoreStressTest", "TwoInstrumentStressTest",
                                    "IcebergRefreshStressTest"],
     ("tb_top_stress", "reduced"): ["TwoInstrumentStressTest"],
+    ("tb_top_states", "default"): ["TieBreakTest", "WindowUncrossTest", "MoveToContinuousTest", "InterruptionRulesTest",
+                                   "InterruptionStallTest", "KillPaceTest", "BandReferenceTest", "BandStpTest",
+                                   "OverlapReferenceTest", "FollowerReferenceTest",
+                                   "UncrossPriceKeptTest", "ReducedStateTest", "StateRandomTest"],
+    ("tb_top_states", "reduced"): ["ReducedStateTest", "StateRandomTest"],
 }
 
 # Tests that fail today. Each is a known issue of the README, and stays in the
@@ -45,6 +50,8 @@ SUITES = {
 REFRESH_FILL = "an iceberg reached through the link of a plain order is filled 8 cycles after the fill before it"
 ONE_LEVEL = "a new order on the instrument of the order ahead waits for it and for the level index to drain"
 TICK_STAMP = "a tick raised just after another event entered the internal event queue takes that event's stamp"
+UNCROSS_WINDOW = "the uncross of a book crossed over the whole window takes about 1,700 cycles to its first fill"
+STALE_BAND = "in long mixed runs a sweep is checked against a last trade price older than the last fill"
 KNOWN_FAILING = {
     ("default", "OneLevelRateTest"): ONE_LEVEL,
     ("default", "RefreshFillTest"): REFRESH_FILL,
@@ -53,6 +60,8 @@ KNOWN_FAILING = {
     ("default", "SnapshotRandomTest"): TICK_STAMP,
     ("reduced", "SnapshotRandomTest"): TICK_STAMP,
     ("default", "SnapshotLimitTest"): TICK_STAMP,
+    ("default", "WindowUncrossTest"): UNCROSS_WINDOW,
+    ("default", "StateRandomTest"): STALE_BAND,
 }
 
 
