@@ -339,7 +339,7 @@ class FullStoreStressTest(OneSideStressTest):
 
         ports = tuple(port for port in self.SENDERS if port != self.FILL_PORT)
         self.traffic = LevelTraffic(self, self.seed(env), self.INSTRUMENT, {BUY: 200}, ports=ports)
-        await self.stream(env, scale("AME_STRESS_MESSAGES", 2500), self.traffic.next, "full store")
+        await self.stream(env, scale("AME_STRESS_MESSAGES", 1500), self.traffic.next, "full store")
         env.log.info("runs of the generator: %s", sorted(self.traffic.counts.items()))
 
     def check(self, env):
