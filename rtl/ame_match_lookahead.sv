@@ -136,15 +136,9 @@ module ame_match_lookahead
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= PF_IDLE;
-      ext_valid_q <= 1'b0;
+      state_q <= PF_IDLE;
     end else begin
       state_q <= state_d;
-      if (walk_ready_o) begin
-        ext_valid_q <= 1'b0;
-      end else if (state_q == PF_EXT_WAIT && store_got_i) begin
-        ext_valid_q <= 1'b1;
-      end
     end
   end
 
@@ -158,9 +152,28 @@ module ame_match_lookahead
     if (store_got_i && state_q == PF_WAIT) begin
       head_o <= store_rsp_i;
     end
-    if (store_got_i && state_q == PF_EXT_WAIT) begin
-      ext_o <= store_rsp_i;
+  end
+
+  // Extension of an iceberg head
+  if (FeatIceberg) begin : g_iceberg
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ext_valid_q <= 1'b0;
+      end else if (walk_ready_o) begin
+        ext_valid_q <= 1'b0;
+      end else if (state_q == PF_EXT_WAIT && store_got_i) begin
+        ext_valid_q <= 1'b1;
+      end
     end
+
+    always_ff @(posedge clk_i) begin
+      if (store_got_i && state_q == PF_EXT_WAIT) begin
+        ext_o <= store_rsp_i;
+      end
+    end
+  end else begin : g_no_iceberg
+    assign ext_valid_q = 1'b0;
+    assign ext_o       = '0;
   end
 
   `AME_ASSERT(PopOnValid_A, walk_ready_o |-> walk_valid_i, clk_i, rst_ni)

@@ -159,6 +159,14 @@ module ame_match_sweep
   store_rsp_t        next_ext;
   handle_t           prefetch_handle;
 
+  // Fill or cancel record
+  outcome_t          record_oc;
+  logic              record_store_push;
+  store_req_t        record_store_req;
+  logic              record_map_push;
+  logic              record_lx_push;
+  lx_req_t           record_lx_req;
+
   store_rsp_t        order_in;
   logic        [1:0] fill_capture;
   store_req_t        fill_req;
@@ -286,6 +294,34 @@ module ame_match_sweep
       .ext_o          (next_ext)
   );
 
+  ame_match_sweep_emit u_emit (
+      .clk_i,
+      .rst_ni,
+      .cancel_i      (state_q == SW_STP_EMIT),
+      .fill_oc_i     (fill_oc_i),
+      .side_i        (req_q.side),
+      .cancel_both_i (req_q.stp_action == STP_CANCEL_BOTH),
+      .price_i       (level_price_q),
+      .fill_i        (fill_q),
+      .remaining_i   (remaining_q),
+      .handle_i      (order_q),
+      .order_i       (order_rsp_q),
+      .iceberg_i     (iceberg_q),
+      .to_tail_i     (to_tail_q),
+      .old_tail_i    (old_tail_q),
+      .passive_left_i(passive_left_q),
+      .passive_done_i(passive_done_q),
+      .level_gone_i  (level_gone_q),
+      .level_i       (level_q),
+      .level_rec_i   (level_rec_q),
+      .oc_o          (record_oc),
+      .store_push_o  (record_store_push),
+      .store_req_o   (record_store_req),
+      .map_push_o    (record_map_push),
+      .lx_push_o     (record_lx_push),
+      .lx_req_o      (record_lx_req)
+  );
+
   always_comb begin
     state_d          = state_q;
     remaining_d      = remaining_q;
@@ -325,14 +361,14 @@ module ame_match_sweep
     done_o           = 1'b0;
     end_cause        = SWEEP_FILLED;
     emit_o           = 1'b0;
-    emit_oc_o        = fill_oc_i;
+    emit_oc_o        = record_oc;
     map_push_o       = 1'b0;
     map_req_o        = '{op: MAP_DELETE_HANDLE, key: '0, handle: order_q};
     fill_store_push  = 1'b0;
     fill_capture     = '0;
     fill_req         = '0;
     lx_push_o        = 1'b0;
-    lx_req_o         = '0;
+    lx_req_o         = record_lx_req;
     move_fire        = 1'b0;
 
     unique case (state_q)
@@ -450,52 +486,14 @@ module ame_match_sweep
 
       SW_EMIT: begin
         if (out_free_i && map_ready_i && store_ready_i && lx_ready_i) begin
-          emit_o                    = 1'b1;
-          emit_oc_o.kind            = OC_FILL;
-          emit_oc_o.price           = level_price_q;
-          emit_oc_o.quantity        = fill_q;
-          emit_oc_o.leaves          = remaining_q;
-          emit_oc_o.last            = remaining_q == '0;
-          emit_oc_o.passive_session = order_rsp_q.body.session;
-          emit_oc_o.passive_handle  = order_q;
-          emit_oc_o.passive_leaves  = iceberg_q ? passive_left_q : order_rsp_q.body.display_qty;
-          emit_oc_o.md_valid        = 1'b1;
-          emit_oc_o.md_side         = req_q.side == SIDE_BUY ? SIDE_SELL : SIDE_BUY;
-          emit_oc_o.md_price        = level_price_q;
-          emit_oc_o.md_qty          = level_gone_q ? '0 : level_rec_q.display_qty;
-          filled_d                  = 1'b1;
-          last_fill_d               = level_price_q;
-          volume_d                  = volume_q + 46'(fill_q);
-
-          fill_store_push           = 1'b1;
-          if (iceberg_q && passive_done_q) begin
-            fill_req.op     = STORE_FREE_EXT;
-            fill_req.handle = order_rsp_q.next;
-          end else if (passive_done_q) begin
-            map_push_o       = 1'b1;
-            fill_req.op      = STORE_FREE;
-            fill_req.handle  = order_q;
-            fill_req.session = order_rsp_q.body.session;
-          end else begin
-            fill_req.op      = STORE_WRITE;
-            fill_req.handle  = order_q;
-            fill_req.we_body = 1'b1;
-            fill_req.body    = order_rsp_q.body;
-            fill_req.we_prev = iceberg_q && to_tail_q;
-            fill_req.prev    = old_tail_q;
-          end
-
-          if (level_gone_q) begin
-            lx_push_o      = 1'b1;
-            lx_req_o.op    = LX_REMOVE;
-            lx_req_o.key   = level_rec_q.key;
-            lx_req_o.level = level_q;
-          end else if (remaining_q == '0) begin
-            lx_push_o      = 1'b1;
-            lx_req_o.op    = LX_WRITE;
-            lx_req_o.level = level_q;
-            lx_req_o.rec   = level_rec_q;
-          end
+          emit_o          = 1'b1;
+          filled_d        = 1'b1;
+          last_fill_d     = level_price_q;
+          volume_d        = volume_q + 46'(fill_q);
+          fill_store_push = record_store_push;
+          fill_req        = record_store_req;
+          map_push_o      = record_map_push;
+          lx_push_o       = record_lx_push;
 
           if (remaining_q == '0) begin
             done_o  = 1'b1;
@@ -625,39 +623,11 @@ module ame_match_sweep
 
       // Resting order cancelled whole, then go on or stop
       SW_STP_EMIT: begin
-        emit_oc_o              = '0;
-        emit_oc_o.kind         = OC_CANCELLED;
-        emit_oc_o.reason       = RSN_STP;
-        emit_oc_o.session      = order_rsp_q.body.session;
-        emit_oc_o.instrument   = fill_oc_i.instrument;
-        emit_oc_o.side         = req_q.side == SIDE_BUY ? SIDE_SELL : SIDE_BUY;
-        emit_oc_o.handle_valid = 1'b1;
-        emit_oc_o.handle       = order_q;
-        emit_oc_o.price        = level_price_q;
-        emit_oc_o.quantity     = passive_left_q;
-        emit_oc_o.md_valid     = 1'b1;
-        emit_oc_o.md_side      = emit_oc_o.side;
-        emit_oc_o.md_price     = level_price_q;
-        emit_oc_o.md_qty       = level_gone_q ? '0 : level_rec_q.display_qty;
         if (out_free_i && store_ready_i && lx_ready_i) begin
-          emit_o = 1'b1;
-          if (iceberg_q) begin
-            fill_store_push = 1'b1;
-            fill_req.op     = STORE_FREE_EXT;
-            fill_req.handle = order_rsp_q.next;
-          end
-
-          if (level_gone_q) begin
-            lx_push_o      = 1'b1;
-            lx_req_o.op    = LX_REMOVE;
-            lx_req_o.key   = level_rec_q.key;
-            lx_req_o.level = level_q;
-          end else if (req_q.stp_action == STP_CANCEL_BOTH) begin
-            lx_push_o      = 1'b1;
-            lx_req_o.op    = LX_WRITE;
-            lx_req_o.level = level_q;
-            lx_req_o.rec   = level_rec_q;
-          end
+          emit_o          = 1'b1;
+          fill_store_push = record_store_push;
+          fill_req        = record_store_req;
+          lx_push_o       = record_lx_push;
 
           if (req_q.stp_action == STP_CANCEL_BOTH) begin
             done_o    = 1'b1;
@@ -758,28 +728,19 @@ module ame_match_sweep
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q          <= SW_IDLE;
-      from_prefetch_q  <= 1'b0;
-      filled_q         <= 1'b0;
-      iceberg_q        <= 1'b0;
-      link_forward_q   <= 1'b0;
-      ice_cached_q     <= 1'b0;
-      ext_prefetched_q <= 1'b0;
+      state_q         <= SW_IDLE;
+      from_prefetch_q <= 1'b0;
+      filled_q        <= 1'b0;
     end else begin
-      state_q          <= state_d;
-      from_prefetch_q  <= from_prefetch_d;
-      filled_q         <= filled_d;
-      iceberg_q        <= iceberg_d;
-      link_forward_q   <= link_forward_d;
-      ice_cached_q     <= ice_cached_d;
-      ext_prefetched_q <= ext_prefetched_d;
+      state_q         <= state_d;
+      from_prefetch_q <= from_prefetch_d;
+      filled_q        <= filled_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
     remaining_q    <= remaining_d;
     last_fill_q    <= last_fill_d;
-    volume_q       <= volume_d;
     level_q        <= level_d;
     level_rec_q    <= level_rec_d;
     level_price_q  <= level_price_d;
@@ -788,25 +749,101 @@ module ame_match_sweep
     fill_q         <= fill_d;
     passive_done_q <= passive_done_d;
     level_gone_q   <= level_gone_d;
-    refresh_q      <= refresh_d;
-    to_tail_q      <= to_tail_d;
-    ext_next_q     <= ext_next_d;
-    ext_low_q      <= ext_low_d;
-    hidden_q       <= hidden_d;
-    shown_q        <= shown_d;
-    passive_left_q <= passive_left_d;
-    old_tail_q     <= old_tail_d;
-    ext_high_q     <= ext_high_d;
-    head_read_q    <= head_read_d;
-    ice_return_q   <= ice_return_d;
-    ice_handle_q   <= ice_handle_d;
-    ice_rsp_q      <= ice_rsp_d;
-    stp_cancel_q   <= stp_cancel_d;
     if (state_q == SW_IDLE && start_i) begin
       req_q       <= req_i;
       band_low_q  <= {{2{req_i.band_ref[31]}}, req_i.band_ref} - {2'b00, req_i.band};
       band_high_q <= {{2{req_i.band_ref[31]}}, req_i.band_ref} + {2'b00, req_i.band};
     end
+  end
+
+  // Iceberg state
+  if (FeatIceberg) begin : g_iceberg
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        iceberg_q        <= 1'b0;
+        link_forward_q   <= 1'b0;
+        ice_cached_q     <= 1'b0;
+        ext_prefetched_q <= 1'b0;
+      end else begin
+        iceberg_q        <= iceberg_d;
+        link_forward_q   <= link_forward_d;
+        ice_cached_q     <= ice_cached_d;
+        ext_prefetched_q <= ext_prefetched_d;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      refresh_q    <= refresh_d;
+      to_tail_q    <= to_tail_d;
+      ext_low_q    <= ext_low_d;
+      ext_high_q   <= ext_high_d;
+      hidden_q     <= hidden_d;
+      shown_q      <= shown_d;
+      old_tail_q   <= old_tail_d;
+      head_read_q  <= head_read_d;
+      ice_return_q <= ice_return_d;
+      ice_handle_q <= ice_handle_d;
+      ice_rsp_q    <= ice_rsp_d;
+    end
+  end else begin : g_no_iceberg
+    logic unused_iceberg;
+
+    assign iceberg_q        = 1'b0;
+    assign link_forward_q   = 1'b0;
+    assign ice_cached_q     = 1'b0;
+    assign ext_prefetched_q = 1'b0;
+    assign refresh_q        = 1'b0;
+    assign to_tail_q        = 1'b0;
+    assign ext_low_q        = '0;
+    assign ext_high_q       = '0;
+    assign hidden_q         = '0;
+    assign shown_q          = '0;
+    assign old_tail_q       = '0;
+    assign head_read_q      = 1'b0;
+    assign ice_return_q     = 1'b0;
+    assign ice_handle_q     = '0;
+    assign ice_rsp_q        = '0;
+    assign unused_iceberg = ^{iceberg_d, link_forward_d, ice_cached_d, ext_prefetched_d, refresh_d,
+                              to_tail_d, ext_low_d, ext_high_d, hidden_d, shown_d, old_tail_d,
+                              head_read_d, ice_return_d, ice_handle_d, ice_rsp_d};
+  end
+
+  // Link and size of a passive order taken off whole, for icebergs and STP cancels
+  if (FeatIceberg || FeatStp) begin : g_passive
+    always_ff @(posedge clk_i) begin
+      ext_next_q     <= ext_next_d;
+      passive_left_q <= passive_left_d;
+    end
+  end else begin : g_no_passive
+    logic unused_passive;
+
+    assign ext_next_q     = '0;
+    assign passive_left_q = '0;
+    assign unused_passive = ^{ext_next_d, passive_left_d};
+  end
+
+  if (FeatStp) begin : g_stp
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stp_cancel_q <= 1'b0;
+      end else begin
+        stp_cancel_q <= stp_cancel_d;
+      end
+    end
+  end else begin : g_no_stp
+    logic unused_stp;
+
+    assign stp_cancel_q = 1'b0;
+    assign unused_stp   = stp_cancel_d;
+  end
+
+  // Executed volume, which only an uncross reads
+  if (FeatAuction) begin : g_auction
+    always_ff @(posedge clk_i) begin
+      volume_q <= volume_d;
+    end
+  end else begin : g_no_auction
+    assign volume_q = '0;
   end
 
   `AME_ASSERT(StartWhenIdle_A, start_i |-> state_q == SW_IDLE, clk_i, rst_ni)
