@@ -8,7 +8,8 @@
 // writes the links while that read is out, and we forward the one link it can miss. The refreshed
 // iceberg stays in the registers, so meeting it again or refreshing it in place needs no read. An
 // STP cancel writes back and reads the level's new head. An FOK first runs its pass
-// (ame_match_fok) on the same walk and starts it again.
+// (ame_match_fok) on the same walk and starts it again. The iceberg slices are sized in
+// ame_match_sweep_slice and the fill and cancel records are built in ame_match_sweep_emit.
 
 `include "ame_assert.svh"
 
@@ -107,10 +108,6 @@ module ame_match_sweep
   logic refresh_q, refresh_d;
   logic to_tail_q, to_tail_d;
   handle_t ext_next_q, ext_next_d;
-  logic [ExtDisplayLowW-1:0] ext_low_q, ext_low_d;
-  logic [ExtDisplayHighW-1:0] ext_high_q, ext_high_d;
-  qty_t hidden_q, hidden_d;
-  qty_t shown_q, shown_d;
   qty_t passive_left_q, passive_left_d;
   handle_t old_tail_q, old_tail_d;
   logic head_read_q, head_read_d;
@@ -122,10 +119,15 @@ module ame_match_sweep
   // verilator lint_off UNUSEDSIGNAL
   store_rsp_t ext_rec;
   // verilator lint_on UNUSEDSIGNAL
-  iceberg_ext_t ext_in;
-  qty_t ext_display;
-  qty_t ext_size;
-  qty_t ext_hidden;
+  logic [ExtDisplayLowW-1:0] slice_low;
+  qty_t slice_hidden;
+  qty_t slice_shown;
+  qty_t slice_fill;
+  logic slice_done;
+  logic slice_refresh;
+  logic slice_cancel;
+  logic slice_clear;
+  logic slice_take;
   logic ext_alone;
   qty_t main_display;
   logic main_alone;
@@ -199,17 +201,10 @@ module ame_match_sweep
   assign order_ready = from_prefetch_q || store_got_i[0];
   assign entry = walk_i[0];
 
-  // The display quantity's upper bits sit in the extension's previous link
   assign ext_rec = state_q == SW_ORDER ? next_ext : store_rsp_i[0];
-  assign ext_in = iceberg_ext_t'(ext_rec.body);
-  assign ext_display = {ext_rec.prev[ExtDisplayHighW-1:0], ext_in.display_low};
   assign ext_alone = (iceberg_q ? order_rsp_q.next : order_q) == level_rec_q.tail;
 
-  // A refresh in place sizes the next slice from the registers
-  assign ext_size = state_q == SW_ICE_AGAIN ? {ext_high_q, ext_low_q} : ext_display;
-  assign ext_hidden = state_q == SW_ICE_AGAIN ? hidden_q : ext_in.hidden_qty;
-
-  // An iceberg at the head of a new level may come with its extension already read
+  // Display quantity of the iceberg being sized
   assign main_display = state_q == SW_ORDER ? order_in.body.display_qty :
       order_rsp_q.body.display_qty;
   assign main_alone = state_q == SW_ORDER ? order_in.next == level_rec_q.tail : ext_alone;
@@ -341,8 +336,6 @@ module ame_match_sweep
     refresh_d        = refresh_q;
     to_tail_d        = to_tail_q;
     ext_next_d       = ext_next_q;
-    ext_low_d        = ext_low_q;
-    ext_high_d       = ext_high_q;
     head_read_d      = head_read_q;
     link_forward_d   = link_forward_q;
     ice_cached_d     = ice_cached_q;
@@ -351,8 +344,9 @@ module ame_match_sweep
     ice_rsp_d        = ice_rsp_q;
     ext_prefetched_d = ext_prefetched_q;
     ice_sizing       = 1'b0;
-    hidden_d         = hidden_q;
-    shown_d          = shown_q;
+    slice_cancel     = 1'b0;
+    slice_clear      = 1'b0;
+    slice_take       = 1'b0;
     passive_left_d   = passive_left_q;
     old_tail_d       = old_tail_q;
     stp_cancel_d     = stp_cancel_q;
@@ -398,89 +392,67 @@ module ame_match_sweep
         end
       end
 
-      // Fill size and every quantity after it, selected by one compare
+      // Next order, and for a plain one the fill size and every quantity after it
       SW_ORDER: begin
         if (order_ready && stp_hit && stp_stop) begin
           from_prefetch_d = 1'b0;
           link_forward_d  = 1'b0;
           ice_cached_d    = 1'b0;
           state_d         = SW_STP_STOP;
-        end else if (order_ready && store_ready_i && stp_hit) begin
+        end else if (order_ready && store_ready_i) begin
           from_prefetch_d = 1'b0;
           link_forward_d  = 1'b0;
-          ice_cached_d    = 1'b0;
           order_d         = order_in.handle;
           order_rsp_d     = order_in;
-          stp_cancel_d    = 1'b1;
+          stp_cancel_d    = stp_hit;
           iceberg_d       = FeatIceberg && order_in.body.kind == KIND_ICEBERG_MAIN;
-          hidden_d        = '0;
-          ext_next_d      = order_in.next;
-          state_d         = SW_ICE_SIZE;
-          if (iceberg_d) begin
+          if (stp_hit || iceberg_d) begin
+            ice_cached_d = 1'b0;
+          end
+          if (stp_hit) begin
+            slice_clear = 1'b1;
+            ext_next_d  = order_in.next;
+            state_d     = SW_ICE_SIZE;
+          end
+
+          // An iceberg at the head of a new level may come with its extension already read
+          if (iceberg_d && !stp_hit && from_prefetch_q && ext_prefetched_q) begin
+            ice_sizing = 1'b1;
+          end else if (iceberg_d) begin
             fill_store_push = 1'b1;
             fill_capture    = 2'b01;
             fill_req.op     = STORE_READ;
             fill_req.handle = order_in.next;
             state_d         = SW_EXT;
+          end else if (!stp_hit) begin
+            // Plain order, sized by one compare
+            passive_done_d  = order_in.body.display_qty <= remaining_q;
+            level_gone_d    = passive_done_d && order_in.handle == level_rec_q.tail;
+            if (passive_done_d) begin
+              fill_d                       = order_in.body.display_qty;
+              remaining_d                  = remaining_q - order_in.body.display_qty;
+              order_rsp_d.body.display_qty = '0;
+              level_rec_d.display_qty      = level_rec_q.display_qty - order_in.body.display_qty;
+              level_rec_d.total_qty        = level_rec_q.total_qty - order_in.body.display_qty;
+              level_rec_d.head             = order_in.next;
+            end else begin
+              fill_d                       = remaining_q;
+              remaining_d                  = '0;
+              order_rsp_d.body.display_qty = order_in.body.display_qty - remaining_q;
+              level_rec_d.display_qty      = level_rec_q.display_qty - remaining_q;
+              level_rec_d.total_qty        = level_rec_q.total_qty - remaining_q;
+            end
+            // The iceberg that refreshed behind this order is still in the registers
+            ice_return_d = ice_cached_q && order_in.next == ice_handle_q;
+            if (order_in.handle != level_rec_q.tail && order_in.body.display_qty < remaining_q &&
+                !ice_return_d) begin
+              fill_store_push = 1'b1;
+              fill_capture    = 2'b01;
+              fill_req.op     = STORE_READ;
+              fill_req.handle = order_in.next;
+            end
+            state_d = SW_EMIT;
           end
-        end else if (order_ready && store_ready_i && FeatIceberg &&
-                     order_in.body.kind == KIND_ICEBERG_MAIN && from_prefetch_q &&
-                     ext_prefetched_q) begin
-          from_prefetch_d = 1'b0;
-          link_forward_d  = 1'b0;
-          ice_cached_d    = 1'b0;
-          order_d         = order_in.handle;
-          order_rsp_d     = order_in;
-          stp_cancel_d    = 1'b0;
-          iceberg_d       = 1'b1;
-          ice_sizing      = 1'b1;
-        end else if (order_ready && store_ready_i && FeatIceberg &&
-                     order_in.body.kind == KIND_ICEBERG_MAIN) begin
-          from_prefetch_d = 1'b0;
-          link_forward_d  = 1'b0;
-          ice_cached_d    = 1'b0;
-          order_d         = order_in.handle;
-          order_rsp_d     = order_in;
-          stp_cancel_d    = 1'b0;
-          iceberg_d       = 1'b1;
-          fill_store_push = 1'b1;
-          fill_capture    = 2'b01;
-          fill_req.op     = STORE_READ;
-          fill_req.handle = order_in.next;
-          state_d         = SW_EXT;
-        end else if (order_ready && store_ready_i) begin
-          from_prefetch_d = 1'b0;
-          link_forward_d  = 1'b0;
-          stp_cancel_d    = 1'b0;
-          iceberg_d       = 1'b0;
-          order_d         = order_in.handle;
-          order_rsp_d     = order_in;
-          passive_done_d  = order_in.body.display_qty <= remaining_q;
-          level_gone_d    = passive_done_d && order_in.handle == level_rec_q.tail;
-          if (passive_done_d) begin
-            fill_d                       = order_in.body.display_qty;
-            remaining_d                  = remaining_q - order_in.body.display_qty;
-            order_rsp_d.body.display_qty = '0;
-            level_rec_d.display_qty      = level_rec_q.display_qty - order_in.body.display_qty;
-            level_rec_d.total_qty        = level_rec_q.total_qty - order_in.body.display_qty;
-            level_rec_d.head             = order_in.next;
-          end else begin
-            fill_d                       = remaining_q;
-            remaining_d                  = '0;
-            order_rsp_d.body.display_qty = order_in.body.display_qty - remaining_q;
-            level_rec_d.display_qty      = level_rec_q.display_qty - remaining_q;
-            level_rec_d.total_qty        = level_rec_q.total_qty - remaining_q;
-          end
-          // The iceberg that refreshed behind this order is still in the registers
-          ice_return_d = ice_cached_q && order_in.next == ice_handle_q;
-          if (order_in.handle != level_rec_q.tail && order_in.body.display_qty < remaining_q &&
-              !ice_return_d) begin
-            fill_store_push = 1'b1;
-            fill_capture    = 2'b01;
-            fill_req.op     = STORE_READ;
-            fill_req.handle = order_in.next;
-          end
-          state_d = SW_EMIT;
         end
       end
 
@@ -521,7 +493,7 @@ module ame_match_sweep
       SW_EXT, SW_ICE_AGAIN: begin
         if (store_got_i[0] && stp_cancel_q) begin
           ext_next_d = store_rsp_i[0].next;
-          hidden_d   = ext_in.hidden_qty;
+          slice_cancel = 1'b1;
           state_d    = SW_ICE_SIZE;
         end else if (store_got_i[0] || state_q == SW_ICE_AGAIN) begin
           ice_sizing = 1'b1;
@@ -531,7 +503,7 @@ module ame_match_sweep
       // A refreshed iceberg goes behind the old tail unless it is alone in the level
       SW_ICE_SIZE: begin
         if (stp_cancel_q) begin
-          passive_left_d          = order_rsp_q.body.display_qty + hidden_q;
+          passive_left_d          = order_rsp_q.body.display_qty + slice_hidden;
           level_rec_d.display_qty = level_rec_q.display_qty - order_rsp_q.body.display_qty;
           level_gone_d            = ext_alone;
           passive_done_d          = 1'b1;
@@ -543,8 +515,9 @@ module ame_match_sweep
           remaining_d = remaining_q - fill_q;
           level_rec_d.total_qty = level_rec_q.total_qty - fill_q;
           level_rec_d.display_qty = level_rec_q.display_qty - fill_q;
-          order_rsp_d.body.display_qty = refresh_q ? shown_q : order_rsp_q.body.display_qty - fill_q;
-          hidden_d = refresh_q ? hidden_q - shown_q : hidden_q;
+          order_rsp_d.body.display_qty = refresh_q ? slice_shown :
+              order_rsp_q.body.display_qty - fill_q;
+          slice_take = refresh_q;
           level_gone_d = passive_done_q && ext_alone;
           to_tail_d = refresh_q && !ext_alone;
           old_tail_d = level_rec_q.tail;
@@ -583,15 +556,15 @@ module ame_match_sweep
             state_d          = SW_EMIT;
           end
         end else if (!refresh_q || store_ready_i) begin
-          passive_left_d = order_rsp_q.body.display_qty + hidden_q;
+          passive_left_d = order_rsp_q.body.display_qty + slice_hidden;
           if (refresh_q) begin
-            level_rec_d.display_qty = level_rec_q.display_qty + shown_q;
+            level_rec_d.display_qty = level_rec_q.display_qty + slice_shown;
             fill_store_push = 1'b1;
             fill_req.op = STORE_WRITE;
             fill_req.handle = order_rsp_q.next;
             fill_req.we_body = 1'b1;
             fill_req.body = order_body_t'(iceberg_ext_t
-'{display_low: ext_low_q, hidden_qty: hidden_q}
+'{display_low: slice_low, hidden_qty: slice_hidden}
             );
           end
           state_d = SW_EMIT;
@@ -663,14 +636,10 @@ module ame_match_sweep
     if (ice_sizing) begin
       if (state_q != SW_ICE_AGAIN) begin
         ext_next_d = ext_rec.next;
-        ext_low_d  = ext_in.display_low;
-        ext_high_d = ext_rec.prev[ExtDisplayHighW-1:0];
       end
-      hidden_d = ext_hidden;
-      shown_d = ext_size <= ext_hidden ? ext_size : ext_hidden;
-      passive_done_d = main_display <= remaining_q && ext_hidden == '0;
-      refresh_d = main_display <= remaining_q && ext_hidden != '0;
-      fill_d = main_display <= remaining_q ? main_display : remaining_q;
+      passive_done_d = slice_done;
+      refresh_d      = slice_refresh;
+      fill_d         = slice_fill;
       head_read_d = 1'b0;
       if (state_q != SW_ICE_AGAIN && main_display < remaining_q && !main_alone && store_ready_i)
       begin
@@ -758,6 +727,25 @@ module ame_match_sweep
 
   // Iceberg state
   if (FeatIceberg) begin : g_iceberg
+    ame_match_sweep_slice u_slice (
+        .clk_i,
+        .rst_ni,
+        .load_i     (ice_sizing),
+        .again_i    (state_q == SW_ICE_AGAIN),
+        .cancel_i   (slice_cancel),
+        .clear_i    (slice_clear),
+        .take_i     (slice_take),
+        .ext_i      (ext_rec),
+        .display_i  (main_display),
+        .remaining_i(remaining_q),
+        .low_o      (slice_low),
+        .hidden_o   (slice_hidden),
+        .shown_o    (slice_shown),
+        .fill_o     (slice_fill),
+        .done_o     (slice_done),
+        .refresh_o  (slice_refresh)
+    );
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         iceberg_q        <= 1'b0;
@@ -775,10 +763,6 @@ module ame_match_sweep
     always_ff @(posedge clk_i) begin
       refresh_q    <= refresh_d;
       to_tail_q    <= to_tail_d;
-      ext_low_q    <= ext_low_d;
-      ext_high_q   <= ext_high_d;
-      hidden_q     <= hidden_d;
-      shown_q      <= shown_d;
       old_tail_q   <= old_tail_d;
       head_read_q  <= head_read_d;
       ice_return_q <= ice_return_d;
@@ -788,24 +772,28 @@ module ame_match_sweep
   end else begin : g_no_iceberg
     logic unused_iceberg;
 
+    assign slice_low        = '0;
+    assign slice_hidden     = '0;
+    assign slice_shown      = '0;
+    assign slice_fill       = '0;
+    assign slice_done       = 1'b0;
+    assign slice_refresh    = 1'b0;
+
     assign iceberg_q        = 1'b0;
     assign link_forward_q   = 1'b0;
     assign ice_cached_q     = 1'b0;
     assign ext_prefetched_q = 1'b0;
     assign refresh_q        = 1'b0;
     assign to_tail_q        = 1'b0;
-    assign ext_low_q        = '0;
-    assign ext_high_q       = '0;
-    assign hidden_q         = '0;
-    assign shown_q          = '0;
     assign old_tail_q       = '0;
     assign head_read_q      = 1'b0;
     assign ice_return_q     = 1'b0;
     assign ice_handle_q     = '0;
     assign ice_rsp_q        = '0;
     assign unused_iceberg = ^{iceberg_d, link_forward_d, ice_cached_d, ext_prefetched_d, refresh_d,
-                              to_tail_d, ext_low_d, ext_high_d, hidden_d, shown_d, old_tail_d,
-                              head_read_d, ice_return_d, ice_handle_d, ice_rsp_d};
+                              to_tail_d, old_tail_d,
+                              head_read_d, ice_return_d, ice_handle_d, ice_rsp_d, ice_sizing,
+                              slice_cancel, slice_clear, slice_take, ext_rec, main_display};
   end
 
   // Link and size of a passive order taken off whole, for icebergs and STP cancels
