@@ -16,7 +16,7 @@ module ame_match_sweep_slice
     input logic clear_i,
     input logic take_i,
 
-    // The extension's own links are the sweep's business
+    // Of the extension only the body and the display bits in its previous link are read
     // verilator lint_off UNUSEDSIGNAL
     input store_rsp_t ext_i,
     // verilator lint_on UNUSEDSIGNAL
