@@ -15,29 +15,42 @@ MBIT = 1 << 20
 
 # Sections, first match wins. Each pattern is searched in the instance path,
 # written as instance:module pairs joined by "/" and ending in the array name.
-# A section marked with flops also counts the flip-flops of the modules it
-# matches, for tables that are kept in registers.
+# A section that names modules also counts their flip-flops, for tables that
+# are kept in registers.
 SECTIONS = [
-    ("partition state", "ownership bitmaps", r"ame_order_store.*own", False),
-    ("partition state", "order store", r"ame_order_store", False),
-    ("partition state", "order map", r"ame_order_map", False),
-    ("partition state", "level directory", r"ame_level_index.*dir", False),
-    ("partition state", "leaf bitmaps", r"ame_level_index.*(leaf|bitmap)", False),
-    ("partition state", "level pool", r"ame_level_index", False),
-    ("partition state", "instrument and session tables", r"ame_(trading_ctrl|session)", True),
-    ("message buffers", "ingress buffers", r"ame_ingress", False),
-    ("message buffers", "egress queues", r"ame_egress", False),
-    ("message buffers", "output FIFOs", r"ame_(journal|report)", False),
+    ("partition state", "ownership bitmaps", r"ame_order_store.*own", ()),
+    ("partition state", "order store", r"ame_order_store", ()),
+    ("partition state", "order map", r"ame_order_map", ()),
+    ("partition state", "level directory", r"ame_level_index.*dir", ()),
+    ("partition state", "leaf bitmaps", r"ame_level_index.*(leaf|bitmap)", ()),
+    ("partition state", "level pool", r"ame_level_index", ()),
+    ("partition state", "instrument and session tables", r"ame_(trading_ctrl|session)",
+     ("ame_trading_ctrl", "ame_session")),
+    ("message buffers", "ingress buffers", r"ame_ingress", ()),
+    ("message buffers", "egress queues", r"ame_egress", ()),
+    ("message buffers", "output FIFOs", r"ame_(journal|report)", ()),
 ]
 
 FLOP_TYPES = {"$dff", "$dffe", "$adff", "$adffe", "$aldff", "$aldffe", "$sdff", "$sdffe",
               "$sdffce", "$dffsr", "$dffsre"}
+FINE_FLOP = re.compile(r"\$_(DFF|DFFE|SDFF|SDFFE|SDFFCE|ALDFF|ALDFFE|DFFSR|DFFSRE)_")
+
+# The coarse steps of yosys synth and its first fine ones, which is as far as
+# synthesis goes before it stops removing registers that never change.
+REGISTER_OPT = ("opt_expr; opt_clean; opt -nodffe -nosdff; opt; wreduce; opt_clean; "
+                "opt -fast -full; techmap; opt -fast")
 
 
 def elaborate(file_list, top, json_path):
     """Elaborate with yosys and read_slang and write the design as JSON."""
+    # Registers counted as storage are optimized first, because a field that is
+    # always written with its reset value (such as the iceberg shift in the
+    # instrument table) is held in the RTL but not in the netlist. The arrays
+    # are left as elaborated, since their macros are black boxes in synthesis.
+    units = " ".join(f"{module}$*" for *_, modules in SECTIONS for module in modules)
+    optimize = "; ".join(f"{step} {units}" for step in REGISTER_OPT.split("; "))
     script = (f"read_slang -DSYNTHESIS --keep-hierarchy -I rtl -f {file_list} --top {top}; "
-              f"hierarchy -top {top}; proc; memory_collect; write_json {json_path}")
+              f"hierarchy -top {top}; proc; {optimize}; memory_collect; write_json {json_path}")
     env = dict(os.environ, TMPDIR="/tmp")
     result = subprocess.run([os.environ.get("YOSYS", "yosys"), "-q", "-p", script],
                             cwd=ROOT, env=env, capture_output=True, text=True)
@@ -56,6 +69,8 @@ def walk(modules, name, path, memories, flops):
             memories.append((f"{path}/{memid}", size, width))
         elif kind in FLOP_TYPES:
             flops[path] += int(cell["parameters"]["WIDTH"], 2)
+        elif FINE_FLOP.match(kind):
+            flops[path] += 1
         elif kind in modules:
             walk(modules, kind, f"{path}/{cell_name}:{kind}", memories, flops)
 
@@ -101,9 +116,9 @@ def main():
 
     section_flops = defaultdict(int)
     for path, bits_here in flops.items():
-        for group, label, pattern, with_flops in SECTIONS:
+        for group, label, pattern, modules in SECTIONS:
             if re.search(pattern, path):
-                if with_flops:
+                if modules:
                     section_flops[(group, label)] += bits_here
                 break
 
