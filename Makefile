@@ -106,6 +106,8 @@ $(SYNTH_TARGETS): synth-%:
 	  > $(BUILD)/synth/$*-cells.txt
 	$(PYTHON) syn/cell_report.py --units $(SYNTH_REPORTS)/$(call synth_variant,$*)/synth_stat.txt \
 	  > $(BUILD)/synth/$*-units.txt
+	$(PYTHON) syn/cell_report.py --markdown $(SYNTH_REPORTS)/$(call synth_variant,$*)/synth_stat.txt \
+	  > $(BUILD)/synth/$*-units.md
 
 pnr:
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \

@@ -35,8 +35,8 @@ FLOP_TYPES = {"$dff", "$dffe", "$adff", "$adffe", "$aldff", "$aldffe", "$sdff", 
               "$sdffce", "$dffsr", "$dffsre"}
 FINE_FLOP = re.compile(r"\$_(DFF|DFFE|SDFF|SDFFE|SDFFCE|ALDFF|ALDFFE|DFFSR|DFFSRE)_")
 
-# The coarse steps of yosys synth and its first fine ones, which is as far as
-# synthesis goes before it stops removing registers that never change.
+# The coarse steps of yosys synth and the start of its fine ones, which are
+# where synthesis removes registers that never change
 REGISTER_OPT = ("opt_expr; opt_clean; opt -nodffe -nosdff; opt; wreduce; opt_clean; "
                 "opt -fast -full; techmap; opt -fast")
 
