@@ -23,4 +23,5 @@ set report [open $env(REPORT) w]
 puts $report "worst setup slack [format %.1f [sta::worst_slack -max]] ps"
 puts $report "total negative slack [format %.1f [sta::total_negative_slack -max]] ps"
 close $report
-report_checks -path_delay max -group_path_count 5 -digits 1 >> $env(REPORT)
+report_checks -path_delay max -group_path_count 10 -format end -digits 1 >> $env(REPORT)
+report_checks -path_delay max -group_path_count 10 -fields {fanout} -digits 1 >> $env(REPORT)
