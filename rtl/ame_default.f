@@ -25,6 +25,7 @@ rtl/ame_match_front.sv
 rtl/ame_match_fok.sv
 rtl/ame_match_lookahead.sv
 rtl/ame_match_sweep.sv
+rtl/ame_match_uncross_issue.sv
 rtl/ame_match_uncross.sv
 rtl/ame_match_unlink.sv
 rtl/ame_match_rest.sv

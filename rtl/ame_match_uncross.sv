@@ -4,10 +4,10 @@
 // Each side keeps its current level, the next level from its own walk (bids on walk 0, asks on
 // walk 1) and its head order, using store capture slot 0 for bids and 1 for asks. A fill is
 // decided in one cycle once both heads are known. The order that follows a used-up head is read
-// in that same cycle for the bid and in the next one for the ask, and the writes, frees, map
-// deletes, level removes and outcomes of the fill go out while those reads are on their way. An
-// iceberg head reads its extension first, and a refresh that moves it to the tail reads the new
-// head only after the link writes.
+// in that same cycle for the bid and in the next one for the ask, and the issue unit sends out the
+// writes, frees, map deletes, level removes and outcomes of the fill while those reads are on
+// their way. An iceberg head reads its extension first, and a refresh that moves it to the tail
+// reads the new head only after the link writes.
 
 `include "ame_assert.svh"
 
@@ -125,22 +125,37 @@ module ame_match_uncross
   logic done_q[NumSides], done_d[NumSides];
   logic refresh_q[NumSides], refresh_d[NumSides];
   logic to_tail_q[NumSides], to_tail_d[NumSides];
+  logic ext_op_q[NumSides], ext_op_d[NumSides];
   logic gone_q[NumSides], gone_d[NumSides];
   handle_t succ_q[NumSides], succ_d[NumSides];
   handle_t old_tail_q[NumSides], old_tail_d[NumSides];
   logic adjust_q, adjust_d;
 
-  // Requests of the fill, loaded after the decision and issued from the masks
-  logic [NumOps-1:0] ops_q, ops_d;
-  logic [NumSides-1:0] map_q, map_d;
-  logic [NumSides-1:0] lx_q, lx_d;
-  logic [1:0] emit_q, emit_d;
-  store_req_t op_req_q[NumOps], op_req_d[NumOps];
-  lx_req_t remove_q[NumSides], remove_d[NumSides];
-  handle_t party_q[NumSides], party_d[NumSides];
-  session_t session_q[NumSides], session_d[NumSides];
-  qty_t leaves_q[NumSides], leaves_d[NumSides];
-  price_t md_price_q[NumSides], md_price_d[NumSides];
+  // Requests of the fill, handed to the issue unit after the decision
+  logic remove_load;
+  logic load;
+  logic [NumOps-1:0] ops;
+  logic [NumSides-1:0] map_delete;
+  logic [NumSides-1:0] remove;
+  logic [1:0] emit;
+  store_req_t op_req[NumOps];
+  handle_t party[NumSides];
+  session_t session[NumSides];
+  qty_t leaves[NumSides];
+  price_t md_price[NumSides];
+  level_key_t remove_key[NumSides];
+  level_id_t remove_level[NumSides];
+  order_body_t new_body[NumSides];
+  qty_t new_hidden[NumSides];
+  logic issue_busy;
+  logic issue_drained;
+  logic [NumSides-1:0] link_issued;
+  logic issue_store_push;
+  store_req_t issue_store_req;
+  logic issue_lx_push;
+  lx_req_t issue_lx_req;
+  logic issue_emit;
+  outcome_t issue_emit_oc;
 
   // Decision inputs
   store_rsp_t head[NumSides];
@@ -165,7 +180,7 @@ module ame_match_uncross
   qty_t ext_display[NumSides];
 
   // Channel use in this cycle
-  logic op_push;
+  logic decide_push;
   logic background_push;
   logic pop[NumSides];
   logic entry_cross[NumSides];
@@ -234,6 +249,68 @@ module ame_match_uncross
   assign decide = state_q == UX_DECIDE && head_ready[Bid] && head_ready[Ask] &&
       nl_valid_q[Bid] && nl_valid_q[Ask] && (store_ready_i || !need_read[Bid]);
 
+  // Requests of the fill, computed from the decision in the cycle after it
+  always_comb begin
+    remove_load = decide;
+    load        = state_q == UX_POST;
+    emit        = {gone_q[Bid] && gone_q[Ask], 1'b1};
+    for (int s = 0; s < NumSides; s++) begin
+      ops[s*OpsPerSide+OpMain] = 1'b1;
+      ops[s*OpsPerSide+OpExt]  = ext_op_q[s];
+      ops[s*OpsPerSide+OpLink] = to_tail_q[s];
+      map_delete[s]            = done_q[s];
+      remove[s]                = fill_gone[s];
+      party[s]                 = hd_q[s].handle;
+      session[s]               = hd_q[s].body.session;
+      md_price[s]              = lv_price_q[s];
+      remove_key[s]            = lv_rec_q[s].key;
+      remove_level[s]          = lv_id_q[s];
+      new_body[s]              = hd_q[s].body;
+      for (int op = 0; op < OpsPerSide; op++) begin
+        op_req[s*OpsPerSide+op] = '0;
+      end
+
+      new_body[s].display_qty = refresh_q[s] ? shown_q[s] : hd_q[s].body.display_qty - fill_q;
+      new_hidden[s] = refresh_q[s] ? hidden_q[s] - shown_q[s] : hidden_q[s];
+      if (done_q[s]) begin
+        leaves[s] = '0;
+      end else if (refresh_q[s]) begin
+        leaves[s] = hidden_q[s];
+      end else begin
+        leaves[s] = open_q[s] - fill_q;
+      end
+
+      if (done_q[s]) begin
+        op_req[s*OpsPerSide+OpMain].op      = STORE_FREE;
+        op_req[s*OpsPerSide+OpMain].handle  = hd_q[s].handle;
+        op_req[s*OpsPerSide+OpMain].session = hd_q[s].body.session;
+      end else begin
+        op_req[s*OpsPerSide+OpMain].op      = STORE_WRITE;
+        op_req[s*OpsPerSide+OpMain].handle  = hd_q[s].handle;
+        op_req[s*OpsPerSide+OpMain].we_body = 1'b1;
+        op_req[s*OpsPerSide+OpMain].body    = new_body[s];
+        op_req[s*OpsPerSide+OpMain].we_prev = to_tail_q[s];
+        op_req[s*OpsPerSide+OpMain].prev    = old_tail_q[s];
+      end
+
+      op_req[s*OpsPerSide+OpExt].handle = hd_q[s].next;
+      if (done_q[s]) begin
+        op_req[s*OpsPerSide+OpExt].op = STORE_FREE_EXT;
+      end else begin
+        op_req[s*OpsPerSide+OpExt].op = STORE_WRITE;
+        op_req[s*OpsPerSide+OpExt].we_body = 1'b1;
+        op_req[s*OpsPerSide+OpExt].body = order_body_t'(iceberg_ext_t
+'{display_low: ext_low_q[s], hidden_qty: new_hidden[s]}
+        );
+      end
+
+      op_req[s*OpsPerSide+OpLink].op      = STORE_WRITE;
+      op_req[s*OpsPerSide+OpLink].handle  = old_tail_q[s];
+      op_req[s*OpsPerSide+OpLink].we_next = 1'b1;
+      op_req[s*OpsPerSide+OpLink].next    = hd_q[s].handle;
+    end
+  end
+
   always_comb begin
     state_d         = state_q;
     remaining_d     = remaining_q;
@@ -242,16 +319,6 @@ module ame_match_uncross
     last_d          = last_q;
     stuck_d         = stuck_q;
     adjust_d        = adjust_q;
-    ops_d           = ops_q;
-    map_d           = map_q;
-    lx_d            = lx_q;
-    emit_d          = emit_q;
-    op_req_d        = op_req_q;
-    remove_d        = remove_q;
-    party_d         = party_q;
-    session_d       = session_q;
-    leaves_d        = leaves_q;
-    md_price_d      = md_price_q;
     lv_valid_d      = lv_valid_q;
     lv_id_d         = lv_id_q;
     lv_rec_d        = lv_rec_q;
@@ -270,21 +337,20 @@ module ame_match_uncross
     done_d          = done_q;
     refresh_d       = refresh_q;
     to_tail_d       = to_tail_q;
+    ext_op_d        = ext_op_q;
     gone_d          = gone_q;
     succ_d          = succ_q;
     old_tail_d      = old_tail_q;
 
     done_o          = 1'b0;
-    emit_o          = 1'b0;
-    emit_oc_o       = '0;
-    map_push_o      = 1'b0;
-    map_req_o       = '0;
-    store_push_o    = 1'b0;
+    emit_o          = issue_emit;
+    emit_oc_o       = issue_emit_oc;
+    store_push_o    = issue_store_push;
     store_capture_o = '0;
-    store_req_o     = '0;
-    lx_push_o       = 1'b0;
-    lx_req_o        = '0;
-    op_push         = 1'b0;
+    store_req_o     = issue_store_req;
+    lx_push_o       = issue_lx_push;
+    lx_req_o        = issue_lx_req;
+    decide_push     = 1'b0;
     background_push = 1'b0;
 
     // Heads and extensions coming back
@@ -310,10 +376,6 @@ module ame_match_uncross
           remaining_d = volume_i;
           volume_d    = '0;
           stuck_d     = 1'b0;
-          ops_d       = '0;
-          map_d       = '0;
-          lx_d        = '0;
-          emit_d      = '0;
           adjust_d    = 1'b0;
           for (int s = 0; s < NumSides; s++) begin
             lv_valid_d[s] = 1'b0;
@@ -351,15 +413,11 @@ module ame_match_uncross
               hs_d[s]          = HD_HOLD;
               read_handle_d[s] = ext_next_q[s];
             end
-            ops_d[s*OpsPerSide+OpMain] = 1'b1;
-            ops_d[s*OpsPerSide+OpExt]  = iceberg_head[s] && taken[s];
-            ops_d[s*OpsPerSide+OpLink] = fill_refresh[s] && !at_tail[s];
-            map_d[s]                   = fill_done[s];
-            lx_d[s]                    = fill_gone[s];
+            ext_op_d[s] = iceberg_head[s] && taken[s];
           end
-          emit_d = {fill_gone[Bid] && fill_gone[Ask], 1'b1};
 
           if (need_read[Bid]) begin
+            decide_push        = 1'b1;
             store_push_o       = 1'b1;
             store_capture_o    = 2'b01;
             store_req_o.op     = STORE_READ;
@@ -376,10 +434,6 @@ module ame_match_uncross
         volume_d    = volume_q + VolumeW'(fill_q);
         adjust_d    = refresh_q[Bid] || refresh_q[Ask];
         for (int s = 0; s < NumSides; s++) begin
-          party_d[s] = hd_q[s].handle;
-          session_d[s] = hd_q[s].body.session;
-          md_price_d[s] = lv_price_q[s];
-
           lv_rec_d[s].total_qty = lv_rec_q[s].total_qty - fill_q;
           lv_rec_d[s].display_qty = lv_rec_q[s].display_qty - fill_q;
           if (done_q[s] && !gone_q[s]) begin
@@ -390,55 +444,11 @@ module ame_match_uncross
             lv_rec_d[s].tail = hd_q[s].next;
           end
 
-          remove_d[s]              = '0;
-          remove_d[s].op           = LX_REMOVE;
-          remove_d[s].key          = lv_rec_q[s].key;
-          remove_d[s].level        = lv_id_q[s];
-
-          hd_d[s].body.display_qty = refresh_q[s] ? shown_q[s] : hd_q[s].body.display_qty - fill_q;
+          hd_d[s].body = new_body[s];
+          open_d[s]    = leaves[s];
           if (refresh_q[s]) begin
-            hidden_d[s] = hidden_q[s] - shown_q[s];
+            hidden_d[s] = new_hidden[s];
           end
-          if (done_q[s]) begin
-            leaves_d[s] = '0;
-          end else if (refresh_q[s]) begin
-            leaves_d[s] = hidden_q[s];
-          end else begin
-            leaves_d[s] = open_q[s] - fill_q;
-          end
-          open_d[s] = leaves_d[s];
-
-          op_req_d[s*OpsPerSide+OpMain] = '0;
-          if (done_q[s]) begin
-            op_req_d[s*OpsPerSide+OpMain].op      = STORE_FREE;
-            op_req_d[s*OpsPerSide+OpMain].handle  = hd_q[s].handle;
-            op_req_d[s*OpsPerSide+OpMain].session = hd_q[s].body.session;
-          end else begin
-            op_req_d[s*OpsPerSide+OpMain].op      = STORE_WRITE;
-            op_req_d[s*OpsPerSide+OpMain].handle  = hd_q[s].handle;
-            op_req_d[s*OpsPerSide+OpMain].we_body = 1'b1;
-            op_req_d[s*OpsPerSide+OpMain].body    = hd_d[s].body;
-            op_req_d[s*OpsPerSide+OpMain].we_prev = to_tail_q[s];
-            op_req_d[s*OpsPerSide+OpMain].prev    = old_tail_q[s];
-          end
-
-          op_req_d[s*OpsPerSide+OpExt] = '0;
-          op_req_d[s*OpsPerSide+OpExt].handle = hd_q[s].next;
-          if (done_q[s]) begin
-            op_req_d[s*OpsPerSide+OpExt].op = STORE_FREE_EXT;
-          end else begin
-            op_req_d[s*OpsPerSide+OpExt].op = STORE_WRITE;
-            op_req_d[s*OpsPerSide+OpExt].we_body = 1'b1;
-            op_req_d[s*OpsPerSide+OpExt].body = order_body_t'(iceberg_ext_t
-'{display_low: ext_low_q[s], hidden_qty: hidden_d[s]}
-            );
-          end
-
-          op_req_d[s*OpsPerSide+OpLink]         = '0;
-          op_req_d[s*OpsPerSide+OpLink].op      = STORE_WRITE;
-          op_req_d[s*OpsPerSide+OpLink].handle  = old_tail_q[s];
-          op_req_d[s*OpsPerSide+OpLink].we_next = 1'b1;
-          op_req_d[s*OpsPerSide+OpLink].next    = hd_q[s].handle;
 
           // An emptied level gives way to the next one, unless the uncross ends with it
           if (gone_q[s] && !last_q && nl_ok_q[s]) begin
@@ -453,7 +463,7 @@ module ame_match_uncross
         state_d = UX_OPS;
       end
 
-      // One store request a cycle, and the map, level and output requests alongside
+      // Iceberg display back onto the level while the fill's requests go out
       UX_OPS: begin
         if (adjust_q) begin
           adjust_d = 1'b0;
@@ -465,74 +475,13 @@ module ame_match_uncross
           end
         end
 
-        if (store_ready_i) begin
-          for (int op = 0; op < NumOps; op++) begin
-            if (ops_q[op] && !op_push) begin
-              op_push      = 1'b1;
-              store_push_o = 1'b1;
-              store_req_o  = op_req_q[op];
-              ops_d[op]    = 1'b0;
-              if (op % OpsPerSide == OpLink && hs_q[op/OpsPerSide] == HD_HOLD) begin
-                hs_d[op/OpsPerSide] = HD_READ;
-              end
-            end
+        for (int s = 0; s < NumSides; s++) begin
+          if (link_issued[s] && hs_q[s] == HD_HOLD) begin
+            hs_d[s] = HD_READ;
           end
         end
 
-        if (map_ready_i) begin
-          for (int s = 0; s < NumSides; s++) begin
-            if (map_q[s] && !map_push_o) begin
-              map_push_o = 1'b1;
-              map_req_o  = '{op: MAP_DELETE_HANDLE, key: '0, handle: party_q[s]};
-              map_d[s]   = 1'b0;
-            end
-          end
-        end
-
-        if (lx_ready_i) begin
-          for (int s = 0; s < NumSides; s++) begin
-            if (lx_q[s] && !lx_push_o) begin
-              lx_push_o = 1'b1;
-              lx_req_o  = remove_q[s];
-              lx_d[s]   = 1'b0;
-            end
-          end
-        end
-
-        // The fill names the bid's emptied level, or else the ask's
-        if (out_free_i && emit_q[0]) begin
-          emit_o                    = 1'b1;
-          emit_oc_o.kind            = OC_FILL;
-          emit_oc_o.uncross         = 1'b1;
-          emit_oc_o.session         = session_q[Bid];
-          emit_oc_o.instrument      = instrument_q;
-          emit_oc_o.side            = SIDE_BUY;
-          emit_oc_o.clordid         = clordid_t'(party_q[Bid]);
-          emit_oc_o.handle_valid    = 1'b1;
-          emit_oc_o.handle          = party_q[Bid];
-          emit_oc_o.price           = price_q;
-          emit_oc_o.quantity        = fill_q;
-          emit_oc_o.leaves          = leaves_q[Bid];
-          emit_oc_o.passive_session = session_q[Ask];
-          emit_oc_o.passive_handle  = party_q[Ask];
-          emit_oc_o.passive_leaves  = leaves_q[Ask];
-          emit_oc_o.md_valid        = gone_q[Bid] || gone_q[Ask];
-          emit_oc_o.md_side         = gone_q[Bid] ? SIDE_BUY : SIDE_SELL;
-          emit_oc_o.md_price        = gone_q[Bid] ? md_price_q[Bid] : md_price_q[Ask];
-          emit_d[0]                 = 1'b0;
-        end else if (out_free_i && emit_q[1]) begin
-          emit_o               = 1'b1;
-          emit_oc_o.kind       = OC_LEVEL;
-          emit_oc_o.instrument = instrument_q;
-          emit_oc_o.side       = SIDE_SELL;
-          emit_oc_o.price      = md_price_q[Ask];
-          emit_oc_o.md_valid   = 1'b1;
-          emit_oc_o.md_side    = SIDE_SELL;
-          emit_oc_o.md_price   = md_price_q[Ask];
-          emit_d[1]            = 1'b0;
-        end
-
-        if (ops_d == '0 && map_d == '0 && lx_d == '0 && emit_d == '0) begin
+        if (issue_drained) begin
           state_d = last_q || stuck_q ? UX_END_BID : UX_DECIDE;
         end
       end
@@ -566,7 +515,8 @@ module ame_match_uncross
     endcase
 
     // Head and extension reads, when the fill's own requests leave the store free
-    if (state_q inside {UX_DECIDE, UX_POST, UX_OPS} && !store_push_o && store_ready_i) begin
+    if (state_q inside {UX_DECIDE, UX_POST, UX_OPS} && !issue_store_push && !decide_push &&
+        store_ready_i) begin
       for (int s = 0; s < NumSides; s++) begin
         if (!background_push && hs_q[s] == HD_READ) begin
           background_push    = 1'b1;
@@ -622,10 +572,6 @@ module ame_match_uncross
       state_q  <= UX_IDLE;
       last_q   <= 1'b0;
       stuck_q  <= 1'b0;
-      ops_q    <= '0;
-      map_q    <= '0;
-      lx_q     <= '0;
-      emit_q   <= '0;
       adjust_q <= 1'b0;
       for (int s = 0; s < NumSides; s++) begin
         hs_q[s]       <= HD_NONE;
@@ -637,10 +583,6 @@ module ame_match_uncross
       state_q    <= state_d;
       last_q     <= last_d;
       stuck_q    <= stuck_d;
-      ops_q      <= ops_d;
-      map_q      <= map_d;
-      lx_q       <= lx_d;
-      emit_q     <= emit_d;
       adjust_q   <= adjust_d;
       hs_q       <= hs_d;
       lv_valid_q <= lv_valid_d;
@@ -653,26 +595,16 @@ module ame_match_uncross
     remaining_q   <= remaining_d;
     volume_q      <= volume_d;
     fill_q        <= fill_d;
-    op_req_q      <= op_req_d;
-    remove_q      <= remove_d;
-    party_q       <= party_d;
-    session_q     <= session_d;
-    leaves_q      <= leaves_d;
-    md_price_q    <= md_price_d;
     lv_id_q       <= lv_id_d;
     lv_rec_q      <= lv_rec_d;
     lv_price_q    <= lv_price_d;
     read_handle_q <= read_handle_d;
     hd_q          <= hd_d;
-    hidden_q      <= hidden_d;
-    peak_q        <= peak_d;
-    shown_q       <= shown_d;
     open_q        <= open_d;
-    ext_low_q     <= ext_low_d;
-    ext_next_q    <= ext_next_d;
     done_q        <= done_d;
     refresh_q     <= refresh_d;
     to_tail_q     <= to_tail_d;
+    ext_op_q      <= ext_op_d;
     gone_q        <= gone_d;
     succ_q        <= succ_d;
     old_tail_q    <= old_tail_d;
@@ -690,8 +622,66 @@ module ame_match_uncross
     end
   end
 
+  // Iceberg state
+  if (FeatIceberg) begin : g_iceberg
+    always_ff @(posedge clk_i) begin
+      hidden_q   <= hidden_d;
+      peak_q     <= peak_d;
+      shown_q    <= shown_d;
+      ext_low_q  <= ext_low_d;
+      ext_next_q <= ext_next_d;
+    end
+  end else begin : g_no_iceberg
+    for (genvar s = 0; s < NumSides; s++) begin : g_side
+      assign hidden_q[s]   = '0;
+      assign peak_q[s]     = '0;
+      assign shown_q[s]    = '0;
+      assign ext_low_q[s]  = '0;
+      assign ext_next_q[s] = '0;
+    end
+  end
+
+  ame_match_uncross_issue u_issue (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .remove_load_i (remove_load),
+      .load_i        (load),
+      .ops_i         (ops),
+      .op_req_i      (op_req),
+      .map_i         (map_delete),
+      .remove_i      (remove),
+      .remove_key_i  (remove_key),
+      .remove_level_i(remove_level),
+      .emit_i        (emit),
+      .party_i       (party),
+      .session_i     (session),
+      .leaves_i      (leaves),
+      .md_price_i    (md_price),
+      .gone_i        (gone_q),
+      .fill_i        (fill_q),
+      .price_i       (price_q),
+      .instrument_i  (instrument_q),
+      .busy_o        (issue_busy),
+      .drained_o     (issue_drained),
+      .link_issued_o (link_issued),
+      .store_ready_i (store_ready_i),
+      .store_push_o  (issue_store_push),
+      .store_req_o   (issue_store_req),
+      .map_ready_i   (map_ready_i),
+      .map_push_o    (map_push_o),
+      .map_req_o     (map_req_o),
+      .lx_ready_i    (lx_ready_i),
+      .lx_push_o     (issue_lx_push),
+      .lx_req_o      (issue_lx_req),
+      .out_free_i    (out_free_i),
+      .emit_o        (issue_emit),
+      .emit_oc_o     (issue_emit_oc)
+  );
+
   `AME_ASSERT(StartWhenIdle_A, start_i |-> state_q == UX_IDLE, clk_i, rst_ni)
-  `AME_ASSERT(OneStorePush_A, !(op_push && background_push), clk_i, rst_ni)
+  `AME_ASSERT(OneStorePush_A,
+              $onehot0({issue_store_push, decide_push, background_push}), clk_i, rst_ni)
+  `AME_ASSERT(DecideAfterIssue_A, decide |-> !issue_busy, clk_i, rst_ni)
   `AME_ASSERT(PushWhenReady_A, store_push_o |-> store_ready_i, clk_i, rst_ni)
   `AME_ASSERT(BidPopOnValid_A, pop[Bid] |-> walk_valid_i[Bid], clk_i, rst_ni)
   `AME_ASSERT(AskPopOnValid_A, pop[Ask] |-> walk_valid_i[Ask], clk_i, rst_ni)

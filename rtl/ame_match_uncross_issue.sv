@@ -1,0 +1,209 @@
+// Request issue of the uncross execution. Each fill hands over its store writes and frees, map
+// deletes and outcomes in the cycle after its decision, and we send them out as the channels
+// take them. The level removes are handed over in the decision cycle itself, because the level
+// index takes a remove only every few cycles.
+
+`include "ame_assert.svh"
+
+module ame_match_uncross_issue
+  import ame_pkg::*;
+#(
+    localparam int unsigned NumSides   = 2,
+    localparam int unsigned OpsPerSide = 3,
+    localparam int unsigned NumOps     = NumSides * OpsPerSide
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Requests of one fill
+    input logic                  remove_load_i,
+    input logic                  load_i,
+    input logic     [NumOps-1:0] ops_i,
+    input store_req_t            op_req_i   [NumOps],
+    input logic     [     1:0]   map_i,
+    input logic     [     1:0]   remove_i,
+    input level_key_t            remove_key_i   [NumSides],
+    input level_id_t             remove_level_i [NumSides],
+    input logic     [     1:0]   emit_i,
+    input handle_t               party_i    [NumSides],
+    input session_t              session_i  [NumSides],
+    input qty_t                  leaves_i   [NumSides],
+    input price_t                md_price_i [NumSides],
+    input logic                  gone_i     [NumSides],
+    input qty_t                  fill_i,
+    input price_t                price_i,
+    input instr_t                instrument_i,
+
+    output logic                busy_o,
+    output logic                drained_o,
+    output logic [NumSides-1:0] link_issued_o,
+
+    input  logic       store_ready_i,
+    output logic       store_push_o,
+    output store_req_t store_req_o,
+
+    input  logic     map_ready_i,
+    output logic     map_push_o,
+    output map_req_t map_req_o,
+
+    input  logic    lx_ready_i,
+    output logic    lx_push_o,
+    output lx_req_t lx_req_o,
+
+    input  logic     out_free_i,
+    output logic     emit_o,
+    output outcome_t emit_oc_o
+);
+
+  localparam int unsigned Bid = 0;
+  localparam int unsigned Ask = 1;
+  localparam int unsigned OpLink = 2;
+  logic [NumOps-1:0] ops_q, ops_d;
+  logic [NumSides-1:0] map_q, map_d;
+  logic [NumSides-1:0] remove_q, remove_d;
+  logic [1:0] emit_q, emit_d;
+  store_req_t op_req_q[NumOps];
+  level_key_t remove_key_q[NumSides];
+  level_id_t remove_level_q[NumSides];
+  handle_t party_q[NumSides];
+  session_t session_q[NumSides];
+  qty_t leaves_q[NumSides];
+  price_t md_price_q[NumSides];
+  logic gone_q[NumSides];
+  qty_t fill_q;
+
+  always_comb begin
+    ops_d         = ops_q;
+    map_d         = map_q;
+    remove_d      = remove_q;
+    emit_d        = emit_q;
+    store_push_o  = 1'b0;
+    store_req_o   = '0;
+    map_push_o    = 1'b0;
+    map_req_o     = '0;
+    emit_o        = 1'b0;
+    emit_oc_o     = '0;
+    lx_push_o     = 1'b0;
+    lx_req_o      = '0;
+    link_issued_o = '0;
+
+    // One store request a cycle, in the order main record, extension, link, bid side first
+    if (store_ready_i) begin
+      for (int op = 0; op < NumOps; op++) begin
+        if (ops_q[op] && !store_push_o) begin
+          store_push_o = 1'b1;
+          store_req_o  = op_req_q[op];
+          ops_d[op]    = 1'b0;
+          if (op % OpsPerSide == OpLink) begin
+            link_issued_o[op/OpsPerSide] = 1'b1;
+          end
+        end
+      end
+    end
+
+    if (map_ready_i) begin
+      for (int s = 0; s < NumSides; s++) begin
+        if (map_q[s] && !map_push_o) begin
+          map_push_o = 1'b1;
+          map_req_o  = '{op: MAP_DELETE_HANDLE, key: '0, handle: party_q[s]};
+          map_d[s]   = 1'b0;
+        end
+      end
+    end
+
+    if (lx_ready_i) begin
+      for (int s = 0; s < NumSides; s++) begin
+        if (remove_q[s] && !lx_push_o) begin
+          lx_push_o      = 1'b1;
+          lx_req_o.op    = LX_REMOVE;
+          lx_req_o.key   = remove_key_q[s];
+          lx_req_o.level = remove_level_q[s];
+          remove_d[s]    = 1'b0;
+        end
+      end
+    end
+
+    // The fill names the bid's emptied level, or else the ask's
+    if (out_free_i && emit_q[0]) begin
+      emit_o                    = 1'b1;
+      emit_oc_o.kind            = OC_FILL;
+      emit_oc_o.uncross         = 1'b1;
+      emit_oc_o.session         = session_q[Bid];
+      emit_oc_o.instrument      = instrument_i;
+      emit_oc_o.side            = SIDE_BUY;
+      emit_oc_o.clordid         = clordid_t'(party_q[Bid]);
+      emit_oc_o.handle_valid    = 1'b1;
+      emit_oc_o.handle          = party_q[Bid];
+      emit_oc_o.price           = price_i;
+      emit_oc_o.quantity        = fill_q;
+      emit_oc_o.leaves          = leaves_q[Bid];
+      emit_oc_o.passive_session = session_q[Ask];
+      emit_oc_o.passive_handle  = party_q[Ask];
+      emit_oc_o.passive_leaves  = leaves_q[Ask];
+      emit_oc_o.md_valid        = gone_q[Bid] || gone_q[Ask];
+      emit_oc_o.md_side         = gone_q[Bid] ? SIDE_BUY : SIDE_SELL;
+      emit_oc_o.md_price        = gone_q[Bid] ? md_price_q[Bid] : md_price_q[Ask];
+      emit_d[0]                 = 1'b0;
+    end else if (out_free_i && emit_q[1]) begin
+      emit_o               = 1'b1;
+      emit_oc_o.kind       = OC_LEVEL;
+      emit_oc_o.instrument = instrument_i;
+      emit_oc_o.side       = SIDE_SELL;
+      emit_oc_o.price      = md_price_q[Ask];
+      emit_oc_o.md_valid   = 1'b1;
+      emit_oc_o.md_side    = SIDE_SELL;
+      emit_oc_o.md_price   = md_price_q[Ask];
+      emit_d[1]            = 1'b0;
+    end
+
+    if (remove_load_i) begin
+      remove_d = remove_i;
+    end
+    if (load_i) begin
+      ops_d  = ops_i;
+      map_d  = map_i;
+      emit_d = emit_i;
+    end
+  end
+
+  assign busy_o = ops_q != '0 || map_q != '0 || remove_q != '0 || emit_q != '0;
+  assign drained_o = ops_d == '0 && map_d == '0 && remove_d == '0 && emit_d == '0;
+  // Registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ops_q    <= '0;
+      map_q    <= '0;
+      remove_q <= '0;
+      emit_q   <= '0;
+    end else begin
+      ops_q    <= ops_d;
+      map_q    <= map_d;
+      remove_q <= remove_d;
+      emit_q   <= emit_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_i) begin
+      op_req_q   <= op_req_i;
+      party_q    <= party_i;
+      session_q  <= session_i;
+      leaves_q   <= leaves_i;
+      md_price_q <= md_price_i;
+      gone_q     <= gone_i;
+      fill_q     <= fill_i;
+    end
+    if (remove_load_i) begin
+      remove_key_q   <= remove_key_i;
+      remove_level_q <= remove_level_i;
+    end
+  end
+
+  `AME_ASSERT(LoadWhenIdle_A, load_i |-> ops_q == '0 && map_q == '0 && emit_q == '0, clk_i, rst_ni)
+  `AME_ASSERT(RemoveLoadWhenIdle_A, remove_load_i |-> !busy_o, clk_i, rst_ni)
+  `AME_ASSERT(StorePushWhenReady_A, store_push_o |-> store_ready_i, clk_i, rst_ni)
+  `AME_ASSERT(RemovePushWhenReady_A, lx_push_o |-> lx_ready_i, clk_i, rst_ni)
+  `AME_ASSERT(MapPushWhenReady_A, map_push_o |-> map_ready_i, clk_i, rst_ni)
+  `AME_COVER(RemoveWaits_C, remove_q != '0 && !lx_ready_i, clk_i, rst_ni)
+
+endmodule
