@@ -933,12 +933,17 @@ message. The uncross price becomes the last trade price, so it is the
 dynamic band's new reference.
 
 The search reads the ask levels from the best ask up to the best bid once to
-total them, and then reads every candidate's levels once more in a descending
-merge of the two sides, at one level a cycle. It therefore takes at most
-2 cycles per candidate price plus 40, and a book crossed over the whole window
-on both sides (512 candidates) takes at most 1,064 cycles. A book that turns
-out not to be crossed costs only the read of the two best levels. The
-execution takes at most 4 cycles per fill in the engine. A fill that empties a
+total them, and then reads the levels of both sides in that range once more in
+a descending merge. The two walks share one directory lookup and one level
+record read, so the merge takes one level a cycle, also at a price where both
+sides have a level. The total uses one walk, whose queue of four entries
+allows four levels every five cycles. With ``NA`` ask levels and ``NB`` bid
+levels between the best ask and the best bid, the search therefore takes at
+most ``9 * NA / 4 + NB + 60`` cycles. For example, a book crossed over the
+whole window on both sides (512 levels each) takes at most 1,724 cycles, of
+which 640 go to the total and 1,024 to the merge. The first fill follows the
+price by at most 20 cycles. A book that turns out not to be crossed costs
+only the read of the two best levels. The execution takes at most 4 cycles per fill in the engine. A fill that empties a
 level on each side gives three market data messages (6 beats), so in that
 book shape the market data port holds the uncross to 6 cycles per fill.
 

@@ -63,13 +63,6 @@ module ame_match_uncross
   localparam int unsigned Bid = 0;
   localparam int unsigned Ask = 1;
 
-  // Store requests of one fill, in issue order: main record, extension, link, per side
-  localparam int unsigned OpsPerSide = 3;
-  localparam int unsigned NumOps = NumSides * OpsPerSide;
-  localparam int unsigned OpMain = 0;
-  localparam int unsigned OpExt = 1;
-  localparam int unsigned OpLink = 2;
-
   typedef enum logic [2:0] {
     UX_IDLE,
     UX_DECIDE,
@@ -134,15 +127,8 @@ module ame_match_uncross
   // Requests of the fill, handed to the issue unit after the decision
   logic remove_load;
   logic load;
-  logic [NumOps-1:0] ops;
-  logic [NumSides-1:0] map_delete;
-  logic [NumSides-1:0] remove;
-  logic [1:0] emit;
-  store_req_t op_req[NumOps];
-  handle_t party[NumSides];
-  session_t session[NumSides];
+  logic remove[NumSides];
   qty_t leaves[NumSides];
-  price_t md_price[NumSides];
   level_key_t remove_key[NumSides];
   level_id_t remove_level[NumSides];
   order_body_t new_body[NumSides];
@@ -249,65 +235,13 @@ module ame_match_uncross
   assign decide = state_q == UX_DECIDE && head_ready[Bid] && head_ready[Ask] &&
       nl_valid_q[Bid] && nl_valid_q[Ask] && (store_ready_i || !need_read[Bid]);
 
-  // Requests of the fill, computed from the decision in the cycle after it
+  assign remove_load = decide;
+  assign load        = state_q == UX_POST;
   always_comb begin
-    remove_load = decide;
-    load        = state_q == UX_POST;
-    emit        = {gone_q[Bid] && gone_q[Ask], 1'b1};
     for (int s = 0; s < NumSides; s++) begin
-      ops[s*OpsPerSide+OpMain] = 1'b1;
-      ops[s*OpsPerSide+OpExt]  = ext_op_q[s];
-      ops[s*OpsPerSide+OpLink] = to_tail_q[s];
-      map_delete[s]            = done_q[s];
-      remove[s]                = fill_gone[s];
-      party[s]                 = hd_q[s].handle;
-      session[s]               = hd_q[s].body.session;
-      md_price[s]              = lv_price_q[s];
-      remove_key[s]            = lv_rec_q[s].key;
-      remove_level[s]          = lv_id_q[s];
-      new_body[s]              = hd_q[s].body;
-      for (int op = 0; op < OpsPerSide; op++) begin
-        op_req[s*OpsPerSide+op] = '0;
-      end
-
-      new_body[s].display_qty = refresh_q[s] ? shown_q[s] : hd_q[s].body.display_qty - fill_q;
-      new_hidden[s] = refresh_q[s] ? hidden_q[s] - shown_q[s] : hidden_q[s];
-      if (done_q[s]) begin
-        leaves[s] = '0;
-      end else if (refresh_q[s]) begin
-        leaves[s] = hidden_q[s];
-      end else begin
-        leaves[s] = open_q[s] - fill_q;
-      end
-
-      if (done_q[s]) begin
-        op_req[s*OpsPerSide+OpMain].op      = STORE_FREE;
-        op_req[s*OpsPerSide+OpMain].handle  = hd_q[s].handle;
-        op_req[s*OpsPerSide+OpMain].session = hd_q[s].body.session;
-      end else begin
-        op_req[s*OpsPerSide+OpMain].op      = STORE_WRITE;
-        op_req[s*OpsPerSide+OpMain].handle  = hd_q[s].handle;
-        op_req[s*OpsPerSide+OpMain].we_body = 1'b1;
-        op_req[s*OpsPerSide+OpMain].body    = new_body[s];
-        op_req[s*OpsPerSide+OpMain].we_prev = to_tail_q[s];
-        op_req[s*OpsPerSide+OpMain].prev    = old_tail_q[s];
-      end
-
-      op_req[s*OpsPerSide+OpExt].handle = hd_q[s].next;
-      if (done_q[s]) begin
-        op_req[s*OpsPerSide+OpExt].op = STORE_FREE_EXT;
-      end else begin
-        op_req[s*OpsPerSide+OpExt].op = STORE_WRITE;
-        op_req[s*OpsPerSide+OpExt].we_body = 1'b1;
-        op_req[s*OpsPerSide+OpExt].body = order_body_t'(iceberg_ext_t
-'{display_low: ext_low_q[s], hidden_qty: new_hidden[s]}
-        );
-      end
-
-      op_req[s*OpsPerSide+OpLink].op      = STORE_WRITE;
-      op_req[s*OpsPerSide+OpLink].handle  = old_tail_q[s];
-      op_req[s*OpsPerSide+OpLink].we_next = 1'b1;
-      op_req[s*OpsPerSide+OpLink].next    = hd_q[s].handle;
+      remove[s]       = fill_gone[s];
+      remove_key[s]   = lv_rec_q[s].key;
+      remove_level[s] = lv_id_q[s];
     end
   end
 
@@ -644,23 +578,29 @@ module ame_match_uncross
   ame_match_uncross_issue u_issue (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .remove_load_i (remove_load),
       .load_i        (load),
-      .ops_i         (ops),
-      .op_req_i      (op_req),
-      .map_i         (map_delete),
-      .remove_i      (remove),
-      .remove_key_i  (remove_key),
-      .remove_level_i(remove_level),
-      .emit_i        (emit),
-      .party_i       (party),
-      .session_i     (session),
-      .leaves_i      (leaves),
-      .md_price_i    (md_price),
+      .head_i        (hd_q),
+      .done_i        (done_q),
+      .refresh_i     (refresh_q),
+      .to_tail_i     (to_tail_q),
+      .ext_op_i      (ext_op_q),
       .gone_i        (gone_q),
+      .old_tail_i    (old_tail_q),
+      .open_i        (open_q),
+      .hidden_i      (hidden_q),
+      .shown_i       (shown_q),
+      .ext_low_i     (ext_low_q),
+      .md_price_i    (lv_price_q),
       .fill_i        (fill_q),
       .price_i       (price_q),
       .instrument_i  (instrument_q),
+      .body_o        (new_body),
+      .hidden_o      (new_hidden),
+      .leaves_o      (leaves),
+      .remove_load_i (remove_load),
+      .remove_i      (remove),
+      .remove_key_i  (remove_key),
+      .remove_level_i(remove_level),
       .busy_o        (issue_busy),
       .drained_o     (issue_drained),
       .link_issued_o (link_issued),

@@ -1,7 +1,7 @@
-// Request issue of the uncross execution. Each fill hands over its store writes and frees, map
-// deletes and outcomes in the cycle after its decision, and we send them out as the channels
-// take them. The level removes are handed over in the decision cycle itself, because the level
-// index takes a remove only every few cycles.
+// Request issue of the uncross execution. In the cycle after a fill's decision we form its store
+// writes and frees, map deletes and outcomes from the two heads and load them, and then send them
+// out as the channels take them. The level removes are loaded in the decision cycle itself,
+// because the level index takes a remove only every few cycles.
 
 `include "ame_assert.svh"
 
@@ -15,24 +15,34 @@ module ame_match_uncross_issue
     input logic clk_i,
     input logic rst_ni,
 
-    // Requests of one fill
-    input logic                  remove_load_i,
-    input logic                  load_i,
-    input logic     [NumOps-1:0] ops_i,
-    input store_req_t            op_req_i   [NumOps],
-    input logic     [     1:0]   map_i,
-    input logic     [     1:0]   remove_i,
-    input level_key_t            remove_key_i   [NumSides],
-    input level_id_t             remove_level_i [NumSides],
-    input logic     [     1:0]   emit_i,
-    input handle_t               party_i    [NumSides],
-    input session_t              session_i  [NumSides],
-    input qty_t                  leaves_i   [NumSides],
-    input price_t                md_price_i [NumSides],
-    input logic                  gone_i     [NumSides],
-    input qty_t                  fill_i,
-    input price_t                price_i,
-    input instr_t                instrument_i,
+    // The decided fill, held for the cycle after the decision
+    input logic                            load_i,
+    input store_rsp_t                      head_i     [NumSides],
+    input logic                            done_i     [NumSides],
+    input logic                            refresh_i  [NumSides],
+    input logic                            to_tail_i  [NumSides],
+    input logic                            ext_op_i   [NumSides],
+    input logic                            gone_i     [NumSides],
+    input handle_t                         old_tail_i [NumSides],
+    input qty_t                            open_i     [NumSides],
+    input qty_t                            hidden_i   [NumSides],
+    input qty_t                            shown_i    [NumSides],
+    input logic       [ExtDisplayLowW-1:0] ext_low_i  [NumSides],
+    input price_t                          md_price_i [NumSides],
+    input qty_t                            fill_i,
+    input price_t                          price_i,
+    input instr_t                          instrument_i,
+
+    // Heads after the fill
+    output order_body_t body_o   [NumSides],
+    output qty_t        hidden_o [NumSides],
+    output qty_t        leaves_o [NumSides],
+
+    // Level removes, from the decision cycle
+    input logic       remove_load_i,
+    input logic       remove_i       [NumSides],
+    input level_key_t remove_key_i   [NumSides],
+    input level_id_t  remove_level_i [NumSides],
 
     output logic                busy_o,
     output logic                drained_o,
@@ -57,7 +67,10 @@ module ame_match_uncross_issue
 
   localparam int unsigned Bid = 0;
   localparam int unsigned Ask = 1;
+  localparam int unsigned OpMain = 0;
+  localparam int unsigned OpExt = 1;
   localparam int unsigned OpLink = 2;
+
   logic [NumOps-1:0] ops_q, ops_d;
   logic [NumSides-1:0] map_q, map_d;
   logic [NumSides-1:0] remove_q, remove_d;
@@ -71,6 +84,61 @@ module ame_match_uncross_issue
   price_t md_price_q[NumSides];
   logic gone_q[NumSides];
   qty_t fill_q;
+
+  logic [NumOps-1:0] ops;
+  store_req_t op_req[NumOps];
+
+  // Requests of the fill
+  always_comb begin
+    for (int s = 0; s < NumSides; s++) begin
+      ops[s*OpsPerSide+OpMain] = 1'b1;
+      ops[s*OpsPerSide+OpExt]  = ext_op_i[s];
+      ops[s*OpsPerSide+OpLink] = to_tail_i[s];
+      body_o[s]                = head_i[s].body;
+      for (int op = 0; op < OpsPerSide; op++) begin
+        op_req[s*OpsPerSide+op] = '0;
+      end
+
+      body_o[s].display_qty = refresh_i[s] ? shown_i[s] : head_i[s].body.display_qty - fill_i;
+      hidden_o[s] = refresh_i[s] ? hidden_i[s] - shown_i[s] : hidden_i[s];
+      if (done_i[s]) begin
+        leaves_o[s] = '0;
+      end else if (refresh_i[s]) begin
+        leaves_o[s] = hidden_i[s];
+      end else begin
+        leaves_o[s] = open_i[s] - fill_i;
+      end
+
+      if (done_i[s]) begin
+        op_req[s*OpsPerSide+OpMain].op      = STORE_FREE;
+        op_req[s*OpsPerSide+OpMain].handle  = head_i[s].handle;
+        op_req[s*OpsPerSide+OpMain].session = head_i[s].body.session;
+      end else begin
+        op_req[s*OpsPerSide+OpMain].op      = STORE_WRITE;
+        op_req[s*OpsPerSide+OpMain].handle  = head_i[s].handle;
+        op_req[s*OpsPerSide+OpMain].we_body = 1'b1;
+        op_req[s*OpsPerSide+OpMain].body    = body_o[s];
+        op_req[s*OpsPerSide+OpMain].we_prev = to_tail_i[s];
+        op_req[s*OpsPerSide+OpMain].prev    = old_tail_i[s];
+      end
+
+      op_req[s*OpsPerSide+OpExt].handle = head_i[s].next;
+      if (done_i[s]) begin
+        op_req[s*OpsPerSide+OpExt].op = STORE_FREE_EXT;
+      end else begin
+        op_req[s*OpsPerSide+OpExt].op = STORE_WRITE;
+        op_req[s*OpsPerSide+OpExt].we_body = 1'b1;
+        op_req[s*OpsPerSide+OpExt].body = order_body_t'(iceberg_ext_t
+'{display_low: ext_low_i[s], hidden_qty: hidden_o[s]}
+        );
+      end
+
+      op_req[s*OpsPerSide+OpLink].op      = STORE_WRITE;
+      op_req[s*OpsPerSide+OpLink].handle  = old_tail_i[s];
+      op_req[s*OpsPerSide+OpLink].we_next = 1'b1;
+      op_req[s*OpsPerSide+OpLink].next    = head_i[s].handle;
+    end
+  end
 
   always_comb begin
     ops_d         = ops_q;
@@ -157,12 +225,12 @@ module ame_match_uncross_issue
     end
 
     if (remove_load_i) begin
-      remove_d = remove_i;
+      remove_d = {remove_i[Ask], remove_i[Bid]};
     end
     if (load_i) begin
-      ops_d  = ops_i;
-      map_d  = map_i;
-      emit_d = emit_i;
+      ops_d  = ops;
+      map_d  = {done_i[Ask], done_i[Bid]};
+      emit_d = {gone_i[Bid] && gone_i[Ask], 1'b1};
     end
   end
 
@@ -185,13 +253,15 @@ module ame_match_uncross_issue
 
   always_ff @(posedge clk_i) begin
     if (load_i) begin
-      op_req_q   <= op_req_i;
-      party_q    <= party_i;
-      session_q  <= session_i;
-      leaves_q   <= leaves_i;
+      op_req_q   <= op_req;
+      leaves_q   <= leaves_o;
       md_price_q <= md_price_i;
       gone_q     <= gone_i;
       fill_q     <= fill_i;
+      for (int s = 0; s < NumSides; s++) begin
+        party_q[s]   <= head_i[s].handle;
+        session_q[s] <= head_i[s].body.session;
+      end
     end
     if (remove_load_i) begin
       remove_key_q   <= remove_key_i;
