@@ -136,6 +136,7 @@ module ame_match_uncross
   logic issue_busy;
   logic issue_drained;
   logic [NumSides-1:0] link_issued;
+  logic read_wanted;
   logic issue_store_push;
   store_req_t issue_store_req;
   logic issue_lx_push;
@@ -235,6 +236,8 @@ module ame_match_uncross
   assign decide = state_q == UX_DECIDE && head_ready[Bid] && head_ready[Ask] &&
       nl_valid_q[Bid] && nl_valid_q[Ask] && (store_ready_i || !need_read[Bid]);
 
+  assign read_wanted = state_q == UX_POST && (hs_q[Bid] inside {HD_READ, HD_EXT_READ} ||
+      hs_q[Ask] inside {HD_READ, HD_EXT_READ});
   assign remove_load = decide;
   assign load        = state_q == UX_POST;
   always_comb begin
@@ -605,6 +608,7 @@ module ame_match_uncross
       .drained_o     (issue_drained),
       .link_issued_o (link_issued),
       .store_ready_i (store_ready_i),
+      .store_wanted_i(read_wanted),
       .store_push_o  (issue_store_push),
       .store_req_o   (issue_store_req),
       .map_ready_i   (map_ready_i),

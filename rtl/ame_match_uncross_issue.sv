@@ -1,6 +1,7 @@
 // Request issue of the uncross execution. In the cycle after a fill's decision we form its store
 // writes and frees, map deletes and outcomes from the two heads and load them, and then send them
-// out as the channels take them. The level removes are loaded in the decision cycle itself,
+// out as the channels take them. The first store request goes out in the load cycle already when
+// no head read needs the store then. The level removes are loaded in the decision cycle itself,
 // because the level index takes a remove only every few cycles.
 
 `include "ame_assert.svh"
@@ -49,6 +50,7 @@ module ame_match_uncross_issue
     output logic [NumSides-1:0] link_issued_o,
 
     input  logic       store_ready_i,
+    input  logic       store_wanted_i,
     output logic       store_push_o,
     output store_req_t store_req_o,
 
@@ -155,8 +157,25 @@ module ame_match_uncross_issue
     lx_req_o      = '0;
     link_issued_o = '0;
 
+    if (load_i) begin
+      ops_d  = ops;
+      map_d  = {done_i[Ask], done_i[Bid]};
+      emit_d = {gone_i[Bid] && gone_i[Ask], 1'b1};
+    end
+
     // One store request a cycle, in the order main record, extension, link, bid side first
-    if (store_ready_i) begin
+    if (load_i && store_ready_i && !store_wanted_i) begin
+      for (int op = 0; op < NumOps; op++) begin
+        if (ops[op] && !store_push_o) begin
+          store_push_o = 1'b1;
+          store_req_o  = op_req[op];
+          ops_d[op]    = 1'b0;
+          if (op % OpsPerSide == OpLink) begin
+            link_issued_o[op/OpsPerSide] = 1'b1;
+          end
+        end
+      end
+    end else if (store_ready_i) begin
       for (int op = 0; op < NumOps; op++) begin
         if (ops_q[op] && !store_push_o) begin
           store_push_o = 1'b1;
@@ -226,11 +245,6 @@ module ame_match_uncross_issue
 
     if (remove_load_i) begin
       remove_d = {remove_i[Ask], remove_i[Bid]};
-    end
-    if (load_i) begin
-      ops_d  = ops;
-      map_d  = {done_i[Ask], done_i[Bid]};
-      emit_d = {gone_i[Bid] && gone_i[Ask], 1'b1};
     end
   end
 
