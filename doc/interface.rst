@@ -271,11 +271,11 @@ stamped ``t``, only when both of these hold:
 * every other live port ``q`` has a buffered head, or a watermark above
   ``t``, or a watermark equal to ``t`` and a larger rank than ``p``,
 * no internal event stamped at or below ``t`` can still be raised, that is
-  the internal queue holds an event (stamped at least ``t`` by the minimum
-  rule) or ``time_i`` has passed ``t``.
+  the next internal event is stamped above ``t``, or ``time_i`` has passed
+  ``t`` and the timer has ruled out a tick at or below ``t``.
 
-It may release the internal event at the head of its queue, stamped ``t``,
-when every live port has a buffered head or a watermark at or above ``t``.
+It may release the next internal event, stamped ``t``, when every live port
+has a buffered head or a watermark at or above ``t``.
 
 After a port's message is released, that port takes rank 7 and the ports that
 ranked behind it move up by one, so a burst at one timestamp alternates
@@ -296,16 +296,17 @@ an infinite watermark, and down, joining and dead ports are left out.
 Internal events
 ~~~~~~~~~~~~~~~
 
-Internal events enter one 16-entry queue in timestamp order, one every
-second cycle at most. A tick is stamped with its multiple of the tick
-interval, and every other event with ``time_i`` when it enters the queue,
-never below the stamp of the event queued before it. The timer raises a tick
-a few cycles after ``time_i`` crosses its multiple, so an event that enters
-the queue in those cycles can carry a later stamp than the multiple, and the
-tick is then stamped with that event's stamp. Requests that
-wait together enter in this order: timer tick, slow-consumer disconnects
-(lowest port first), port deaths (lowest port first), port up and down (lowest
-port first, a port's up before its down), journal stall, software commands.
+Internal events other than ticks enter one 16-entry queue, one every second
+cycle at most, and are stamped with ``time_i`` in the cycle they enter. A
+tick is stamped with its multiple of the tick interval and waits in the
+timer. The next internal event is the tick or the head of the queue,
+whichever has the lower stamp, and the tick when both are equal, so internal
+events are released in timestamp order. The timer raises a tick a few cycles
+after ``time_i`` crosses its multiple, and until then a queued event stamped
+at or above the multiple waits behind it. Requests that wait together enter
+the queue in this order: slow-consumer disconnects (lowest port first), port
+deaths (lowest port first), port up and down (lowest port first, a port's up
+before its down), journal stall, software commands.
 
 .. list-table:: Event codes (``event_msg_t.code``)
    :header-rows: 1
@@ -393,9 +394,6 @@ its own until there is room, and is stamped when it enters.
 
    * - Request
      - While it waits
-   * - tick
-     - keeps its stamp and goes ahead of every other request. Later multiples
-       wait behind it, each for a tick of its own.
    * - port dead
      - the port is already dead and left out of the release rule
    * - port up, port down
@@ -422,18 +420,24 @@ the tick interval, stamped at the largest multiple not above ``time_i``.
 When ``time_i`` steps by 1,024 ns or more in one cycle and passes several
 multiples, the multiples not yet ticked give one tick, stamped at the largest
 multiple passed. Multiples that ``time_i`` passes one at a time while a tick
-waits for room in the internal event queue each get their own tick, and these
-enter the queue in order as room appears. A tick that waits for room keeps
-the release rule from passing its stamp. The tick interval is ``TICK_INTERVAL``, except
-that a non-zero value below 1,024 ns is used as 1,024 ns (a value of 100
-gives ticks at multiples of 1,024). The minimum leaves the timer time to
-raise one tick per crossing. When the interval changes, the first tick of the
-new interval is at its first multiple above ``time_i`` in the cycle in which
-the change takes effect. That is the cycle after the write, unless the timer
-is busy with a tick that is due, waits for room or is still being worked out
-(up to 140 cycles after an earlier change or a step of ``time_i``). The
-change then waits for it, so no tick is lost. A zero interval stops the
-timer. Ticks drive every
+waits to be released each get their own tick, released in order. A tick that
+waits keeps the release rule from passing its stamp. The tick interval is
+``TICK_INTERVAL``, except that a non-zero value below 1,024 ns is used as
+1,024 ns (a value of 100 gives ticks at multiples of 1,024). The minimum
+leaves the timer time to raise one tick per crossing.
+
+When the interval changes, every multiple of the old interval up to the value
+of ``time_i`` two cycles before the change takes effect is ticked, and the
+first tick of the new interval is at its first multiple above that value. The
+change takes effect in the cycle after the write, unless the timer is busy
+with a tick that is due, waits to be released or is still being worked out.
+The change then waits for it, so no tick is lost. Working out the first
+multiple of a new interval, or the largest multiple a step of ``time_i`` has
+passed, takes up to 140 cycles. Until it is done, port messages and internal
+events stamped at or above the time the new interval counts from, or at or
+above the first multiple not ticked before the step, are held back by the
+release rule, although they still enter and are stamped as usual. A zero
+interval stops the timer. Ticks drive every
 time-based action after the sequencer, so those actions land at fixed places
 in the sequence.
 
@@ -564,6 +568,9 @@ command is reported in the journal only, because it belongs to no session.
 Every move into continuous trading (open, a resume that returns to continuous
 trading, and the end of a volatility interruption) first runs the uncross
 when the book is crossed, so a book is never crossed in continuous trading.
+A close cancels nothing. A book that a call phase left crossed stays crossed
+while the instrument is closed, and the next open uncrosses it, whether it
+comes from the closed state or from a later pre-open.
 The volatility interruption is entered only through the dynamic band and left
 only on a timer tick, as described under volatility interruptions below.
 
@@ -933,12 +940,17 @@ message. The uncross price becomes the last trade price, so it is the
 dynamic band's new reference.
 
 The search reads the ask levels from the best ask up to the best bid once to
-total them, and then reads every candidate's levels once more in a descending
-merge of the two sides, at one level a cycle. It therefore takes at most
-2 cycles per candidate price plus 40, and a book crossed over the whole window
-on both sides (512 candidates) takes at most 1,064 cycles. A book that turns
-out not to be crossed costs only the read of the two best levels. The
-execution takes at most 4 cycles per fill in the engine. A fill that empties a
+total them, and then reads the levels of both sides in that range once more in
+a descending merge. The two walks share one directory lookup and one level
+record read, so the merge takes one level a cycle, also at a price where both
+sides have a level. The total uses one walk, whose queue of four entries
+allows four levels every five cycles. With ``NA`` ask levels and ``NB`` bid
+levels between the best ask and the best bid, the search therefore takes at
+most ``9 * NA / 4 + NB + 60`` cycles. For example, a book crossed over the
+whole window on both sides (512 levels each) takes at most 1,724 cycles, of
+which 640 go to the total and 1,024 to the merge. The first fill follows the
+price by at most 20 cycles. A book that turns out not to be crossed costs
+only the read of the two best levels. The execution takes at most 4 cycles per fill in the engine. A fill that empties a
 level on each side gives three market data messages (6 beats), so in that
 book shape the market data port holds the uncross to 6 cycles per fill.
 
@@ -1547,21 +1559,26 @@ too.
    * - Option left out
      - Hardware removed
    * - auction
-     - The price search of the uncross and its walks, the uncross request of
-       the trading controller, the auction message and uncross fill formats of
-       the report generator, and the worst-first walk order of the level
-       stream.
+     - The price search of the uncross and its walks, the uncross execution
+       and the uncross price and volume that the book engine holds between
+       them, the uncross request of the trading controller, the auction
+       message and uncross fill formats of the report generator, and the
+       worst-first walk order of the level stream.
    * - iceberg
-     - The iceberg ratio shift of every instrument record. The extension
-       requests of the order store and the iceberg paths of the book engine
-       test the parameter as a constant.
+     - The iceberg ratio shift of every instrument record, the peak checks of
+       new orders and cancel-replaces, and the extension registers of the
+       engines that rest, cancel and replace orders. The extension requests of
+       the order store and the iceberg paths of the sweep test the parameter
+       as a constant.
    * - self-trade prevention
-     - The per-session STP table of the book engine, and the STP group and
-       action in the configuration that the session stage keeps for each
+     - The per-session STP table of the book engine, the FOK pass that follows
+       a level's orders to pass over the aggressor's group, and the STP group
+       and action in the configuration that the session stage keeps for each
        port. ``SESSION_CFG`` still stores and reads back both fields.
    * - snapshot
-     - The ``SNAPSHOT_DEPTH`` register, the snapshot engine, and the snapshot
-       message formats of the report generator.
+     - The ``SNAPSHOT_DEPTH`` register, the snapshot engine and the book
+       engine's turn counter, and the snapshot message formats of the report
+       generator.
 
 Book structures
 ---------------

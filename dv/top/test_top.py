@@ -35,19 +35,23 @@ SUITES = {
     ("tb_top_corner", "reduced"): ["RemovedOptionTest"],
     ("tb_top_streams", "reduced"): ["FeatureRandomTest", "SnapshotRandomTest", "BuildOptionTest"],
     ("tb_top_hazard", "default"): ["HazardTest", "OneInstrumentRandomTest"],
+    ("tb_top_stress", "default"): ["OneSideStressTest", "FullStoreStressTest", "TwoInstrumentStressTest",
+                                   "IcebergRefreshStressTest"],
+    ("tb_top_stress", "reduced"): ["TwoInstrumentStressTest"],
+    ("tb_top_states", "default"): ["TieBreakTest", "WindowUncrossTest", "MoveToContinuousTest", "InterruptionRulesTest",
+                                   "InterruptionStallTest", "KillPaceTest", "BandReferenceTest", "BandStpTest",
+                                   "OverlapReferenceTest", "FollowerReferenceTest",
+                                   "UncrossPriceKeptTest", "ReducedStateTest", "StateRandomTest"],
+    ("tb_top_states", "reduced"): ["ReducedStateTest", "StateRandomTest"],
 }
 
 # Tests that fail today. Each is a known issue of the README, and stays in the
 # suite so that a fix shows up as a pass.
 REFRESH_FILL = "an iceberg reached through the link of a plain order is filled 8 cycles after the fill before it"
-TICK_STAMP = "a tick raised just after another event entered the internal event queue takes that event's stamp"
+UNCROSS_WINDOW = "the uncross of a book crossed over the whole window takes about 1,700 cycles to its first fill"
 KNOWN_FAILING = {
     ("default", "RefreshFillTest"): REFRESH_FILL,
-    ("default", "FeatureRandomTest"): TICK_STAMP,
-    ("reduced", "FeatureRandomTest"): TICK_STAMP,
-    ("default", "SnapshotRandomTest"): TICK_STAMP,
-    ("reduced", "SnapshotRandomTest"): TICK_STAMP,
-    ("default", "SnapshotLimitTest"): TICK_STAMP,
+    ("default", "WindowUncrossTest"): UNCROSS_WINDOW,
 }
 
 
