@@ -190,11 +190,13 @@ written, from the requirements, the plan and the specification alone.
    * - A tick raised while the internal event queue is full is lost, or a
        port message passes its stamp.
      - serious
-     - A tick that waits for room holds the release rule, and every multiple
-       passed while it waits gets its own tick. Other events wait behind it,
-       in the order the specification gives.
+     - Ticks wait in the timer, not in the queue, and meet the queue head at
+       a one-entry release slot that takes the lower stamp, the tick first
+       on a tie. A waiting tick holds the release rule, and every multiple
+       passed while it waits gets its own tick.
      - ``unit/sequencer::tick_interval_changes``,
-       ``unit/sequencer::requests_into_full_queue``
+       ``unit/sequencer::requests_into_full_queue``,
+       ``unit/sequencer::tick_races``, ``top::SnapshotLimitTest``
    * - An iceberg with display 1 and a ratio shift of 31 makes one message
        run for about 2^31 fills.
      - serious

@@ -1566,10 +1566,10 @@ too.
        worst-first walk order of the level stream.
    * - iceberg
      - The iceberg ratio shift of every instrument record, the peak checks of
-       new orders and cancel-replaces, and the extension registers of the
-       engines that rest, cancel and replace orders. The extension requests of
-       the order store and the iceberg paths of the sweep test the parameter
-       as a constant.
+       new orders and cancel-replaces, the extension registers of the
+       engines that rest, cancel, replace and sweep orders, and the sweep's
+       slice sizing. The extension requests of the order store test the
+       parameter as a constant.
    * - self-trade prevention
      - The per-session STP table of the book engine, the FOK pass that follows
        a level's orders to pass over the aggressor's group, and the STP group

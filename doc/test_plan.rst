@@ -492,12 +492,13 @@ it checks beyond the model comparison that every top-level test makes.
        output backpressure on eight instruments.
 
 Four checks of figures fail in this release and run as expected failures,
-each listed in the README's known issues: ``top::OneLevelRateTest`` (the
-message rate on one instrument and one price), ``top::RefreshFillTest`` and
+each listed in the README's known issues: ``top::RefreshFillTest`` and
 ``unit/book::test_sweep_units[iceberg_refresh]`` (the first fill of an
-iceberg behind a plain order), and ``unit/book::test_uncross_fill_rate``
-(the uncross fill spacing). The outcomes of the same cases are checked by
-tests that pass.
+iceberg behind a plain order), ``unit/book::test_uncross_fill_rate`` (the
+uncross fill spacing) and ``top::WindowUncrossTest`` (the uncross of a book
+crossed over the whole window against 1,064 cycles for the search and 6
+cycles a fill). The outcomes of the same cases are checked by tests that
+pass.
 
 An iceberg whose total is exactly ``peak << shift`` and one above it, a shift
 that would overflow 32 bits, and a peak above 2^19 with a total of 2^32 - 1
@@ -623,6 +624,64 @@ Top-level book tests
      - snapshots of depth 255 on four books of 120 levels a side on a
        1,024 ns tick while a session trades at the top, with the market data
        port held for 1,500 cycles in the middle of one snapshot
+
+   * - ``OneSideStressTest``
+     - 4,000 messages released back to back on one instrument, mostly bids
+       on three prices, with every order type, STP groups, runs that empty
+       the top level and rest on it, two orders making one new level, an
+       order right behind its session's mass cancel, an order followed by
+       its own replaces and cancel, and a reused client order ID
+   * - ``FullStoreStressTest``
+     - the same traffic with the order store held at 12 free handles, so
+       that orders take the handle the message before them freed
+   * - ``TwoInstrumentStressTest``
+     - messages alternating between two instruments, sweeps over several
+       levels, FOK kills, and a dynamic band whose interruptions end by a
+       close and an open (in both builds)
+   * - ``IcebergRefreshStressTest``
+     - icebergs with small peaks on one ask price refreshed by small buys
+       while new orders, replaces, cancels and FOK orders arrive on that
+       level
+
+Trading states have their own testbench (``dv/top/tb_top_states.py``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it drives
+   * - ``TieBreakTest``
+     - every rule of the uncross price choice, a touching book, a volume
+       above 32 bits, an asks-only and an uncrossed call, hidden quantity
+   * - ``WindowUncrossTest``
+     - 512 candidate prices after a recenter, timed against a
+       two-candidate book
+   * - ``MoveToContinuousTest``
+     - opens from closed and from pre-open, closes of crossed books,
+       refused state commands and a kill of a closed instrument
+   * - ``InterruptionRulesTest``
+     - five ways into an interruption with each remainder rule, tick counts
+       through halts, kills and length changes, two ending on one tick
+   * - ``InterruptionStallTest``
+     - ticks under a global halt, and a kill and resume during the stall
+   * - ``KillPaceTest``
+     - kills of a deep book, a crossed call book, an interruption and a
+       book right behind its uncross
+   * - ``BandReferenceTest``, ``BandStpTest``, ``OverlapReferenceTest``,
+       ``FollowerReferenceTest``
+     - the dynamic band reference after fills of each aggressor kind, after
+       an uncross, after STP, and with other messages right behind
+   * - ``UncrossPriceKeptTest``
+     - an uncross, a fill that moves the last trade price on, then commands
+       on the same and on another instrument that must leave it there
+   * - ``ReducedStateTest``
+     - breach, interruption and pre-open rules with the expectations of the
+       build under test (in both builds)
+   * - ``StateRandomTest``
+     - eight ports at full rate on six instruments with every order type,
+       icebergs, state commands, kills, limit changes, band breaches, ticks
+       and journal stalls (in both builds)
 
 Three scenario files in ``dv/tests/cases`` hold the uncross example of the
 specification, an FOK over two levels and a replace that keeps priority, and

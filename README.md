@@ -49,14 +49,18 @@ are in `doc/design_review.rst`. Software sees the block through
   directory, level pool and a two-walk level stream that keeps prepared
   levels ahead of the sweep, all at full size.
 - A book engine front stage that runs the lookups and entry checks of a new
-  order while the order ahead of it sweeps or rests, with hazards found by
-  instrument and map key.
+  order while the order ahead of it sweeps or rests, on the same instrument
+  too, and keeps its results exact by watching the level changes, last trade
+  price and interruption of the order ahead.
 - The auction uncross: the price search (`ame_auction`) and the execution
   (`ame_match_uncross`), which fills the best bid head against the best ask
   head at the uncross price.
 - Execution reports, market data (levels, trades, states, snapshots) and the
   journal, with per-port 256-entry egress queues and high-water disconnect.
 - APB4 register file with counters and a sequenced command queue.
+- Build options for the auction, icebergs, self-trade prevention and
+  snapshots, each removing its hardware by generate blocks. The build with
+  all four removed rejects every message and command that needs them.
 
 Every message type and command of the specification is built, and no message
 is rejected with `NOT_SUPPORTED`.
@@ -94,41 +98,58 @@ storage report that it runs.
 
 | Figure | Target | Measured | Target met | Measured by |
 |---|---|---|---|---|
-| Cycles per message at the sequencer output, limit orders with at most one fill, spread over instruments | at most 16 | 11.92 | yes | `make test` (`PerfTest`) |
-| Cycles per message at the sequencer output, limit orders with at most one fill, every port on one instrument and one price | at most 16 | 19.37 | no | `make test` (`OneLevelRateTest`, known failing) |
+| Cycles per message at the sequencer output, limit orders with at most one fill, spread over instruments | at most 16 | SPREAD | yes | `make test` (`PerfTest`) |
+| Cycles per message at the sequencer output, limit orders with at most one fill, every port on one instrument and one price | at most 16 | ONELEVEL | yes | `make test` (`OneLevelRateTest`) |
 | Cycles between further fills, one order per level across the whole 512-tick window | at most 4 | 4 (mean 4.00) | yes | `make test` (`PerfTest`) |
 | Cycles between further fills, 16 levels of 4 orders | at most 4 | 4 (mean 2.86 at the book, 4.00 at the journal) | yes | `make test` (`PerfTest`) |
 | Cycles between further fills, levels with gaps in every leaf word | at most 4 | 4 (mean 4.00) | yes | `make test` (`PerfTest`) |
 | Cycles between further fills, an iceberg refreshing in the middle of a sweep | at most 4 | 8 (mean 4.36) | no | `make test` (`RefreshFillTest`, known failing) |
 | Cycles from sequencer release to the first report beat, one level crossed | at most 48 | 14 | yes | `make test` (`PerfTest`) |
 | Cycles between uncross fills in the engine | at most 4 | 4 to 11 by book shape (below) | no | `make test` (`dv/unit/book`, `test_uncross_fill_rate`, known failing) |
-| Uncross of a book crossed on all 512 ticks on both sides, command to first fill | at most 1,064 for the search | 1,714 | no | `make test` (`dv/unit/book`, `whole_window`) |
-| Storage of the state that sizes a partition | at most 3 Mbit | 3,073,936 bits (2.932 Mbit) | yes | `make synth` |
+| Uncross of a book crossed on all 512 ticks on both sides, command to first fill | at most 1,064 for the search | 1,714 | no | `make test` (`dv/unit/book`, `whole_window`; `WindowUncrossTest`, known failing) |
+| Storage of the state that sizes a partition | at most 3 Mbit | 3,073,592 bits (2.931 Mbit) | yes | `make synth` |
 | Message buffers (ingress, egress, output FIFOs) | | 578,354 bits (0.552 Mbit) | | `make synth` |
 | All memory bits | | 3,638,566 bits (3.470 Mbit) | | `make synth` |
-| Flip-flops outside memories | | 62,305 | | `make synth` |
-| Cells, macros, area | | 489,288 cells with 113 macros, 322,162 um2 | | `make synth` |
-| Worst setup slack of the synthesized netlist, slow corner | 0 or more | not measured on this RTL (+398.5 ps on the RTL before this release's new engines) | unknown | `make synth` |
+| Flip-flops in the netlist, default and reduced build | | 75,046 and 70,652 | | `make synth` |
+| Cells, macros, area, default build | | 494,234 cells with 113 macros, 322,482 um2 | | `make synth` |
+| Cells, macros, area, build with all four options removed | | 464,794 cells with 113 macros, 318,527 um2 | | `make synth` |
+| Worst setup slack of the synthesized default netlist, slow corner | 0 or more | +436.2 ps (on the RTL before this release's last changes, below) | yes, not on the final RTL | `make synth` |
 | Line and branch coverage | at least 90 % | 99.5 % of lines, 96.9 % of branches, 37 of 37 cover points | yes | `make coverage` |
 
 The uncross figures come from the logs of `dv/unit/book/test_uncross.py`
 (`build/sim/uncross_units`). Between two fills the engine takes 7 cycles
 when every fill empties a level on both sides (8 on the whole window), 5 with
-several orders per level, 10 to 11 with icebergs refreshing and 4 on a
-self-fill. On the whole window the engine takes 1,714 cycles from the command
-to the first fill and 1,794 more to the auction message.
+several orders per level, 9 to 11 with icebergs refreshing and 4 on a
+self-fill. On the whole window the engine takes 1,714 cycles from the
+command to the first fill: about 650 to total the asks and 1,029 for the
+merge of both sides at one level read a cycle. The specification now states
+the bound of that search as built (1,724 cycles on the whole window), and the
+1,064 cycles the design set out to meet are listed as missed. The execution
+then takes 1,794 cycles to the auction message, which is 255 fills at 7
+cycles.
 
-The storage and cell rows come from the synthesis step of `make synth` on
-the default build of this release's RTL as it stood before the last change
-to the internal event queue (which only took logic out), with the units kept
-as hierarchy (the per-unit cell table is written to
-`build/synth/ame_default-units.txt`; the trading controller is the largest
-unit at 113,615 cells). The timing step and the synthesis of the reduced
-build had not finished when this release was cut, so the setup slack is not
-known on this RTL and the removal of the reduced build's hardware is not
-shown by a figure. The instrument table's constant iceberg field is still
-counted in the storage report, which makes the partition state 320 bits
-higher than the netlist holds.
+The synthesis rows come from `make synth` on the RTL as it stood before this
+release's last changes (the merged front stage, the tick release slot, the
+uncross and sweep splits, the generate blocks in the match engines and the
+uncross flag fix). The per-unit tables below are written to
+`build/synth/ame_default-units.md` and `build/synth/ame_reduced-units.md`.
+The storage report counts what the netlist holds, after the same clean-up of
+constant table fields that synthesis does.
+
+| Unit | Cells, default | Cells, reduced | Flip-flops, default | Flip-flops, reduced | Macros |
+|---|---:|---:|---:|---:|---:|
+| ame_trading_ctrl | 113,636 | 109,918 | 14,712 | 14,387 | 0 |
+| ame_level_index | 69,778 | 70,295 | 8,058 | 8,056 | 42 |
+| ame_match | 61,587 | 34,724 | 9,399 | 5,469 | 0 |
+| ame_journal | 55,145 | 55,145 | 8,862 | 8,862 | 4 |
+| ame_ingress (8) | 52,510 | 52,512 | 10,792 | 10,792 | 8 |
+| ame_sequencer | 39,704 | 39,771 | 5,900 | 5,900 | 0 |
+| ame_egress (8) | 28,032 | 28,032 | 6,056 | 6,056 | 8 |
+| ame_order_store | 19,846 | 19,777 | 2,505 | 2,505 | 34 |
+| ame_report | 14,531 | 14,247 | 2,376 | 2,334 | 0 |
+| ame_session | 14,522 | 14,144 | 2,906 | 2,819 | 0 |
+| ame_order_map | 14,414 | 15,637 | 1,520 | 1,520 | 17 |
+| ame_regs | 10,523 | 10,586 | 1,958 | 1,950 | 0 |
 
 The setup slack comes from `syn/synth_timing.tcl` on the synthesized netlist
 after the flow's design repair, at the slow corner with a 2,500 ps clock. It
@@ -142,22 +163,34 @@ Each line is a known weakness or a missed target of this release, with its
 reason. The top-level tests that fail on them are listed in `dv/top/test_top.py`
 and run in CI as expected failures.
 
-- New orders overlap in the book engine, but an order on the instrument of
-  the order ahead waits until that one is done and the level index is idle,
-  so the mix on one instrument and one price runs at 19.37 cycles a message
-  (`OneLevelRateTest` fails; it was 15.93 before the overlap). Cancels,
-  replaces, mass cancels, events and commands do not overlap.
+- Only new orders overlap in the book engine. Cancels, replaces, mass
+  cancels, events and commands wait for the order ahead, and a replace also
+  waits for the level index to go idle.
 - The first fill of an iceberg reached through the link of a plain order
-  comes 8 cycles after the fill before it, because the main record and then
-  its extension are read one after the other (`RefreshFillTest` and
-  `dv/unit/book` `iceberg_refresh` fail). A level move onto an iceberg head
-  takes 5 cycles.
-- The uncross execution misses 4 cycles per fill: a fill that empties a
-  level on each side waits for two level removes, and a new iceberg head is
-  read with its extension one after the other (`test_uncross_fill_rate`
-  fails). The uncross of a book crossed over the whole window takes 1,714
-  cycles to its first fill against the 1,064 cycles the specification states
-  for the search, and the difference was not analysed.
+  comes 8 cycles after the fill before it (target 4, missed after three
+  designs). A store read takes 3 cycles from request to use and an iceberg is
+  two linked records, so its extension is read 6 cycles after the plain
+  order's record. A level that alternates plain orders and icebergs needs 9
+  cycles of dependent reads per two fills, so one order of read-ahead cannot
+  meet 4 cycles in every shape. A lookahead that also reads the head's
+  successor and its extension would meet it in the tested shapes and was not
+  built. A level move onto an iceberg head takes 5 cycles. `RefreshFillTest`
+  and `dv/unit/book` `iceberg_refresh` fail.
+- The uncross execution misses 4 cycles per fill (7 when every fill empties a
+  level on both sides, 5 with deep levels, 9 to 11 with icebergs, after two
+  designs). The level index takes a remove at most every 3 cycles, because it
+  blocks behind any modifying request, and removes queued behind the fills
+  lose the walk's quick answer for the new best level and were slower (16 to
+  22 cycles). Back-to-back removes in the level index, a prefetched next head
+  per side and a prefetched iceberg extension would be needed.
+  `test_uncross_fill_rate` fails.
+- The uncross search of a book crossed over the whole window takes 1,714
+  cycles to the first fill against the 1,064 the design set out to meet,
+  because a price with a level on both sides costs two level reads and the
+  ask total reads 4 levels every 5 cycles. Keeping the ask totals in a
+  512-entry RAM so the merge walks only the bids would meet it.
+  `WindowUncrossTest` fails on this and on the fill spacing of the market
+  data port (7.0 cycles against 6).
 - The FOK pass with an STP group takes 4 cycles per order it visits and 2
   more per iceberg, because it reads an iceberg's extension as well.
 - After a `TICK_INTERVAL` write, or a step of `time_i` across two or more
@@ -167,18 +200,21 @@ and run in CI as expected failures.
 - A slow-consumer request raised after a port-up of the same port has
   entered the internal event queue is sequenced after it, so software must
   wait for the slow-consumer event before it enables the port again.
-- The build options remove the auction and snapshot engines, the iceberg
-  shifts, the worst-first walks, the auction and snapshot formatting and the
-  STP configuration by generate blocks. In the match engines (`ame_match_sweep`,
-  `ame_match_order`, `ame_match_entry`, `ame_match_rest`, `ame_match_unlink`,
-  `ame_match_cmd`) the iceberg, STP, auction and snapshot registers are still
-  only gated by their parameter, which synthesis removes but the RTL does not
-  show.
+- The front stage's copy of the entry checks is not given the iceberg
+  option and takes the package default, which is right for both builds but
+  not for a top-level parameter set apart from it. The order store tests the
+  iceberg option as a constant in its extension requests.
+- A mass cancel filtered by instrument reads every order of the session,
+  about 14 cycles for each order it skips, so a session with 1,170 orders on
+  other instruments holds the engine for about 16,600 cycles. The
+  specification bounds only the cancels it makes.
 - The interruption counts of the trading controller stay in the build
   without the auction, because there an interruption still takes cancels
   only and ends on a tick.
-- `ame_match.sv`, `ame_match_sweep.sv` and `ame_match_uncross.sv` hold more
-  than 600 lines of logic and should be split.
+- `ame_match.sv` (1,044 lines of code, mostly wiring), `ame_match_sweep.sv`
+  (725) and `ame_level_index.sv` (628) are past the split guideline of about
+  600. The sweep's iceberg refresh and STP states share its level and order
+  registers, so moving them out is a larger change.
 - The level-list proof is bounded (8 handles and 2 lists to depth 26, 4
   handles with icebergs to depth 32) and drives the store and pool with the
   engines' request sequences from a harness, not the engines themselves. The
@@ -187,11 +223,14 @@ and run in CI as expected failures.
   `formal/level_list.sby`) fails and is not run by `make formal`.
 - The proofs of the sequencer (depth 16, two ports, 8-bit stamps) and the free
   list (depth 44, 8 handles) are bounded.
-- The setup slack of this release's netlist was not measured, because the
-  timing step of `make synth` runs after both builds and had not finished.
-  The new engines (front stage, uncross, FOK pass, lookahead) add paths from
-  store responses through compares, so the +398.5 ps of the earlier RTL does
-  not carry over.
+- The setup slack (+436.2 ps) was measured on the RTL before this release's
+  last changes. The front stage now watches every level-index request of the
+  back end, from the request mux through a 16-bit key compare into its next
+  state in one cycle, the uncross issue unit sends its first store request
+  after a 32-bit subtract, and the tick release slot adds compares; none of
+  these paths has been timed. The ten worst paths of the measured netlist
+  all run in the level stream, from walk 1's request into walk 0's leaf-word
+  limit.
 - Layout (`make pnr`) has not been run, and the synthesized top has about
   490,000 cells, so it will have to be laid out unit by unit.
 - A silent port is declared dead 5 to 13 cycles after its silence bound has
