@@ -428,7 +428,8 @@ module ame_match
   );
 
   ame_match_front #(
-      .FeatAuction(FeatAuction)
+      .FeatAuction(FeatAuction),
+      .FeatIceberg(FeatIceberg)
   ) u_front (
       .clk_i,
       .rst_ni,

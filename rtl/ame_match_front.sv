@@ -13,7 +13,8 @@
 module ame_match_front
   import ame_pkg::*;
 #(
-    parameter bit FeatAuction = DefFeatAuction
+    parameter bit FeatAuction = DefFeatAuction,
+    parameter bit FeatIceberg = DefFeatIceberg
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -160,7 +161,8 @@ module ame_match_front
   assign other_side = is_buy ? SIDE_SELL : SIDE_BUY;
 
   ame_match_entry #(
-      .FeatAuction(FeatAuction)
+      .FeatAuction(FeatAuction),
+      .FeatIceberg(FeatIceberg)
   ) u_entry (
       .clk_i,
       .step_i       (entry_step),

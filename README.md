@@ -200,10 +200,8 @@ and run in CI as expected failures.
 - A slow-consumer request raised after a port-up of the same port has
   entered the internal event queue is sequenced after it, so software must
   wait for the slow-consumer event before it enables the port again.
-- The front stage's copy of the entry checks is not given the iceberg
-  option and takes the package default, which is right for both builds but
-  not for a top-level parameter set apart from it. The order store tests the
-  iceberg option as a constant in its extension requests.
+- The order store tests the iceberg option as a constant in its extension
+  requests rather than by a generate block.
 - A mass cancel filtered by instrument reads every order of the session,
   about 14 cycles for each order it skips, so a session with 1,170 orders on
   other instruments holds the engine for about 16,600 cycles. The
