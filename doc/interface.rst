@@ -1472,7 +1472,8 @@ sequenced command, which takes effect at its place in the sequence.
 
 A ``CMD`` write goes into an 8-entry command queue. The sequencer takes
 commands from it into its 16-entry internal event queue as soon as there is
-room, and a command is stamped with ``time_i`` when it is taken, so up to 24
+room, and a command is stamped with ``time_i`` when it is taken. The event
+next in line waits in a one-entry release slot behind the queue, so up to 25
 commands can wait while the sequence is held up and ``CMD_LEVEL`` counts only
 those not yet taken. Register bits outside the listed fields read 0 and
 writes to them are ignored.

@@ -498,7 +498,8 @@ iceberg behind a plain order), ``unit/book::test_uncross_fill_rate`` (the
 uncross fill spacing) and ``top::WindowUncrossTest`` (the uncross of a book
 crossed over the whole window against 1,064 cycles for the search and 6
 cycles a fill). The outcomes of the same cases are checked by tests that
-pass.
+pass. ``top::ResetTest`` also fails, on a report sent before a reset whose
+journal record had not left, and is listed in the same way.
 
 An iceberg whose total is exactly ``peak << shift`` and one above it, a shift
 that would overflow 32 bits, and a peak above 2^19 with a total of 2^32 - 1

@@ -20,7 +20,8 @@ from tb_top import BUILD, ID_VALUE, AmeTest, pause_pattern, random_traffic, wait
 REG_SNAPSHOT_DEPTH = 0x034
 HIGH_WATER_RESET = 224
 CMD_DEPTH = 8
-EVENT_DEPTH = 16
+# The internal event queue and its release slot
+EVENT_DEPTH = 16 + 1
 CMD_PROBE_LIMIT = 80
 QUIET = 10 ** 9
 
@@ -445,8 +446,9 @@ class RegisterTest(CheckTest):
             levels.append((await probe.read(REG_CMD_LEVEL)).prdata)
         released = await env.host.read64(REG_RELEASED)
         errors.expect(released == 1, f"{released} items released while port 0 was silent, only its port-up may go")
-        # The sequencer stamps commands into its internal event queue until
-        # that is full, and only then does the command queue fill.
+        # The sequencer stamps commands into its internal event queue and
+        # release slot until both are full, and only then does the command
+        # queue fill.
         depth = EVENT_DEPTH + CMD_DEPTH
         errors.expect(accepted == depth, f"{accepted} commands taken before pslverr, the queues hold "
                                          f"{EVENT_DEPTH} + {CMD_DEPTH}")

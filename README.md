@@ -98,8 +98,8 @@ storage report that it runs.
 
 | Figure | Target | Measured | Target met | Measured by |
 |---|---|---|---|---|
-| Cycles per message at the sequencer output, limit orders with at most one fill, spread over instruments | at most 16 | SPREAD | yes | `make test` (`PerfTest`) |
-| Cycles per message at the sequencer output, limit orders with at most one fill, every port on one instrument and one price | at most 16 | ONELEVEL | yes | `make test` (`OneLevelRateTest`) |
+| Cycles per message at the sequencer output, limit orders with at most one fill, spread over instruments | at most 16 | 11.93 | yes | `make test` (`PerfTest`) |
+| Cycles per message at the sequencer output, limit orders with at most one fill, every port on one instrument and one price | at most 16 | 11.81 | yes | `make test` (`OneLevelRateTest`) |
 | Cycles between further fills, one order per level across the whole 512-tick window | at most 4 | 4 (mean 4.00) | yes | `make test` (`PerfTest`) |
 | Cycles between further fills, 16 levels of 4 orders | at most 4 | 4 (mean 2.86 at the book, 4.00 at the journal) | yes | `make test` (`PerfTest`) |
 | Cycles between further fills, levels with gaps in every leaf word | at most 4 | 4 (mean 4.00) | yes | `make test` (`PerfTest`) |
@@ -231,6 +231,14 @@ and run in CI as expected failures.
   limit.
 - Layout (`make pnr`) has not been run, and the synthesized top has about
   490,000 cells, so it will have to be laid out unit by unit.
+- `ResetTest` fails since the merge of this release's front stage and
+  engine changes, although it passes on each side of that merge. After a
+  reset in mid-traffic the design has sent an execution report (an accept)
+  whose journal record the testbench had not seen before the reset, so the
+  model, which is built from the journal, does not expect it. The
+  specification orders each item's journal record ahead of its outcomes in
+  the engine but states no order between the journal and report ports at a
+  reset, and the case was not analysed further.
 - A silent port is declared dead 5 to 13 cycles after its silence bound has
   passed, because the sequencer checks one port per cycle.
 - `EGRESS_DROP` can lag a flush by up to 256 cycles, because drop pulses are
