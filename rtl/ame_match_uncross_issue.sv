@@ -89,6 +89,9 @@ module ame_match_uncross_issue
 
   logic [NumOps-1:0] ops;
   store_req_t op_req[NumOps];
+  logic fresh;
+
+  assign fresh = load_i && !store_wanted_i;
 
   // Requests of the fill
   always_comb begin
@@ -163,23 +166,13 @@ module ame_match_uncross_issue
       emit_d = {gone_i[Bid] && gone_i[Ask], 1'b1};
     end
 
-    // One store request a cycle, in the order main record, extension, link, bid side first
-    if (load_i && store_ready_i && !store_wanted_i) begin
+    // One store request a cycle, in the order main record, extension, link, bid side first. In
+    // the load cycle they come straight from the fill when no head read wants the store.
+    if (store_ready_i) begin
       for (int op = 0; op < NumOps; op++) begin
-        if (ops[op] && !store_push_o) begin
+        if ((fresh ? ops[op] : ops_q[op]) && !store_push_o) begin
           store_push_o = 1'b1;
-          store_req_o  = op_req[op];
-          ops_d[op]    = 1'b0;
-          if (op % OpsPerSide == OpLink) begin
-            link_issued_o[op/OpsPerSide] = 1'b1;
-          end
-        end
-      end
-    end else if (store_ready_i) begin
-      for (int op = 0; op < NumOps; op++) begin
-        if (ops_q[op] && !store_push_o) begin
-          store_push_o = 1'b1;
-          store_req_o  = op_req_q[op];
+          store_req_o  = fresh ? op_req[op] : op_req_q[op];
           ops_d[op]    = 1'b0;
           if (op % OpsPerSide == OpLink) begin
             link_issued_o[op/OpsPerSide] = 1'b1;
