@@ -96,7 +96,11 @@ enabled before ``init_done`` joins normally, but its ingress only takes data
 once ``init_done`` is set.
 
 The output ports hold ``tvalid`` low in reset and until they have data. No
-port accepts a transfer while the logic behind it is in reset.
+port accepts a transfer while the logic behind it is in reset. Every output
+``tvalid`` and ``tlast`` comes from a flop that reset clears, so the first
+cycle after reset shows ``tvalid`` low on every output port. A frame that was
+partly sent when reset came is not resumed, and the first frame after reset
+starts at beat 0 with its stream's sequence number 1.
 
 Order-entry messages
 --------------------
@@ -999,6 +1003,17 @@ its outcomes. The response rules are:
   completes. Books in a call phase, and books closed or halted from one, may
   be crossed.
 
+Nothing leaves ahead of its journal record. An execution report or a market
+data message leaves its port only after the journal port has taken the last
+beat of the journal record of the outcome that caused it, and therefore every
+record before it. An outcome without a record of its own (a level update, an
+auction or snapshot message, a cancel carried in a trade record) goes with the
+last record before it, which is at the latest its item's input record. The
+number of that record is the outcome's journal position. Replay of the
+journal up to any point rebuilds every report and market data message that
+has left by then, so a client never holds an order that the journal does not
+know, even across a reset.
+
 .. list-table:: Outcomes of one item
    :header-rows: 1
 
@@ -1160,6 +1175,15 @@ An uncross fill takes a match number like any other fill. Its journal trade
 record has the aggressor bit clear and the buy order's handle in the client
 order ID field, as its reports do.
 
+Reports wait for the journal in the report stage, not in the egress queues.
+Each outcome with reports takes one entry of a 16-entry release queue, which
+keeps the outcome's journal position, and the report stage stops taking
+outcomes while that queue is full. The oldest entry is released, and its
+reports enter their egress queues, at most 4 cycles after the journal port
+has taken the last beat of the record at its position. The release queue
+lets one entry go every second cycle. An egress queue therefore only ever
+holds reports that the journal has released.
+
 Report sequence numbers start at 1 and are given when a report enters the
 session's egress queue. A port-up event empties the session's queue and
 restarts its numbering, and the session report for that port-up is number 1.
@@ -1179,6 +1203,25 @@ slow-consumer event is raised. When that event is sequenced the session is
 disabled and all of its orders are cancelled, whatever its
 ``cancel_on_disconnect`` setting, because nobody is listening for their
 fills. Dropped reports still appear in the journal.
+
+Reports arrive in an egress queue only once the journal has released them
+(see execution reports), so the high-water check counts released reports
+only, and a journal stall never disconnects a session. While the journal
+port is held, the reports behind it wait in the 16-entry release queue of the
+report stage, and once that is full the report stage and the engine behind
+it wait too. No egress entry is kept for unreleased reports, so the number of
+unreleased reports a queue can hold is zero and all 256 entries are left for
+released ones, as before. A port that is slow while the journal flows sees
+its reports arrive in the same order as without the release, a few cycles
+later, and is shut at the same report.
+
+The disconnected report is made in the egress queue when a released report
+finds the queue at the mark. It needs no journal position of its own,
+because the record of that report's outcome, and every record before it, has
+already been taken. A session report (port up, down, dead, slow consumer,
+kill, unkill) waits for its own record like every other report, so the
+port-up report that restarts a session's numbering leaves only after the
+port-up's record.
 
 Market data
 ~~~~~~~~~~~
@@ -1319,7 +1362,9 @@ Market data is not journaled, because replay rebuilds it.
      - 4
      - execution report layout with the aggressor's session, side, client order
        ID, the resting handle and session (bits 50:48 of beat 1), price,
-       quantity, aggressor leaves and resting leaves (beat 3 bits 63:32)
+       quantity, aggressor leaves and resting leaves (beat 3 bits 63:32).
+       The reason (beat 0 bits 47:40) is zero, or the reason of a cancel
+       that the record carries (below).
    * - state (0x23)
      - 4
      - execution report layout, instrument, price = reference price, quantity =
@@ -1332,6 +1377,33 @@ The header is beat 0 of the execution report layout, numbered with the
 journal sequence number, which starts at 1 and counts records. Every stream's
 sequence numbers are 32 bits, start at 1, have no gaps and wrap from
 ``0xffffffff`` to 0. Match numbers wrap the same way.
+
+When the outcome right after a trade outcome of the same item is the cancel
+of that trade's aggressor remainder, the cancel gets no record of its own and
+the trade record carries it. This holds whatever the cancel's reason is
+(``IOC_REMAINDER``, ``MARKET_REMAINDER``, ``MAP_FULL``, ``LEVEL_FULL``,
+``LEVEL_TOTAL``, ``STORE_FULL``, ``STP``, ``BAND_BREACH`` and so on). The trade
+record's reason field then holds the cancel's reason, and the cancelled
+quantity is the trade record's aggressor leaves. Because the journal sequence
+number counts records, the cancel takes no number. Its execution report is
+still sent to the session's egress queue and numbered there as before, and
+its journal position is that of the trade record. A cancel that follows
+anything else, such as a resting order's self-trade prevention cancel
+between the last fill and the remainder, keeps its own record. Uncross fills
+have no aggressor and carry no cancel.
+
+For example, a limit IOC that fills once and cancels its remainder journals
+14 beats: the input record (6), the accept (4) and the trade carrying the
+cancel (4). A limit order with one fill journals 14 beats whether it rests
+or is cancelled.
+
+Records leave the journal port in order, one beat a cycle while the port is
+ready. The journal port counts the records it has taken (the last beat of
+each), and the reports and market data messages of an outcome wait until
+that count has reached the outcome's journal position (see outcomes). The
+count and the positions are compared modulo 256 as a signed difference, which
+is exact because no more than 64 records are between the journal port and
+the report stage, and every waiting message is compared every cycle.
 
 Journal stall
 ~~~~~~~~~~~~~
@@ -1349,6 +1421,13 @@ that event is sequenced after the resume-all. A stall detected in the cycle
 in which a resume-all enters the queue is sequenced after it and keeps the
 status set. Stall events and resume-all commands therefore take effect in
 sequence order, and the last of them decides whether trading is halted.
+
+A journal port held not ready holds every report and market data message
+behind it, since they wait for their journal records. Market data messages
+that wait for the journal are not presented, so the market data port's count
+does not run for them, but the journal port's count runs on and reaches the
+bound, and trading is halted as above. Reports meanwhile wait in the report stage and never count
+towards a session's high-water mark (see slow consumers).
 
 For example, a resume-all written in the cycle in which a new stall is
 detected enters the queue after that stall event. When the outputs are still
