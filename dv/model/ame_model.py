@@ -77,7 +77,7 @@ OPEN_FIELDS = {
                           "aggressor", "other_session"}),
     "fill": frozenset({"reason", "other_session"}),
     "fill_self": frozenset({"reason", "aggressor"}),
-    "trade": frozenset({"reason"}),
+    "trade": frozenset(),
     "state": frozenset({"session", "reason", "side", "clordid", "handle", "leaves", "match_or_leaves2",
                         "aggressor", "other_session"}),
     "disconnected": frozenset({"instrument", "side", "clordid", "handle", "price", "quantity", "leaves",
@@ -120,6 +120,7 @@ class Outcome:
     item: SeqItem = None
     open_fields: str = ""
     auction: bool = False
+    remainder: bool = False
     md_list: list = field(default_factory=list)  # (mtype, side, price, quantity, open fields) for md-only kinds
 
 
@@ -420,7 +421,7 @@ class Book:
         return Outcome(kind=Oc.CANCELLED, reason=reason, session=order.session, instrument=order.instrument,
                        side=order.side, clordid=order.clordid, handle_valid=int(order.handle is not None),
                        handle=order.handle or 0, price=order.report_price, quantity=quantity, leaves=0,
-                       open_fields="cancelled")
+                       open_fields="cancelled", remainder=True)
 
     def take_fill(self, passive, quantity):
         """Fills a resting order and refreshes or retires it."""
@@ -1030,10 +1031,20 @@ class Streams:
         msg.ignore = ignore
         return msg
 
+    @staticmethod
+    def compacts(previous, outcome):
+        """Whether the outcome is an aggressor's remainder cancel right after a trade of that aggressor."""
+        return (previous is not None and previous.kind == Oc.FILL and not previous.auction
+                and outcome.kind == Oc.CANCELLED and outcome.remainder
+                and (outcome.session, outcome.clordid) == (previous.session, previous.clordid))
+
     def emit(self, outcomes):
         """Returns (journal records, md messages, reports) where reports are (ExpReport, reopen)."""
         journal, md, reports = [], [], []
+        previous = None
         for oc in outcomes:
+            compacted = self.compacts(previous, oc)
+            previous = oc
             handle = oc.handle if oc.handle_valid else WIRE_NO_HANDLE
             ignore = OPEN_FIELDS.get(oc.open_fields, frozenset())
             base = Report(reason=oc.reason, instrument=oc.instrument, side=oc.side, session=oc.session,
@@ -1074,7 +1085,14 @@ class Streams:
             elif oc.kind in REPORT_TYPES:
                 rtype = REPORT_TYPES[oc.kind]
                 record = replace(base, rtype=rtype)
-                journal.append(self.journal(record, ignore))
+                if compacted:
+                    # The trade record just written carries this cancel and the cancel takes no number
+                    trade = journal[-1]
+                    check(trade.report.rtype == Rtype.JNL_TRADE and trade.report.leaves == oc.quantity,
+                          "compacted cancel does not follow its trade record")
+                    journal[-1] = replace(trade, report=replace(trade.report, reason=oc.reason))
+                else:
+                    journal.append(self.journal(record, ignore))
                 if oc.open_fields != "rejected_event":
                     reopen = oc.kind == Oc.SESSION and oc.item.message().code == Ev.PORT_UP
                     reports.append((ExpReport(oc.session, record, ignore), reopen))

@@ -3,6 +3,11 @@
 from dataclasses import dataclass, field
 
 from .codes import MASK32, WIRE_NO_HANDLE, Ev, InstrState, Msg, OrdType, Rsn, Rtype, Side
+from .layouts import Report
+
+# Reasons that a trade record can carry for the aggressor's remainder
+REMAINDER_REASONS = frozenset({Rsn.IOC_REMAINDER, Rsn.MARKET_REMAINDER, Rsn.MAP_FULL, Rsn.LEVEL_FULL,
+                               Rsn.LEVEL_TOTAL, Rsn.STORE_FULL, Rsn.STP, Rsn.BAND_BREACH})
 
 
 @dataclass
@@ -176,6 +181,22 @@ class JournalInvariants:
                 elif order.displayed <= 0:
                     order.show()
                     order.priority = self.next_priority()
+        if rep.reason:
+            self.compacted_cancel(rep, aggressor, auction)
+
+    def compacted_cancel(self, rep, aggressor, auction):
+        """A trade record with a reason also stands for the cancel of the aggressor's remainder."""
+        gseq = self.current.gseq
+        if auction or rep.reason not in REMAINDER_REASONS:
+            self.fail(f"gseq {gseq}: trade record with reason {rep.reason}"
+                      f"{' in an uncross' if auction else ''}")
+            return
+        if aggressor.open == 0:
+            self.fail(f"gseq {gseq}: trade record cancels the remainder of a filled aggressor")
+            return
+        aggressor.cancelled += aggressor.open
+        aggressor.open = 0
+        aggressor.terminals += 1
 
     def finish_item(self):
         if self.current is None:
@@ -216,6 +237,23 @@ class JournalInvariants:
             if order.terminals != expected_terminals:
                 self.fail(f"order {order.session}/{order.clordid}: {order.terminals} terminal reports")
         return self.errors
+
+
+def expand_compacted(reports):
+    """The outcome records of one item, with the cancel that a trade record carries written out after it."""
+    expanded = []
+    response = None
+    for report in reports:
+        expanded.append(report)
+        if report.rtype in (Rtype.ACCEPTED, Rtype.REPLACED):
+            response = report
+        if report.rtype == Rtype.JNL_TRADE and report.reason and report.aggressor:
+            expanded.append(Report(seq=report.seq, rtype=Rtype.CANCELLED, reason=report.reason,
+                                   instrument=report.instrument, side=report.side, session=report.session,
+                                   clordid=report.clordid,
+                                   handle=response.handle if response else WIRE_NO_HANDLE,
+                                   price=response.price if response else 0, quantity=report.leaves))
+    return expanded
 
 
 def check_journal(records):

@@ -284,3 +284,11 @@ def test_reduced_build_call_phase_never_crosses(features):
     else:
         assert outcome.kind == Oc.LEVEL
     assert d.send(1, msg_type=Msg.MASS_CANCEL)[-1].kind == Oc.MASS_DONE
+
+
+def test_band_breach_remainder_cancel_is_compacted():
+    d = band_book()
+    d.new(1, BUY, 110, 10, 1, tif=1)
+    assert [(r.report.rtype, r.report.reason) for r in d.model.journal[-2:]] == [
+        (Rtype.JNL_TRADE, Rsn.BAND_BREACH), (Rtype.JNL_STATE, 0)]
+    self_check(d.model)

@@ -1,3 +1,4 @@
+from .checks import check_journal
 from .codes import WIRE_NO_HANDLE, Ev, InstrState, Md, Msg, Oc, Rsn, Rtype, Side, Tif
 from .layouts import SessionCfg
 from .test_model import Driver, self_check
@@ -233,3 +234,64 @@ def test_iceberg_replace_checks_its_own_display():
     outcomes = d.send(2, msg_type=Msg.REPLACE, side=BUY, price=91, quantity=8, clordid=4, instrument=1,
                       orig_or_display=3)
     assert summary(outcomes)[-1] == (Oc.REJECTED, Rsn.ICEBERG_PEAK, 91, 8)
+
+
+# Journal compaction
+
+def journal_since(d, start):
+    return [r for r in d.model.journal[start:]]
+
+
+def test_ioc_with_one_fill_journals_fourteen_beats():
+    d = book()
+    d.new(0, SELL, 100, 2, 1)
+    start = len(d.model.journal)
+    d.new(1, BUY, 100, 5, 9, tif=Tif.IOC)
+    records = journal_since(d, start)
+    assert [r.report.rtype for r in records] == [Rtype.JNL_INPUT_MSG, Rtype.ACCEPTED, Rtype.JNL_TRADE]
+    assert sum(len(r.beats()) for r in records) == 14
+    trade = records[-1].report
+    assert (trade.reason, trade.leaves, trade.quantity, trade.clordid) == (Rsn.IOC_REMAINDER, 3, 2, 9)
+    assert [r.report.seq for r in records] == list(range(records[0].report.seq, records[0].report.seq + 3))
+    cancel = d.reports(1)[-1]
+    assert (cancel.rtype, cancel.reason, cancel.quantity) == (Rtype.CANCELLED, Rsn.IOC_REMAINDER, 3)
+    self_check(d.model)
+
+
+def test_compaction_of_every_remainder_reason():
+    d = book()
+    d.new(0, SELL, 100, 2, 1)
+    d.new(0, SELL, 101, 2, 2)
+    start = len(d.model.journal)
+    d.new(1, BUY, 0, 9, 1, ord_type=1)
+    trade = d.model.journal[-1].report
+    assert d.model.journal[-2].report.rtype == Rtype.JNL_TRADE and d.model.journal[-2].report.reason == 0
+    assert (trade.rtype, trade.reason, trade.leaves) == (Rtype.JNL_TRADE, Rsn.MARKET_REMAINDER, 5)
+    assert not [r for r in journal_since(d, start) if r.report.rtype == Rtype.CANCELLED]
+    assert d.reports(1)[-1].reason == Rsn.MARKET_REMAINDER
+    self_check(d.model)
+
+
+def test_no_compaction_without_a_trade_right_before():
+    d = book()
+    d.new(0, SELL, 101, 2, 1)
+    d.new(1, BUY, 100, 5, 1, tif=Tif.IOC)
+    assert d.model.journal[-1].report.rtype == Rtype.CANCELLED
+    d.new(1, BUY, 100, 5, 2, tif=Tif.FOK)
+    assert [r.report.rtype for r in d.model.journal[-2:]] == [Rtype.ACCEPTED, Rtype.CANCELLED]
+    d.new(1, BUY, 101, 1, 3)
+    assert d.model.journal[-1].report.reason == 0
+    self_check(d.model)
+
+
+def test_journal_checker_reads_a_compacted_trade():
+    d = book()
+    d.new(0, SELL, 100, 2, 1)
+    d.new(1, BUY, 100, 5, 9, tif=Tif.IOC)
+    journal = list(d.model.journal)
+    assert check_journal(journal) == []
+    trade = journal[-1]
+    cleared = trade.__class__(report=trade.report.__class__(**{**trade.report.__dict__, "reason": 0}))
+    assert any("remainder" in e or "rests" in e for e in check_journal(journal[:-1] + [cleared]))
+    wrong = trade.__class__(report=trade.report.__class__(**{**trade.report.__dict__, "reason": Rsn.USER_CANCEL}))
+    assert check_journal(journal[:-1] + [wrong])

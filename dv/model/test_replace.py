@@ -206,3 +206,18 @@ def test_stp_resting_check_after_refresh():
     assert [(o.kind, o.reason, o.quantity) for o in outcomes[2:]] == [(Oc.FILL, 0, 2), (Oc.CANCELLED, Rsn.STP, 3)]
     assert d.model.book.instruments[1].state == InstrState.CONTINUOUS
     self_check(d.model)
+
+
+def test_stp_aggressor_cancel_is_compacted_and_cancel_both_is_not():
+    d = stp_book(1)
+    d.new(1, BUY, 101, 8, 1)
+    trade = d.model.journal[-1].report
+    assert (trade.rtype, trade.reason, trade.leaves) == (Rtype.JNL_TRADE, Rsn.STP, 6)
+    assert d.reports(1)[-1].reason == Rsn.STP
+    self_check(d.model)
+
+    d = stp_book(2)
+    d.new(1, BUY, 101, 8, 1)
+    assert [(r.report.rtype, r.report.reason) for r in d.model.journal[-3:]] == [
+        (Rtype.JNL_TRADE, 0), (Rtype.CANCELLED, Rsn.STP), (Rtype.CANCELLED, Rsn.STP)]
+    self_check(d.model)

@@ -2,6 +2,7 @@
 
 import os
 
+from model.checks import expand_compacted
 from model.codes import Ev, Msg, OrdType, Rsn, Rtype, Side, StateCmd, Tif
 from model.layouts import JournalRecord, MdMsg, OrderMsg, Report
 from tb_env import Received
@@ -53,6 +54,8 @@ def journal_groups(env):
             groups.append(Group(record))
         elif groups:
             groups[-1].records.append(record.report)
+    for group in groups:
+        group.records = expand_compacted(group.records)
     return groups
 
 

@@ -2,12 +2,15 @@
 
 from dataclasses import dataclass, field
 
+from model.checks import expand_compacted
 from model.codes import InstrState, Md, Msg, OrdType, Rsn, Rtype, Side, Tif
 
 MASK32 = 0xFFFFFFFF
 NO_HANDLE = 0xFFFF
 REMAINDER_REASONS = (Rsn.IOC_REMAINDER, Rsn.MARKET_REMAINDER, Rsn.FOK_KILL, Rsn.BAND_BREACH, Rsn.STORE_FULL,
                      Rsn.MAP_FULL, Rsn.LEVEL_FULL, Rsn.LEVEL_TOTAL)
+TRADE_REASONS = (0, Rsn.IOC_REMAINDER, Rsn.MARKET_REMAINDER, Rsn.BAND_BREACH, Rsn.STORE_FULL, Rsn.MAP_FULL,
+                 Rsn.LEVEL_FULL, Rsn.LEVEL_TOTAL, Rsn.STP)
 
 
 @dataclass
@@ -108,6 +111,11 @@ class Invariants:
         self.kept_place = False
         uncross_prices = {}
         responses = 0
+        for report in reports:
+            if report.rtype == Rtype.JNL_TRADE and (report.reason not in TRADE_REASONS
+                                                   or (report.reason and not report.aggressor)):
+                self.fail(f"gseq {gseq}: trade record carries reason {report.reason}")
+        reports = expand_compacted(reports)
         for report in reports:
             kind = report.rtype
             if kind in (Rtype.ACCEPTED, Rtype.REJECTED, Rtype.REPLACED):
@@ -232,7 +240,7 @@ class Invariants:
         if report.leaves != aggressor.open or report.match_or_leaves2 != passive.open:
             self.fail(f"gseq {self.gseq}: leaves {report.leaves} and {report.match_or_leaves2}, expected "
                       f"{aggressor.open} and {passive.open}")
-        self.trades.append((report.price, quantity))
+        self.trades.append((report.price, quantity, bool(report.aggressor)))
         for order in (passive, aggressor):
             if order.handle not in self.resting or self.resting[order.handle] is not order:
                 continue
@@ -304,7 +312,7 @@ def check_trades(journal_trades, md, reports, lossy):
     """Both sides of every trade: the journal, the market data and the two reports (or one self-fill)."""
     errors = []
     md_trades = [(m.price, m.quantity) for m in md if m.mtype == Md.TRADE]
-    if md_trades != journal_trades:
+    if md_trades != [(price, quantity) for price, quantity, _ in journal_trades]:
         errors.append(f"{len(md_trades)} md trades and {len(journal_trades)} journal trades do not match")
     if lossy:
         return errors
