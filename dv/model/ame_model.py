@@ -1076,7 +1076,8 @@ class Streams:
                         clordid=oc.clordid if oc.auction else 0, handle=oc.passive_handle,
                         leaves=oc.passive_leaves, match_or_leaves2=match),
                         OPEN_FIELDS["fill"]), False))
-                md.append(self.md(Md.TRADE, oc.instrument, oc.side, oc.price, oc.quantity))
+                if not oc.auction:
+                    md.append(self.md(Md.TRADE, oc.instrument, oc.side, oc.price, oc.quantity))
 
             elif oc.kind == Oc.STATE:
                 journal.append(self.journal(replace(base, rtype=Rtype.JNL_STATE), ignore))

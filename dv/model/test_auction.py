@@ -38,9 +38,8 @@ def test_uncross_execution_and_messages():
              for o in outcomes if o.kind == Oc.FILL]
     assert fills == [(0, 0, 2, 101, 8, 2, 0), (0, 0, 3, 101, 2, 0, 4)]
     md = [(m.mtype, m.side, m.price, m.quantity) for m in d.model.md[start:]]
-    assert md == [(Md.TRADE, BUY, 101, 8), (Md.LEVEL, SELL, 99, 0), (Md.TRADE, BUY, 101, 2),
-                  (Md.LEVEL, BUY, 102, 0), (Md.LEVEL, SELL, 101, 4), (Md.AUCTION, 0, 101, 10),
-                  (Md.STATE, 0, 0, InstrState.CONTINUOUS)]
+    assert md == [(Md.LEVEL, SELL, 99, 0), (Md.LEVEL, BUY, 102, 0), (Md.LEVEL, SELL, 101, 4),
+                  (Md.AUCTION, 0, 101, 10), (Md.STATE, 0, 0, InstrState.CONTINUOUS)]
     trades = [r.report for r in d.model.journal if r.report.rtype == Rtype.JNL_TRADE]
     assert all(t.aggressor == 0 and t.clordid == 0 and t.side == BUY for t in trades)
     buyer = [r for r in d.reports(0) if r.rtype == Rtype.FILL]
@@ -291,4 +290,22 @@ def test_band_breach_remainder_cancel_is_compacted():
     d.new(1, BUY, 110, 10, 1, tif=1)
     assert [(r.report.rtype, r.report.reason) for r in d.model.journal[-2:]] == [
         (Rtype.JNL_TRADE, Rsn.BAND_BREACH), (Rtype.JNL_STATE, 0)]
+    self_check(d.model)
+
+
+def test_uncross_sends_no_trade_messages_and_journals_every_fill():
+    d = preopen()
+    d.new(0, BUY, 104, 3, 1, orig_or_display=1)
+    d.new(0, BUY, 103, 4, 2)
+    d.new(1, SELL, 101, 2, 1)
+    d.new(1, SELL, 102, 6, 2)
+    md_start, journal_start = len(d.model.md), len(d.model.journal)
+    outcomes = d.open(1)
+    fills = [o for o in outcomes if o.kind == Oc.FILL]
+    trades = [r.report for r in d.model.journal[journal_start:] if r.report.rtype == Rtype.JNL_TRADE]
+    assert len(trades) == len(fills) > 2 and all(t.reason == 0 and t.aggressor == 0 for t in trades)
+    md = d.model.md[md_start:]
+    assert Md.TRADE not in [m.mtype for m in md]
+    assert [m.mtype for m in md[-2:]] == [Md.AUCTION, Md.STATE]
+    assert md[-2].quantity == sum(t.quantity for t in trades)
     self_check(d.model)

@@ -311,8 +311,9 @@ class Invariants:
 def check_trades(journal_trades, md, reports, lossy):
     """Both sides of every trade: the journal, the market data and the two reports (or one self-fill)."""
     errors = []
+    # An uncross gives no trade message, so market data carries the trades of aggressors only
     md_trades = [(m.price, m.quantity) for m in md if m.mtype == Md.TRADE]
-    if md_trades != [(price, quantity) for price, quantity, _ in journal_trades]:
+    if md_trades != [(price, quantity) for price, quantity, aggressor in journal_trades if aggressor]:
         errors.append(f"{len(md_trades)} md trades and {len(journal_trades)} journal trades do not match")
     if lossy:
         return errors

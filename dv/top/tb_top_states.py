@@ -197,12 +197,14 @@ class WindowUncrossTest(CallTest):
         self.errors.expect(wide <= small + 1064, f"512-candidate search took {wide} cycles to its first trade, "
                                                  f"{wide - small} more than the two-candidate book")
 
-        # Fill pacing on the market data port, where every fill empties a level on each side
+        # Fill pacing on the market data port, where every fill empties a level on each side. An uncross sends
+        # no trade messages, so each fill is counted by the bid level it empties.
         md = [(MdMsg.from_beats(frame.beats), frame.first) for frame in env.md.frames]
-        trades = [edge for msg, edge in md if msg.mtype == Md.TRADE and msg.instrument == self.WIDE]
+        trades = [edge for msg, edge in md if msg.mtype == Md.LEVEL and msg.instrument == self.WIDE
+                  and msg.side == BUY and msg.quantity == 0]
         auction = [edge for msg, edge in md if msg.mtype == Md.AUCTION and msg.instrument == self.WIDE]
         if not trades or not auction:
-            self.errors.append("no uncross trades on the market data port")
+            self.errors.append("no uncross fills on the market data port")
             return
         fills = len([t for t in trades if t < auction[0]])
         span = auction[0] - trades[0]
