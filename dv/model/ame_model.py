@@ -1029,6 +1029,7 @@ class Streams:
         msg = MdMsg(seq=self.md_seq & MASK32, mtype=mtype, instrument=instrument, side=side, price=price,
                     quantity=quantity)
         msg.ignore = ignore
+        msg.journal_count = self.journal_seq
         return msg
 
     @staticmethod

@@ -16,7 +16,8 @@ from model.checks import compare_egress
 from model.codes import NUM_PORTS, Ev, Msg, Rtype
 from model.layouts import CmdWord, JournalRecord, MdMsg, OrderMsg, Report, bytes_to_beats
 from model.sequencer import IngressTracker, Ranks, Taken, release_order
-from tb_invariants import Invariants, SnapshotBook, check_md_numbers, check_trades, known_range, model_displayed
+from tb_invariants import (Invariants, SnapshotBook, check_journal_first, check_md_numbers, check_trades, known_range,
+                           model_displayed)
 
 PERIOD_PS = ame_tb.CLOCK_PERIOD_PS
 T0 = 1_700_000_000_000_000_000
@@ -367,7 +368,9 @@ class Scoreboard:
         # The model-free checks do not stop the run, so that a failure also shows the model comparison
         md = [MdMsg.from_beats(f.beats) for f in env.md.frames]
         deferred = []
-        for step in (lambda: self.model_free(journal, md, segment), lambda: self.with_model(journal, segment)):
+        self.model = None
+        for step in (lambda: self.model_free(journal, md, segment), lambda: self.with_model(journal, segment),
+                     lambda: self.journal_first(records)):
             try:
                 step()
             except Failure as failure:
@@ -392,6 +395,19 @@ class Scoreboard:
         errors += [f"snapshots: {e}" for e in snapshots.feed(md) + snapshots.compare_consumer()]
         self.snapshots = snapshots
         self.fail(errors, "checks without the model")
+
+    def journal_first(self, records):
+        """Every report and market data message leaves after the journal record of its outcome."""
+        env = self.env
+        journal = [(record, frame.last) for record, frame in records]
+        reports = [[(Report.from_beats(f.beats), f.first) for f in port.frames] for port in env.rpt]
+        md = [(MdMsg.from_beats(f.beats), f.first) for f in env.md.frames]
+        positions = None
+        if self.model is not None:
+            positions = [getattr(msg, "journal_count", None) for msg in self.model.md]
+            if None in positions:
+                positions = None
+        self.fail(check_journal_first(journal, reports, md, positions), "journal ahead of reports and market data")
 
     def with_model(self, journal, segment):
         env = self.env

@@ -449,3 +449,115 @@ def model_displayed(model):
                 shown = sum(getattr(book.orders[h], "displayed", book.orders[h].open) for h in queue)
                 result.setdefault((instrument, side), {})[price] = shown
     return result
+
+
+# Journal ahead of reports and market data
+
+def report_key(report):
+    """Fields that tie a report to the journal record of its outcome."""
+    kind = report.rtype
+    if kind in (Rtype.MASS_DONE, Rtype.SESSION):
+        return (report.session, kind, report.quantity)
+    if kind == Rtype.REJECTED:
+        return (report.session, kind, report.reason, report.clordid, report.quantity)
+    return (report.session, kind, report.reason, report.clordid, report.handle, report.quantity)
+
+
+def journal_outcomes(journal):
+    """Outcome records of the seen journal as (report, cycle taken), with compacted cancels written out and
+    timed by their trade record, and the trade records alone in match number order."""
+    outcomes, trades = [], []
+    group = []
+
+    def flush():
+        taken = {id(report): edge for report, edge in group}
+        last = None
+        for report in expand_compacted([report for report, _ in group]):
+            last = taken.get(id(report), last)
+            outcomes.append((report, last))
+        group.clear()
+
+    for record, edge in journal:
+        if record.is_input:
+            flush()
+            continue
+        group.append((record.report, edge))
+        if record.report.rtype == Rtype.JNL_TRADE:
+            trades.append((record.report, edge))
+    flush()
+    return outcomes, trades
+
+
+def check_journal_first(journal, reports, md, md_positions):
+    """No report and no market data message leaves before the journal has taken the record of its outcome.
+
+    journal holds (record, cycle of its last beat), reports one list a port of (report, cycle of its first beat),
+    md (message, cycle of its first beat), and md_positions the number of journal records written before each
+    market data message, from the model, or None when the model could not be built.
+    """
+    errors = []
+    outcomes, trades = journal_outcomes(journal)
+    by_session = {}
+    for report, edge in outcomes:
+        if report.rtype not in (Rtype.JNL_TRADE, Rtype.JNL_STATE):
+            by_session.setdefault(report.session, []).append((report_key(report), report, edge))
+
+    for port, port_reports in enumerate(reports):
+        cursor = 0
+        self_cursor = 0
+        candidates = by_session.get(port, [])
+        for report, edge in port_reports:
+            label = f"port {port} report {report.seq} ({Rtype(report.rtype).name})"
+            if report.rtype == Rtype.DISCONNECTED:
+                continue
+            if report.rtype == Rtype.FILL:
+                number = report.match_or_leaves2
+                if not 1 <= number <= len(trades):
+                    errors.append(f"{label} at cycle {edge}: match {number} has no trade record in the journal")
+                    continue
+                trade, taken = trades[number - 1]
+                if port not in (trade.session, trade.other_session) or (trade.price, trade.quantity) != (
+                        report.price, report.quantity):
+                    errors.append(f"{label}: match {number} is trade record {trade} in the journal")
+                    continue
+            elif report.rtype == Rtype.FILL_SELF:
+                found = None
+                while self_cursor < len(trades):
+                    trade, taken = trades[self_cursor]
+                    self_cursor += 1
+                    if (trade.session, trade.other_session, trade.clordid, trade.handle, trade.quantity) == (
+                            port, port, report.clordid, report.handle, report.quantity):
+                        found = taken
+                        break
+                if found is None:
+                    errors.append(f"{label} at cycle {edge}: no self-fill trade record in the journal")
+                    continue
+                taken = found
+            else:
+                key = report_key(report)
+                position = next((i for i in range(cursor, len(candidates)) if candidates[i][0] == key), None)
+                if position is None:
+                    errors.append(f"{label} at cycle {edge}: no journal record of its outcome {key}")
+                    continue
+                cursor = position + 1
+                taken = candidates[position][2]
+            if edge <= taken:
+                errors.append(f"{label} left at cycle {edge}, its journal record was taken at cycle {taken}")
+        if len(errors) > 12:
+            break
+
+    if md_positions is None:
+        errors.append("market data not checked against the journal, the model was not built")
+        return errors
+    for index, ((msg, edge), position) in enumerate(zip(md, md_positions)):
+        if position == 0:
+            continue
+        if position > len(journal):
+            errors.append(f"md message {index + 1} ({Md(msg.mtype).name}) at cycle {edge}: its outcome is journal "
+                          f"record {position}, and the journal holds {len(journal)}")
+        elif edge <= journal[position - 1][1]:
+            errors.append(f"md message {index + 1} ({Md(msg.mtype).name}) left at cycle {edge}, journal record "
+                          f"{position} of its outcome was taken at cycle {journal[position - 1][1]}")
+        if len(errors) > 12:
+            break
+    return errors
