@@ -1176,12 +1176,12 @@ record has the aggressor bit clear and the buy order's handle in the client
 order ID field, as its reports do.
 
 Reports wait for the journal in the report stage, not in the egress queues.
-Each outcome with reports takes one entry of a 16-entry release queue, which
+Each outcome with reports takes one entry of a 32-entry release queue, which
 keeps the outcome's journal position, and the report stage stops taking
 outcomes while that queue is full. The oldest entry is released, and its
-reports enter their egress queues, at most 4 cycles after the journal port
-has taken the last beat of the record at its position. The release queue
-lets one entry go every second cycle. An egress queue therefore only ever
+reports enter their egress queues, at most 6 cycles after the journal port
+has taken the last beat of the record at its position, and the entries
+behind it follow at up to one a cycle. An egress queue therefore only ever
 holds reports that the journal has released.
 
 Report sequence numbers start at 1 and are given when a report enters the
@@ -1207,11 +1207,11 @@ fills. Dropped reports still appear in the journal.
 Reports arrive in an egress queue only once the journal has released them
 (see execution reports), so the high-water check counts released reports
 only, and a journal stall never disconnects a session. While the journal
-port is held, the reports behind it wait in the 16-entry release queue of the
+port is held, the reports behind it wait in the 32-entry release queue of the
 report stage, and once that is full the report stage and the engine behind
 it wait too. No egress entry is kept for unreleased reports, so the number of
 unreleased reports a queue can hold is zero and all 256 entries are left for
-released ones, as before. A port that is slow while the journal flows sees
+released ones. A port that is slow while the journal flows sees
 its reports arrive in the same order as without the release, a few cycles
 later, and is shut at the same report.
 

@@ -1,56 +1,62 @@
 `include "ame_assert.svh"
 
-// Journal and market data outputs. Each record waits in its own RAM-backed
-// FIFO and is then shifted out beat by beat on an AXI4-Stream master. A
+// Journal and market data outputs. Journal beats arrive one at a time and
+// wait in a RAM-backed beat FIFO, and the output register puts the record's
+// sequence number into beat 0 as it loads it. Market data arrives already
+// released and narrow, and its two wire beats are built at the output. A
 // watchdog counts the cycles each output has held tvalid without tready, and
-// once either count passes the stall bound we raise one stall request and hold
-// the sequencer until both sides have drained.
+// once either count passes the stall bound we raise one stall request and
+// hold the sequencer until both sides have drained.
 module ame_journal
   import ame_pkg::*;
 #(
-    parameter int unsigned JnlDepth = 32,
-    parameter int unsigned MdDepth  = 32
+    parameter int unsigned JnlDepth = 64,
+    parameter int unsigned MdDepth  = 16
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic     [     31:0] stall_bound_i,
-    input  logic                 resume_i,
-    input  logic                 jnl_valid_i,
-    output logic                 jnl_ready_o,
-    input  jnl_rec_t             jnl_i,
-    input  logic                 md_valid_i,
-    output logic                 md_ready_o,
-    input  md_msg_t              md_i,
-    output logic                 jnl_tvalid_o,
-    input  logic                 jnl_tready_i,
-    output logic     [BeatW-1:0] jnl_tdata_o,
-    output logic     [KeepW-1:0] jnl_tkeep_o,
-    output logic                 jnl_tlast_o,
-    output logic                 md_tvalid_o,
-    input  logic                 md_tready_i,
-    output logic     [BeatW-1:0] md_tdata_o,
-    output logic     [KeepW-1:0] md_tkeep_o,
-    output logic                 md_tlast_o,
-    output logic                 stall_o,
-    output logic                 stalled_o,
-    output logic                 hold_o
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic      [     31:0] stall_bound_i,
+    input  logic                  resume_i,
+    input  logic                  jnl_valid_i,
+    output logic                  jnl_ready_o,
+    input  logic      [BeatW-1:0] jnl_beat_i,
+    input  logic                  jnl_last_i,
+    output jnl_pos_t              jnl_taken_o,
+    input  logic                  md_valid_i,
+    output logic                  md_ready_o,
+    input  md_entry_t             md_i,
+    output logic                  jnl_tvalid_o,
+    input  logic                  jnl_tready_i,
+    output logic      [BeatW-1:0] jnl_tdata_o,
+    output logic      [KeepW-1:0] jnl_tkeep_o,
+    output logic                  jnl_tlast_o,
+    output logic                  md_tvalid_o,
+    input  logic                  md_tready_i,
+    output logic      [BeatW-1:0] md_tdata_o,
+    output logic      [KeepW-1:0] md_tkeep_o,
+    output logic                  md_tlast_o,
+    output logic                  stall_o,
+    output logic                  stalled_o,
+    output logic                  hold_o
 );
 
   localparam int unsigned JnlLevelW = $clog2(JnlDepth + 1);
   localparam int unsigned MdLevelW = $clog2(MdDepth + 1);
-  localparam int unsigned JnlRestW = (JnlInputBeats - 1) * BeatW;
-  localparam int unsigned MdRestW = (MdBeats - 1) * BeatW;
+  localparam int unsigned HeadW = BeatW / 2;
+  localparam int unsigned MdPadW = BeatW - 32 - 8 - 8 - 1;
+  localparam logic [31:0] SeqOne = 32'd1;
   localparam logic [31:0] CountMax = '1;
 
-  // Journal FIFO
-  logic                     jnl_head_valid;
-  logic                     jnl_head_ready;
-  jnl_rec_t                 jnl_head;
-  logic     [JnlLevelW-1:0] jnl_level;
+  // Journal beat FIFO
+  logic                 jnl_head_valid;
+  logic                 jnl_head_ready;
+  logic [    BeatW-1:0] jnl_head_beat;
+  logic                 jnl_head_last;
+  logic [JnlLevelW-1:0] jnl_level;
 
   ame_fifo #(
       .DEPTH     (JnlDepth),
-      .WIDTH     ($bits(jnl_rec_t)),
+      .WIDTH     (BeatW + 1),
       .RAM_BACKED(1'b1)
   ) u_jnl_fifo (
       .clk_i       (clk_i),
@@ -58,64 +64,75 @@ module ame_journal
       .flush_i     (1'b0),
       .push_valid_i(jnl_valid_i),
       .push_ready_o(jnl_ready_o),
-      .push_data_i (jnl_i),
+      .push_data_i ({jnl_last_i, jnl_beat_i}),
       .pop_valid_o (jnl_head_valid),
       .pop_ready_i (jnl_head_ready),
-      .pop_data_o  (jnl_head),
+      .pop_data_o  ({jnl_head_last, jnl_head_beat}),
       .level_o     (jnl_level)
   );
 
   // Journal output
-  logic                jnl_out_valid_q;
-  logic [         2:0] jnl_left_q;
-  logic [   BeatW-1:0] jnl_tdata_q;
-  logic [JnlRestW-1:0] jnl_rest_q;
-  logic                jnl_beat_taken;
-  logic                jnl_out_free;
+  // Records are numbered as their beat 0 is loaded, and counted as taken
+  // when their last beat is.
+  logic                 jnl_out_valid_q;
+  logic                 jnl_out_last_q;
+  logic     [BeatW-1:0] jnl_tdata_q;
+  logic                 jnl_first_q;
+  logic     [     31:0] jnl_seq_q;
+  jnl_pos_t             jnl_taken_q;
+  logic                 jnl_out_free;
+  logic                 jnl_load;
 
-  assign jnl_beat_taken = jnl_out_valid_q && jnl_tready_i;
-  assign jnl_out_free   = !jnl_out_valid_q || (jnl_tready_i && jnl_left_q == '0);
+  assign jnl_out_free   = !jnl_out_valid_q || jnl_tready_i;
   assign jnl_head_ready = jnl_out_free;
+  assign jnl_load       = jnl_out_free && jnl_head_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       jnl_out_valid_q <= 1'b0;
-      jnl_left_q      <= '0;
-    end else if (jnl_out_free) begin
-      jnl_out_valid_q <= jnl_head_valid;
-      if (jnl_head_valid) begin
-        jnl_left_q <= jnl_head.beats_m1;
+      jnl_out_last_q  <= 1'b0;
+      jnl_first_q     <= 1'b1;
+      jnl_seq_q       <= SeqOne;
+      jnl_taken_q     <= '0;
+    end else begin
+      if (jnl_out_free) begin
+        jnl_out_valid_q <= jnl_head_valid;
+        jnl_out_last_q  <= jnl_head_valid && jnl_head_last;
       end
-    end else if (jnl_beat_taken) begin
-      jnl_left_q <= jnl_left_q - 3'd1;
+      if (jnl_load) begin
+        jnl_first_q <= jnl_head_last;
+        if (jnl_first_q) begin
+          jnl_seq_q <= jnl_seq_q + SeqOne;
+        end
+      end
+      if (jnl_out_valid_q && jnl_tready_i && jnl_out_last_q) begin
+        jnl_taken_q <= jnl_taken_q + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (jnl_out_free && jnl_head_valid) begin
-      jnl_tdata_q <= jnl_head.data[BeatW-1:0];
-      jnl_rest_q  <= jnl_head.data[JnlInputBeats*BeatW-1:BeatW];
-    end else if (jnl_beat_taken) begin
-      jnl_tdata_q <= jnl_rest_q[BeatW-1:0];
-      jnl_rest_q  <= jnl_rest_q >> BeatW;
+    if (jnl_load) begin
+      jnl_tdata_q <= jnl_first_q ? {jnl_head_beat[BeatW-1:HeadW], jnl_seq_q} : jnl_head_beat;
     end
   end
 
   assign jnl_tvalid_o = jnl_out_valid_q;
   assign jnl_tdata_o  = jnl_tdata_q;
   assign jnl_tkeep_o  = '1;
-  assign jnl_tlast_o  = (jnl_left_q == '0);
+  assign jnl_tlast_o  = jnl_out_last_q;
+  assign jnl_taken_o  = jnl_taken_q;
 
   // Market data FIFO
-  logic                   md_head_valid;
-  logic                   md_head_ready;
-  md_msg_t                md_head;
-  logic    [MdLevelW-1:0] md_level;
+  logic                     md_head_valid;
+  logic                     md_head_ready;
+  md_entry_t                md_head;
+  logic      [MdLevelW-1:0] md_level;
 
   ame_fifo #(
       .DEPTH     (MdDepth),
-      .WIDTH     ($bits(md_msg_t)),
-      .RAM_BACKED(1'b1)
+      .WIDTH     ($bits(md_entry_t)),
+      .RAM_BACKED(1'b0)
   ) u_md_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -130,35 +147,44 @@ module ame_journal
   );
 
   // Market data output
-  logic               md_out_valid_q;
-  logic               md_second_q;
-  logic [  BeatW-1:0] md_tdata_q;
-  logic [MdRestW-1:0] md_rest_q;
-  logic               md_beat_taken;
-  logic               md_out_free;
+  logic             md_out_valid_q;
+  logic             md_second_q;
+  logic [BeatW-1:0] md_tdata_q;
+  logic [BeatW-1:0] md_rest_q;
+  logic [     31:0] md_seq_q;
+  logic             md_beat_taken;
+  logic             md_out_free;
+  logic             md_load;
 
   assign md_beat_taken = md_out_valid_q && md_tready_i;
   assign md_out_free   = !md_out_valid_q || (md_tready_i && md_second_q);
   assign md_head_ready = md_out_free;
+  assign md_load       = md_out_free && md_head_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       md_out_valid_q <= 1'b0;
       md_second_q    <= 1'b0;
-    end else if (md_out_free) begin
-      md_out_valid_q <= md_head_valid;
-      md_second_q    <= 1'b0;
-    end else if (md_beat_taken) begin
-      md_second_q <= 1'b1;
+      md_seq_q       <= SeqOne;
+    end else begin
+      if (md_out_free) begin
+        md_out_valid_q <= md_head_valid;
+        md_second_q    <= 1'b0;
+      end else if (md_beat_taken) begin
+        md_second_q <= 1'b1;
+      end
+      if (md_load) begin
+        md_seq_q <= md_seq_q + SeqOne;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (md_out_free && md_head_valid) begin
-      md_tdata_q <= md_head[BeatW-1:0];
-      md_rest_q  <= md_head[MdBeats*BeatW-1:BeatW];
+    if (md_load) begin
+      md_tdata_q <= {MdPadW'(0), md_head.side, 8'(md_head.instrument), 8'(md_head.mcode), md_seq_q};
+      md_rest_q <= {md_head.quantity, md_head.price};
     end else if (md_beat_taken) begin
-      md_tdata_q <= md_rest_q[BeatW-1:0];
+      md_tdata_q <= md_rest_q;
     end
   end
 
@@ -241,22 +267,39 @@ module ame_journal
                         clk_i, rst_ni)
   `AME_ASSERT_HANDSHAKE(MdAxiHold_A, md_tvalid_o, md_tready_i, {md_tdata_o, md_tlast_o}, clk_i,
                         rst_ni)
-  `AME_ASSERT(JnlInHold_A, (jnl_valid_i && !jnl_ready_o) |=> jnl_valid_i && $stable(jnl_i), clk_i,
-              rst_ni)
+  `AME_ASSERT(JnlInHold_A, (jnl_valid_i && !jnl_ready_o) |=> jnl_valid_i && $stable(jnl_beat_i)
+                           && $stable(jnl_last_i), clk_i, rst_ni)
   `AME_ASSERT(MdInHold_A, (md_valid_i && !md_ready_o) |=> md_valid_i && $stable(md_i), clk_i,
               rst_ni)
-  `AME_ASSERT(
-      JnlLength_A,
-      (jnl_head_valid && jnl_head_ready) |-> (jnl_head.beats_m1 == 3'(ReportBeats - 1) || jnl_head.beats_m1 == 3'(JnlInputBeats - 1)),
-      clk_i, rst_ni)
   `AME_ASSERT(JnlLevelBound_A, jnl_level <= JnlLevelW'(JnlDepth), clk_i, rst_ni)
   `AME_ASSERT(MdLevelBound_A, md_level <= MdLevelW'(MdDepth), clk_i, rst_ni)
+  `AME_ASSERT(LastOnlyValid_A, jnl_tlast_o |-> jnl_tvalid_o, clk_i, rst_ni)
   `AME_ASSERT(StallOnce_A, stall_o |=> !stall_o, clk_i, rst_ni)
   `AME_ASSERT(StallSetsHold_A, stall_o |=> hold_o && stalled_o, clk_i, rst_ni)
   `AME_ASSERT_KNOWN(JnlTvalidKnown_A, jnl_tvalid_o, clk_i, rst_ni)
+  `AME_ASSERT_KNOWN(JnlTlastKnown_A, jnl_tlast_o, clk_i, rst_ni)
   `AME_ASSERT_KNOWN(MdTvalidKnown_A, md_tvalid_o, clk_i, rst_ni)
   `AME_ASSERT_KNOWN(HoldKnown_A, hold_o, clk_i, rst_ni)
 
   `AME_COVER(StallRequest_C, stall_o, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Record length
+  // Every record is 4 beats, or 6 for an input record.
+  logic [2:0] beats_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beats_seen_q <= '0;
+    end else if (jnl_tvalid_o && jnl_tready_i) begin
+      beats_seen_q <= jnl_tlast_o ? '0 : beats_seen_q + 3'd1;
+    end
+  end
+
+  `AME_ASSERT(
+      JnlLength_A,
+      (jnl_tvalid_o && jnl_tready_i && jnl_tlast_o) |-> (beats_seen_q == 3'(ReportBeats - 1) || beats_seen_q == 3'(JnlInputBeats - 1)),
+      clk_i, rst_ni)
+`endif
 
 endmodule

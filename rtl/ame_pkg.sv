@@ -578,11 +578,21 @@ package ame_pkg;
     logic [31:0] seq;         // beat 0 [31:0]
   } md_msg_t;
 
-  // Journal record as handed to the journal unit: 4 beats, or 6 for an input
+  // Market data message as queued, without its sequence number and the
+  // bits that are always zero
   typedef struct packed {
-    logic [2:0]                 beats_m1;  // beat count minus one (3 or 5)
-    logic [JnlInputBeats*BeatW-1:0] data;  // beat 0 in [63:0]
-  } jnl_rec_t;
+    qty_t       quantity;
+    price_t     price;
+    side_e      side;
+    instr_t     instrument;
+    logic [2:0] mcode;  // md_type_e
+  } md_entry_t;
+
+  // Journal positions are record numbers modulo 2^JnlPosW, compared as a
+  // signed difference. Far fewer than 2^(JnlPosW-1) records are ever in
+  // flight between the report stage and the journal port.
+  localparam int unsigned JnlPosW = 8;
+  typedef logic [JnlPosW-1:0] jnl_pos_t;
 
   /* verilator lint_on UNUSEDPARAM */
 

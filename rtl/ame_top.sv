@@ -241,10 +241,12 @@ module ame_top
   logic       egress_drop[NumPorts];
   logic       jnl_valid;
   logic       jnl_ready;
-  jnl_rec_t   jnl_rec;
+  logic [BeatW-1:0] jnl_beat;
+  logic       jnl_last;
+  jnl_pos_t   jnl_taken;
   logic       md_valid;
   logic       md_ready;
-  md_msg_t    md_msg;
+  md_entry_t  md_msg;
   logic       journal_stall;
   logic       journal_stalled;
   logic       sequencer_hold;
@@ -395,12 +397,14 @@ module ame_top
     .in_valid_i  (outcome_valid),
     .in_ready_o  (outcome_ready),
     .in_i        (outcome),
+    .jnl_taken_i (jnl_taken),
     .rpt_valid_o (report_valid),
     .rpt_o       (report),
     .rpt_reopen_o(report_reopen),
     .jnl_valid_o (jnl_valid),
     .jnl_ready_i (jnl_ready),
-    .jnl_o       (jnl_rec),
+    .jnl_beat_o  (jnl_beat),
+    .jnl_last_o  (jnl_last),
     .md_valid_o  (md_valid),
     .md_ready_i  (md_ready),
     .md_o        (md_msg)
@@ -431,7 +435,9 @@ module ame_top
     .resume_i    (resume),
     .jnl_valid_i (jnl_valid),
     .jnl_ready_o (jnl_ready),
-    .jnl_i       (jnl_rec),
+    .jnl_beat_i  (jnl_beat),
+    .jnl_last_i  (jnl_last),
+    .jnl_taken_o (jnl_taken),
     .md_valid_i  (md_valid),
     .md_ready_o  (md_ready),
     .md_i        (md_msg),

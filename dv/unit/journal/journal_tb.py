@@ -8,7 +8,8 @@ from cocotbext.axi import AxiStreamBus, AxiStreamSink
 import ame_tb
 from model.layouts import bytes_to_beats
 
-JNL_DATA_WIDTH = 6 * 64
+MASK32 = 0xFFFFFFFF
+MD_ENTRY_WIDTH = 74
 
 
 def axis_bus(dut, prefix):
@@ -25,11 +26,23 @@ def random_journal(rng):
     return beats
 
 
-def pack_journal(beats):
-    data = 0
-    for i, beat in enumerate(beats):
-        data |= beat << (64 * i)
-    return ((len(beats) - 1) << JNL_DATA_WIDTH) | data
+def random_md(rng):
+    return rng.getrandbits(MD_ENTRY_WIDTH)
+
+
+def numbered_record(beats, seq):
+    """The record as the journal port sends it, beat 0 numbered."""
+    return [(beats[0] & ~MASK32) | (seq & MASK32)] + beats[1:]
+
+
+def md_wire(entry, seq):
+    """The 128-bit wire message of an md_entry_t (quantity, price, side, instrument, type code)."""
+    mcode = entry & 0x7
+    instrument = (entry >> 3) & 0x3F
+    side = (entry >> 9) & 1
+    price_quantity = entry >> 10
+    beat0 = (seq & MASK32) | mcode << 32 | instrument << 40 | side << 48
+    return beat0 | price_quantity << 64
 
 
 class Harness:
@@ -44,6 +57,9 @@ class Harness:
         self.jnl_stalled = 0
         self.md_stalled = 0
         self.over_bound = []
+        self.jnl_seq = 1
+        self.md_seq = 1
+        self.taken = 0
 
     async def reset(self, stall_bound=0, sinks=True):
         """Without sinks the testbench drives tready itself, for exact stall lengths."""
@@ -55,7 +71,8 @@ class Harness:
         dut.stall_bound_i.value = stall_bound
         dut.resume_i.value = 0
         dut.jnl_valid_i.value = 0
-        dut.jnl_i.value = 0
+        dut.jnl_beat_i.value = 0
+        dut.jnl_last_i.value = 0
         dut.md_valid_i.value = 0
         dut.md_i.value = 0
         if sinks:
@@ -77,15 +94,18 @@ class Harness:
             sink.set_pause_generator(value)
 
     async def step(self, jnl=None, md=None, resume=False):
-        """One cycle. A record offered here is held until taken, as ame_report does."""
+        """One cycle. A record offered here is sent a beat a cycle and each beat held until taken, as
+        ame_report does. The count of records taken is checked in every cycle."""
         dut = self.dut
         await FallingEdge(dut.clk_i)
         if self.jnl_pending is None and jnl is not None:
-            self.jnl_pending = jnl
+            self.jnl_pending = list(jnl)
+            self.jnl_record = list(jnl)
         if self.md_pending is None and md is not None:
             self.md_pending = md
         dut.jnl_valid_i.value = int(self.jnl_pending is not None)
-        dut.jnl_i.value = pack_journal(self.jnl_pending) if self.jnl_pending else 0
+        dut.jnl_beat_i.value = self.jnl_pending[0] if self.jnl_pending else 0
+        dut.jnl_last_i.value = int(self.jnl_pending is not None and len(self.jnl_pending) == 1)
         dut.md_valid_i.value = int(self.md_pending is not None)
         dut.md_i.value = self.md_pending if self.md_pending is not None else 0
         dut.resume_i.value = int(resume)
@@ -94,6 +114,10 @@ class Harness:
             dut.md_tready_i.value = int(self.ready["md"])
         await ReadOnly()
         self.cycle += 1
+        assert int(dut.jnl_taken_o.value) == self.taken & 0xFF, (
+            f"taken count {int(dut.jnl_taken_o.value)} after {self.taken} records")
+        if (int(dut.jnl_tvalid_o.value) and int(dut.jnl_tready_i.value) and int(dut.jnl_tlast_o.value)):
+            self.taken += 1
         if not self.sinks:
             for feed in ("jnl", "md"):
                 if int(getattr(dut, f"{feed}_tvalid_o").value) and self.ready[feed]:
@@ -105,10 +129,14 @@ class Harness:
         if int(dut.stall_o.value):
             self.stall_pulses.append(self.cycle)
         if self.jnl_pending is not None and int(dut.jnl_ready_o.value):
-            self.jnl_sent.append(self.jnl_pending)
-            self.jnl_pending = None
+            self.jnl_pending.pop(0)
+            if not self.jnl_pending:
+                self.jnl_sent.append(numbered_record(self.jnl_record, self.jnl_seq))
+                self.jnl_seq += 1
+                self.jnl_pending = None
         if self.md_pending is not None and int(dut.md_ready_o.value):
-            self.md_sent.append(self.md_pending)
+            self.md_sent.append(md_wire(self.md_pending, self.md_seq))
+            self.md_seq += 1
             self.md_pending = None
 
         # Stall runs, counted over the edges seen so far
@@ -165,7 +193,7 @@ async def backpressure(dut):
         md_rate = rng.choice([0.1, 0.5, 1.0])
         for _ in range(rng.randrange(200, 600)):
             await h.step(jnl=random_journal(rng) if rng.random() < jnl_rate else None,
-                         md=rng.getrandbits(128) if rng.random() < md_rate else None)
+                         md=random_md(rng) if rng.random() < md_rate else None)
     h.pause(h.jnl_sink, False)
     h.pause(h.md_sink, False)
     while not h.drained():
@@ -186,9 +214,9 @@ async def full_rate(dut):
     h = Harness(dut)
     rng = ame_tb.rng("journal-rate")
     await h.reset(stall_bound=0)
-    # A record taken at one edge is on the wire two edges later
+    # A beat taken at one edge is on the wire two edges later
     await h.step(jnl=[1, 2, 3, 4], md=5)
-    assert h.jnl_sent and h.md_sent
+    assert h.jnl_pending == [2, 3, 4] and h.md_sent
     await h.step()
     assert not int(dut.jnl_tvalid_o.value) and not int(dut.md_tvalid_o.value)
     await h.step()
@@ -196,15 +224,17 @@ async def full_rate(dut):
     busy_jnl = 0
     busy_md = 0
     for n in range(800):
-        await h.step(jnl=[rng.getrandbits(64) for _ in range(4)], md=rng.getrandbits(128))
+        await h.step(jnl=[rng.getrandbits(64) for _ in range(4)], md=random_md(rng))
         if n >= 20:
             busy_jnl += int(dut.jnl_tvalid_o.value)
             busy_md += int(dut.md_tvalid_o.value)
     assert busy_jnl == 780 and busy_md == 780, f"output bubbles: jnl {busy_jnl} md {busy_md} of 780"
     while not h.drained():
         await h.step()
+    await h.step()
     jnl, md = h.frames()
     assert jnl == h.jnl_sent and md == h.md_sent
+    assert h.taken == len(jnl)
 
 
 @cocotb.test()
@@ -219,7 +249,7 @@ async def stall_bound(dut):
         """Hold tready low on one side for a number of edges with tvalid high."""
         while not int(getattr(dut, f"{feed}_tvalid_o").value):
             await h.step(jnl=random_journal(rng) if feed == "jnl" else None,
-                         md=rng.getrandbits(128) if feed == "md" else None)
+                         md=random_md(rng) if feed == "md" else None)
         h.ready[feed] = False
         for _ in range(cycles):
             await h.step()
@@ -284,14 +314,14 @@ async def hold_until_drained(dut):
     h.ready["jnl"] = False
     # Fill both FIFOs while the journal consumer is stopped
     for _ in range(60):
-        await h.step(jnl=random_journal(rng), md=rng.getrandbits(128))
+        await h.step(jnl=random_journal(rng), md=random_md(rng))
     assert len(h.stall_pulses) == 1 and int(dut.hold_o.value)
     # Release both sides at a crawl and keep some md coming
     holds = []
     for _ in range(4000):
         h.ready["jnl"] = rng.random() < 0.4
         h.ready["md"] = rng.random() < 0.4
-        await h.step(md=rng.getrandbits(128) if rng.random() < 0.03 else None)
+        await h.step(md=random_md(rng) if rng.random() < 0.03 else None)
         holds.append((int(dut.hold_o.value), h.drained()))
         if not int(dut.hold_o.value):
             break

@@ -68,6 +68,33 @@ class Expected:
     journal: list = field(default_factory=list)  # beat lists
     md: list = field(default_factory=list)  # MdMsg
     fills: int = 0
+    folds: int = 0
+    report_positions: list = field(default_factory=list)  # journal position of each report group
+    md_positions: list = field(default_factory=list)  # journal position of each md message
+
+
+# md_entry_t fields, most significant first
+MD_ENTRY_FIELDS = (("quantity", 32), ("price", 32), ("side", 1), ("instrument", 6), ("mcode", 3))
+
+
+def md_entry(word, seq):
+    """The wire message of a queued md_entry_t, numbered seq."""
+    values = {}
+    shift = 0
+    for name, width in reversed(MD_ENTRY_FIELDS):
+        values[name] = (word >> shift) & ((1 << width) - 1)
+        shift += width
+    beat0 = seq | values["mcode"] << 32 | values["instrument"] << 40 | values["side"] << 48
+    beat1 = values["price"] | values["quantity"] << 32
+    return MdMsg.unpack(beat0 | beat1 << 64)
+
+
+def folds(previous, o):
+    """Whether o is the cancel of the aggressor remainder of the trade just before it."""
+    return (previous is not None and previous.kind == Oc.FILL and not previous.uncross
+            and o.kind == Oc.CANCELLED
+            and (o.session, o.clordid, o.handle_valid, o.handle) ==
+            (previous.session, previous.clordid, previous.handle_valid, previous.handle))
 
 
 def _record(o, rtype):
@@ -97,11 +124,14 @@ def expected_streams(outcomes):
     jseq = 1
     mseq = 1
     item_is_event = False
+    previous = None
 
     for o in outcomes:
         reports = {}
         journal = None
         md = []
+        folded = folds(previous, o)
+        previous = o
 
         if o.kind == Oc.INPUT:
             item_is_event = bool(o.is_event)
@@ -112,7 +142,12 @@ def expected_streams(outcomes):
             rec = _record(o, OWNER_TYPES[o.kind])
             if not (o.kind == Oc.REJECTED and item_is_event):
                 reports[o.session] = (rec, False)
-            journal = rec
+            if folded:
+                # Beat 0 bits 47:40 of the trade record take the cancel's reason
+                exp.journal[-1][0] |= o.reason << 40
+                exp.folds += 1
+            else:
+                journal = rec
         elif o.kind == Oc.SESSION:
             rec = _record(o, Rtype.SESSION)
             rec.reason = Rsn.NONE
@@ -177,8 +212,6 @@ def expected_streams(outcomes):
         if o.md_valid:
             md.append(_md(Md.LEVEL, o.instrument, o.md_side, o.md_price, o.md_qty))
 
-        if reports:
-            exp.reports.append(reports)
         if journal is not None:
             if isinstance(journal, Report):
                 journal = replace(journal, seq=jseq).beats()
@@ -186,8 +219,13 @@ def expected_streams(outcomes):
                 journal[0] |= jseq
             exp.journal.append(journal)
             jseq = (jseq + 1) & MASK32
+        position = len(exp.journal)
+        if reports:
+            exp.reports.append(reports)
+            exp.report_positions.append(position)
         for msg in md:
             msg.seq = mseq
             mseq = (mseq + 1) & MASK32
             exp.md.append(msg)
+            exp.md_positions.append(position)
     return exp

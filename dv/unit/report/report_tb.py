@@ -8,8 +8,8 @@ from cocotb.triggers import FallingEdge, ReadOnly
 import ame_tb
 from model.codes import Ev, InstrState, Md, Oc, Rsn, Rtype, StateCmd
 from model.layouts import EventMsg, MdMsg, Report
-from report_model import (JNL_DATA_WIDTH, SNAP_BEGIN, SNAP_END, SNAP_LEVEL, Outcome,
-                          expected_streams)
+from model.codes import MASK32
+from report_model import SNAP_BEGIN, SNAP_END, SNAP_LEVEL, Outcome, expected_streams, md_entry
 
 NUM_PORTS = 8
 SESSION_CODES = (Ev.PORT_UP, Ev.PORT_DOWN, Ev.PORT_DEAD, Ev.SLOW_CONSUMER, Ev.CMD_KILL_SESSION,
@@ -55,21 +55,26 @@ class Stream:
         return self.outcome(Oc.FILL, session=session, passive_session=passive, **fields)
 
     def matching(self, port, clordid):
-        """Fills and self-trade cancels of one aggressor, then its remainder."""
+        """Fills and self-trade cancels of one aggressor, then its remainder. A remainder cancel
+        right after a fill is folded into that fill's trade record."""
         r = self.rng
         body = []
+        aggressor = dict(session=port, clordid=clordid, handle_valid=self.field(1), handle=self.field(14))
+        left = self.field(32)
         for _ in range(r.randrange(5)):
             if r.random() < 0.25:
                 body.append(self.outcome(Oc.CANCELLED, session=r.randrange(NUM_PORTS), clordid=0,
+                                         handle_valid=1, handle=aggressor["handle"] ^ (1 + self.field(13)),
                                          reason=Rsn.STP, leaves=0, md_valid=1))
             else:
-                body.append(self.fill(port, r.choice([port, r.randrange(NUM_PORTS)]),
-                                      clordid=clordid))
-        if r.random() < 0.5:
+                left = self.field(31) + 1
+                body.append(self.outcome(Oc.FILL, passive_session=r.choice([port, r.randrange(NUM_PORTS)]),
+                                         leaves=left, **aggressor))
+        if r.random() < 0.4:
             body.append(self.outcome(Oc.LEVEL, session=port, md_valid=1))
         else:
-            body.append(self.outcome(Oc.CANCELLED, session=port, clordid=clordid, leaves=0,
-                                     reason=r.choice(REMAINDER_REASONS)))
+            body.append(self.outcome(Oc.CANCELLED, leaves=0, quantity=left,
+                                     reason=r.choice(REMAINDER_REASONS), **aggressor))
         if r.random() < 0.2:
             body.append(self.outcome(Oc.STATE, session=0, md_valid=0,
                                      quantity=InstrState.VOLATILITY))
@@ -189,8 +194,14 @@ class Stream:
 
 
 class Harness:
+    """Drives outcomes and plays the journal port: beats are collected into records, and the count of
+    records taken reaches jnl_taken_i one cycle after each last beat, as from ame_journal."""
+
     def __init__(self, dut):
         self.dut = dut
+        self.taken = 0
+        self.beats = []
+        self.md_seq = 1
 
     async def reset(self):
         dut = self.dut
@@ -198,15 +209,20 @@ class Harness:
         dut.in_i.value = 0
         dut.jnl_ready_i.value = 0
         dut.md_ready_i.value = 0
+        dut.jnl_taken_i.value = 0
+        self.taken = 0
+        self.beats = []
+        self.md_seq = 1
         await ame_tb.start(dut)
 
-    async def run(self, outcomes, rng, in_rate, jnl_rate, md_rate, idle_after=40):
-        """Drive outcomes, collect every output, and return what was seen."""
+    async def run(self, outcomes, rng, in_rate, jnl_rate, md_rate, idle_after=40, jnl_pattern=None):
+        """Drive outcomes, collect every output, and return what was seen. jnl_pattern, when given, is
+        called with the cycle number and returns whether the journal port is ready."""
         dut = self.dut
         index = 0
         cycle = 0
         idle = 0
-        seen = {"reports": [], "journal": [], "md": [], "accept_cycles": [], "report_cycles": []}
+        seen = new_seen()
         valid = False
         while idle < idle_after:
             await FallingEdge(dut.clk_i)
@@ -214,8 +230,10 @@ class Harness:
                 valid = True
                 dut.in_i.value = outcomes[index].pack()
             dut.in_valid_i.value = int(valid)
-            dut.jnl_ready_i.value = int(rng.random() < jnl_rate)
+            ready = jnl_pattern(cycle) if jnl_pattern else rng.random() < jnl_rate
+            dut.jnl_ready_i.value = int(ready)
             dut.md_ready_i.value = int(rng.random() < md_rate)
+            dut.jnl_taken_i.value = self.taken & 0xFF
             await ReadOnly()
             cycle += 1
             busy = False
@@ -236,28 +254,48 @@ class Harness:
             if reports:
                 seen["reports"].append(reports)
                 seen["report_cycles"].append(cycle)
+                seen["report_taken"].append(self.taken)
                 busy = True
 
             if int(dut.jnl_valid_o.value) and int(dut.jnl_ready_i.value):
-                rec = int(dut.jnl_o.value)
-                beats_m1 = rec >> JNL_DATA_WIDTH
-                seen["journal"].append([(rec >> (64 * i)) & ((1 << 64) - 1)
-                                        for i in range(beats_m1 + 1)])
+                self.beats.append(int(dut.jnl_beat_o.value))
+                if int(dut.jnl_last_o.value):
+                    record = self.beats
+                    self.beats = []
+                    self.taken += 1
+                    assert record[0] & MASK32 == 0, "beat 0 carries bits in the sequence number half"
+                    record[0] |= self.taken & MASK32
+                    seen["journal"].append(record)
+                    seen["journal_cycles"].append(cycle)
                 busy = True
             if int(dut.md_valid_o.value) and int(dut.md_ready_i.value):
-                seen["md"].append(MdMsg.unpack(int(dut.md_o.value)))
+                seen["md"].append(md_entry(int(dut.md_o.value), self.md_seq))
+                seen["md_taken"].append(self.taken)
+                seen["md_cycles"].append(cycle)
+                self.md_seq = (self.md_seq + 1) & MASK32
                 busy = True
 
-            pending = index < len(outcomes) or int(dut.jnl_valid_o.value) or int(dut.md_valid_o.value)
+            pending = (index < len(outcomes) or int(dut.jnl_valid_o.value) or int(dut.md_valid_o.value)
+                       or self.beats)
             idle = 0 if (busy or pending) else idle + 1
         return seen
+
+
+def new_seen():
+    return {"reports": [], "journal": [], "md": [], "accept_cycles": [], "report_cycles": [],
+            "report_taken": [], "journal_cycles": [], "md_taken": [], "md_cycles": []}
+
+
+def merge_seen(total, part):
+    for key in total:
+        total[key].extend(part[key])
 
 
 def compare(outcomes, seen):
     exp = expected_streams(outcomes)
     assert len(seen["accept_cycles"]) == len(outcomes), "not every outcome was taken"
 
-    # Reports, grouped by the cycle they leave in
+    # Reports, grouped by the cycle they leave in, each after the record at its position
     assert len(seen["reports"]) == len(exp.reports), (
         f"{len(seen['reports'])} report cycles, expected {len(exp.reports)}")
     for n, (got, want) in enumerate(zip(seen["reports"], exp.reports)):
@@ -267,6 +305,9 @@ def compare(outcomes, seen):
             diff = Report.unpack(got_rpt).diff(Report.unpack(rpt.pack()))
             assert not diff, f"report group {n} port {port}: {diff}"
             assert got_reopen == reopen, f"report group {n} port {port}: reopen {got_reopen}"
+        assert seen["report_taken"][n] >= exp.report_positions[n], (
+            f"report group {n} left with {seen['report_taken'][n]} records taken, "
+            f"its journal position is {exp.report_positions[n]}")
 
     # Journal
     assert len(seen["journal"]) == len(exp.journal), (
@@ -278,11 +319,14 @@ def compare(outcomes, seen):
                      for i, (g, w) in enumerate(zip(got, want)) if g != w]
             raise AssertionError(f"journal record {n} ({Report.unpack(want[0])}): " + "; ".join(lines))
 
-    # Market data
+    # Market data, each after the record at its position
     assert len(seen["md"]) == len(exp.md), f"{len(seen['md'])} md messages, expected {len(exp.md)}"
     for n, (got, want) in enumerate(zip(seen["md"], exp.md)):
         diff = got.diff(MdMsg.unpack(want.pack()))
         assert not diff, f"md message {n}: {diff}"
+        assert seen["md_taken"][n] >= exp.md_positions[n], (
+            f"md message {n} left with {seen['md_taken'][n]} records taken, "
+            f"its journal position is {exp.md_positions[n]}")
     return exp
 
 
@@ -297,15 +341,16 @@ async def random_streams(dut):
         stream.extend(40)
     outcomes = stream.outcomes
     rates = [(1.0, 1.0, 1.0), (0.7, 0.5, 0.5), (1.0, 0.2, 1.0), (1.0, 1.0, 0.2), (0.3, 0.9, 0.9)]
-    # Rates are changed per run by splitting the stream
-    seen_all = {"reports": [], "journal": [], "md": [], "accept_cycles": [], "report_cycles": []}
-    chunk = len(outcomes) // len(rates) + 1
+    # Rates are changed per run by splitting the stream at item boundaries
+    seen_all = new_seen()
+    ends = [n + 1 for n, o in enumerate(outcomes) if o.last]
+    cuts = [0] + [ends[len(ends) * (n + 1) // len(rates) - 1] for n in range(len(rates))]
     for n, (in_rate, jnl_rate, md_rate) in enumerate(rates):
-        part = outcomes[n * chunk:(n + 1) * chunk]
+        part = outcomes[cuts[n]:cuts[n + 1]]
         seen = await harness.run(part, rng, in_rate, jnl_rate, md_rate)
-        for key in seen_all:
-            seen_all[key].extend(seen[key])
+        merge_seen(seen_all, seen)
     exp = compare(outcomes, seen_all)
+    assert exp.folds > 10, f"only {exp.folds} remainder cancels folded into trade records"
     kinds = {o.kind for o in outcomes}
     assert set(ALL_KINDS) <= kinds
     self_fills = sum(1 for o in outcomes if o.kind == Oc.FILL and o.session == o.passive_session)
@@ -318,8 +363,8 @@ async def random_streams(dut):
         assert not uncross
     parts = {o.snap_part for o in outcomes if o.kind == Oc.SNAPSHOT}
     assert parts == ({SNAP_BEGIN, SNAP_LEVEL, SNAP_END} if SNAPSHOT else set())
-    dut._log.info("%d outcomes, %d report groups, %d journal records, %d md messages, %d fills",
-                  len(outcomes), len(exp.reports), len(exp.journal), len(exp.md), exp.fills)
+    dut._log.info("%d outcomes, %d report groups, %d journal records, %d md messages, %d fills, %d folds",
+                  len(outcomes), len(exp.reports), len(exp.journal), len(exp.md), exp.fills, exp.folds)
 
 
 @cocotb.test()
@@ -364,7 +409,8 @@ async def directed_kinds(dut):
 
 @cocotb.test()
 async def throughput_and_latency(dut):
-    """With the outputs always ready, one outcome per cycle, and reports two cycles after input."""
+    """With the outputs always ready the journal sets the pace, a 4-beat record every 4 cycles, and each
+    report leaves at most 6 cycles after the journal port has taken its record."""
     harness = Harness(dut)
     rng = ame_tb.rng("report-rate")
     await harness.reset()
@@ -373,20 +419,34 @@ async def throughput_and_latency(dut):
                for n in range(200)]
     seen = await harness.run(singles, rng, 1.0, 1.0, 1.0)
     accepts = seen["accept_cycles"]
-    assert accepts[-1] - accepts[0] == len(accepts) - 1, "input stalled with single-message outcomes"
-    assert [c - a for a, c in zip(accepts, seen["report_cycles"])] == [2] * len(accepts)
+    assert accepts[-1] - accepts[0] <= 4 * (len(accepts) - 1), "records slower than one per 4 cycles"
+    exp = expected_streams(singles)
+    lags = [cycle - seen["journal_cycles"][position - 1]
+            for cycle, position in zip(seen["report_cycles"], exp.report_positions)]
+    assert max(lags) <= 6, f"reports left up to {max(lags)} cycles after their record"
+    dut._log.info("report after its record's last beat: %d to %d cycles", min(lags), max(lags))
 
-    # A fill with a level update needs two md messages, so fills go at one per two cycles
-    fills = [stream.fill(1, 2) for _ in range(100)]
-    for fill in fills:
-        fill.md_valid = 1
+    # Fills go at one every 4 cycles, each trade record held until the next fill shows up
+    fills = [stream.fill(1, 2, md_valid=1) for _ in range(100)]
+    fills[-1].last = 1
     seen_fills = await harness.run(fills, rng, 1.0, 1.0, 1.0)
     accepts = seen_fills["accept_cycles"]
-    assert accepts[-1] - accepts[0] <= 2 * len(accepts), "fills slower than one per two cycles"
+    assert accepts[-1] - accepts[0] <= 4 * len(accepts), "fills slower than one per 4 cycles"
+    records = seen_fills["journal_cycles"]
+    assert max(b - a for a, b in zip(records, records[1:])) == 4, "trade records not back to back"
 
-    for key in seen:
-        seen[key].extend(seen_fills[key])
+    merge_seen(seen, seen_fills)
     compare(singles + fills, seen)
+
+
+async def offer_one(dut, outcome):
+    await FallingEdge(dut.clk_i)
+    dut.in_i.value = outcome.pack()
+    dut.in_valid_i.value = 1
+    await ReadOnly()
+    assert int(dut.in_ready_o.value), "input not ready"
+    await FallingEdge(dut.clk_i)
+    dut.in_valid_i.value = 0
 
 
 @cocotb.test()
@@ -397,17 +457,9 @@ async def journal_offered_before_ready(dut):
     outcome = Outcome(kind=Oc.INPUT, is_event=0, port=3, gseq=9, payload=0x5EED_0042, last=1)
     want = expected_streams([outcome]).journal
     assert len(want) == 1
+    await offer_one(dut, outcome)
 
-    # Offer the record with both outputs held off
-    await FallingEdge(dut.clk_i)
-    dut.in_i.value = outcome.pack()
-    dut.in_valid_i.value = 1
-    await ReadOnly()
-    assert int(dut.in_ready_o.value), "input not ready after reset"
-    await FallingEdge(dut.clk_i)
-    dut.in_valid_i.value = 0
-
-    # Valid must never wait for ready, so the record shows up within the report latency
+    # Valid must never wait for ready, so beat 0 shows up within the report latency
     for _ in range(4):
         await ReadOnly()
         if int(dut.jnl_valid_o.value):
@@ -420,19 +472,168 @@ async def journal_offered_before_ready(dut):
         await FallingEdge(dut.clk_i)
         await ReadOnly()
         assert int(dut.jnl_valid_o.value), "journal record withdrawn before it was taken"
+        assert not int(dut.jnl_last_o.value), "beat 0 marked last"
 
-    await FallingEdge(dut.clk_i)
-    dut.jnl_ready_i.value = 1
-    await ReadOnly()
-    rec = int(dut.jnl_o.value)
-    beats_m1 = rec >> JNL_DATA_WIDTH
-    got = [(rec >> (64 * i)) & ((1 << 64) - 1) for i in range(beats_m1 + 1)]
-    assert got == want[0], (
-        f"journal record {[hex(b) for b in got]} expected {[hex(b) for b in want[0]]}")
+    got = []
+    while True:
+        await FallingEdge(dut.clk_i)
+        dut.jnl_ready_i.value = 1
+        await ReadOnly()
+        assert int(dut.jnl_valid_o.value), "journal record cut short"
+        got.append(int(dut.jnl_beat_o.value))
+        if int(dut.jnl_last_o.value):
+            break
+    got[0] |= 1
+    assert got == want[0], f"journal record {[hex(b) for b in got]} expected {[hex(b) for b in want[0]]}"
     await FallingEdge(dut.clk_i)
     dut.jnl_ready_i.value = 0
     await ReadOnly()
     assert not int(dut.jnl_valid_o.value), "journal record offered twice"
+
+
+@cocotb.test()
+async def journal_held(dut):
+    """A journal port held not ready holds every report and market data message behind it, for longer than
+    any stall bound, and the report stage then holds its input. Once the port is ready everything leaves in
+    order, each report and message after its record. The same run serves as the high-water case: while the
+    journal is held no report reaches any egress queue, so no queue can reach its mark."""
+    harness = Harness(dut)
+    rng = ame_tb.rng("report-journal-held")
+    await harness.reset()
+    stream = Stream(rng)
+    outcomes = stream.extend(80)
+    hold = 3000
+    seen = await harness.run(outcomes, rng, 1.0, 1.0, 1.0, jnl_pattern=lambda cycle: cycle > hold)
+    assert not [c for c in seen["report_cycles"] if c <= hold + 1], "a report left while the journal was held"
+    assert not [c for c in seen["md_cycles"] if c <= hold + 1], "a md message left while the journal was held"
+    taken_while_held = sum(1 for c in seen["accept_cycles"] if c <= hold)
+    assert taken_while_held < len(outcomes), "the report stage never held its input"
+    exp = compare(outcomes, seen)
+    dut._log.info("%d of %d outcomes taken while the journal was held, %d report groups, %d md messages",
+                  taken_while_held, len(outcomes), len(exp.reports), len(exp.md))
+
+
+def fold_outcomes():
+    """Limit IOCs with one fill and a remainder cancel for each remainder reason, and the cases that
+    keep a cancel's own record."""
+    outcomes = []
+    gseq = 0
+    for reason in (Rsn.IOC_REMAINDER, Rsn.MARKET_REMAINDER, Rsn.MAP_FULL, Rsn.LEVEL_FULL,
+                   Rsn.LEVEL_TOTAL, Rsn.STORE_FULL, Rsn.STP, Rsn.BAND_BREACH):
+        gseq += 1
+        order = dict(session=4, instrument=2, side=0, clordid=0x900 + gseq, handle_valid=1, handle=40 + gseq)
+        outcomes += [
+            Outcome(kind=Oc.INPUT, is_event=0, port=4, gseq=gseq, payload=gseq),
+            Outcome(kind=Oc.ACCEPTED, price=100, quantity=10, leaves=10, **order),
+            Outcome(kind=Oc.FILL, price=100, quantity=3, leaves=7, passive_session=1, passive_handle=9,
+                    passive_leaves=0, md_valid=1, md_side=1, md_price=100, md_qty=0, **order),
+            Outcome(kind=Oc.CANCELLED, reason=reason, price=100, quantity=7, leaves=0, last=1, **order),
+        ]
+    order = dict(session=4, instrument=2, side=0, clordid=0x990, handle_valid=1, handle=90)
+    outcomes += [
+        # A resting order's STP cancel between the fill and the remainder: both cancels keep their records
+        Outcome(kind=Oc.INPUT, is_event=0, port=4, gseq=20, payload=20),
+        Outcome(kind=Oc.ACCEPTED, price=100, quantity=10, leaves=10, **order),
+        Outcome(kind=Oc.FILL, price=100, quantity=3, leaves=7, passive_session=1, passive_handle=9,
+                passive_leaves=0, **order),
+        Outcome(kind=Oc.CANCELLED, session=4, instrument=2, side=1, reason=Rsn.STP, handle_valid=1,
+                handle=91, price=100, quantity=5, md_valid=1, md_side=1, md_price=100, md_qty=0),
+        Outcome(kind=Oc.CANCELLED, reason=Rsn.STP, price=100, quantity=7, leaves=0, last=1, **order),
+        # A fill that ends its item, then a user cancel of the same order ID in the next item
+        Outcome(kind=Oc.INPUT, is_event=0, port=4, gseq=21, payload=21),
+        Outcome(kind=Oc.ACCEPTED, price=100, quantity=3, leaves=3, **order),
+        Outcome(kind=Oc.FILL, price=100, quantity=3, leaves=0, passive_session=4, passive_handle=9,
+                passive_leaves=2, last=1, **order),
+        Outcome(kind=Oc.INPUT, is_event=0, port=4, gseq=22, payload=22),
+        Outcome(kind=Oc.CANCELLED, reason=Rsn.USER_CANCEL, price=100, quantity=2, leaves=0, last=1,
+                **dict(order, handle=91)),
+        # A fill that rests its remainder
+        Outcome(kind=Oc.INPUT, is_event=0, port=4, gseq=23, payload=23),
+        Outcome(kind=Oc.ACCEPTED, price=100, quantity=10, leaves=10, **order),
+        Outcome(kind=Oc.FILL, price=100, quantity=3, leaves=7, passive_session=1, passive_handle=9,
+                passive_leaves=0, **order),
+        Outcome(kind=Oc.LEVEL, session=4, instrument=2, md_valid=1, md_side=0, md_price=100, md_qty=7,
+                last=1),
+    ]
+    return outcomes
+
+
+@cocotb.test()
+async def remainder_fold(dut):
+    """The cancel of an aggressor's remainder right after its trade writes no record: the trade record
+    carries its reason, and its report waits for the trade record."""
+    harness = Harness(dut)
+    rng = ame_tb.rng("report-fold")
+    await harness.reset()
+    outcomes = fold_outcomes()
+    seen_all = new_seen()
+    for in_rate, jnl_rate, md_rate in ((1.0, 1.0, 1.0), (0.5, 0.3, 0.6)):
+        seen = await harness.run(outcomes, rng, in_rate, jnl_rate, md_rate)
+        types = [Report.unpack(rec[0]).rtype for rec in seen["journal"]]
+        ioc = types[:24]
+        assert ioc == [Rtype.JNL_INPUT_MSG, Rtype.ACCEPTED, Rtype.JNL_TRADE] * 8, ioc
+        assert sum(len(rec) for rec in seen["journal"][:3]) == 14, "an IOC with one fill is not 14 beats"
+        reasons = [Report.unpack(rec[0]).reason for rec in seen["journal"][2:24:3]]
+        assert reasons == [Rsn.IOC_REMAINDER, Rsn.MARKET_REMAINDER, Rsn.MAP_FULL, Rsn.LEVEL_FULL,
+                           Rsn.LEVEL_TOTAL, Rsn.STORE_FULL, Rsn.STP, Rsn.BAND_BREACH], reasons
+        assert types[24:] == [Rtype.JNL_INPUT_MSG, Rtype.ACCEPTED, Rtype.JNL_TRADE, Rtype.CANCELLED,
+                              Rtype.CANCELLED, Rtype.JNL_INPUT_MSG, Rtype.ACCEPTED, Rtype.JNL_TRADE,
+                              Rtype.JNL_INPUT_MSG, Rtype.CANCELLED, Rtype.JNL_INPUT_MSG, Rtype.ACCEPTED,
+                              Rtype.JNL_TRADE], types[24:]
+        assert all(Report.unpack(rec[0]).reason == 0 for rec in seen["journal"][24:]
+                   if Report.unpack(rec[0]).rtype == Rtype.JNL_TRADE)
+        cancels = [Report.unpack(g[4][0]) for g in seen["reports"] if 4 in g
+                   and Report.unpack(g[4][0]).rtype == Rtype.CANCELLED]
+        assert len(cancels) == 8 + 3, f"{len(cancels)} cancel reports"
+        merge_seen(seen_all, seen)
+    exp = compare(outcomes * 2, seen_all)
+    assert exp.folds == 16
+
+
+@cocotb.test()
+async def reset_with_journal_held(dut):
+    """A reset in mid-traffic with the journal held: nothing is offered in reset or in the first cycle after
+    it, and a fresh stream afterwards starts every number at 1."""
+    harness = Harness(dut)
+    rng = ame_tb.rng("report-reset")
+    await harness.reset()
+    stream = Stream(rng)
+    outcomes = stream.extend(30)
+    index = 0
+    dut.jnl_ready_i.value = 0
+    dut.md_ready_i.value = 1
+    for cycle in range(400):
+        await FallingEdge(dut.clk_i)
+        dut.in_valid_i.value = int(index < len(outcomes))
+        if index < len(outcomes):
+            dut.in_i.value = outcomes[index].pack()
+        await ReadOnly()
+        if index < len(outcomes) and int(dut.in_ready_o.value):
+            index += 1
+    assert 0 < index < len(outcomes), f"{index} outcomes taken with the journal held"
+    assert int(dut.jnl_valid_o.value), "no journal record offered before the reset"
+    await FallingEdge(dut.clk_i)
+    dut.in_valid_i.value = 0
+    dut.rst_ni.value = 0
+    for cycle in range(4):
+        await ReadOnly()
+        outputs = [int(dut.jnl_valid_o.value), int(dut.md_valid_o.value)] + [
+            int(dut.rpt_valid_o[p].value) for p in range(NUM_PORTS)]
+        assert not any(outputs), f"outputs {outputs} offered in reset"
+        await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    dut.jnl_ready_i.value = 1
+    await ReadOnly()
+    outputs = [int(dut.jnl_valid_o.value), int(dut.md_valid_o.value)] + [
+        int(dut.rpt_valid_o[p].value) for p in range(NUM_PORTS)]
+    assert not any(outputs), f"outputs {outputs} offered in the first cycle after reset"
+
+    harness.taken = 0
+    harness.beats = []
+    harness.md_seq = 1
+    after = Stream(rng).extend(40)
+    seen = await harness.run(after, rng, 0.8, 0.6, 0.8)
+    compare(after, seen)
 
 
 def new_kind_outcomes():
@@ -563,13 +764,12 @@ async def directed_new_kinds(dut):
     rng = ame_tb.rng("report-new-kinds")
     await harness.reset()
     outcomes = new_kind_outcomes()
-    seen_all = {"reports": [], "journal": [], "md": [], "accept_cycles": [], "report_cycles": []}
+    seen_all = new_seen()
     rates = ((1.0, 1.0, 1.0), (0.6, 0.3, 0.3), (1.0, 0.1, 0.5))
     for in_rate, jnl_rate, md_rate in rates:
         seen = await harness.run(outcomes, rng, in_rate, jnl_rate, md_rate)
         check_new_kinds(seen)
-        for key in seen_all:
-            seen_all[key].extend(seen[key])
+        merge_seen(seen_all, seen)
 
     # Sequence and match numbers carry on from one run to the next
     compare(outcomes * len(rates), seen_all)
