@@ -931,13 +931,30 @@ trading and without self-trade prevention or the dynamic band. The buy order
 takes the aggressor's part of every record, with the aggressor bit clear, and
 a fill between two orders of one session gives one self-fill report. The
 client order ID field of every uncross report and journal trade record
-carries the buy order's handle, so that every record names both orders. Each fill gives a trade message. A level
-message follows a fill that empties a level, bid side first, and the levels
-still holding quantity that the uncross filled get one level message each at
-the end, bid side first. Then come one auction message (price, executed
-volume, saturated to 32 bits), the move to continuous trading, and its state
-message. The uncross price becomes the last trade price, so it is the
-dynamic band's new reference.
+carries the buy order's handle, so that every record names both orders.
+The uncross price becomes the last trade price, so it is the dynamic band's
+new reference.
+
+Every uncross fill gives its execution reports and one trade record in the
+journal, but no trade message on the market data port, because the auction
+message gives the price and volume of the whole uncross. The market data of
+an uncross is, in this order:
+
+#. a level message after each fill that empties a level, bid side first
+   when a fill empties a level on both sides,
+#. one level message for each level still holding quantity that the
+   uncross filled, bid side first, once the last fill is done,
+#. one auction message with the uncross price and the executed volume,
+   saturated to 32 bits,
+#. the state message of the move to continuous trading.
+
+For example, bids of 5 at 101 and 5 at 100 against one ask of 8 at 100
+uncross at 100 in two fills. The first fill empties the bid level at 101 and
+gives a level message for it, the second empties the ask level and gives a
+level message for the ask at 100, and the bid level at 100, left with 2, gets
+its level message at the end. Then come the auction message (price 100,
+volume 8) and the state message. A fill therefore gives at most two market
+data messages (4 beats), and its journal trade record is also 4 beats.
 
 The search reads the ask levels from the best ask up to the best bid once to
 total them, and then reads the levels of both sides in that range once more in
@@ -950,9 +967,9 @@ most ``9 * NA / 4 + NB + 60`` cycles. For example, a book crossed over the
 whole window on both sides (512 levels each) takes at most 1,724 cycles, of
 which 640 go to the total and 1,024 to the merge. The first fill follows the
 price by at most 20 cycles. A book that turns out not to be crossed costs
-only the read of the two best levels. The execution takes at most 4 cycles per fill in the engine. A fill that empties a
-level on each side gives three market data messages (6 beats), so in that
-book shape the market data port holds the uncross to 6 cycles per fill.
+only the read of the two best levels. The execution takes at most 4 cycles
+per fill in the engine, and the journal and market data ports, each taking at
+most 4 beats per fill, keep that pace when they are ready.
 
 Instrument kill
 ~~~~~~~~~~~~~~~
@@ -1226,7 +1243,7 @@ and a field that a type does not use is zero.
      - level price
      - displayed quantity after the change, 0 when the level is gone
    * - 2 trade
-     - aggressor side, buy in the uncross
+     - aggressor side
      - fill price
      - fill quantity
    * - 3 state
@@ -1257,9 +1274,11 @@ replace, a cancel and every order cancelled by a mass cancel, a kill or
 self-trade prevention give a level message. Rebuilding each book from the
 level messages gives the displayed book after every message. Every state
 change gives a state message, including the start and end of a volatility
-interruption and the halt of a kill. An uncross gives its trade and level
-messages as described under the auction uncross, then one auction message,
-and then the state message of the move to continuous trading.
+interruption and the halt of a kill.
+
+An uncross gives no trade message. Its level messages, its auction message
+and the state message of the move to continuous trading come in the order
+given under the auction uncross.
 
 Depth snapshots
 ~~~~~~~~~~~~~~~
