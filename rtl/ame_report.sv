@@ -270,8 +270,11 @@ module ame_report
         jnl_rec.beats_m1 = RecordBeatsM1;
         jnl_rec.data = (JnlInputBeats * BeatW)'(trade_rec);
 
-        md_needed = head.md_valid ? 2'd2 : 2'd1;
-        md_first = md_message(MD_TRADE, head.instrument, head.side, head.price, head.quantity);
+        // An uncross fill publishes only its level message
+        if (!head.uncross) begin
+          md_needed = head.md_valid ? 2'd2 : 2'd1;
+          md_first  = md_message(MD_TRADE, head.instrument, head.side, head.price, head.quantity);
+        end
       end
 
       OC_STATE: begin

@@ -154,7 +154,8 @@ def expected_streams(outcomes):
                              handle=o.passive_handle, other_session=o.passive_session,
                              price=o.price, quantity=o.quantity, leaves=o.leaves,
                              match_or_leaves2=o.passive_leaves)
-            md.append(_md(Md.TRADE, o.instrument, o.side, o.price, o.quantity))
+            if not o.uncross:
+                md.append(_md(Md.TRADE, o.instrument, o.side, o.price, o.quantity))
         elif o.kind == Oc.STATE:
             journal = _record(o, Rtype.JNL_STATE)
             md.append(_md(Md.STATE, o.instrument, 0, o.price, o.quantity))

@@ -527,14 +527,15 @@ def check_new_kinds(seen):
                        (Rsn.FOK_KILL, 0x509), (Rsn.BAND_BREACH, 0x50A)]
 
     types = [m.mtype for m in seen["md"]]
+    # The uncross fills give their level messages and no trade message
     assert types == [Md.LEVEL, Md.TRADE, Md.LEVEL, Md.LEVEL, Md.LEVEL, Md.LEVEL, Md.STATE,
-                     Md.TRADE, Md.LEVEL, Md.TRADE, Md.LEVEL, Md.LEVEL, Md.AUCTION, Md.STATE,
+                     Md.LEVEL, Md.LEVEL, Md.LEVEL, Md.AUCTION, Md.STATE,
                      Md.SNAP_BEGIN, Md.SNAP_LEVEL, Md.SNAP_LEVEL, Md.SNAP_END, Md.STATE], types
     trades = [m for m in seen["md"] if m.mtype == Md.TRADE]
-    assert [m.side for m in trades] == [0, 0, 0]
-    auction = seen["md"][12]
+    assert [m.side for m in trades] == [0]
+    auction = seen["md"][10]
     assert (auction.instrument, auction.price, auction.quantity) == (4, 1005, 10)
-    begin, bid, ask, end = seen["md"][14:18]
+    begin, bid, ask, end = seen["md"][12:16]
     assert (begin.instrument, begin.price, begin.quantity) == (4, 1005, InstrState.CONTINUOUS)
     assert (bid.side, bid.price, bid.quantity, ask.side, ask.price, ask.quantity) == (
         0, 1000, 40, 1, 1005, 2)
