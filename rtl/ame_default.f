@@ -17,6 +17,10 @@ rtl/ame_order_store.sv
 rtl/ame_level_dir.sv
 rtl/ame_level_pool.sv
 rtl/ame_level_stream.sv
+rtl/ame_level_best.sv
+rtl/ame_level_remove_queue.sv
+rtl/ame_level_summary.sv
+rtl/ame_level_leaf.sv
 rtl/ame_level_index.sv
 rtl/ame_trading_ctrl.sv
 rtl/ame_match_chan.sv

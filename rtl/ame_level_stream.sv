@@ -13,6 +13,8 @@ module ame_level_stream
   import ame_pkg::*;
 #(
     parameter int unsigned Depth       = 4,
+    parameter int unsigned NumPending  = 2,
+    parameter int unsigned Kept        = 8,
     parameter bit          FeatAuction = DefFeatAuction
 ) (
     input logic clk_i,
@@ -45,8 +47,8 @@ module ame_level_stream
     input  level_rec_t pool_rec_i,
 
     // Committed changes on the request channel
-    input logic       [1:0] pending_valid_i,
-    input level_key_t       pending_key_i [2],
+    input logic       [NumPending-1:0] pending_valid_i,
+    input level_key_t                  pending_key_i   [NumPending],
     input logic       change_valid_i,
     input logic       change_create_i,
     input level_key_t change_key_i,
@@ -66,7 +68,6 @@ module ame_level_stream
   localparam int unsigned BitW = SlotW - WordW;
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned EpochW = 2;
-  localparam int unsigned Kept = 4;
 
   typedef logic [WordW-1:0] word_t;
   typedef logic [2**BitW-1:0] leaf_word_t;
@@ -124,7 +125,7 @@ module ame_level_stream
   slot_t                      resume_slot_q  [NumWalks];
 
   // The last entries popped, newest first, for the best level after a removal. The consumer
-  // may pop three levels past the one whose removal is still on its way.
+  // may pop several levels past the one whose removal is still queued or on its way.
   logic        [NumWalks-1:0] history_q;
   logic        [    Kept-1:0] kept_valid_q   [NumWalks];
   logic        [    Kept-1:0] kept_end_q     [NumWalks];
@@ -335,7 +336,7 @@ module ame_level_stream
   always_comb begin
     for (int w = 0; w < NumWalks; w++) begin
       hold[w] = 1'b0;
-      for (int p = 0; p < 2; p++) begin
+      for (int p = 0; p < NumPending; p++) begin
         if (pending_valid_i[p] && ahead(resume_all_q[w], resume_inclusive_q[w], descending_q[w],
                                         req_q[w].base[SlotW-1:BitW], resume_slot_q[w],
                                         pending_key_i[p], walk_pair_o[w])) begin

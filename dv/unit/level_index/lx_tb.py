@@ -40,6 +40,10 @@ def unpack_walk(value):
     return last, slot, price, level, rec
 
 
+def op_of(packed):
+    return packed >> (16 + 12 + 108 + 32 + 32)
+
+
 def set_bit(signal, index, bit):
     value = int(signal.value)
     signal.value = (value & ~(1 << index)) | (int(bit) << index)
@@ -187,6 +191,9 @@ class Harness:
         self.latency = {}
         self.on_cycle = None
         self.base_of_recenter = {}
+        self.issues = 0
+        self.queued = 0
+        self.remove_accepts = []
 
     async def reset(self):
         dut = self.dut
@@ -315,11 +322,19 @@ class Harness:
             else:
                 dut.req_valid_i.value = 1
                 dut.req_i.value = driven
-                # Ready depends on the request's op, so it is read after the inputs settle
-                await Timer(1, unit="ps")
+            # Ready depends on the request's op, so it is read after the inputs settle. Removes
+            # may wait in the index's queue, so latency counts from the cycle a request enters
+            # the pipeline.
+            await Timer(1, unit="ps")
+            if driven is not None:
                 taken = bool(int(dut.req_ready_o.value))
-                if taken:
-                    self.accept_cycles.append(self.cycle)
+            if int(dut.issue.value):
+                self.accept_cycles.append(self.cycle)
+                self.issues += 1
+            if taken and int(dut.queue_push.value):
+                self.queued += 1
+            if taken and op_of(driven) == OP_REMOVE:
+                self.remove_accepts.append(self.cycle)
         dut.req_valid_i.value = 0
 
     async def sweep_tob(self):
@@ -603,12 +618,13 @@ async def directory_stress(dut):
         for _ in range(8000):
             live = h.live()
             choice = r.random()
-            if live and choice < 0.08:
+            free = [k for k in keys if k not in h.model.levels]
+            if live and (choice < 0.08 or not free):
                 yield h.remove(r.choice(live)[0])
             elif live and choice < 0.15:
                 yield h.find(r.choice(live)[0])
             else:
-                yield h.create(r.choice([k for k in keys if k not in h.model.levels]))
+                yield h.create(r.choice(free))
 
     await h.run(stream())
     await h.sweep_tob()
@@ -749,3 +765,127 @@ async def walk_coherence(dut):
                   "known from a walk %d", h.walker.pops, h.walker.lasts, h.walker.restarts,
                   h.known_removes)
     assert h.known_removes > 100
+
+
+@cocotb.test()
+async def back_to_back_removes(dut):
+    """Removes on consecutive cycles, on one side and on both, down to the last level of a side,
+    next to creates in the same leaf word and with the walk far ahead of them."""
+    h = await setup(dut, "back_to_back_removes")
+    h.walks_on = True
+    h.walker.ready_chance = 1.0
+    instrument = 9
+    base = 64 * 2
+    bids = list(range(140, 200))
+    asks = list(range(200, 262))
+
+    def build():
+        yield h.recenter(instrument, base)
+        for side, slots in ((BUY, bids), (SELL, asks)):
+            for slot in slots:
+                yield h.create(key_of(instrument, side, slot))
+
+    await h.run(build())
+
+    def popped_live(index, side):
+        return [s for s in h.walker.popped[index]
+                if s is not None and key_of(instrument, side, s) in h.model.levels]
+
+    def removes_of(plan):
+        """Removes of the popped best levels, one per request, in the given side order. A find
+        fills in while the walk has nothing popped yet."""
+        for side in plan:
+            index = 0 if side == BUY else 1
+            while not popped_live(index, side):
+                yield h.find(key_of(instrument, side, 0))
+            yield h.remove(key_of(instrument, side, popped_live(index, side)[0]))
+
+    async def walk_both(ahead):
+        h.walker.popped = [[] for _ in range(NUM_WALKS)]
+        h.walker.start(0, instrument, BUY, 0, None, base)
+        h.walker.start(1, instrument, SELL, 0, None, base)
+        sides = (BUY, SELL)
+        h.walker.gate = lambda index: len(popped_live(index, sides[index])) < ahead
+        for _ in range(40):
+            await h.run(iter(()))
+
+    # One side: eight removes of the best bid in a row, with the walk four levels ahead
+    await walk_both(4)
+    accepts = len(h.remove_accepts)
+    known = h.known_removes
+    await h.run(removes_of([BUY] * 8))
+    gaps = [b - a for a, b in zip(h.remove_accepts[accepts:], h.remove_accepts[accepts + 1:])]
+    dut._log.info("one side: accept gaps %s, quick answers %d of 8", gaps,
+                  h.known_removes - known)
+    assert gaps.count(1) >= 4, f"removes on one side were not taken back to back: {gaps}"
+    assert h.known_removes - known == 8, "the walk did not answer every new best bid"
+
+    # Both sides: removes alternate between the best bid and the best ask
+    await walk_both(6)
+    accepts = len(h.remove_accepts)
+    known = h.known_removes
+    await h.run(removes_of([BUY, SELL] * 6))
+    gaps = [b - a for a, b in zip(h.remove_accepts[accepts:], h.remove_accepts[accepts + 1:])]
+    dut._log.info("both sides: accept gaps %s, quick answers %d of 12", gaps,
+                  h.known_removes - known)
+    assert gaps.count(1) >= 6, f"removes on both sides were not taken back to back: {gaps}"
+    assert h.known_removes - known == 12, "the walks did not answer every new best level"
+
+    # The walk far ahead: eight levels popped past the best, then removes of the best levels,
+    # and one level ahead of the consumer removed in between, which restarts the walk
+    await walk_both(8)
+    known = h.known_removes
+
+    def behind_and_ahead():
+        yield from removes_of([BUY] * 3)
+        ahead_slot = max(s for s in bids if key_of(instrument, BUY, s) in h.model.levels
+                         and s not in h.walker.popped[0])
+        yield h.remove(key_of(instrument, BUY, ahead_slot))
+        yield from removes_of([BUY] * 3)
+
+    restarts = h.walker.restarts
+    await h.run(behind_and_ahead())
+    dut._log.info("walk ahead: quick answers %d of 6", h.known_removes - known)
+    assert h.known_removes - known == 6, "the walk far ahead did not answer the new best"
+    assert h.walker.restarts == restarts
+
+    # Removes and creates in one leaf word on consecutive cycles, both orders
+    h.walker.gate = None
+    best = h.model.top(instrument, BUY)[1]
+    span = range(best // 64 * 64, best // 64 * 64 + 64)
+    word = [s for s in span if key_of(instrument, BUY, s) in h.model.levels]
+    free = [s for s in span if key_of(instrument, BUY, s) not in h.model.levels]
+
+    def same_word():
+        yield h.remove(key_of(instrument, BUY, word[0]))
+        yield h.create(key_of(instrument, BUY, free[0]))
+        yield h.create(key_of(instrument, BUY, free[1]))
+        yield h.remove(key_of(instrument, BUY, free[0]))
+        yield h.remove(key_of(instrument, BUY, word[1]))
+        yield h.create(key_of(instrument, BUY, free[2]))
+
+    await h.run(same_word())
+    await h.sweep_tob()
+
+    # Every remaining ask removed back to back, best first, down to an empty side
+    await walk_both(8)
+    h.walker.gate = None
+
+    def empty_side():
+        while True:
+            live = popped_live(1, SELL)
+            if not live:
+                if h.walker.walks[1]["done"] or not any(
+                        split_key(k)[:2] == (instrument, SELL) for k in h.model.levels):
+                    return
+                yield h.find(key_of(instrument, SELL, 0))
+                continue
+            yield h.remove(key_of(instrument, SELL, live[0]))
+
+    await h.run(empty_side())
+    assert not any(split_key(k)[:2] == (instrument, SELL) for k in h.model.levels)
+    await h.check_tob(instrument, SELL, (0, 0, 0))
+    await idle_until(h, h.walker.finished)
+    await h.sweep_tob()
+    dut._log.info("removes queued %d, quick answers %d", h.queued, h.known_removes)
+    assert h.queued > 20

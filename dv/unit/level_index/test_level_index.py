@@ -4,7 +4,7 @@ import ame_sim
 
 TESTS = ["random_mix", "wrap_around", "recenter_cases", "pool_fill", "same_bucket_and_word",
          "walk_order_cases", "walk_coherence",
-         "directory_stress"]
+         "directory_stress", "back_to_back_removes"]
 
 
 def test_level_index():
@@ -12,7 +12,8 @@ def test_level_index():
         "lx_tb",
         "ame_level_index",
         ame_sim.rtl("ame_pkg", "ame_ram_sp", "ame_init_counter", "ame_level_pool", "ame_level_dir",
-                    "ame_level_stream",
+                    "ame_level_stream", "ame_level_best", "ame_level_remove_queue",
+                    "ame_level_summary", "ame_level_leaf",
                     "ame_level_index"),
         parameters={"FeatAuction": 1},
         max_cycles=400_000,
