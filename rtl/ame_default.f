@@ -31,6 +31,7 @@ rtl/ame_match_lookahead.sv
 rtl/ame_match_sweep_emit.sv
 rtl/ame_match_sweep_slice.sv
 rtl/ame_match_sweep.sv
+rtl/ame_match_uncross_head.sv
 rtl/ame_match_uncross_issue.sv
 rtl/ame_match_uncross.sv
 rtl/ame_match_unlink.sv

@@ -1,13 +1,12 @@
 // Auction uncross execution: the head of the best bid level fills against the head of the best
 // ask level at the uncross price until the auction's volume is done.
 //
-// Each side keeps its current level, the next level from its own walk (bids on walk 0, asks on
-// walk 1) and its head order, using store capture slot 0 for bids and 1 for asks. A fill is
-// decided in one cycle once both heads are known. The order that follows a used-up head is read
-// in that same cycle for the bid and in the next one for the ask, and the issue unit sends out the
-// writes, frees, map deletes, level removes and outcomes of the fill while those reads are on
-// their way. An iceberg head reads its extension first, and a refresh that moves it to the tail
-// reads the new head only after the link writes.
+// Each side keeps its current level and the next one from its own walk (bids on walk 0, asks on
+// walk 1), and a head unit per side keeps the head order ready with the order behind it already
+// read. A fill is decided in one cycle once both heads are known, the level records and head
+// quantities are updated in the next, and the issue unit sends out the fill's writes, frees, map
+// deletes, level removes and outcomes. The next fill can be decided as soon as the issue unit has
+// sent the last request of the one before.
 
 `include "ame_assert.svh"
 
@@ -63,24 +62,12 @@ module ame_match_uncross
   localparam int unsigned Bid = 0;
   localparam int unsigned Ask = 1;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     UX_IDLE,
-    UX_DECIDE,
-    UX_POST,
-    UX_OPS,
+    UX_RUN,
     UX_END_BID,
     UX_END_ASK
   } uncross_state_e;
-
-  typedef enum logic [2:0] {
-    HD_NONE,
-    HD_READ,
-    HD_WAIT,
-    HD_EXT_READ,
-    HD_EXT_WAIT,
-    HD_HOLD,
-    HD_READY
-  } head_state_e;
 
   uncross_state_e state_q, state_d;
   logic [VolumeW-1:0] remaining_q, remaining_d;
@@ -100,33 +87,47 @@ module ame_match_uncross
   level_rec_t nl_rec_q[NumSides];
   price_t nl_price_q[NumSides];
 
-  // Head order of each side
-  head_state_e hs_q[NumSides], hs_d[NumSides];
-  handle_t read_handle_q[NumSides], read_handle_d[NumSides];
-  store_rsp_t hd_q[NumSides], hd_d[NumSides];
-  qty_t hidden_q[NumSides], hidden_d[NumSides];
-  qty_t peak_q[NumSides], peak_d[NumSides];
-  qty_t shown_q[NumSides], shown_d[NumSides];
-  qty_t open_q[NumSides], open_d[NumSides];
-  logic [ExtDisplayLowW-1:0] ext_low_q[NumSides], ext_low_d[NumSides];
-  handle_t ext_next_q[NumSides], ext_next_d[NumSides];
-
-  // Fill in progress
+  // The fill being posted, with copies of its heads
+  logic post_q, post_d;
+  logic adjust_q, adjust_d;
   qty_t fill_q, fill_d;
   logic last_q, last_d;
   logic stuck_q, stuck_d;
+  store_rsp_t hd_q[NumSides], hd_d[NumSides];
+  qty_t hidden_q[NumSides], hidden_d[NumSides];
+  qty_t shown_q[NumSides], shown_d[NumSides];
+  qty_t open_q[NumSides], open_d[NumSides];
+  logic [ExtDisplayLowW-1:0] ext_low_q[NumSides], ext_low_d[NumSides];
   logic done_q[NumSides], done_d[NumSides];
   logic refresh_q[NumSides], refresh_d[NumSides];
   logic to_tail_q[NumSides], to_tail_d[NumSides];
   logic ext_op_q[NumSides], ext_op_d[NumSides];
   logic gone_q[NumSides], gone_d[NumSides];
+  logic popped_q[NumSides], popped_d[NumSides];
   handle_t succ_q[NumSides], succ_d[NumSides];
   handle_t old_tail_q[NumSides], old_tail_d[NumSides];
-  logic adjust_q, adjust_d;
+  price_t fill_price_q[NumSides], fill_price_d[NumSides];
 
-  // Requests of the fill, handed to the issue unit after the decision
+  // Head units
+  logic head_ready[NumSides];
+  logic next_known[NumSides];
+  handle_t next_handle[NumSides];
+  store_rsp_t head[NumSides];
+  qty_t head_hidden[NumSides];
+  qty_t head_shown[NumSides];
+  qty_t head_open[NumSides];
+  logic [ExtDisplayLowW-1:0] head_ext_low[NumSides];
+  logic read_want[NumSides];
+  handle_t read_handle[NumSides];
+  logic read_push[NumSides];
+  logic head_pop[NumSides];
+  logic head_move[NumSides];
+  logic head_to_tail[NumSides];
+  logic head_update[NumSides];
+  handle_t working_tail[NumSides];
+
+  // Issue unit
   logic remove_load;
-  logic load;
   logic remove[NumSides];
   qty_t leaves[NumSides];
   level_key_t remove_key[NumSides];
@@ -136,7 +137,7 @@ module ame_match_uncross
   logic issue_busy;
   logic issue_drained;
   logic [NumSides-1:0] link_issued;
-  logic read_wanted;
+  logic read_pushed;
   logic issue_store_push;
   store_req_t issue_store_req;
   logic issue_lx_push;
@@ -144,35 +145,27 @@ module ame_match_uncross
   logic issue_emit;
   outcome_t issue_emit_oc;
 
-  // Decision inputs
-  store_rsp_t head[NumSides];
+  // Decision
   logic iceberg_head[NumSides];
-  logic head_ready[NumSides];
   qty_t display[NumSides];
   logic taken[NumSides];
   logic fill_done[NumSides];
   logic fill_refresh[NumSides];
   logic at_tail[NumSides];
   logic fill_gone[NumSides];
-  logic need_read[NumSides];
-  logic early_refresh[NumSides];
+  logic moves_on[NumSides];
   handle_t successor[NumSides];
   logic bid_le_ask, ask_le_bid;
   logic bid_le_rest, ask_le_bid_rest, rest_le_bid, rest_le_ask;
   logic fill_last;
   logic decide;
+  logic running;
 
-  // Extension reads
-  iceberg_ext_t ext_in[NumSides];
-  qty_t ext_display[NumSides];
-
-  // Channel use in this cycle
-  logic decide_push;
-  logic background_push;
   logic pop[NumSides];
   logic entry_cross[NumSides];
 
-  assign busy_o = state_q != UX_IDLE;
+  assign busy_o  = state_q != UX_IDLE;
+  assign running = state_q == UX_RUN;
 
   // Walks over both sides
   always_comb begin
@@ -187,24 +180,63 @@ module ame_match_uncross
     end
   end
 
-  // Level tests on the popped entries
   assign entry_cross[Bid] = $signed(walk_i[Bid].price) >= $signed(price_q);
   assign entry_cross[Ask] = $signed(walk_i[Ask].price) <= $signed(price_q);
 
-  // Heads, straight from the capture slot when a plain order has just come back
-  always_comb begin
-    for (int s = 0; s < NumSides; s++) begin
-      head[s] = hs_q[s] == HD_WAIT ? store_rsp_i[s] : hd_q[s];
-      iceberg_head[s] = FeatIceberg && head[s].body.kind == KIND_ICEBERG_MAIN;
-      head_ready[s] = hs_q[s] == HD_READY ||
-          (hs_q[s] == HD_WAIT && store_got_i[s] && !iceberg_head[s]);
-      display[s] = head[s].body.display_qty;
-      ext_in[s] = iceberg_ext_t'(store_rsp_i[s].body);
-      ext_display[s] = {store_rsp_i[s].prev[ExtDisplayHighW-1:0], ext_in[s].display_low};
-    end
+  // Head units, bids on capture slot 0 and asks on slot 1
+  for (genvar s = 0; s < NumSides; s++) begin : g_head
+    assign working_tail[s] = post_q && to_tail_q[s] ? hd_q[s].next : lv_rec_q[s].tail;
+
+    ame_match_uncross_head #(
+        .FeatIceberg(FeatIceberg)
+    ) u_head (
+        .clk_i,
+        .rst_ni,
+        .clear_i      (state_q == UX_IDLE),
+        .level_valid_i(lv_valid_q[s] && !lv_gone_q[s]),
+        .level_head_i (lv_rec_q[s].head),
+        .level_tail_i (working_tail[s]),
+        .next_valid_i (nl_valid_q[s]),
+        .next_ok_i    (nl_ok_q[s]),
+        .next_head_i  (nl_rec_q[s].head),
+        .next_tail_i  (nl_rec_q[s].tail),
+        .after_valid_i(running && walk_valid_i[s]),
+        .after_ok_i   (!walk_i[s].last && entry_cross[s]),
+        .after_head_i (walk_i[s].rec.head),
+        .read_want_o  (read_want[s]),
+        .read_handle_o(read_handle[s]),
+        .read_push_i  (read_push[s]),
+        .got_i        (store_got_i[s]),
+        .rsp_i        (store_rsp_i[s]),
+        .ready_o      (head_ready[s]),
+        .next_known_o (next_known[s]),
+        .next_handle_o(next_handle[s]),
+        .head_o       (head[s]),
+        .hidden_o     (head_hidden[s]),
+        .shown_o      (head_shown[s]),
+        .open_o       (head_open[s]),
+        .ext_low_o    (head_ext_low[s]),
+        .pop_i        (head_pop[s]),
+        .move_level_i (head_move[s]),
+        .to_tail_i    (head_to_tail[s]),
+        .old_tail_i   (lv_rec_q[s].tail),
+        .refreshed_i  (head[s].handle),
+        .update_i     (head_update[s]),
+        .body_i       (new_body[s]),
+        .hidden_i     (new_hidden[s]),
+        .open_i       (leaves[s]),
+        .writes_done_i(link_issued[s])
+    );
   end
 
   // Fill size: the smallest of the two displayed quantities and the volume left
+  always_comb begin
+    for (int s = 0; s < NumSides; s++) begin
+      iceberg_head[s] = FeatIceberg && head[s].body.kind == KIND_ICEBERG_MAIN;
+      display[s]      = head[s].body.display_qty;
+    end
+  end
+
   assign bid_le_ask      = display[Bid] <= display[Ask];
   assign ask_le_bid      = display[Ask] <= display[Bid];
   assign bid_le_rest     = VolumeW'(display[Bid]) <= remaining_q;
@@ -217,29 +249,29 @@ module ame_match_uncross
 
   always_comb begin
     for (int s = 0; s < NumSides; s++) begin
-      fill_done[s] = taken[s] && (!iceberg_head[s] || hidden_q[s] == '0);
-      fill_refresh[s] = taken[s] && iceberg_head[s] && hidden_q[s] != '0;
+      fill_done[s] = taken[s] && (!iceberg_head[s] || head_hidden[s] == '0);
+      fill_refresh[s] = taken[s] && iceberg_head[s] && head_hidden[s] != '0;
       at_tail[s] = (iceberg_head[s] ? head[s].next : head[s].handle) == lv_rec_q[s].tail;
       fill_gone[s] = fill_done[s] && at_tail[s];
-      successor[s] = fill_gone[s] ? nl_rec_q[s].head : iceberg_head[s] ? ext_next_q[s] :
-          head[s].next;
-      // A refreshed iceberg's successor is read at once unless the link write changes it
-      early_refresh[s] = fill_refresh[s] && !at_tail[s] && ext_next_q[s] != lv_rec_q[s].tail;
-      if (early_refresh[s]) begin
-        successor[s] = ext_next_q[s];
-      end
-      need_read[s] = !fill_last && ((fill_done[s] && !(fill_gone[s] && !nl_ok_q[s])) ||
-          early_refresh[s]);
+      moves_on[s] = fill_gone[s] && !fill_last && nl_ok_q[s];
+      // The prepared order behind the head, whose handle is right also where the head's own
+      // copy of its link went stale behind an iceberg moved to the tail
+      successor[s] = next_handle[s];
     end
   end
 
-  assign decide = state_q == UX_DECIDE && head_ready[Bid] && head_ready[Ask] &&
-      nl_valid_q[Bid] && nl_valid_q[Ask] && (store_ready_i || !need_read[Bid]);
+  assign decide = running && !post_q && head_ready[Bid] && head_ready[Ask] &&
+      next_known[Bid] && next_known[Ask] && nl_valid_q[Bid] && nl_valid_q[Ask] && issue_drained;
 
-  assign read_wanted = state_q == UX_POST && (hs_q[Bid] inside {HD_READ, HD_EXT_READ} ||
-      hs_q[Ask] inside {HD_READ, HD_EXT_READ});
-  assign remove_load = decide;
-  assign load        = state_q == UX_POST;
+  always_comb begin
+    for (int s = 0; s < NumSides; s++) begin
+      head_pop[s]     = decide && (fill_done[s] || (fill_refresh[s] && !at_tail[s]));
+      head_move[s]    = decide && moves_on[s];
+      head_to_tail[s] = decide && fill_refresh[s] && !at_tail[s];
+      head_update[s]  = post_q && !popped_q[s];
+    end
+  end
+
   always_comb begin
     for (int s = 0; s < NumSides; s++) begin
       remove[s]       = fill_gone[s];
@@ -248,64 +280,43 @@ module ame_match_uncross
     end
   end
 
+  assign remove_load = decide;
+
   always_comb begin
-    state_d         = state_q;
-    remaining_d     = remaining_q;
-    volume_d        = volume_q;
-    fill_d          = fill_q;
-    last_d          = last_q;
-    stuck_d         = stuck_q;
-    adjust_d        = adjust_q;
-    lv_valid_d      = lv_valid_q;
-    lv_id_d         = lv_id_q;
-    lv_rec_d        = lv_rec_q;
-    lv_price_d      = lv_price_q;
-    lv_gone_d       = lv_gone_q;
-    nl_valid_d      = nl_valid_q;
-    hs_d            = hs_q;
-    read_handle_d   = read_handle_q;
-    hd_d            = hd_q;
-    hidden_d        = hidden_q;
-    peak_d          = peak_q;
-    shown_d         = shown_q;
-    open_d          = open_q;
-    ext_low_d       = ext_low_q;
-    ext_next_d      = ext_next_q;
-    done_d          = done_q;
-    refresh_d       = refresh_q;
-    to_tail_d       = to_tail_q;
-    ext_op_d        = ext_op_q;
-    gone_d          = gone_q;
-    succ_d          = succ_q;
-    old_tail_d      = old_tail_q;
+    state_d      = state_q;
+    remaining_d  = remaining_q;
+    volume_d     = volume_q;
+    post_d       = 1'b0;
+    adjust_d     = 1'b0;
+    fill_d       = fill_q;
+    last_d       = last_q;
+    stuck_d      = stuck_q;
+    lv_valid_d   = lv_valid_q;
+    lv_id_d      = lv_id_q;
+    lv_rec_d     = lv_rec_q;
+    lv_price_d   = lv_price_q;
+    lv_gone_d    = lv_gone_q;
+    nl_valid_d   = nl_valid_q;
+    hd_d         = hd_q;
+    hidden_d     = hidden_q;
+    shown_d      = shown_q;
+    open_d       = open_q;
+    ext_low_d    = ext_low_q;
+    done_d       = done_q;
+    refresh_d    = refresh_q;
+    to_tail_d    = to_tail_q;
+    ext_op_d     = ext_op_q;
+    gone_d       = gone_q;
+    popped_d     = popped_q;
+    succ_d       = succ_q;
+    old_tail_d   = old_tail_q;
+    fill_price_d = fill_price_q;
 
-    done_o          = 1'b0;
-    emit_o          = issue_emit;
-    emit_oc_o       = issue_emit_oc;
-    store_push_o    = issue_store_push;
-    store_capture_o = '0;
-    store_req_o     = issue_store_req;
-    lx_push_o       = issue_lx_push;
-    lx_req_o        = issue_lx_req;
-    decide_push     = 1'b0;
-    background_push = 1'b0;
-
-    // Heads and extensions coming back
-    for (int s = 0; s < NumSides; s++) begin
-      if (hs_q[s] == HD_WAIT && store_got_i[s] && iceberg_head[s]) begin
-        hd_d[s] = store_rsp_i[s];
-        hs_d[s] = HD_EXT_READ;
-      end
-      if (hs_q[s] == HD_EXT_WAIT && store_got_i[s]) begin
-        ext_next_d[s] = store_rsp_i[s].next;
-        ext_low_d[s] = ext_in[s].display_low;
-        hidden_d[s] = ext_in[s].hidden_qty;
-        peak_d[s] = ext_display[s];
-        shown_d[s] = ext_display[s] <= ext_in[s].hidden_qty ? ext_display[s] : ext_in[s].hidden_qty;
-        open_d[s] = hd_q[s].body.display_qty + ext_in[s].hidden_qty;
-        hs_d[s] = HD_READY;
-      end
-    end
+    done_o       = 1'b0;
+    emit_o       = issue_emit;
+    emit_oc_o    = issue_emit_oc;
+    lx_push_o    = issue_lx_push;
+    lx_req_o     = issue_lx_req;
 
     unique case (state_q)
       UX_IDLE: begin
@@ -313,119 +324,95 @@ module ame_match_uncross
           remaining_d = volume_i;
           volume_d    = '0;
           stuck_d     = 1'b0;
-          adjust_d    = 1'b0;
           for (int s = 0; s < NumSides; s++) begin
             lv_valid_d[s] = 1'b0;
             lv_gone_d[s]  = 1'b0;
             nl_valid_d[s] = 1'b0;
-            hs_d[s]       = HD_NONE;
           end
-          state_d = UX_DECIDE;
+          state_d = UX_RUN;
         end
       end
 
-      // Both heads known: size the fill and read the bid's next head
-      UX_DECIDE: begin
+      UX_RUN: begin
+        // Both heads known: size the fill, and move an emptied level on to the next one at once
         if (decide) begin
-          fill_d  = taken[Bid] ? display[Bid] : taken[Ask] ? display[Ask] : qty_t'(remaining_q);
-          last_d  = fill_last;
-          stuck_d = 1'b0;
+          post_d = 1'b1;
+          fill_d = taken[Bid] ? display[Bid] : taken[Ask] ? display[Ask] : qty_t'(remaining_q);
+          last_d = fill_last;
           for (int s = 0; s < NumSides; s++) begin
-            hd_d[s]       = head[s];
-            hs_d[s]       = HD_READY;
-            done_d[s]     = fill_done[s];
-            refresh_d[s]  = fill_refresh[s];
-            to_tail_d[s]  = fill_refresh[s] && !at_tail[s];
-            gone_d[s]     = fill_gone[s];
-            succ_d[s]     = successor[s];
-            old_tail_d[s] = lv_rec_q[s].tail;
-            open_d[s]     = iceberg_head[s] ? open_q[s] : display[s];
+            hd_d[s]         = head[s];
+            hidden_d[s]     = head_hidden[s];
+            shown_d[s]      = head_shown[s];
+            open_d[s]       = head_open[s];
+            ext_low_d[s]    = head_ext_low[s];
+            done_d[s]       = fill_done[s];
+            refresh_d[s]    = fill_refresh[s];
+            to_tail_d[s]    = fill_refresh[s] && !at_tail[s];
+            ext_op_d[s]     = iceberg_head[s] && taken[s];
+            gone_d[s]       = fill_gone[s];
+            popped_d[s]     = head_pop[s];
+            succ_d[s]       = successor[s];
+            old_tail_d[s]   = lv_rec_q[s].tail;
+            fill_price_d[s] = lv_price_q[s];
             if (fill_gone[s] && !fill_last && !nl_ok_q[s]) begin
               stuck_d = 1'b1;
             end
-            if (need_read[s]) begin
-              hs_d[s]          = HD_READ;
-              read_handle_d[s] = successor[s];
-            end else if (fill_refresh[s] && !at_tail[s] && !fill_last) begin
-              hs_d[s]          = HD_HOLD;
-              read_handle_d[s] = ext_next_q[s];
+            if (moves_on[s]) begin
+              lv_id_d[s]    = nl_id_q[s];
+              lv_rec_d[s]   = nl_rec_q[s];
+              lv_price_d[s] = nl_price_q[s];
+              nl_valid_d[s] = 1'b0;
+            end else if (fill_gone[s]) begin
+              lv_gone_d[s] = 1'b1;
             end
-            ext_op_d[s] = iceberg_head[s] && taken[s];
-          end
-
-          if (need_read[Bid]) begin
-            decide_push        = 1'b1;
-            store_push_o       = 1'b1;
-            store_capture_o    = 2'b01;
-            store_req_o.op     = STORE_READ;
-            store_req_o.handle = successor[Bid];
-            hs_d[Bid]          = HD_WAIT;
-          end
-          state_d = UX_POST;
-        end
-      end
-
-      // Level records, head copies and the requests of the fill
-      UX_POST: begin
-        remaining_d = remaining_q - VolumeW'(fill_q);
-        volume_d    = volume_q + VolumeW'(fill_q);
-        adjust_d    = refresh_q[Bid] || refresh_q[Ask];
-        for (int s = 0; s < NumSides; s++) begin
-          lv_rec_d[s].total_qty = lv_rec_q[s].total_qty - fill_q;
-          lv_rec_d[s].display_qty = lv_rec_q[s].display_qty - fill_q;
-          if (done_q[s] && !gone_q[s]) begin
-            lv_rec_d[s].head = succ_q[s];
-          end
-          if (to_tail_q[s]) begin
-            lv_rec_d[s].head = ext_next_q[s];
-            lv_rec_d[s].tail = hd_q[s].next;
-          end
-
-          hd_d[s].body = new_body[s];
-          open_d[s]    = leaves[s];
-          if (refresh_q[s]) begin
-            hidden_d[s] = new_hidden[s];
-          end
-
-          // An emptied level gives way to the next one, unless the uncross ends with it
-          if (gone_q[s] && !last_q && nl_ok_q[s]) begin
-            lv_id_d[s]    = nl_id_q[s];
-            lv_rec_d[s]   = nl_rec_q[s];
-            lv_price_d[s] = nl_price_q[s];
-            nl_valid_d[s] = 1'b0;
-          end else if (gone_q[s]) begin
-            lv_gone_d[s] = 1'b1;
           end
         end
-        state_d = UX_OPS;
-      end
 
-      // Iceberg display back onto the level while the fill's requests go out
-      UX_OPS: begin
+        // Level records of the fill decided in the cycle before
+        if (post_q) begin
+          remaining_d = remaining_q - VolumeW'(fill_q);
+          volume_d    = volume_q + VolumeW'(fill_q);
+          adjust_d    = refresh_q[Bid] || refresh_q[Ask];
+          for (int s = 0; s < NumSides; s++) begin
+            if (!gone_q[s]) begin
+              lv_rec_d[s].total_qty   = lv_rec_q[s].total_qty - fill_q;
+              lv_rec_d[s].display_qty = lv_rec_q[s].display_qty - fill_q;
+              if (done_q[s]) begin
+                lv_rec_d[s].head = succ_q[s];
+              end
+              if (to_tail_q[s]) begin
+                lv_rec_d[s].head = succ_q[s];
+                lv_rec_d[s].tail = hd_q[s].next;
+              end
+            end
+          end
+          if (last_q || stuck_q) begin
+            state_d = UX_END_BID;
+          end
+        end
+
+        // Iceberg display back onto the level, a cycle after the fill took it off
         if (adjust_q) begin
-          adjust_d = 1'b0;
           for (int s = 0; s < NumSides; s++) begin
             if (refresh_q[s]) begin
               lv_rec_d[s].display_qty = lv_rec_q[s].display_qty + shown_q[s];
-              shown_d[s] = peak_q[s] <= hidden_q[s] ? peak_q[s] : hidden_q[s];
             end
           end
         end
-
-        for (int s = 0; s < NumSides; s++) begin
-          if (link_issued[s] && hs_q[s] == HD_HOLD) begin
-            hs_d[s] = HD_READ;
-          end
-        end
-
-        if (issue_drained) begin
-          state_d = last_q || stuck_q ? UX_END_BID : UX_DECIDE;
-        end
       end
 
-      // Levels left with quantity are written back and shown, bids first
+      // Levels left with quantity are written back and shown, bids first, once the fill's
+      // requests are out
       UX_END_BID, UX_END_ASK: begin
-        if (lv_gone_q[state_q==UX_END_ASK] || !lv_valid_q[state_q==UX_END_ASK]) begin
+        if (adjust_q) begin
+          for (int s = 0; s < NumSides; s++) begin
+            if (refresh_q[s]) begin
+              lv_rec_d[s].display_qty = lv_rec_q[s].display_qty + shown_q[s];
+            end
+          end
+        end else if (issue_busy) begin
+          // wait for the last fill's requests
+        end else if (lv_gone_q[state_q==UX_END_ASK] || !lv_valid_q[state_q==UX_END_ASK]) begin
           state_d = state_q == UX_END_ASK ? UX_IDLE : UX_END_ASK;
           done_o  = state_q == UX_END_ASK;
         end else if (lx_ready_i && out_free_i) begin
@@ -451,47 +438,40 @@ module ame_match_uncross
       default: state_d = UX_IDLE;
     endcase
 
-    // Head and extension reads, when the fill's own requests leave the store free
-    if (state_q inside {UX_DECIDE, UX_POST, UX_OPS} && !issue_store_push && !decide_push &&
-        store_ready_i) begin
-      for (int s = 0; s < NumSides; s++) begin
-        if (!background_push && hs_q[s] == HD_READ) begin
-          background_push    = 1'b1;
-          store_push_o       = 1'b1;
-          store_capture_o    = s == Bid ? 2'b01 : 2'b10;
-          store_req_o        = '0;
-          store_req_o.op     = STORE_READ;
-          store_req_o.handle = read_handle_q[s];
-          hs_d[s]            = HD_WAIT;
-        end else if (!background_push && hs_q[s] == HD_EXT_READ) begin
-          background_push    = 1'b1;
-          store_push_o       = 1'b1;
-          store_capture_o    = s == Bid ? 2'b01 : 2'b10;
-          store_req_o        = '0;
-          store_req_o.op     = STORE_READ;
-          store_req_o.handle = hd_q[s].next;
-          hs_d[s]            = HD_EXT_WAIT;
-        end
-      end
-    end
-
-    // Levels from the walks: the first becomes current, the one after is kept ready
+    // Levels from the walks: the first becomes current, the one after is kept ready, and a level
+    // moving on takes the next one in the same cycle
     for (int s = 0; s < NumSides; s++) begin
       pop[s] = 1'b0;
-      if (state_q inside {UX_DECIDE, UX_POST, UX_OPS} && walk_valid_i[s]) begin
+      if (running && walk_valid_i[s]) begin
         if (!lv_valid_q[s]) begin
-          pop[s]           = 1'b1;
-          lv_valid_d[s]    = 1'b1;
-          lv_id_d[s]       = walk_i[s].level;
-          lv_rec_d[s]      = walk_i[s].rec;
-          lv_price_d[s]    = walk_i[s].price;
-          hs_d[s]          = HD_READ;
-          read_handle_d[s] = walk_i[s].rec.head;
-        end else if (!nl_valid_q[s]) begin
+          pop[s]        = 1'b1;
+          lv_valid_d[s] = 1'b1;
+          lv_id_d[s]    = walk_i[s].level;
+          lv_rec_d[s]   = walk_i[s].rec;
+          lv_price_d[s] = walk_i[s].price;
+        end else if (!nl_valid_q[s] || head_move[s]) begin
           pop[s]        = 1'b1;
           nl_valid_d[s] = 1'b1;
         end
       end
+    end
+  end
+
+  // Store port: head reads first, bids before asks, then the issue unit
+  assign read_push[Bid] = store_ready_i && read_want[Bid] && state_q != UX_IDLE;
+  assign read_push[Ask] = store_ready_i && read_want[Ask] && state_q != UX_IDLE && !read_want[Bid];
+  assign read_pushed    = read_push[Bid] || read_push[Ask];
+
+  always_comb begin
+    store_push_o    = issue_store_push;
+    store_capture_o = '0;
+    store_req_o     = issue_store_req;
+    if (read_pushed) begin
+      store_push_o       = 1'b1;
+      store_capture_o    = read_push[Bid] ? 2'b01 : 2'b10;
+      store_req_o        = '0;
+      store_req_o.op     = STORE_READ;
+      store_req_o.handle = read_push[Bid] ? read_handle[Bid] : read_handle[Ask];
     end
   end
 
@@ -507,21 +487,21 @@ module ame_match_uncross
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q  <= UX_IDLE;
+      post_q   <= 1'b0;
+      adjust_q <= 1'b0;
       last_q   <= 1'b0;
       stuck_q  <= 1'b0;
-      adjust_q <= 1'b0;
       for (int s = 0; s < NumSides; s++) begin
-        hs_q[s]       <= HD_NONE;
         lv_valid_q[s] <= 1'b0;
         nl_valid_q[s] <= 1'b0;
         lv_gone_q[s]  <= 1'b0;
       end
     end else begin
       state_q    <= state_d;
+      post_q     <= post_d;
+      adjust_q   <= adjust_d;
       last_q     <= last_d;
       stuck_q    <= stuck_d;
-      adjust_q   <= adjust_d;
-      hs_q       <= hs_d;
       lv_valid_q <= lv_valid_d;
       nl_valid_q <= nl_valid_d;
       lv_gone_q  <= lv_gone_d;
@@ -529,22 +509,23 @@ module ame_match_uncross
   end
 
   always_ff @(posedge clk_i) begin
-    remaining_q   <= remaining_d;
-    volume_q      <= volume_d;
-    fill_q        <= fill_d;
-    lv_id_q       <= lv_id_d;
-    lv_rec_q      <= lv_rec_d;
-    lv_price_q    <= lv_price_d;
-    read_handle_q <= read_handle_d;
-    hd_q          <= hd_d;
-    open_q        <= open_d;
-    done_q        <= done_d;
-    refresh_q     <= refresh_d;
-    to_tail_q     <= to_tail_d;
-    ext_op_q      <= ext_op_d;
-    gone_q        <= gone_d;
-    succ_q        <= succ_d;
-    old_tail_q    <= old_tail_d;
+    remaining_q  <= remaining_d;
+    volume_q     <= volume_d;
+    fill_q       <= fill_d;
+    lv_id_q      <= lv_id_d;
+    lv_rec_q     <= lv_rec_d;
+    lv_price_q   <= lv_price_d;
+    hd_q         <= hd_d;
+    open_q       <= open_d;
+    done_q       <= done_d;
+    refresh_q    <= refresh_d;
+    to_tail_q    <= to_tail_d;
+    ext_op_q     <= ext_op_d;
+    gone_q       <= gone_d;
+    popped_q     <= popped_d;
+    succ_q       <= succ_d;
+    old_tail_q   <= old_tail_d;
+    fill_price_q <= fill_price_d;
     if (state_q == UX_IDLE && start_i) begin
       price_q      <= req_i.limit;
       instrument_q <= instrument_i;
@@ -559,29 +540,25 @@ module ame_match_uncross
     end
   end
 
-  // Iceberg state
+  // Iceberg copies
   if (FeatIceberg) begin : g_iceberg
     always_ff @(posedge clk_i) begin
-      hidden_q   <= hidden_d;
-      peak_q     <= peak_d;
-      shown_q    <= shown_d;
-      ext_low_q  <= ext_low_d;
-      ext_next_q <= ext_next_d;
+      hidden_q  <= hidden_d;
+      shown_q   <= shown_d;
+      ext_low_q <= ext_low_d;
     end
   end else begin : g_no_iceberg
     for (genvar s = 0; s < NumSides; s++) begin : g_side
-      assign hidden_q[s]   = '0;
-      assign peak_q[s]     = '0;
-      assign shown_q[s]    = '0;
-      assign ext_low_q[s]  = '0;
-      assign ext_next_q[s] = '0;
+      assign hidden_q[s]  = '0;
+      assign shown_q[s]   = '0;
+      assign ext_low_q[s] = '0;
     end
   end
 
   ame_match_uncross_issue u_issue (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .load_i        (load),
+      .load_i        (post_q),
       .head_i        (hd_q),
       .done_i        (done_q),
       .refresh_i     (refresh_q),
@@ -593,7 +570,7 @@ module ame_match_uncross
       .hidden_i      (hidden_q),
       .shown_i       (shown_q),
       .ext_low_i     (ext_low_q),
-      .md_price_i    (lv_price_q),
+      .md_price_i    (fill_price_q),
       .fill_i        (fill_q),
       .price_i       (price_q),
       .instrument_i  (instrument_q),
@@ -607,8 +584,8 @@ module ame_match_uncross
       .busy_o        (issue_busy),
       .drained_o     (issue_drained),
       .link_issued_o (link_issued),
-      .store_ready_i (store_ready_i),
-      .store_wanted_i(read_wanted),
+      .store_ready_i (store_ready_i && !read_pushed),
+      .store_wanted_i(read_pushed),
       .store_push_o  (issue_store_push),
       .store_req_o   (issue_store_req),
       .map_ready_i   (map_ready_i),
@@ -623,9 +600,8 @@ module ame_match_uncross
   );
 
   `AME_ASSERT(StartWhenIdle_A, start_i |-> state_q == UX_IDLE, clk_i, rst_ni)
-  `AME_ASSERT(OneStorePush_A,
-              $onehot0({issue_store_push, decide_push, background_push}), clk_i, rst_ni)
-  `AME_ASSERT(DecideAfterIssue_A, decide |-> !issue_busy, clk_i, rst_ni)
+  `AME_ASSERT(OneStorePush_A, !(issue_store_push && read_pushed), clk_i, rst_ni)
+  `AME_ASSERT(DecideAfterIssue_A, decide |-> !post_q, clk_i, rst_ni)
   `AME_ASSERT(PushWhenReady_A, store_push_o |-> store_ready_i, clk_i, rst_ni)
   `AME_ASSERT(BidPopOnValid_A, pop[Bid] |-> walk_valid_i[Bid], clk_i, rst_ni)
   `AME_ASSERT(AskPopOnValid_A, pop[Ask] |-> walk_valid_i[Ask], clk_i, rst_ni)
@@ -638,10 +614,12 @@ module ame_match_uncross
               clk_i, rst_ni)
   `AME_ASSERT(NoPushWhenIdle_A, state_q == UX_IDLE |-> !store_push_o && !pop[Bid] && !pop[Ask],
               clk_i, rst_ni)
+  `AME_ASSERT(OneFillPosted_A, post_q |-> !decide, clk_i, rst_ni)
 
   `AME_COVER(BothLevelsGone_C, decide && fill_gone[Bid] && fill_gone[Ask], clk_i, rst_ni)
   `AME_COVER(BidRefresh_C, decide && fill_refresh[Bid], clk_i, rst_ni)
   `AME_COVER(AskRefresh_C, decide && fill_refresh[Ask], clk_i, rst_ni)
+  `AME_COVER(BidToTail_C, decide && head_to_tail[Bid], clk_i, rst_ni)
   `AME_COVER(SelfFill_C,
              emit_o && emit_oc_o.kind == OC_FILL && emit_oc_o.session == emit_oc_o.passive_session,
              clk_i, rst_ni)

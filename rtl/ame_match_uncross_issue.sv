@@ -1,8 +1,8 @@
 // Request issue of the uncross execution. In the cycle after a fill's decision we form its store
 // writes and frees, map deletes and outcomes from the two heads and load them, and then send them
 // out as the channels take them. The first store request goes out in the load cycle already when
-// no head read needs the store then. The level removes are loaded in the decision cycle itself,
-// because the level index takes a remove only every few cycles.
+// no head read takes the store then. The level removes are loaded in the decision cycle itself,
+// so that they are on their way to the level index's remove queue one cycle earlier.
 
 `include "ame_assert.svh"
 
@@ -18,32 +18,32 @@ module ame_match_uncross_issue
 
     // The decided fill, held for the cycle after the decision
     input logic                            load_i,
-    input store_rsp_t                      head_i     [NumSides],
-    input logic                            done_i     [NumSides],
-    input logic                            refresh_i  [NumSides],
-    input logic                            to_tail_i  [NumSides],
-    input logic                            ext_op_i   [NumSides],
-    input logic                            gone_i     [NumSides],
-    input handle_t                         old_tail_i [NumSides],
-    input qty_t                            open_i     [NumSides],
-    input qty_t                            hidden_i   [NumSides],
-    input qty_t                            shown_i    [NumSides],
-    input logic       [ExtDisplayLowW-1:0] ext_low_i  [NumSides],
-    input price_t                          md_price_i [NumSides],
+    input store_rsp_t                      head_i      [NumSides],
+    input logic                            done_i      [NumSides],
+    input logic                            refresh_i   [NumSides],
+    input logic                            to_tail_i   [NumSides],
+    input logic                            ext_op_i    [NumSides],
+    input logic                            gone_i      [NumSides],
+    input handle_t                         old_tail_i  [NumSides],
+    input qty_t                            open_i      [NumSides],
+    input qty_t                            hidden_i    [NumSides],
+    input qty_t                            shown_i     [NumSides],
+    input logic       [ExtDisplayLowW-1:0] ext_low_i   [NumSides],
+    input price_t                          md_price_i  [NumSides],
     input qty_t                            fill_i,
     input price_t                          price_i,
     input instr_t                          instrument_i,
 
     // Heads after the fill
-    output order_body_t body_o   [NumSides],
-    output qty_t        hidden_o [NumSides],
-    output qty_t        leaves_o [NumSides],
+    output order_body_t body_o  [NumSides],
+    output qty_t        hidden_o[NumSides],
+    output qty_t        leaves_o[NumSides],
 
     // Level removes, from the decision cycle
     input logic       remove_load_i,
-    input logic       remove_i       [NumSides],
-    input level_key_t remove_key_i   [NumSides],
-    input level_id_t  remove_level_i [NumSides],
+    input logic       remove_i      [NumSides],
+    input level_key_t remove_key_i  [NumSides],
+    input level_id_t  remove_level_i[NumSides],
 
     output logic                busy_o,
     output logic                drained_o,
@@ -76,6 +76,7 @@ module ame_match_uncross_issue
   logic [NumOps-1:0] ops_q, ops_d;
   logic [NumSides-1:0] map_q, map_d;
   logic [NumSides-1:0] remove_q, remove_d;
+  logic [NumSides-1:0] remove_left;
   logic [1:0] emit_q, emit_d;
   store_req_t op_req_q[NumOps];
   level_key_t remove_key_q[NumSides];
@@ -148,7 +149,7 @@ module ame_match_uncross_issue
   always_comb begin
     ops_d         = ops_q;
     map_d         = map_q;
-    remove_d      = remove_q;
+    remove_left   = remove_q;
     emit_d        = emit_q;
     store_push_o  = 1'b0;
     store_req_o   = '0;
@@ -198,7 +199,7 @@ module ame_match_uncross_issue
           lx_req_o.op    = LX_REMOVE;
           lx_req_o.key   = remove_key_q[s];
           lx_req_o.level = remove_level_q[s];
-          remove_d[s]    = 1'b0;
+          remove_left[s] = 1'b0;
         end
       end
     end
@@ -236,13 +237,13 @@ module ame_match_uncross_issue
       emit_d[1]            = 1'b0;
     end
 
-    if (remove_load_i) begin
-      remove_d = {remove_i[Ask], remove_i[Bid]};
-    end
   end
 
+  // Removes of a new fill, loaded behind the ones still waiting after this cycle
+  assign remove_d = remove_load_i ? {remove_i[Ask], remove_i[Bid]} : remove_left;
+
   assign busy_o = ops_q != '0 || map_q != '0 || remove_q != '0 || emit_q != '0;
-  assign drained_o = ops_d == '0 && map_d == '0 && remove_d == '0 && emit_d == '0;
+  assign drained_o = ops_d == '0 && map_d == '0 && remove_left == '0 && emit_d == '0;
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -277,7 +278,7 @@ module ame_match_uncross_issue
   end
 
   `AME_ASSERT(LoadWhenIdle_A, load_i |-> ops_q == '0 && map_q == '0 && emit_q == '0, clk_i, rst_ni)
-  `AME_ASSERT(RemoveLoadWhenIdle_A, remove_load_i |-> !busy_o, clk_i, rst_ni)
+  `AME_ASSERT(RemoveLoadWhenDrained_A, remove_load_i |-> drained_o, clk_i, rst_ni)
   `AME_ASSERT(StorePushWhenReady_A, store_push_o |-> store_ready_i, clk_i, rst_ni)
   `AME_ASSERT(RemovePushWhenReady_A, lx_push_o |-> lx_ready_i, clk_i, rst_ni)
   `AME_ASSERT(MapPushWhenReady_A, map_push_o |-> map_ready_i, clk_i, rst_ni)
