@@ -351,8 +351,12 @@ module ame_report
         owner_valid = 1'b1;
         jnl_needed  = 1'b1;
         jnl_data    = RecordW'(trade_rec);
-        md_needed   = head.md_valid ? 2'd2 : 2'd1;
-        md_first    = md_message(MD_TRADE, head.instrument, head.side, head.price, head.quantity);
+
+        // An uncross fill publishes only its level message
+        if (!head.uncross) begin
+          md_needed = head.md_valid ? 2'd2 : 2'd1;
+          md_first  = md_message(MD_TRADE, head.instrument, head.side, head.price, head.quantity);
+        end
       end
 
       OC_STATE: begin
