@@ -46,6 +46,7 @@ module ame_book
   logic        [NumWalks-1:0] walk_stop;
 
   logic                lx_init_done;
+  logic                tc_init_done;
   logic                lx_req_valid;
   logic                lx_req_ready;
   lx_req_t             lx_req;
@@ -85,7 +86,7 @@ module ame_book
   instr_t              tc_vi_instr;
   logic                tc_to_continuous;
 
-  assign init_done_o = map_init_done && store_init_done && lx_init_done;
+  assign init_done_o = map_init_done && store_init_done && lx_init_done && tc_init_done;
 
   ame_match #(
       .FeatAuction (FeatAuction),
@@ -217,6 +218,7 @@ module ame_book
   ) u_trading_ctrl (
       .clk_i,
       .rst_ni,
+      .init_done_o    (tc_init_done),
       .read_valid_i   (tc_read_valid),
       .read_instr_i   (tc_read_instr),
       .read_rec_o     (tc_read_rec),

@@ -1,10 +1,12 @@
-// Instrument table, trading-state machine, volatility interruption counts and global halt flag.
+// Instrument table, trading-state machine, volatility interruption ends and global halt flag.
 //
-// The 64 instrument records are kept in flops so that the match engine can read any record
-// combinationally one cycle after naming it, every field resets without an init pass and every
-// interruption count can move on the same tick. A command is evaluated in the cycle after
-// cmd_valid_i and its result is held until the next command; the match engine commits it
-// (cmd_commit_i) once any level-index check has passed.
+// The configuration part of each record sits in a 64-entry RAM that is cleared by an init pass
+// after reset. The state, last trade price, interruption length and interruption mark of every
+// instrument stay in flops, because several engines write them at any time and a tick checks every
+// interruption at once. A command reads its record through the RAM, is evaluated a cycle later and
+// holds its result until the next command; the match engine commits it (cmd_commit_i) once any
+// level-index check has passed. The committed configuration waits in a one-entry write buffer for
+// a cycle in which no engine reads, and every read of its instrument is answered from the buffer.
 
 `include "ame_assert.svh"
 
@@ -14,8 +16,9 @@ module ame_trading_ctrl
     parameter bit FeatAuction = DefFeatAuction,
     parameter bit FeatIceberg = DefFeatIceberg
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic init_done_o,
 
     input  logic       read_valid_i,
     input  instr_t     read_instr_i,
@@ -50,78 +53,236 @@ module ame_trading_ctrl
     output logic   [NumInstr-1:0] vi_end_o
 );
 
-  localparam instr_rec_t ResetRec = '{
-      state: INSTR_CLOSED,
-      halted_from: INSTR_CLOSED,
-      base: '0,
-      tick_shift: '0,
-      static_band: '0,
-      dynamic_band: '0,
-      max_qty: '0,
-      iceberg_shift: '0,
-      ref_price: '0,
-      last_price: '0,
-      vi_ticks: '0,
-      vi_count: '0
-  };
+  // Tick numbers are one bit wider than the longest interruption, so the sign of a difference
+  // tells whether an end has been reached
+  localparam int unsigned MarkW = 9;
 
-  localparam logic [7:0] CountMax = '1;
+  typedef logic [MarkW-1:0] mark_t;
 
-  instr_rec_t                 table_q           [NumInstr];
-  instr_t                     read_instr_q;
-  logic                       halt_q;
-  logic        [NumInstr-1:0] vi_end_q;
+  typedef struct packed {
+    instr_state_e halted_from;
+    price_t       base;
+    logic [4:0]   tick_shift;
+    qty_t         static_band;
+    qty_t         dynamic_band;
+    qty_t         max_qty;
+    logic [4:0]   iceberg_shift;
+    price_t       ref_price;
+  } instr_cfg_t;
 
-  logic                       cmd_done_q;
-  event_code_e                cmd_code_q;
-  logic        [         7:0] cmd_instr_q;
-  logic        [        63:0] cmd_arg_q;
-  instr_rec_t                 cmd_old_q;
+  localparam int unsigned CfgW = $bits(instr_cfg_t);
 
-  instr_rec_t                 cmd_new;
-  instr_rec_t                 cmd_store;
-  logic        [         4:0] iceberg_shift     [NumInstr];
-  logic                       cmd_ok;
-  logic                       cmd_recenter;
-  logic                       cmd_to_continuous;
+  // Configuration RAM
+  logic                      init_busy;
+  instr_t                    init_addr;
+  logic                      ram_req;
+  logic                      ram_we;
+  instr_t                    ram_addr;
+  instr_cfg_t                ram_wdata;
+  logic       [  CfgW-1:0]   ram_rdata;
 
-  logic        [NumInstr-1:0] vi_counting;
-  logic        [         7:0] vi_count_next     [NumInstr];
-  logic        [NumInstr-1:0] vi_ending;
+  // Record read
+  instr_t                    read_instr_q;
+  logic                      fresh_q;
+  instr_cfg_t                hold_q;
+  instr_cfg_t                read_cfg;
+  logic                      pend_hit_q;
 
-  // Read port
+  // Write buffer
+  logic                      pend_valid_q;
+  instr_t                    pend_instr_q;
+  instr_cfg_t                pend_cfg_q;
+  logic                      pend_valid_d;
+  instr_t                    pend_instr_d;
+  logic                      drain;
+
+  // Command read
+  logic                      cap_wait_q;
+  logic                      cap_read;
+  logic                      cap_fresh_q;
+  instr_cfg_t                cap_cfg;
+  instr_rec_t                cap_rec;
+
+  // Flop fields
+  instr_state_e              state_q         [NumInstr];
+  price_t                    last_q          [NumInstr];
+  logic       [       7:0]   ticks_q         [NumInstr];
+  mark_t                     mark_q          [NumInstr];
+  logic                      halt_q;
+  mark_t                     now_q;
+  logic       [NumInstr-1:0] vi_end_q;
+  logic       [NumInstr-1:0] vi_reached;
+  mark_t                     now_next;
+
+  // Command
+  logic                      cmd_done_q;
+  event_code_e               cmd_code_q;
+  logic       [       7:0]   cmd_instr_q;
+  logic       [      63:0]   cmd_arg_q;
+  instr_rec_t                cmd_old_q;
+  mark_t                     cmd_mark_q;
+  instr_t                    cmd_index;
+  // The table keeps no count field, the mark stands for it
+  /* verilator lint_off UNUSEDSIGNAL */
+  instr_rec_t                cmd_new;
+  /* verilator lint_on UNUSEDSIGNAL */
+  mark_t                     cmd_count;
+  mark_t                     cmd_mark;
+  logic                      cmd_ok;
+  logic                      cmd_recenter;
+  logic                      cmd_to_continuous;
+
+  // Interruption length, with 0 counted as 1
+  function automatic mark_t length(logic [7:0] ticks);
+    return ticks == '0 ? mark_t'(1) : mark_t'(ticks);
+  endfunction
+
+  assign cmd_index = cmd_instr_q[InstrW-1:0];
+
+  ame_init_counter #(
+      .Depth(NumInstr)
+  ) u_init (
+      .clk_i,
+      .rst_ni,
+      .busy_o(init_busy),
+      .addr_o(init_addr)
+  );
+
+  assign init_done_o = !init_busy;
+
+  // Port schedule
+  // Engine reads win, then the buffered write, then the command read. Draining first means that a
+  // command never reads a record that still waits in the buffer.
+  assign drain    = !init_busy && !read_valid_i && pend_valid_q;
+  assign cap_read = !init_busy && !read_valid_i && !pend_valid_q && cap_wait_q;
+
+  always_comb begin
+    ram_req   = init_busy || read_valid_i || drain || cap_read;
+    ram_we    = init_busy || drain;
+    ram_addr  = read_instr_i;
+    ram_wdata = pend_cfg_q;
+    if (init_busy) begin
+      ram_addr  = init_addr;
+      ram_wdata = '0;
+    end else if (!read_valid_i) begin
+      ram_addr = drain ? pend_instr_q : cmd_index;
+    end
+  end
+
+  ame_ram_sp #(
+      .DEPTH(NumInstr),
+      .WIDTH(CfgW)
+  ) u_cfg_ram (
+      .clk_i,
+      .req_i  (ram_req),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  // Record read
+  // The record shown stays that of the last instrument read, so a commit to it is shown from the
+  // buffer and then kept in hold_q.
+  assign pend_valid_d = cmd_commit_i || (pend_valid_q && !drain);
+  assign pend_instr_d = cmd_commit_i ? cmd_index : pend_instr_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_instr_q <= '0;
-    end else if (read_valid_i) begin
-      read_instr_q <= read_instr_i;
+      fresh_q      <= 1'b0;
+      pend_hit_q   <= 1'b0;
+      pend_valid_q <= 1'b0;
+      pend_instr_q <= '0;
+      pend_cfg_q   <= '0;
+      hold_q       <= '0;
+    end else begin
+      if (read_valid_i) begin
+        read_instr_q <= read_instr_i;
+      end
+      fresh_q      <= read_valid_i;
+      pend_hit_q   <= pend_valid_d && pend_instr_d == (read_valid_i ? read_instr_i : read_instr_q);
+      pend_valid_q <= pend_valid_d;
+      pend_instr_q <= pend_instr_d;
+      if (cmd_commit_i) begin
+        pend_cfg_q.halted_from   <= cmd_new.halted_from;
+        pend_cfg_q.base          <= cmd_new.base;
+        pend_cfg_q.tick_shift    <= cmd_new.tick_shift;
+        pend_cfg_q.static_band   <= cmd_new.static_band;
+        pend_cfg_q.dynamic_band  <= cmd_new.dynamic_band;
+        pend_cfg_q.max_qty       <= cmd_new.max_qty;
+        pend_cfg_q.iceberg_shift <= FeatIceberg ? cmd_new.iceberg_shift : '0;
+        pend_cfg_q.ref_price     <= cmd_new.ref_price;
+      end
+      hold_q <= read_cfg;
     end
   end
 
   always_comb begin
-    read_rec_o               = table_q[read_instr_q];
-    read_rec_o.iceberg_shift = iceberg_shift[read_instr_q];
+    read_cfg = fresh_q ? instr_cfg_t'(ram_rdata) : hold_q;
+    if (pend_hit_q) begin
+      read_cfg = pend_cfg_q;
+    end
+  end
+
+  always_comb begin
+    read_rec_o               = '0;
+    read_rec_o.state         = state_q[read_instr_q];
+    read_rec_o.halted_from   = read_cfg.halted_from;
+    read_rec_o.base          = read_cfg.base;
+    read_rec_o.tick_shift    = read_cfg.tick_shift;
+    read_rec_o.static_band   = read_cfg.static_band;
+    read_rec_o.dynamic_band  = read_cfg.dynamic_band;
+    read_rec_o.max_qty       = read_cfg.max_qty;
+    read_rec_o.iceberg_shift = FeatIceberg ? read_cfg.iceberg_shift : '0;
+    read_rec_o.ref_price     = read_cfg.ref_price;
+    read_rec_o.last_price    = last_q[read_instr_q];
+    read_rec_o.vi_ticks      = ticks_q[read_instr_q];
   end
 
   assign halt_o = halt_q;
 
   // Command capture
+  always_comb begin
+    cap_cfg               = instr_cfg_t'(ram_rdata);
+    cap_rec               = '0;
+    cap_rec.state         = state_q[cmd_index];
+    cap_rec.halted_from   = cap_cfg.halted_from;
+    cap_rec.base          = cap_cfg.base;
+    cap_rec.tick_shift    = cap_cfg.tick_shift;
+    cap_rec.static_band   = cap_cfg.static_band;
+    cap_rec.dynamic_band  = cap_cfg.dynamic_band;
+    cap_rec.max_qty       = cap_cfg.max_qty;
+    cap_rec.iceberg_shift = cap_cfg.iceberg_shift;
+    cap_rec.ref_price     = cap_cfg.ref_price;
+    cap_rec.last_price    = last_q[cmd_index];
+    cap_rec.vi_ticks      = ticks_q[cmd_index];
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      cap_wait_q  <= 1'b0;
+      cap_fresh_q <= 1'b0;
       cmd_done_q  <= 1'b0;
       cmd_code_q  <= EV_NONE;
       cmd_instr_q <= '0;
       cmd_arg_q   <= '0;
-      cmd_old_q   <= ResetRec;
+      cmd_old_q   <= '0;
+      cmd_mark_q  <= '0;
     end else begin
-      cmd_done_q <= cmd_valid_i;
+      cap_fresh_q <= cap_read;
+      cmd_done_q  <= cap_fresh_q;
       if (cmd_valid_i) begin
+        cap_wait_q  <= 1'b1;
         cmd_code_q  <= cmd_code_i;
         cmd_instr_q <= cmd_instr_i;
         cmd_arg_q   <= cmd_arg_i;
-        cmd_old_q   <= table_q[cmd_instr_i[InstrW-1:0]];
-
-        cmd_old_q.iceberg_shift <= iceberg_shift[cmd_instr_i[InstrW-1:0]];
+      end else if (cap_read) begin
+        cap_wait_q <= 1'b0;
+      end
+      if (cap_fresh_q) begin
+        cmd_old_q  <= cap_rec;
+        cmd_mark_q <= mark_q[cmd_index];
       end
     end
   end
@@ -195,6 +356,21 @@ module ame_trading_ctrl
     end
   end
 
+  // Interruption mark of the command
+  // In the interruption the mark is the tick number that ends it, and while a halt remembers the
+  // interruption it is the count so far. Every move between the two, and a new length, goes
+  // through the count, so a length at or below the count ends it on the next tick.
+  always_comb begin
+    cmd_count = cmd_mark_q;
+    if (cmd_old_q.state == INSTR_VOLATILITY) begin
+      cmd_count = now_q - cmd_mark_q + length(cmd_old_q.vi_ticks);
+    end
+    cmd_mark = cmd_count;
+    if (cmd_new.state == INSTR_VOLATILITY) begin
+      cmd_mark = now_q - cmd_count + length(cmd_new.vi_ticks);
+    end
+  end
+
   assign cmd_done_o          = cmd_done_q;
   assign cmd_reason_o        = cmd_ok ? RSN_NONE : RSN_BAD_COMMAND;
   assign cmd_recenter_o      = cmd_ok && cmd_recenter;
@@ -206,82 +382,58 @@ module ame_trading_ctrl
   // Without the auction no book can cross, so no move needs an uncross
   assign cmd_to_continuous_o = FeatAuction && cmd_ok && cmd_to_continuous;
 
-  // Iceberg ratio shifts
-  // The shifts live in their own array so that a build without icebergs has
-  // none. The table's own field is always written 0 and is removed.
-  always_comb begin
-    cmd_store               = cmd_new;
-    cmd_store.iceberg_shift = '0;
-  end
+  // Interruption ends
+  // A tick that counts ends every interruption whose end tick it reaches. The difference is taken
+  // in MarkW bits, and it stays within half that range because no interruption counts past 255.
+  assign now_next = now_q + mark_t'(1);
 
-  if (FeatIceberg) begin : g_iceberg
-    logic [4:0] shift_q[NumInstr];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        for (int i = 0; i < NumInstr; i++) begin
-          shift_q[i] <= '0;
-        end
-      end else if (cmd_commit_i) begin
-        shift_q[cmd_instr_q[InstrW-1:0]] <= cmd_new.iceberg_shift;
-      end
-    end
-
-    assign iceberg_shift = shift_q;
-  end else begin : g_no_iceberg
-    for (genvar i = 0; i < NumInstr; i++) begin : g_instr
-      assign iceberg_shift[i] = '0;
-    end
-  end
-
-  // Interruption counts
   always_comb begin
     for (int i = 0; i < NumInstr; i++) begin
-      vi_counting[i]   = table_q[i].state == INSTR_VOLATILITY && !halt_q;
-      vi_count_next[i] = table_q[i].vi_count == CountMax ? CountMax : table_q[i].vi_count + 8'd1;
-      vi_ending[i]     = vi_counting[i] && (vi_count_next[i] >= table_q[i].vi_ticks);
+      mark_t left;
+      left          = now_next - mark_q[i];
+      vi_reached[i] = state_q[i] == INSTR_VOLATILITY && !left[MarkW-1];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       vi_end_q <= '0;
+      now_q    <= '0;
     end else if (tick_i) begin
-      vi_end_q <= vi_ending;
+      vi_end_q <= halt_q ? '0 : vi_reached;
+      if (!halt_q) begin
+        now_q <= now_next;
+      end
     end
   end
 
   assign vi_end_o = vi_end_q;
 
-  // Table and halt flag
+  // Flop fields and halt flag
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int i = 0; i < NumInstr; i++) begin
-        table_q[i] <= ResetRec;
+        state_q[i] <= INSTR_CLOSED;
+        last_q[i]  <= '0;
+        ticks_q[i] <= '0;
+        mark_q[i]  <= '0;
       end
       halt_q <= 1'b0;
     end else begin
-      if (tick_i) begin
-        for (int i = 0; i < NumInstr; i++) begin
-          if (vi_counting[i]) begin
-            table_q[i].vi_count <= vi_count_next[i];
-          end
-        end
-      end
-
-      // The count captured with the command goes back unchanged, which is exact because ticks
-      // and band breaches are sequenced items of their own and never fall inside a command
       if (cmd_commit_i) begin
-        table_q[cmd_instr_q[InstrW-1:0]] <= cmd_store;
+        state_q[cmd_index] <= cmd_new.state;
+        last_q[cmd_index]  <= cmd_new.last_price;
+        ticks_q[cmd_index] <= cmd_new.vi_ticks;
+        mark_q[cmd_index]  <= cmd_mark;
       end else if (last_valid_i) begin
-        table_q[last_instr_i].last_price <= last_price_i;
+        last_q[last_instr_i] <= last_price_i;
       end
 
       if (vi_enter_i) begin
-        table_q[vi_instr_i].state    <= INSTR_VOLATILITY;
-        table_q[vi_instr_i].vi_count <= '0;
+        state_q[vi_instr_i] <= INSTR_VOLATILITY;
+        mark_q[vi_instr_i]  <= now_q + length(ticks_q[vi_instr_i]);
       end else if (vi_end_commit_i) begin
-        table_q[vi_instr_i].state <= INSTR_CONTINUOUS;
+        state_q[vi_instr_i] <= INSTR_CONTINUOUS;
       end
 
       if (halt_set_i) begin
@@ -296,14 +448,21 @@ module ame_trading_ctrl
   `AME_ASSERT(CommitNeedsGoodCommand, cmd_commit_i |-> cmd_ok, clk_i, rst_ni)
   `AME_ASSERT(CommitNotWithLastPrice, !(cmd_commit_i && last_valid_i), clk_i, rst_ni)
   `AME_ASSERT(CommandNotDuringCommit, !(cmd_commit_i && cmd_valid_i), clk_i, rst_ni)
+  `AME_ASSERT(CommandOneAtATime, cmd_valid_i |-> !cap_wait_q && !cap_fresh_q, clk_i, rst_ni)
+  `AME_ASSERT(CommitAfterDone, cmd_commit_i |-> !cap_wait_q && !cap_fresh_q, clk_i, rst_ni)
+  `AME_ASSERT(NoUseDuringInit, init_busy |-> !read_valid_i && !cmd_valid_i && !cmd_commit_i,
+              clk_i, rst_ni)
+
+  // Write buffer rules
+  `AME_ASSERT(CommitIntoEmptyBuffer, cmd_commit_i |-> !pend_valid_q || drain, clk_i, rst_ni)
+  `AME_ASSERT(CommandReadsDrained, cap_read |-> !pend_valid_q, clk_i, rst_ni)
 
   // Interruption rules
-  `AME_ASSERT(EnterFromContinuous, vi_enter_i |-> table_q[vi_instr_i].state == INSTR_CONTINUOUS,
+  `AME_ASSERT(EnterFromContinuous, vi_enter_i |-> state_q[vi_instr_i] == INSTR_CONTINUOUS, clk_i,
+              rst_ni)
+  `AME_ASSERT(EndOnlyWhenMarked,
+              vi_end_commit_i |-> vi_end_q[vi_instr_i] && state_q[vi_instr_i] == INSTR_VOLATILITY,
               clk_i, rst_ni)
-  `AME_ASSERT(
-      EndOnlyWhenMarked,
-      vi_end_commit_i |-> vi_end_q[vi_instr_i] && table_q[vi_instr_i].state == INSTR_VOLATILITY,
-      clk_i, rst_ni)
   `AME_ASSERT(EnterNotWithEnd, !(vi_enter_i && vi_end_commit_i), clk_i, rst_ni)
   `AME_ASSERT(InterruptionNotWithCommit,
               !((vi_enter_i || vi_end_commit_i || tick_i) && cmd_commit_i), clk_i, rst_ni)

@@ -11,7 +11,7 @@ import ame_sim  # noqa: E402
 HERE = Path(__file__).resolve().parent
 ENGINE = ["ame_pkg", "ame_match_chan", "ame_match_entry", "ame_match_front", "ame_match_fok", "ame_match_lookahead", "ame_match_sweep",
           "ame_match_unlink", "ame_match_rest", "ame_match_cmd", "ame_match_replace", "ame_match_order", "ame_match_ctrl",
-          "ame_match", "ame_trading_ctrl", "ame_book"]
+          "ame_match", "ame_ram_sp", "ame_init_counter", "ame_trading_ctrl", "ame_book"]
 STANDINS = [HERE / "standins" / f"{name}.sv"
             for name in ("ame_order_map", "ame_order_store", "ame_level_index")]
 TESTS = 22

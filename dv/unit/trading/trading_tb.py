@@ -1,6 +1,7 @@
 """ame_trading_ctrl against trading_model: every command from every state, and interruptions."""
 
 import os
+from dataclasses import replace
 
 import cocotb
 from cocotb.triggers import FallingEdge
@@ -11,6 +12,12 @@ from trading_model import (CLOSE, CLOSED, CMD_INSTR_STATE, CMD_KILL_INSTR, CMD_R
                            CONTINUOUS, HALT, HALTED, OPEN, PREOPEN, PREOPEN_CMD, RESUME,
                            RSN_BAD_COMMAND, RSN_NONE, STATE_NAMES, VOLATILITY, TradingModel,
                            unpack_record)
+
+# The init pass writes one record a cycle
+INIT_LIMIT = 80
+
+# A command reads its record through the RAM and is done a few cycles later
+DONE_LIMIT = 8
 
 AUCTION = os.environ.get("AME_FEAT_AUCTION", "1") == "1"
 ICEBERG = os.environ.get("AME_FEAT_ICEBERG", "1") == "1"
@@ -33,6 +40,11 @@ class Harness:
             getattr(dut, name).value = 0
         await ame_tb.start(dut)
         await FallingEdge(dut.clk_i)
+        for _ in range(INIT_LIMIT):
+            if int(dut.init_done_o.value):
+                break
+            await FallingEdge(dut.clk_i)
+        assert int(dut.init_done_o.value) == 1, f"no init done within {INIT_LIMIT} cycles"
 
     async def cycle(self):
         await FallingEdge(self.dut.clk_i)
@@ -46,8 +58,9 @@ class Harness:
         return unpack_record(int(dut.read_rec_o.value))
 
     async def check_record(self, instrument, note=""):
-        got = await self.read(instrument)
-        want = self.model.table[instrument]
+        # The count is not kept as a field, only when the interruption ends
+        got = replace(await self.read(instrument), vi_count=0)
+        want = replace(self.model.table[instrument], vi_count=0)
         assert got == want, f"instrument {instrument} {note}: got {got}, want {want}"
 
     async def command(self, code, instrument, arg=0, commit=True):
@@ -62,7 +75,11 @@ class Harness:
         dut.cmd_valid_i.value = 0
 
         note = f"code {code:#x} arg {arg:#x} instrument {instrument}"
-        assert int(dut.cmd_done_o.value) == 1, note
+        for _ in range(DONE_LIMIT):
+            if int(dut.cmd_done_o.value):
+                break
+            await self.cycle()
+        assert int(dut.cmd_done_o.value) == 1, f"{note}: no done within {DONE_LIMIT} cycles"
         reason = int(dut.cmd_reason_o.value)
         assert reason == (RSN_NONE if want.ok else RSN_BAD_COMMAND), f"{note}: reason {reason}"
         if want.ok:
@@ -332,3 +349,110 @@ async def random_mix(dut):
     dut._log.info("%d commands, %d ticks, %d interruptions ended", tb.commands, tb.ticks,
                   tb.ends)
     assert tb.ends > 20
+
+
+@cocotb.test()
+async def command_after_init(dut):
+    """A command in the first cycle after the init pass sees the cleared record."""
+    tb = Harness(dut)
+    await tb.reset()
+    await tb.command(CMD_SET_BANDS, 63, 0x0000_0011_0000_0022)
+    await tb.command(CMD_INSTR_STATE, 0, OPEN)
+    await tb.check_all("after the first commands")
+
+
+@cocotb.test()
+async def read_around_commit(dut):
+    """A read in the cycle of a commit, right after it, and one held across it, show the new record."""
+    tb = Harness(dut)
+    await tb.reset()
+    dut = tb.dut
+    for instrument, arg in ((7, 0x40), (7, 0x80), (12, 0x1C0)):
+        # Read held from before the command
+        dut.read_valid_i.value = 1
+        dut.read_instr_i.value = instrument
+        await tb.cycle()
+        dut.read_valid_i.value = 0
+        want = tb.model.evaluate(CMD_RECENTER, instrument, arg)
+        dut.cmd_valid_i.value = 1
+        dut.cmd_code_i.value = CMD_RECENTER
+        dut.cmd_instr_i.value = instrument
+        dut.cmd_arg_i.value = arg
+        await tb.cycle()
+        dut.cmd_valid_i.value = 0
+        while not int(dut.cmd_done_o.value):
+            await tb.cycle()
+        # Commit with a read of the same instrument in the same cycle
+        dut.cmd_commit_i.value = 1
+        dut.read_valid_i.value = 1
+        dut.read_instr_i.value = instrument
+        await tb.cycle()
+        dut.cmd_commit_i.value = 0
+        dut.read_valid_i.value = 0
+        tb.model.commit(instrument, want.record)
+        got = unpack_record(int(dut.read_rec_o.value))
+        assert got.base == want.record.base, f"read with commit: base {got.base}"
+        # Read in each of the next cycles while the write may still wait
+        for _ in range(3):
+            await tb.check_record(instrument, "right after the commit")
+
+    # A commit while the record of that instrument is shown changes what is shown
+    dut.read_valid_i.value = 1
+    dut.read_instr_i.value = 20
+    await tb.cycle()
+    dut.read_valid_i.value = 0
+    await tb.command(CMD_SET_REF_PRICE, 20, 0x1234)
+    got = unpack_record(int(dut.read_rec_o.value))
+    assert got.ref_price == 0x1234 and got.last_price == 0x1234, f"shown record {got}"
+
+    # Back-to-back reads of the same instrument keep the buffered write from draining
+    want = tb.model.evaluate(CMD_SET_TICK, 21, 4)
+    dut.cmd_valid_i.value = 1
+    dut.cmd_code_i.value = CMD_SET_TICK
+    dut.cmd_instr_i.value = 21
+    dut.cmd_arg_i.value = 4
+    await tb.cycle()
+    dut.cmd_valid_i.value = 0
+    while not int(dut.cmd_done_o.value):
+        await tb.cycle()
+    dut.cmd_commit_i.value = 1
+    await tb.cycle()
+    dut.cmd_commit_i.value = 0
+    tb.model.commit(21, want.record)
+    dut.read_valid_i.value = 1
+    for instrument in (21, 22, 21, 20, 21):
+        dut.read_instr_i.value = instrument
+        await tb.cycle()
+        got = replace(unpack_record(int(dut.read_rec_o.value)), vi_count=0)
+        assert got == replace(tb.model.table[instrument], vi_count=0), f"back-to-back {instrument}"
+    dut.read_valid_i.value = 0
+    await tb.check_all("after the reads")
+
+
+@cocotb.test()
+async def end_and_start_on_one_tick(dut):
+    """Interruptions ending on a tick next to one that starts there, and one that ends and restarts."""
+    tb = Harness(dut)
+    await tb.reset()
+    await tb.command(CMD_SET_LIMITS, 10, 2 << 40)
+    await tb.command(CMD_SET_LIMITS, 11, 1 << 40)
+    await tb.command(CMD_SET_LIMITS, 12, 3 << 40)
+    await tb.reach(10, VOLATILITY)
+    assert await tb.tick() == []
+
+    # 11 starts after the first tick with a length of one, so both end on the next
+    await tb.reach(11, VOLATILITY)
+    await tb.reach(12, VOLATILITY)
+    assert await tb.tick() == [10, 11]
+
+    # 10 starts again at once and counts its whole length from here
+    await tb.enter(10)
+    assert await tb.tick() == []
+    assert await tb.tick() == [10, 12]
+    await tb.check_all("after the ends")
+
+    # Back-to-back ticks with no end between them
+    await tb.enter(10)
+    assert await tb.tick(end=False) == []
+    assert await tb.tick() == [10]
+    await tb.check_all("at the end")
