@@ -225,6 +225,7 @@ module ame_trading_ctrl
     end
   end
 
+  // The engines read neither the interruption length nor a count, so the record shows neither
   always_comb begin
     read_rec_o               = '0;
     read_rec_o.state         = state_q[read_instr_q];
@@ -237,7 +238,6 @@ module ame_trading_ctrl
     read_rec_o.iceberg_shift = FeatIceberg ? read_cfg.iceberg_shift : '0;
     read_rec_o.ref_price     = read_cfg.ref_price;
     read_rec_o.last_price    = last_q[read_instr_q];
-    read_rec_o.vi_ticks      = ticks_q[read_instr_q];
   end
 
   assign halt_o = halt_q;
@@ -255,7 +255,6 @@ module ame_trading_ctrl
     cap_rec.max_qty       = cap_cfg.max_qty;
     cap_rec.iceberg_shift = cap_cfg.iceberg_shift;
     cap_rec.ref_price     = cap_cfg.ref_price;
-    cap_rec.last_price    = last_q[cmd_index];
     cap_rec.vi_ticks      = ticks_q[cmd_index];
   end
 
@@ -420,11 +419,14 @@ module ame_trading_ctrl
       end
       halt_q <= 1'b0;
     end else begin
+      // Only a reference price command moves the last price, so the command does not read it
       if (cmd_commit_i) begin
         state_q[cmd_index] <= cmd_new.state;
-        last_q[cmd_index]  <= cmd_new.last_price;
         ticks_q[cmd_index] <= cmd_new.vi_ticks;
         mark_q[cmd_index]  <= cmd_mark;
+        if (cmd_code_q == CMD_SET_REF_PRICE) begin
+          last_q[cmd_index] <= cmd_new.last_price;
+        end
       end else if (last_valid_i) begin
         last_q[last_instr_i] <= last_price_i;
       end

@@ -23,6 +23,11 @@ AUCTION = os.environ.get("AME_FEAT_AUCTION", "1") == "1"
 ICEBERG = os.environ.get("AME_FEAT_ICEBERG", "1") == "1"
 
 
+def shown(record):
+    """The fields of a record that the read port shows."""
+    return replace(record, vi_ticks=0, vi_count=0)
+
+
 class Harness:
     def __init__(self, dut):
         self.dut = dut
@@ -58,9 +63,9 @@ class Harness:
         return unpack_record(int(dut.read_rec_o.value))
 
     async def check_record(self, instrument, note=""):
-        # The count is not kept as a field, only when the interruption ends
-        got = replace(await self.read(instrument), vi_count=0)
-        want = replace(self.model.table[instrument], vi_count=0)
+        # The record shows neither the interruption length nor a count, which only the ends show
+        got = shown(await self.read(instrument))
+        want = shown(self.model.table[instrument])
         assert got == want, f"instrument {instrument} {note}: got {got}, want {want}"
 
     async def command(self, code, instrument, arg=0, commit=True):
@@ -423,8 +428,8 @@ async def read_around_commit(dut):
     for instrument in (21, 22, 21, 20, 21):
         dut.read_instr_i.value = instrument
         await tb.cycle()
-        got = replace(unpack_record(int(dut.read_rec_o.value)), vi_count=0)
-        assert got == replace(tb.model.table[instrument], vi_count=0), f"back-to-back {instrument}"
+        got = shown(unpack_record(int(dut.read_rec_o.value)))
+        assert got == shown(tb.model.table[instrument]), f"back-to-back {instrument}"
     dut.read_valid_i.value = 0
     await tb.check_all("after the reads")
 
