@@ -57,13 +57,10 @@ module ame_match_front
     input logic       vi_enter_i,
     input logic       lx_held_i,
     input lx_op_e     lx_held_op_i,
-    input instr_t     lx_held_instr_i,
-    input side_e      lx_held_side_i,
+    input level_key_t lx_held_key_i,
     input logic       lx_taken_i,
     input logic       lx_answer_i,
     input logic       lx_seen_i,
-    input lx_op_e     lx_seen_op_i,
-    input level_key_t lx_seen_key_i,
 
     // Structure channels, on capture slots of our own
     input  logic        map_grant_i,
@@ -123,6 +120,9 @@ module ame_match_front
   logic held_change;
   logic cache_quiet;
 
+  // A request the back end pushed in the last cycle, now in the channel register
+  logic seen_q;
+
   // Results
   instr_rec_t rec_q, rec_d;
   logic tob_valid_q, tob_valid_d;
@@ -148,6 +148,7 @@ module ame_match_front
   logic       watching;
   logic       level_change;
   logic       own_hit;
+  logic       own_drop;
   logic       other_hit;
   logic       last_hit;
   logic       vi_hit;
@@ -192,14 +193,16 @@ module ame_match_front
     return price_t'({upper, slot});
   endfunction
 
+  // A change seen in this cycle that needs a lookup or a cache read again holds us back from being
+  // taken, and the removal of the level found is shown at once
   assign busy_o = state_q != F_IDLE && state_q != F_DONE;
-  assign done_o = state_q == F_DONE;
+  assign done_o = state_q == F_DONE && !(own_hit && !own_drop) && !other_hit;
 
   assign rec_o = rec_q;
   assign reason_o = reason_q;
   assign late_reason_o = late_reason_q;
   assign match_o = match_q;
-  assign own_found_o = own_found_q;
+  assign own_found_o = own_found_q && !own_drop;
   assign own_level_o = own_level_q;
   assign dup_o = dup_q;
 
@@ -216,12 +219,23 @@ module ame_match_front
   end
 
   // Only a create or a remove moves a level or the cache. The record and the cache are ours from
-  // the cycle they are read.
+  // the cycle they are read. We look at a pushed request a cycle late, in the channel register,
+  // which keeps the request mux out of the key compare. A change is then taken as pushed after a
+  // find or cache read of the cycle before, which at worst sends the find or reads the cache again.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q <= 1'b0;
+    end else begin
+      seen_q <= lx_seen_i;
+    end
+  end
+
   assign watching = state_q inside {F_LOOK, F_RELOOK, F_CHECK1, F_CHECK2, F_WAIT, F_DONE};
-  assign level_change = lx_seen_i && lx_seen_op_i inside {LX_CREATE, LX_REMOVE};
-  assign own_hit = level_change && lx_seen_key_i == own_key;
-  assign other_hit = level_change && lx_seen_key_i.instrument == instr &&
-      lx_seen_key_i.side == other_side;
+  assign level_change = seen_q && lx_held_op_i inside {LX_CREATE, LX_REMOVE};
+  assign own_hit = level_change && lx_held_key_i == own_key;
+  assign own_drop = own_hit && lx_held_op_i == LX_REMOVE && own_valid_q && !find_wait_q;
+  assign other_hit = watching && level_change && lx_held_key_i.instrument == instr &&
+      lx_held_key_i.side == other_side;
   assign last_hit = watching && last_valid_i && last_instr_i == instr;
   assign vi_hit = watching && vi_enter_i && last_instr_i == instr;
 
@@ -229,8 +243,8 @@ module ame_match_front
   // the cache of our opposite side is exact once no change of that side is held or in flight
   assign held_change = lx_held_i && lx_held_op_i inside {LX_CREATE, LX_REMOVE};
   assign change_after = change_left_q - 4'(lx_answer_i && change_left_q != '0);
-  assign cache_quiet = !(held_change && lx_held_instr_i == instr &&
-      lx_held_side_i == other_side) && (change_after == '0 ||
+  assign cache_quiet = !(held_change && lx_held_key_i.instrument == instr &&
+      lx_held_key_i.side == other_side) && (change_after == '0 ||
       (!change_mixed_q && !(change_instr_q == instr && change_side_q == other_side)));
 
   always_comb begin
@@ -242,9 +256,9 @@ module ame_match_front
     if (lx_taken_i && held_change) begin
       change_left_d = lx_count_d;
       change_mixed_d = change_after != '0 && (change_mixed_q ||
-          change_instr_q != lx_held_instr_i || change_side_q != lx_held_side_i);
-      change_instr_d = lx_held_instr_i;
-      change_side_d = lx_held_side_i;
+          change_instr_q != lx_held_key_i.instrument || change_side_q != lx_held_key_i.side);
+      change_instr_d = lx_held_key_i.instrument;
+      change_side_d = lx_held_key_i.side;
     end
   end
 
@@ -313,7 +327,7 @@ module ame_match_front
       end
     end
     if (own_hit) begin
-      if (lx_seen_op_i == LX_REMOVE && own_valid_q && !find_wait_q) begin
+      if (own_drop) begin
         own_found_d = 1'b0;
       end else begin
         find_need_d = 1'b1;
@@ -321,7 +335,7 @@ module ame_match_front
       end
     end
 
-    if (watching && other_hit) begin
+    if (other_hit) begin
       tob_stale_d = 1'b1;
     end
 
