@@ -1777,6 +1777,127 @@ removed level within its last four entries, the new best is the next entry
 it popped that is still in the book, or its queue head, and the removal is
 answered in 3 cycles without a search.
 
+Sweep lookahead
+~~~~~~~~~~~~~~~
+
+The sweep fills from orders that were read before it needs them. Two chase
+units read the order store, each on its own capture slot. One follows the
+level being filled and holds up to two orders behind the order being filled,
+each complete with its extension when it is an iceberg. The other starts at
+the head of the next level as soon as the level stream gives that level and
+it passes the limit and band tests, and reads the first two orders of that
+level in the same way. A level move swaps the two roles, so that the reads in
+flight carry on, and the unit that held the old level starts on the level
+after the next.
+
+A store read takes 3 cycles from its push to the cycle in which its record
+can be used, and a chase unit pushes the read that a record names in the
+cycle the record arrives. Following the links therefore costs 3 cycles for a
+plain order and 6 for an iceberg, whose main record names its extension and
+whose extension names the next order. One read per unit is out at a time.
+
+The store has one request port, which is given in this order of priority:
+
+#. a read of the current level's unit while it holds no complete order, so
+   the fill engine would wait for it,
+#. the fill engine's writes and frees,
+#. any other read of the current level's unit,
+#. the reads of the next level's unit.
+
+A chase unit stops after the record whose handle equals the level's working
+tail, and goes on when a refresh moves the tail. The sweep ends a level only
+when the handle it has just consumed (a plain order, or the extension of an
+iceberg) equals the working tail, never on a link that was read earlier.
+
+A level move is made in the cycle in which the main record of the next
+level's head arrives, or later. Before the first fill of a message the move
+also waits for the second order of the level (or for the news that the level
+ends before it), because the time to the first fill has its own budget and an
+iceberg behind a plain head would otherwise come late for the second fill.
+
+Each fill uses the port in the cycles below. A cycle without a request is
+free for the chase units.
+
+.. list-table:: Store requests of the fill engine per fill
+   :header-rows: 1
+
+   * - Passive order
+     - Cycle 1
+     - Cycle 2
+     - Cycle 3
+     - Cycle 4
+   * - plain order
+     - sizing, no request
+     - fill record with the free of the order, or the write of its new
+       display quantity when it stays
+     -
+     -
+   * - iceberg refreshing to the tail
+     - sizing, no request
+     - link write into the old tail
+     - extension write (hidden quantity)
+     - fill record with the main record write (display quantity and
+       previous link)
+   * - iceberg refreshing in place (alone in its level)
+     - sizing from the sweep's registers, no request
+     - no request
+     - extension write
+     - fill record with the main record write
+   * - iceberg filled whole
+     - sizing, no request
+     - no request
+     - free of the main record
+     - fill record with the free of the extension
+
+The worst shape for the port is a level that alternates plain orders and
+icebergs, each iceberg refreshing to the tail. Two fills (a plain order and
+an iceberg) then need 4 requests of the fill engine and 3 reads (the plain
+order, the iceberg's main record and its extension), which is 7 requests in
+the 8 cycles that two fills of 4 cycles allow. The reads, however, depend on
+one another. The three records of such a pair take 9 cycles to follow, so
+the two orders held ahead cover the difference only for a few pairs, and a
+long level of that shape is filled at 4.5 cycles a fill on average.
+
+A refreshed iceberg goes to the tail and is met again when the chase reaches
+the old tail's new link. Its own records are written by the same refresh, so
+the chase never reads it then. The sweep keeps the refreshed iceberg in its
+registers and the chase unit takes that copy when the link it follows names
+the iceberg's main record.
+
+Every write of the fill engine either touches only the order being filled,
+which no chase unit holds, or is resolved as below.
+
+.. list-table:: Fill engine writes and the copies read ahead
+   :header-rows: 1
+
+   * - Write
+     - Copy read ahead
+     - Action
+   * - refresh to the tail, link write into the old tail
+     - the old tail's record in the current unit (an order held, the last
+       record of the chain, a read that lands later)
+     - the new link (the refreshed iceberg's main handle) is forwarded into
+       every copy, from the cycle after the extension write until the next
+       refresh or level move
+   * - refresh to the tail, main record and extension writes
+     - the refreshed iceberg, met again behind the old tail
+     - never read, the chase unit takes the sweep's copy, which is set in
+       the same cycle as the forwarded link and the new working tail
+   * - fill, free or display write of the order being filled, STP cancel
+     - none
+     - none needed, and the sweep goes on with the next order held
+   * - level record write or removal
+     - the next level's record, from the level stream
+     - none needed, the level stream keeps it exact (see the level stream)
+   * - FOK pass reads on capture slot 0, then the restart
+     - both units, cleared at the start of the message
+     - a unit whose slot still has a read out waits for it to land before
+       it reads
+   * - level move, end of the sweep
+     - the old level's unit, or both
+     - cleared, reads in flight land and are dropped, and the forwarded link
+       and the kept iceberg are cleared
+
 Order pipeline
 ~~~~~~~~~~~~~~
 

@@ -23,9 +23,12 @@ rtl/ame_match_chan.sv
 rtl/ame_match_entry.sv
 rtl/ame_match_front.sv
 rtl/ame_match_fok.sv
+rtl/ame_match_sweep_chase.sv
 rtl/ame_match_lookahead.sv
 rtl/ame_match_sweep_emit.sv
 rtl/ame_match_sweep_slice.sv
+rtl/ame_match_sweep_keep.sv
+rtl/ame_match_sweep_writeback.sv
 rtl/ame_match_sweep.sv
 rtl/ame_match_uncross_issue.sv
 rtl/ame_match_uncross.sv

@@ -850,7 +850,7 @@ module ame_match
       .map_req_o      (sweep_map_req),
       .store_ready_i  (store_ready),
       .store_got_i    (store_got),
-      .store_pending_i(store_pending[1]),
+      .store_pending_i(store_pending),
       .store_rsp_i    (store_rsp),
       .store_push_o   (sweep_store_push),
       .store_capture_o(sweep_store_capture),

@@ -1,8 +1,12 @@
-// Next level of a sweep. We pop it from the walk while the sweep still fills in the current
-// level, test it against the limit and the dynamic band, and read its head order on the second
-// capture slot whenever the store has a free cycle. When the head is an iceberg we read its
-// extension as well. A level move then takes the level, its head and, if it has come, the
-// extension from here.
+// Read-ahead of a sweep: the orders of the level being filled and the first orders of the next.
+//
+// We pop the next level from the walk while the sweep still fills in the current one and test it
+// against the limit and the dynamic band. Two chase units read orders ahead, one on each capture
+// slot of the store. One follows the current level behind the order being filled, and the other
+// starts at the next level's head. A level move swaps their roles, so reads in flight carry on,
+// and the unit that held the old level starts on the level after the next. Reads for the current
+// level go first, even ahead of the fill engine's writes, because its link chain is what paces a
+// level of icebergs. Reads for the next level take cycles that both leave free.
 
 `include "ame_assert.svh"
 
@@ -25,6 +29,19 @@ module ame_match_lookahead
     input logic clear_i,
     input logic move_fire_i,
     input logic fill_push_i,
+    input logic fill_firm_i,
+    input logic first_i,
+    input qty_t remaining_i,
+
+    input  handle_t    tail_i,
+    input  logic       pop_i,
+    input  logic       forward_valid_i,
+    input  handle_t    forward_handle_i,
+    input  handle_t    forward_next_i,
+    input  logic       cache_valid_i,
+    input  store_rsp_t cache_main_i,
+    input  store_rsp_t cache_ext_i,
+    output logic       cache_take_o,
 
     input  logic        walk_valid_i,
     // verilator lint_off UNUSEDSIGNAL
@@ -33,12 +50,14 @@ module ame_match_lookahead
     output logic        walk_ready_o,
     output logic        walk_inside_o,
 
-    input  logic       store_ready_i,
-    input  logic       store_pending_i,
-    input  logic       store_got_i,
-    input  store_rsp_t store_rsp_i,
-    output logic       store_push_o,
-    output handle_t    store_handle_o,
+    input  logic             store_ready_i,
+    input  logic       [1:0] store_pending_i,
+    input  logic       [1:0] store_got_i,
+    input  store_rsp_t       store_rsp_i    [2],
+    output logic             store_push_o,
+    output logic             store_urgent_o,
+    output logic       [1:0] store_capture_o,
+    output handle_t          store_handle_o,
 
     output logic       move_o,
     output logic       ready_o,
@@ -47,25 +66,48 @@ module ame_match_lookahead
     output level_rec_t rec_o,
     output price_t     price_o,
     output sweep_end_e end_cause_o,
-    output store_rsp_t head_o,
-    output logic       ext_valid_o,
-    output store_rsp_t ext_o
+    output logic       head_valid_o,
+    output logic       second_valid_o,
+    output store_rsp_t head_main_o,
+    output store_rsp_t head_ext_o
 );
 
-  typedef enum logic [2:0] {
-    PF_IDLE,
-    PF_READ,
-    PF_WAIT,
-    PF_EXT_READ,
-    PF_EXT_WAIT,
-    PF_READY,
-    PF_END
-  } prefetch_state_e;
+  typedef enum logic [1:0] {
+    LA_IDLE,
+    LA_LEVEL,
+    LA_END
+  } lookahead_state_e;
 
-  prefetch_state_e state_q, state_d;
-  logic ext_valid_q;
+  lookahead_state_e state_q, state_d;
+  logic role_q, role_d;
   logic crosses;
   logic breaches;
+  logic seed;
+  logic seed_unit;
+
+  logic seed_0, seed_1;
+  logic clear_0, clear_1;
+  handle_t tail_0, tail_1;
+  logic pop_0, pop_1;
+  logic forward_0, forward_1;
+  logic cache_0, cache_1;
+  logic coming_0, coming_1;
+  logic head_valid_0, head_valid_1;
+  logic second_0, second_1;
+  store_rsp_t main_0, main_1;
+  store_rsp_t ext_0, ext_1;
+
+  // Kept apart so that the second unit's grant is not a loop through one vector
+  logic ready_0, ready_1;
+  logic want_0, want_1;
+  logic urgent_0, urgent_1;
+  logic settled_0, settled_1;
+  logic take_0, take_1;
+  qty_t display_0, display_1;
+  logic second;
+  logic push_0, push_1;
+  logic current_urgent;
+  handle_t handle_0, handle_1;
 
   // Price tests on the offered entry
   always_comb begin
@@ -83,62 +125,149 @@ module ame_match_lookahead
 
   assign walk_inside_o = !walk_i.last && crosses && !breaches;
 
-  // A level move waits for the next level's head order, or for the news that there is none
-  assign move_o = state_q inside {PF_EXT_READ, PF_EXT_WAIT, PF_READY, PF_END} ||
-      (state_q == PF_WAIT && store_got_i);
-  assign ext_valid_o = state_q == PF_READY && ext_valid_q;
-  assign ready_o = state_q == PF_READY;
-  assign end_o = state_q == PF_END;
-
-  // Pop, then read the head order if the level is one to fill
+  // Pop the next level, also in the cycle of a move
   always_comb begin
     state_d      = state_q;
+    role_d       = role_q;
     walk_ready_o = 1'b0;
-    store_push_o = 1'b0;
+    seed         = 1'b0;
     if (start_i || clear_i || move_fire_i) begin
-      state_d = PF_IDLE;
+      state_d = LA_IDLE;
     end
-    if (active_i) begin
-      if ((state_q == PF_IDLE || (move_fire_i && state_q != PF_END)) && walk_valid_i) begin
-        walk_ready_o = 1'b1;
-        if (!walk_inside_o) begin
-          state_d = PF_END;
-        end else if (!fill_push_i && store_ready_i && !store_pending_i) begin
-          store_push_o = 1'b1;
-          state_d      = PF_WAIT;
-        end else begin
-          state_d = PF_READ;
-        end
-      end else if (state_q == PF_READ && !fill_push_i && store_ready_i && !store_pending_i) begin
-        store_push_o = 1'b1;
-        state_d      = PF_WAIT;
-      end else if (state_q == PF_WAIT && store_got_i && !move_fire_i) begin
-        state_d = FeatIceberg && store_rsp_i.body.kind == KIND_ICEBERG_MAIN ? PF_EXT_READ : PF_READY;
-      end else if (state_q == PF_EXT_READ && !move_fire_i && !fill_push_i && store_ready_i &&
-                   !store_pending_i) begin
-        store_push_o = 1'b1;
-        state_d      = PF_EXT_WAIT;
-      end else if (state_q == PF_EXT_WAIT && store_got_i && !move_fire_i) begin
-        state_d = PF_READY;
-      end
+    if (move_fire_i && state_q == LA_LEVEL) begin
+      role_d = !role_q;
+    end
+    if (active_i && walk_valid_i && (state_q == LA_IDLE || (move_fire_i && state_q != LA_END)))
+    begin
+      walk_ready_o = 1'b1;
+      seed         = walk_inside_o;
+      state_d      = walk_inside_o ? LA_LEVEL : LA_END;
     end
   end
 
-  always_comb begin
-    if (walk_ready_o) begin
-      store_handle_o = walk_i.rec.head;
-    end else if (state_q == PF_EXT_READ) begin
-      store_handle_o = head_o.next;
-    end else begin
-      store_handle_o = rec_o.head;
-    end
-  end
+  // The unit that holds the next level after this cycle
+  assign seed_unit = role_d ^ 1'b1;
+
+  // A level move waits for the next level's head, or for the news that there is none. The head
+  // may move in the cycle its record arrives. Before the first fill, when the head cannot fill
+  // the whole order, we wait for the second order as well, because the time to the first fill
+  // has its own budget and an iceberg behind a plain head would otherwise be late for the
+  // second fill.
+  assign second = first_i && remaining_i > (role_q ? display_0 : display_1);
+  assign move_o = state_q == LA_END || (state_q == LA_LEVEL && (role_q ? coming_0 : coming_1) &&
+      (!second || (role_q ? settled_0 : settled_1)));
+  assign ready_o = state_q == LA_LEVEL;
+  assign end_o = state_q == LA_END;
+
+  // One assign each, so that no signal here waits on the fill engine through a shared block
+  assign seed_0 = seed && seed_unit == 1'b0;
+  assign seed_1 = seed && seed_unit == 1'b1;
+  assign clear_0 = start_i || clear_i || (move_fire_i && role_q == 1'b0);
+  assign clear_1 = start_i || clear_i || (move_fire_i && role_q == 1'b1);
+  assign tail_0 = role_q == 1'b0 ? tail_i : rec_o.tail;
+  assign tail_1 = role_q == 1'b1 ? tail_i : rec_o.tail;
+  assign pop_0 = pop_i && role_q == 1'b0;
+  assign pop_1 = pop_i && role_q == 1'b1;
+  assign forward_0 = forward_valid_i && role_q == 1'b0;
+  assign forward_1 = forward_valid_i && role_q == 1'b1;
+  assign cache_0 = cache_valid_i && role_q == 1'b0;
+  assign cache_1 = cache_valid_i && role_q == 1'b1;
+
+  // Taken from the wants, which do not depend on any grant
+  assign current_urgent = role_q ? urgent_1 : urgent_0;
+  assign ready_0 = store_ready_i && (role_q ? !want_1 && !fill_push_i :
+      (urgent_0 ? !fill_firm_i : !fill_push_i));
+  assign ready_1 = store_ready_i && (role_q ? (urgent_1 ? !fill_firm_i : !fill_push_i) :
+      !want_0 && !fill_push_i);
+
+  ame_match_sweep_chase #(
+      .FeatIceberg(FeatIceberg)
+  ) u_chase_0 (
+      .clk_i,
+      .rst_ni,
+      .seed_i            (seed_0),
+      .seed_handle_i     (walk_i.rec.head),
+      .clear_i           (clear_0),
+      .tail_i            (tail_0),
+      .pop_i             (pop_0),
+      .forward_valid_i   (forward_0),
+      .forward_handle_i  (forward_handle_i),
+      .forward_next_i    (forward_next_i),
+      .cache_valid_i     (cache_0),
+      .cache_main_i      (cache_main_i),
+      .cache_ext_i       (cache_ext_i),
+      .cache_take_o      (take_0),
+      .store_ready_i     (ready_0),
+      .store_pending_i   (store_pending_i[0]),
+      .store_got_i       (store_got_i[0]),
+      .store_rsp_i       (store_rsp_i[0]),
+      .store_want_o      (want_0),
+      .store_urgent_o    (urgent_0),
+      .store_push_o      (push_0),
+      .store_handle_o    (handle_0),
+      .head_main_coming_o(coming_0),
+      .settled_o         (settled_0),
+      .head_display_o    (display_0),
+      .head_valid_o      (head_valid_0),
+      .second_valid_o    (second_0),
+      .head_main_o       (main_0),
+      .head_ext_o        (ext_0)
+  );
+
+  ame_match_sweep_chase #(
+      .FeatIceberg(FeatIceberg)
+  ) u_chase_1 (
+      .clk_i,
+      .rst_ni,
+      .seed_i            (seed_1),
+      .seed_handle_i     (walk_i.rec.head),
+      .clear_i           (clear_1),
+      .tail_i            (tail_1),
+      .pop_i             (pop_1),
+      .forward_valid_i   (forward_1),
+      .forward_handle_i  (forward_handle_i),
+      .forward_next_i    (forward_next_i),
+      .cache_valid_i     (cache_1),
+      .cache_main_i      (cache_main_i),
+      .cache_ext_i       (cache_ext_i),
+      .cache_take_o      (take_1),
+      .store_ready_i     (ready_1),
+      .store_pending_i   (store_pending_i[1]),
+      .store_got_i       (store_got_i[1]),
+      .store_rsp_i       (store_rsp_i[1]),
+      .store_want_o      (want_1),
+      .store_urgent_o    (urgent_1),
+      .store_push_o      (push_1),
+      .store_handle_o    (handle_1),
+      .head_main_coming_o(coming_1),
+      .settled_o         (settled_1),
+      .head_display_o    (display_1),
+      .head_valid_o      (head_valid_1),
+      .second_valid_o    (second_1),
+      .head_main_o       (main_1),
+      .head_ext_o        (ext_1)
+  );
+
+  // The current level's read goes first
+  assign store_push_o    = push_0 || push_1;
+  assign store_urgent_o  = current_urgent;
+  assign store_capture_o = {push_1, push_0};
+  assign store_handle_o  = push_1 ? handle_1 : handle_0;
+
+  assign cache_take_o = role_q ? take_1 : take_0;
+
+  assign head_valid_o = role_q ? head_valid_1 : head_valid_0;
+  assign second_valid_o = role_q ? second_1 : second_0;
+  assign head_main_o  = role_q ? main_1 : main_0;
+  assign head_ext_o   = role_q ? ext_1 : ext_0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= PF_IDLE;
+      state_q <= LA_IDLE;
+      role_q  <= 1'b0;
     end else begin
       state_q <= state_d;
+      role_q  <= role_d;
     end
   end
 
@@ -149,34 +278,16 @@ module ame_match_lookahead
       price_o     <= walk_i.price;
       end_cause_o <= walk_i.last || !crosses ? SWEEP_NO_CROSS : SWEEP_BREACH;
     end
-    if (store_got_i && state_q == PF_WAIT) begin
-      head_o <= store_rsp_i;
-    end
-  end
-
-  // Extension of an iceberg head
-  if (FeatIceberg) begin : g_iceberg
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        ext_valid_q <= 1'b0;
-      end else if (walk_ready_o) begin
-        ext_valid_q <= 1'b0;
-      end else if (state_q == PF_EXT_WAIT && store_got_i) begin
-        ext_valid_q <= 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (store_got_i && state_q == PF_EXT_WAIT) begin
-        ext_o <= store_rsp_i;
-      end
-    end
-  end else begin : g_no_iceberg
-    assign ext_valid_q = 1'b0;
-    assign ext_o       = '0;
   end
 
   `AME_ASSERT(PopOnValid_A, walk_ready_o |-> walk_valid_i, clk_i, rst_ni)
-  `AME_ASSERT(ReadWhenFree_A, store_push_o |-> !fill_push_i && store_ready_i, clk_i, rst_ni)
+  `AME_ASSERT(TakeCurrent_A, !(role_q ? take_0 : take_1), clk_i, rst_ni)
+  `AME_ASSERT(OneUnitPush_A, !(push_0 && push_1), clk_i, rst_ni)
+  `AME_ASSERT(NextYields_A, (role_q ? push_0 : push_1) |-> !fill_push_i, clk_i, rst_ni)
+  `AME_ASSERT(
+      UrgentFirst_A,
+      store_urgent_o && store_ready_i && !fill_firm_i && !clear_i && !start_i && !move_fire_i |-> store_push_o,
+      clk_i, rst_ni)
+  `AME_ASSERT(CurrentPopOnly_A, pop_i |-> head_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -1,15 +1,14 @@
 // Matching of one aggressor against the opposite side, level by level from the level stream.
 //
-// Inside a level we keep a working copy of the level record and read the next order while the
-// current fill is written back. Alongside, ame_match_lookahead pops the next level and reads its
-// head order, so a level move costs no more than a move inside a level. An emptied level is
-// removed once, when we leave it, and a level we stop in is written back once at the end. An
-// iceberg reads its extension and then, together, the order behind it. A refresh to the tail
-// writes the links while that read is out, and we forward the one link it can miss. The refreshed
-// iceberg stays in the registers, so meeting it again or refreshing it in place needs no read. An
-// STP cancel writes back and reads the level's new head. An FOK first runs its pass
-// (ame_match_fok) on the same walk and starts it again. The iceberg slices are sized in
-// ame_match_sweep_slice and the fill and cancel records are built in ame_match_sweep_emit.
+// ame_match_lookahead hands us the orders of the level in order, already read with their
+// extensions, and the next level with its first orders, so a fill only sizes and writes back. We
+// keep a working copy of the level record, remove an emptied level once when we leave it and
+// write back a level we stop in once at the end. A refresh to the tail writes the old tail's link
+// and keeps the refreshed iceberg here, so the lookahead forwards that link into its copies and
+// takes the iceberg from us instead of reading it. An STP cancel takes the order off whole and
+// goes on with the next one. An FOK first runs its pass (ame_match_fok) on the same walk and starts
+// it again. The iceberg slices are sized in ame_match_sweep_slice and the fill and cancel records
+// are built in ame_match_sweep_emit.
 
 `include "ame_assert.svh"
 
@@ -42,7 +41,7 @@ module ame_match_sweep
 
     input  logic             store_ready_i,
     input  logic       [1:0] store_got_i,
-    input  logic             store_pending_i,
+    input  logic       [1:0] store_pending_i,
     input  store_rsp_t       store_rsp_i    [2],
     output logic             store_push_o,
     output logic       [1:0] store_capture_o,
@@ -68,11 +67,9 @@ module ame_match_sweep
     SW_ORDER,
     SW_EMIT,
     SW_MOVE,
-    SW_EXT,
     SW_ICE_SIZE,
     SW_ICE_LEVEL,
     SW_ICE_FREE,
-    SW_ICE_NEXT,
     SW_STP_EMIT,
     SW_STP_STOP,
     SW_FOK,
@@ -87,16 +84,17 @@ module ame_match_sweep
   logic [45:0] volume_q, volume_d;
   // The band fields are read from the request at the start
   // verilator lint_off UNUSEDSIGNAL
-  sweep_req_t        req_q;
+  sweep_req_t req_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic       [33:0] band_low_q;
-  logic       [33:0] band_high_q;
+  logic [2:0] since_q, since_d;
+  logic        hold;
+  logic [33:0] band_low_q;
+  logic [33:0] band_high_q;
 
   // Level and order being matched
   level_id_t level_q, level_d;
   level_rec_t level_rec_q, level_rec_d;
   price_t level_price_q, level_price_d;
-  logic from_prefetch_q, from_prefetch_d;
   handle_t order_q, order_d;
   store_rsp_t order_rsp_q, order_rsp_d;
   qty_t fill_q, fill_d;
@@ -110,16 +108,8 @@ module ame_match_sweep
   handle_t ext_next_q, ext_next_d;
   qty_t passive_left_q, passive_left_d;
   handle_t old_tail_q, old_tail_d;
-  logic head_read_q, head_read_d;
-  logic link_forward_q, link_forward_d;
-  logic ice_cached_q, ice_cached_d;
-  logic ice_return_q, ice_return_d;
-  handle_t ice_handle_q, ice_handle_d;
-  store_rsp_t ice_rsp_q, ice_rsp_d;
-  // verilator lint_off UNUSEDSIGNAL
-  store_rsp_t ext_rec;
-  // verilator lint_on UNUSEDSIGNAL
   logic [ExtDisplayLowW-1:0] slice_low;
+  logic [ExtDisplayHighW-1:0] slice_high;
   qty_t slice_hidden;
   qty_t slice_shown;
   qty_t slice_fill;
@@ -130,9 +120,20 @@ module ame_match_sweep
   logic slice_take;
   logic ext_alone;
   qty_t main_display;
-  logic main_alone;
   logic ice_sizing;
-  logic ext_prefetched_q, ext_prefetched_d;
+
+  // Old tail's link and the icebergs refreshed behind it, for the lookahead
+  logic forward_valid;
+  handle_t forward_handle;
+  handle_t forward_next;
+  logic keep_push;
+  store_rsp_t keep_main;
+  store_rsp_t keep_ext;
+  logic keep_clear;
+  logic keep_take;
+  logic keep_valid;
+  store_rsp_t kept_main;
+  store_rsp_t kept_ext;
 
   // Self-trade prevention
   logic stp_cancel_q, stp_cancel_d;
@@ -149,17 +150,39 @@ module ame_match_sweep
   logic              fok_restart;
   logic              entry_inside;
 
-  // Next level
+  // Lookahead
   logic              next_ready;
   logic              next_end;
   level_id_t         next_level;
   level_rec_t        next_rec;
   price_t            next_price;
   sweep_end_e        next_end_cause;
-  store_rsp_t        next_head;
-  logic              next_ext_valid;
-  store_rsp_t        next_ext;
-  handle_t           prefetch_handle;
+  logic              head_valid;
+  logic              second_valid;
+  store_rsp_t        head_main;
+  store_rsp_t        head_ext;
+  logic              ahead_push;
+  logic              ahead_urgent;
+  logic        [1:0] ahead_capture;
+  handle_t           ahead_handle;
+  logic              ahead_pop;
+
+  // Write-back
+  logic              back_advance;
+  qty_t              back_remaining;
+  level_rec_t        back_level_rec;
+  store_rsp_t        back_order_rsp;
+  logic              back_passive_done;
+  logic              back_level_gone;
+  logic              back_refresh;
+  logic              back_to_tail;
+  handle_t           back_old_tail;
+  qty_t              back_passive_left;
+  logic              back_take;
+  logic              back_push;
+  store_req_t        back_req;
+  logic              back_map_push;
+  logic              back_keep;
 
   // Fill or cancel record
   outcome_t          record_oc;
@@ -170,14 +193,13 @@ module ame_match_sweep
   lx_req_t           record_lx_req;
 
   store_rsp_t        order_in;
+  logic              store_free;
   logic        [1:0] fill_capture;
   store_req_t        fill_req;
-  logic              order_ready;
   logic              fill_store_push;
   logic              move;
   logic              move_fire;
-  logic              prefetch_push;
-  logic              pop;
+  logic              walk_pop;
   // verilator lint_off UNUSEDSIGNAL
   walk_level_t       entry;
   // verilator lint_on UNUSEDSIGNAL
@@ -189,25 +211,24 @@ module ame_match_sweep
   assign unused_options = FeatAuction ^ req_q.uncross ^ req_q.fok ^ ^req_q.quantity;
 
   assign busy_o = state_q != SW_IDLE;
-  // The level's new head is read before the old tail's next link is written, so that one link
-  // is forwarded here
-  always_comb begin
-    order_in = from_prefetch_q ? next_head : store_rsp_i[0];
-    if (link_forward_q && order_in.handle == old_tail_q) begin
-      order_in.next = order_q;
-    end
-  end
-
-  assign order_ready = from_prefetch_q || store_got_i[0];
   assign entry = walk_i[0];
+  assign order_in = head_main;
 
-  assign ext_rec = state_q == SW_ORDER ? next_ext : store_rsp_i[0];
+  // A read that the order queue is waiting for goes ahead of our requests, except a fill that is
+  // already 4 cycles after the one before
+  assign store_free = store_ready_i && !ahead_urgent;
+
+  // A plain fill waits up to 4 cycles after the fill before it while the order behind it is
+  // still being read, or is an iceberg with nothing read behind it. The chain of reads then paces
+  // the level, and the time it needs is spread over the fills instead of making one long gap.
+  assign hold = !iceberg_q && !level_gone_q && remaining_q != '0 && since_q < 3'd4 &&
+      (!head_valid || (FeatIceberg && head_main.body.kind == KIND_ICEBERG_MAIN && !second_valid));
+
   assign ext_alone = (iceberg_q ? order_rsp_q.next : order_q) == level_rec_q.tail;
 
   // Display quantity of the iceberg being sized
   assign main_display = state_q == SW_ORDER ? order_in.body.display_qty :
       order_rsp_q.body.display_qty;
-  assign main_alone = state_q == SW_ORDER ? order_in.next == level_rec_q.tail : ext_alone;
 
   // Cancel aggressor, and the reserved action, stop at once
   assign stp_hit = FeatStp && req_q.stp_group != '0 &&
@@ -227,7 +248,7 @@ module ame_match_sweep
     walk_req_o[0].side = (fok_restart ? req_q.side : req_i.side) == SIDE_BUY ? SIDE_SELL : SIDE_BUY;
     walk_req_o[0].base = base_i;
     walk_stop_o[0] = done_o;
-    walk_ready_o[0] = pop || fok_pop;
+    walk_ready_o[0] = walk_pop || fok_pop;
   end
 
   assign fok_start = state_q == SW_IDLE && start_i && req_i.fok;
@@ -259,34 +280,49 @@ module ame_match_sweep
   ) u_lookahead (
       .clk_i,
       .rst_ni,
-      .start_i        (state_q == SW_IDLE && start_i),
-      .req_i          (req_q),
-      .band_low_i     (band_low_q),
-      .band_high_i    (band_high_q),
-      .active_i       (!(state_q inside {SW_IDLE, SW_FOK}) && !done_o),
-      .clear_i        (done_o),
-      .move_fire_i    (move_fire),
-      .fill_push_i    (fill_store_push),
-      .walk_valid_i   (walk_valid_i[0]),
-      .walk_i         (entry),
-      .walk_ready_o   (pop),
-      .walk_inside_o  (entry_inside),
-      .store_ready_i  (store_ready_i),
-      .store_pending_i(store_pending_i),
-      .store_got_i    (store_got_i[1]),
-      .store_rsp_i    (store_rsp_i[1]),
-      .store_push_o   (prefetch_push),
-      .store_handle_o (prefetch_handle),
-      .move_o         (move),
-      .ready_o        (next_ready),
-      .end_o          (next_end),
-      .level_o        (next_level),
-      .rec_o          (next_rec),
-      .price_o        (next_price),
-      .end_cause_o    (next_end_cause),
-      .head_o         (next_head),
-      .ext_valid_o    (next_ext_valid),
-      .ext_o          (next_ext)
+      .start_i         (state_q == SW_IDLE && start_i),
+      .req_i           (req_q),
+      .band_low_i      (band_low_q),
+      .band_high_i     (band_high_q),
+      .active_i        (!(state_q inside {SW_IDLE, SW_FOK}) && !done_o),
+      .clear_i         (done_o),
+      .move_fire_i     (move_fire),
+      .fill_push_i     (fill_store_push),
+      .fill_firm_i     (fill_store_push && !store_free),
+      .first_i         (!filled_q),
+      .remaining_i     (remaining_q),
+      .tail_i          (level_rec_q.tail),
+      .pop_i           (ahead_pop),
+      .forward_valid_i (forward_valid),
+      .forward_handle_i(forward_handle),
+      .forward_next_i  (forward_next),
+      .cache_valid_i   (keep_valid),
+      .cache_main_i    (kept_main),
+      .cache_ext_i     (kept_ext),
+      .cache_take_o    (keep_take),
+      .walk_valid_i    (walk_valid_i[0]),
+      .walk_i          (entry),
+      .walk_ready_o    (walk_pop),
+      .walk_inside_o   (entry_inside),
+      .store_ready_i   (store_ready_i),
+      .store_pending_i (store_pending_i),
+      .store_got_i     (store_got_i),
+      .store_rsp_i     (store_rsp_i),
+      .store_push_o    (ahead_push),
+      .store_urgent_o  (ahead_urgent),
+      .store_capture_o (ahead_capture),
+      .store_handle_o  (ahead_handle),
+      .move_o          (move),
+      .ready_o         (next_ready),
+      .end_o           (next_end),
+      .level_o         (next_level),
+      .rec_o           (next_rec),
+      .price_o         (next_price),
+      .end_cause_o     (next_end_cause),
+      .head_valid_o    (head_valid),
+      .second_valid_o  (second_valid),
+      .head_main_o     (head_main),
+      .head_ext_o      (head_ext)
   );
 
   ame_match_sweep_emit u_emit (
@@ -317,62 +353,98 @@ module ame_match_sweep
       .lx_req_o      (record_lx_req)
   );
 
-  always_comb begin
-    state_d          = state_q;
-    remaining_d      = remaining_q;
-    filled_d         = filled_q;
-    last_fill_d      = last_fill_q;
-    volume_d         = volume_q;
-    level_d          = level_q;
-    level_rec_d      = level_rec_q;
-    level_price_d    = level_price_q;
-    from_prefetch_d  = from_prefetch_q;
-    order_d          = order_q;
-    order_rsp_d      = order_rsp_q;
-    fill_d           = fill_q;
-    passive_done_d   = passive_done_q;
-    level_gone_d     = level_gone_q;
-    iceberg_d        = iceberg_q;
-    refresh_d        = refresh_q;
-    to_tail_d        = to_tail_q;
-    ext_next_d       = ext_next_q;
-    head_read_d      = head_read_q;
-    link_forward_d   = link_forward_q;
-    ice_cached_d     = ice_cached_q;
-    ice_return_d     = ice_return_q;
-    ice_handle_d     = ice_handle_q;
-    ice_rsp_d        = ice_rsp_q;
-    ext_prefetched_d = ext_prefetched_q;
-    ice_sizing       = 1'b0;
-    slice_cancel     = 1'b0;
-    slice_clear      = 1'b0;
-    slice_take       = 1'b0;
-    passive_left_d   = passive_left_q;
-    old_tail_d       = old_tail_q;
-    stp_cancel_d     = stp_cancel_q;
-    fok_restart      = 1'b0;
+  ame_match_sweep_writeback u_writeback (
+      .size_i        (state_q == SW_ICE_SIZE),
+      .level_i       (state_q == SW_ICE_LEVEL),
+      .free_i        (state_q == SW_ICE_FREE),
+      .stp_cancel_i  (stp_cancel_q),
+      .store_free_i  (store_free),
+      .map_ready_i   (map_ready_i),
+      .ext_alone_i   (ext_alone),
+      .order_i       (order_q),
+      .order_rsp_i   (order_rsp_q),
+      .level_rec_i   (level_rec_q),
+      .fill_i        (fill_q),
+      .remaining_i   (remaining_q),
+      .passive_done_i(passive_done_q),
+      .level_gone_i  (level_gone_q),
+      .refresh_i     (refresh_q),
+      .to_tail_i     (to_tail_q),
+      .old_tail_i    (old_tail_q),
+      .ext_next_i    (ext_next_q),
+      .passive_left_i(passive_left_q),
+      .slice_low_i   (slice_low),
+      .slice_high_i  (slice_high),
+      .slice_hidden_i(slice_hidden),
+      .slice_shown_i (slice_shown),
+      .advance_o     (back_advance),
+      .remaining_o   (back_remaining),
+      .level_rec_o   (back_level_rec),
+      .order_rsp_o   (back_order_rsp),
+      .passive_done_o(back_passive_done),
+      .level_gone_o  (back_level_gone),
+      .refresh_o     (back_refresh),
+      .to_tail_o     (back_to_tail),
+      .old_tail_o    (back_old_tail),
+      .passive_left_o(back_passive_left),
+      .slice_take_o  (back_take),
+      .store_push_o  (back_push),
+      .store_req_o   (back_req),
+      .map_push_o    (back_map_push),
+      .keep_o        (back_keep),
+      .keep_main_o   (keep_main),
+      .keep_ext_o    (keep_ext)
+  );
 
-    done_o           = 1'b0;
-    end_cause        = SWEEP_FILLED;
-    emit_o           = 1'b0;
-    emit_oc_o        = record_oc;
-    map_push_o       = 1'b0;
-    map_req_o        = '{op: MAP_DELETE_HANDLE, key: '0, handle: order_q};
-    fill_store_push  = 1'b0;
-    fill_capture     = '0;
-    fill_req         = '0;
-    lx_push_o        = 1'b0;
-    lx_req_o         = record_lx_req;
-    move_fire        = 1'b0;
+  always_comb begin
+    state_d         = state_q;
+    remaining_d     = remaining_q;
+    filled_d        = filled_q;
+    last_fill_d     = last_fill_q;
+    volume_d        = volume_q;
+    level_d         = level_q;
+    level_rec_d     = level_rec_q;
+    level_price_d   = level_price_q;
+    order_d         = order_q;
+    order_rsp_d     = order_rsp_q;
+    fill_d          = fill_q;
+    passive_done_d  = passive_done_q;
+    level_gone_d    = level_gone_q;
+    iceberg_d       = iceberg_q;
+    refresh_d       = refresh_q;
+    to_tail_d       = to_tail_q;
+    ext_next_d      = ext_next_q;
+    keep_push       = 1'b0;
+    ice_sizing      = 1'b0;
+    slice_cancel    = 1'b0;
+    slice_clear     = 1'b0;
+    slice_take      = 1'b0;
+    passive_left_d  = passive_left_q;
+    old_tail_d      = old_tail_q;
+    stp_cancel_d    = stp_cancel_q;
+    fok_restart     = 1'b0;
+    ahead_pop       = 1'b0;
+
+    done_o          = 1'b0;
+    end_cause       = SWEEP_FILLED;
+    emit_o          = 1'b0;
+    emit_oc_o       = record_oc;
+    map_push_o      = 1'b0;
+    map_req_o       = '{op: MAP_DELETE_HANDLE, key: '0, handle: order_q};
+    fill_store_push = 1'b0;
+    fill_capture    = '0;
+    fill_req        = '0;
+    lx_push_o       = 1'b0;
+    lx_req_o        = record_lx_req;
+    move_fire       = 1'b0;
 
     unique case (state_q)
       SW_IDLE: begin
         if (start_i) begin
-          remaining_d  = req_i.quantity;
-          filled_d     = 1'b0;
-          volume_d     = '0;
-          ice_cached_d = 1'b0;
-          state_d      = req_i.fok ? SW_FOK : SW_MOVE;
+          remaining_d = req_i.quantity;
+          filled_d    = 1'b0;
+          volume_d    = '0;
+          state_d     = req_i.fok ? SW_FOK : SW_MOVE;
         end
       end
 
@@ -394,40 +466,28 @@ module ame_match_sweep
 
       // Next order, and for a plain one the fill size and every quantity after it
       SW_ORDER: begin
-        if (order_ready && stp_hit && stp_stop) begin
-          from_prefetch_d = 1'b0;
-          link_forward_d  = 1'b0;
-          ice_cached_d    = 1'b0;
-          state_d         = SW_STP_STOP;
-        end else if (order_ready && store_ready_i) begin
-          from_prefetch_d = 1'b0;
-          link_forward_d  = 1'b0;
-          order_d         = order_in.handle;
-          order_rsp_d     = order_in;
-          stp_cancel_d    = stp_hit;
-          iceberg_d       = FeatIceberg && order_in.body.kind == KIND_ICEBERG_MAIN;
-          if (stp_hit || iceberg_d) begin
-            ice_cached_d = 1'b0;
-          end
-          if (stp_hit) begin
+        if (head_valid && stp_hit && stp_stop) begin
+          state_d = SW_STP_STOP;
+        end else if (head_valid) begin
+          ahead_pop    = 1'b1;
+          order_d      = order_in.handle;
+          order_rsp_d  = order_in;
+          stp_cancel_d = stp_hit;
+          iceberg_d    = FeatIceberg && order_in.body.kind == KIND_ICEBERG_MAIN;
+          if (stp_hit && iceberg_d) begin
+            slice_cancel = 1'b1;
+            ext_next_d   = head_ext.next;
+            state_d      = SW_ICE_SIZE;
+          end else if (stp_hit) begin
             slice_clear = 1'b1;
             ext_next_d  = order_in.next;
             state_d     = SW_ICE_SIZE;
-          end
-
-          // An iceberg at the head of a new level may come with its extension already read
-          if (iceberg_d && !stp_hit && from_prefetch_q && ext_prefetched_q) begin
-            ice_sizing = 1'b1;
           end else if (iceberg_d) begin
-            fill_store_push = 1'b1;
-            fill_capture    = 2'b01;
-            fill_req.op     = STORE_READ;
-            fill_req.handle = order_in.next;
-            state_d         = SW_EXT;
-          end else if (!stp_hit) begin
+            ice_sizing = 1'b1;
+          end else begin
             // Plain order, sized by one compare
-            passive_done_d  = order_in.body.display_qty <= remaining_q;
-            level_gone_d    = passive_done_d && order_in.handle == level_rec_q.tail;
+            passive_done_d = order_in.body.display_qty <= remaining_q;
+            level_gone_d   = passive_done_d && order_in.handle == level_rec_q.tail;
             if (passive_done_d) begin
               fill_d                       = order_in.body.display_qty;
               remaining_d                  = remaining_q - order_in.body.display_qty;
@@ -442,22 +502,13 @@ module ame_match_sweep
               level_rec_d.display_qty      = level_rec_q.display_qty - remaining_q;
               level_rec_d.total_qty        = level_rec_q.total_qty - remaining_q;
             end
-            // The iceberg that refreshed behind this order is still in the registers
-            ice_return_d = ice_cached_q && order_in.next == ice_handle_q;
-            if (order_in.handle != level_rec_q.tail && order_in.body.display_qty < remaining_q &&
-                !ice_return_d) begin
-              fill_store_push = 1'b1;
-              fill_capture    = 2'b01;
-              fill_req.op     = STORE_READ;
-              fill_req.handle = order_in.next;
-            end
             state_d = SW_EMIT;
           end
         end
       end
 
       SW_EMIT: begin
-        if (out_free_i && map_ready_i && store_ready_i && lx_ready_i) begin
+        if (out_free_i && map_ready_i && store_free && lx_ready_i && !hold) begin
           emit_o          = 1'b1;
           filled_d        = 1'b1;
           last_fill_d     = level_price_q;
@@ -475,128 +526,45 @@ module ame_match_sweep
             move_fire = move;
           end else if (iceberg_q && refresh_q && !to_tail_q) begin
             state_d = SW_ICE_AGAIN;
-          end else if (!iceberg_q && ice_return_q) begin
-            order_d      = ice_handle_q;
-            order_rsp_d  = ice_rsp_q;
-            iceberg_d    = 1'b1;
-            ice_cached_d = 1'b0;
-            state_d      = SW_ICE_AGAIN;
           end else begin
-            state_d = iceberg_q && !head_read_q ? SW_ICE_NEXT : SW_ORDER;
+            state_d = SW_ORDER;
           end
         end
       end
 
       SW_MOVE: move_fire = move;
 
-      // Iceberg fill and refresh sizes
-      SW_EXT, SW_ICE_AGAIN: begin
-        if (store_got_i[0] && stp_cancel_q) begin
-          ext_next_d = store_rsp_i[0].next;
-          slice_cancel = 1'b1;
-          state_d    = SW_ICE_SIZE;
-        end else if (store_got_i[0] || state_q == SW_ICE_AGAIN) begin
-          ice_sizing = 1'b1;
-        end
-      end
+      // Iceberg alone in its level, refreshed in place from our own registers
+      SW_ICE_AGAIN: ice_sizing = 1'b1;
 
-      // A refreshed iceberg goes behind the old tail unless it is alone in the level
-      SW_ICE_SIZE: begin
-        if (stp_cancel_q) begin
-          passive_left_d          = order_rsp_q.body.display_qty + slice_hidden;
-          level_rec_d.display_qty = level_rec_q.display_qty - order_rsp_q.body.display_qty;
-          level_gone_d            = ext_alone;
-          passive_done_d          = 1'b1;
-          refresh_d               = 1'b0;
-          to_tail_d               = 1'b0;
-          level_rec_d.head        = ext_next_q;
-          state_d                 = SW_ICE_LEVEL;
-        end else if (!(refresh_q && !ext_alone) || store_ready_i) begin
-          remaining_d = remaining_q - fill_q;
-          level_rec_d.total_qty = level_rec_q.total_qty - fill_q;
-          level_rec_d.display_qty = level_rec_q.display_qty - fill_q;
-          order_rsp_d.body.display_qty = refresh_q ? slice_shown :
-              order_rsp_q.body.display_qty - fill_q;
-          slice_take = refresh_q;
-          level_gone_d = passive_done_q && ext_alone;
-          to_tail_d = refresh_q && !ext_alone;
-          old_tail_d = level_rec_q.tail;
-          if (passive_done_q || to_tail_d) begin
-            level_rec_d.head = ext_next_q;
-          end
-          if (to_tail_d) begin
-            level_rec_d.tail = order_rsp_q.next;
-            link_forward_d   = 1'b1;
-            ice_cached_d     = 1'b1;
-            ice_handle_d     = order_q;
-            ice_rsp_d        = order_rsp_d;
-            fill_store_push  = 1'b1;
-            fill_req.op      = STORE_WRITE;
-            fill_req.handle  = level_rec_q.tail;
-            fill_req.we_next = 1'b1;
-            fill_req.next    = order_q;
-          end
+      // Iceberg and STP write-back
+      SW_ICE_SIZE, SW_ICE_LEVEL, SW_ICE_FREE: begin
+        remaining_d     = back_remaining;
+        level_rec_d     = back_level_rec;
+        order_rsp_d     = back_order_rsp;
+        passive_done_d  = back_passive_done;
+        level_gone_d    = back_level_gone;
+        refresh_d       = back_refresh;
+        to_tail_d       = back_to_tail;
+        old_tail_d      = back_old_tail;
+        passive_left_d  = back_passive_left;
+        slice_take      = back_take;
+        fill_store_push = back_push;
+        fill_req        = back_req;
+        map_push_o      = back_map_push;
+        keep_push       = back_keep;
+        if (back_advance && state_q == SW_ICE_SIZE) begin
           state_d = SW_ICE_LEVEL;
-        end
-      end
-
-      // The extension's new hidden quantity goes out here, the main record with the fill
-      SW_ICE_LEVEL: begin
-        if (stp_cancel_q) begin
-          level_rec_d.total_qty = level_rec_q.total_qty - passive_left_q;
-          state_d               = SW_ICE_FREE;
-        end else if (passive_done_q) begin
-          if (store_ready_i && map_ready_i) begin
-            passive_left_d   = '0;
-            map_push_o       = 1'b1;
-            fill_store_push  = 1'b1;
-            fill_req.op      = STORE_FREE;
-            fill_req.handle  = order_q;
-            fill_req.session = order_rsp_q.body.session;
-            state_d          = SW_EMIT;
-          end
-        end else if (!refresh_q || store_ready_i) begin
-          passive_left_d = order_rsp_q.body.display_qty + slice_hidden;
-          if (refresh_q) begin
-            level_rec_d.display_qty = level_rec_q.display_qty + slice_shown;
-            fill_store_push = 1'b1;
-            fill_req.op = STORE_WRITE;
-            fill_req.handle = order_rsp_q.next;
-            fill_req.we_body = 1'b1;
-            fill_req.body = order_body_t'(iceberg_ext_t
-'{display_low: slice_low, hidden_qty: slice_hidden}
-            );
-          end
-          state_d = SW_EMIT;
-        end
-      end
-
-      // Main record first, the extension goes with the fill
-      SW_ICE_FREE: begin
-        if (store_ready_i && map_ready_i) begin
-          map_push_o       = 1'b1;
-          fill_store_push  = 1'b1;
-          fill_req.op      = STORE_FREE;
-          fill_req.handle  = order_q;
-          fill_req.session = order_rsp_q.body.session;
-          state_d          = stp_cancel_q ? SW_STP_EMIT : SW_EMIT;
-        end
-      end
-
-      // The level's head, read again after an STP cancel or when the early read could not go
-      SW_ICE_NEXT: begin
-        if (store_ready_i) begin
-          fill_store_push = 1'b1;
-          fill_capture    = 2'b01;
-          fill_req.op     = STORE_READ;
-          fill_req.handle = level_rec_q.head;
-          state_d         = SW_ORDER;
+        end else if (back_advance && state_q == SW_ICE_LEVEL) begin
+          state_d = stp_cancel_q ? SW_ICE_FREE : SW_EMIT;
+        end else if (back_advance) begin
+          state_d = stp_cancel_q ? SW_STP_EMIT : SW_EMIT;
         end
       end
 
       // Resting order cancelled whole, then go on or stop
       SW_STP_EMIT: begin
-        if (out_free_i && store_ready_i && lx_ready_i) begin
+        if (out_free_i && store_free && lx_ready_i) begin
           emit_o          = 1'b1;
           fill_store_push = record_store_push;
           fill_req        = record_store_req;
@@ -610,7 +578,7 @@ module ame_match_sweep
             state_d   = SW_MOVE;
             move_fire = move;
           end else begin
-            state_d = SW_ICE_NEXT;
+            state_d = SW_ORDER;
           end
         end
       end
@@ -631,25 +599,15 @@ module ame_match_sweep
       default: state_d = SW_IDLE;
     endcase
 
-    // Iceberg fill and refresh sizes. The order behind the iceberg is read now and comes back
-    // with the fill.
+    // Iceberg fill and refresh sizes
     if (ice_sizing) begin
       if (state_q != SW_ICE_AGAIN) begin
-        ext_next_d = ext_rec.next;
+        ext_next_d = head_ext.next;
       end
       passive_done_d = slice_done;
       refresh_d      = slice_refresh;
       fill_d         = slice_fill;
-      head_read_d = 1'b0;
-      if (state_q != SW_ICE_AGAIN && main_display < remaining_q && !main_alone && store_ready_i)
-      begin
-        fill_store_push = 1'b1;
-        fill_capture    = 2'b01;
-        fill_req.op     = STORE_READ;
-        fill_req.handle = ext_rec.next;
-        head_read_d     = 1'b1;
-      end
-      state_d = SW_ICE_SIZE;
+      state_d        = SW_ICE_SIZE;
     end
 
     // Level move, straight from the last fill of a level when the next one is ready
@@ -659,32 +617,40 @@ module ame_match_sweep
         end_cause = next_end_cause;
         state_d   = SW_IDLE;
       end else begin
-        level_d          = next_level;
-        link_forward_d   = 1'b0;
-        ice_cached_d     = 1'b0;
-        level_rec_d      = next_rec;
-        level_price_d    = next_price;
-        from_prefetch_d  = 1'b1;
-        ext_prefetched_d = next_ext_valid;
-        state_d          = SW_ORDER;
+        level_d       = next_level;
+        level_rec_d   = next_rec;
+        level_price_d = next_price;
+        state_d       = SW_ORDER;
       end
     end
-
   end
 
-  // The next level's head read takes the store in cycles the fills leave free
+  // Cycles since the last fill, counted to 4
+  always_comb begin
+    since_d = since_q == 3'd4 ? since_q : since_q + 3'd1;
+    if (emit_o && state_q == SW_EMIT) begin
+      since_d = 3'd1;
+    end else if (state_q == SW_IDLE) begin
+      since_d = 3'd4;
+    end
+  end
+
+  // Forwarded link and kept icebergs belong to one level
+  assign keep_clear = move_fire || done_o || (state_q == SW_IDLE && start_i);
+
+  // Reads of the lookahead and of the FOK pass, and our writes
   always_comb begin
     store_capture_o = fill_capture;
     store_req_o     = fill_req;
-    if (prefetch_push) begin
-      store_capture_o    = 2'b10;
+    if (ahead_push) begin
+      store_capture_o    = ahead_capture;
       store_req_o        = '0;
       store_req_o.op     = STORE_READ;
-      store_req_o.handle = prefetch_handle;
+      store_req_o.handle = ahead_handle;
     end
   end
 
-  assign store_push_o = fill_store_push || prefetch_push;
+  assign store_push_o = fill_store_push || ahead_push;
 
   assign rsp_o = '{
           end_cause: end_cause,
@@ -697,13 +663,13 @@ module ame_match_sweep
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q         <= SW_IDLE;
-      from_prefetch_q <= 1'b0;
-      filled_q        <= 1'b0;
+      state_q  <= SW_IDLE;
+      filled_q <= 1'b0;
+      since_q  <= 3'd4;
     end else begin
-      state_q         <= state_d;
-      from_prefetch_q <= from_prefetch_d;
-      filled_q        <= filled_d;
+      state_q  <= state_d;
+      filled_q <= filled_d;
+      since_q  <= since_d;
     end
   end
 
@@ -735,10 +701,11 @@ module ame_match_sweep
         .cancel_i   (slice_cancel),
         .clear_i    (slice_clear),
         .take_i     (slice_take),
-        .ext_i      (ext_rec),
+        .ext_i      (head_ext),
         .display_i  (main_display),
         .remaining_i(remaining_q),
         .low_o      (slice_low),
+        .high_o     (slice_high),
         .hidden_o   (slice_hidden),
         .shown_o    (slice_shown),
         .fill_o     (slice_fill),
@@ -746,54 +713,60 @@ module ame_match_sweep
         .refresh_o  (slice_refresh)
     );
 
+    ame_match_sweep_keep u_keep (
+        .clk_i,
+        .rst_ni,
+        .clear_i         (keep_clear),
+        .push_i          (keep_push),
+        .push_main_i     (keep_main),
+        .push_ext_i      (keep_ext),
+        .take_i          (keep_take),
+        .old_tail_i      (old_tail_q),
+        .forward_valid_o (forward_valid),
+        .forward_handle_o(forward_handle),
+        .forward_next_o  (forward_next),
+        .valid_o         (keep_valid),
+        .main_o          (kept_main),
+        .ext_o           (kept_ext)
+    );
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        iceberg_q        <= 1'b0;
-        link_forward_q   <= 1'b0;
-        ice_cached_q     <= 1'b0;
-        ext_prefetched_q <= 1'b0;
+        iceberg_q <= 1'b0;
       end else begin
-        iceberg_q        <= iceberg_d;
-        link_forward_q   <= link_forward_d;
-        ice_cached_q     <= ice_cached_d;
-        ext_prefetched_q <= ext_prefetched_d;
+        iceberg_q <= iceberg_d;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      refresh_q    <= refresh_d;
-      to_tail_q    <= to_tail_d;
-      old_tail_q   <= old_tail_d;
-      head_read_q  <= head_read_d;
-      ice_return_q <= ice_return_d;
-      ice_handle_q <= ice_handle_d;
-      ice_rsp_q    <= ice_rsp_d;
+      refresh_q  <= refresh_d;
+      to_tail_q  <= to_tail_d;
+      old_tail_q <= old_tail_d;
     end
   end else begin : g_no_iceberg
     logic unused_iceberg;
 
-    assign slice_low        = '0;
-    assign slice_hidden     = '0;
-    assign slice_shown      = '0;
-    assign slice_fill       = '0;
-    assign slice_done       = 1'b0;
-    assign slice_refresh    = 1'b0;
+    assign slice_low = '0;
+    assign slice_high = '0;
+    assign slice_hidden = '0;
+    assign slice_shown = '0;
+    assign slice_fill = '0;
+    assign slice_done = 1'b0;
+    assign slice_refresh = 1'b0;
 
-    assign iceberg_q        = 1'b0;
-    assign link_forward_q   = 1'b0;
-    assign ice_cached_q     = 1'b0;
-    assign ext_prefetched_q = 1'b0;
-    assign refresh_q        = 1'b0;
-    assign to_tail_q        = 1'b0;
-    assign old_tail_q       = '0;
-    assign head_read_q      = 1'b0;
-    assign ice_return_q     = 1'b0;
-    assign ice_handle_q     = '0;
-    assign ice_rsp_q        = '0;
-    assign unused_iceberg = ^{iceberg_d, link_forward_d, ice_cached_d, ext_prefetched_d, refresh_d,
-                              to_tail_d, old_tail_d,
-                              head_read_d, ice_return_d, ice_handle_d, ice_rsp_d, ice_sizing,
-                              slice_cancel, slice_clear, slice_take, ext_rec, main_display};
+    assign iceberg_q = 1'b0;
+    assign forward_valid = 1'b0;
+    assign keep_valid = 1'b0;
+    assign refresh_q = 1'b0;
+    assign to_tail_q = 1'b0;
+    assign old_tail_q = '0;
+    assign forward_handle = '0;
+    assign forward_next = '0;
+    assign kept_main = '0;
+    assign kept_ext = '0;
+    assign unused_iceberg = ^{iceberg_d, refresh_d, to_tail_d, old_tail_d, keep_push, keep_main, keep_ext,
+                              keep_clear, keep_take, ice_sizing, slice_cancel, slice_clear,
+                              slice_take, head_ext, main_display};
   end
 
   // Link and size of a passive order taken off whole, for icebergs and STP cancels
@@ -835,14 +808,23 @@ module ame_match_sweep
   end
 
   `AME_ASSERT(StartWhenIdle_A, start_i |-> state_q == SW_IDLE, clk_i, rst_ni)
-  `AME_ASSERT(OneStorePush_A, !(fill_store_push && prefetch_push), clk_i, rst_ni)
-  `AME_ASSERT(PopOnValid_A, pop |-> walk_valid_i[0], clk_i, rst_ni)
+  `AME_ASSERT(OneStorePush_A, !(fill_store_push && ahead_push), clk_i, rst_ni)
+  `AME_ASSERT(PopOnValid_A, walk_pop |-> walk_valid_i[0], clk_i, rst_ni)
   `AME_ASSERT(NextLevelWorse_A,
               next_ready && state_q inside {SW_ORDER, SW_EMIT} |-> (req_q.side == SIDE_BUY ? $signed
               (next_price) > $signed(level_price_q) : $signed(next_price) < $signed(level_price_q)),
               clk_i, rst_ni)
-  `AME_ASSERT(NoPushWhenIdle_A, state_q == SW_IDLE |-> !store_push_o && !pop, clk_i, rst_ni)
+  `AME_ASSERT(NoPushWhenIdle_A, state_q == SW_IDLE |-> !store_push_o && !walk_pop, clk_i, rst_ni)
+  `AME_ASSERT(OrderIsHead_A,
+              state_q == SW_ORDER && head_valid |-> order_in.handle == level_rec_q.head, clk_i,
+              rst_ni)
 
   `AME_COVER(LevelMove_C, move_fire && !next_end, clk_i, rst_ni)
+  `AME_ASSERT(
+      KeptNotHead_A,
+      state_q == SW_ORDER && head_valid && keep_valid |-> order_in.handle != kept_main.handle,
+      clk_i, rst_ni)
+
+  `AME_COVER(KeptIcebergTaken_C, keep_take, clk_i, rst_ni)
 
 endmodule

@@ -23,12 +23,13 @@ module ame_match_sweep_slice
     input qty_t       display_i,
     input qty_t       remaining_i,
 
-    output logic [ExtDisplayLowW-1:0] low_o,
-    output qty_t                      hidden_o,
-    output qty_t                      shown_o,
-    output qty_t                      fill_o,
-    output logic                      done_o,
-    output logic                      refresh_o
+    output logic [ ExtDisplayLowW-1:0] low_o,
+    output logic [ExtDisplayHighW-1:0] high_o,
+    output qty_t                       hidden_o,
+    output qty_t                       shown_o,
+    output qty_t                       fill_o,
+    output logic                       done_o,
+    output logic                       refresh_o
 );
 
   iceberg_ext_t                       ext;
@@ -66,6 +67,7 @@ module ame_match_sweep_slice
   end
 
   assign low_o    = low_q;
+  assign high_o   = high_q;
   assign hidden_o = hidden_q;
   assign shown_o  = shown_q;
 

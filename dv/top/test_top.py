@@ -47,12 +47,10 @@ SUITES = {
 
 # Tests that fail today. Each is a known issue of the README, and stays in the
 # suite so that a fix shows up as a pass.
-REFRESH_FILL = "an iceberg reached through the link of a plain order is filled 8 cycles after the fill before it"
 UNCROSS_WINDOW = "the uncross of a book crossed over the whole window takes about 1,700 cycles to its first fill"
 RESET_CUT = "after a reset in mid-traffic a report is out whose journal record the testbench has not seen"
 KNOWN_FAILING = {
     ("default", "ResetTest"): RESET_CUT,
-    ("default", "RefreshFillTest"): REFRESH_FILL,
     ("default", "WindowUncrossTest"): UNCROSS_WINDOW,
 }
 

@@ -4,8 +4,8 @@ import cocotb
 
 from book_env import BookEnv
 from book_model import (BUY, CMD_INSTR_STATE, CMD_RECENTER, CMD_SET_BANDS, CMD_SET_LIMITS,
-                        CMD_SET_REF_PRICE, OC_FILL, SELL, STATE_HALT, STATE_OPEN, STATE_PREOPEN,
-                        STATE_RESUME)
+                        CMD_SET_REF_PRICE, EV_PORT_UP, OC_CANCELLED, OC_FILL, SELL, STATE_HALT,
+                        STATE_OPEN, STATE_PREOPEN, STATE_RESUME, STP_CANCEL_RESTING)
 
 FILL_TARGET = 4
 
@@ -98,6 +98,48 @@ async def iceberg_refresh(dut):
     ahead = await sweep(env, resting, s.new(0, 9, BUY, 303, 40), 20, check=False)
     worst = max(behind + ahead)
     assert worst <= FILL_TARGET, f"{worst} cycles between two fills of one message"
+
+
+def alternating_level(s, instrument, price):
+    """Plain orders of 2 with an iceberg showing 2 of 6 behind each, icebergs on ports 5 to 7."""
+    return [s.new(port, instrument, SELL, price, quantity, orig=display)
+            for port, quantity, display in ((1, 2, 0), (5, 6, 2), (2, 2, 0), (6, 6, 2), (3, 2, 0),
+                                            (7, 6, 2))]
+
+
+@cocotb.test()
+async def alternating_refresh(dut):
+    """Two levels that alternate plain orders and icebergs, every iceberg refreshing to the tail
+    twice, swept whole by one buy."""
+    env = await setup(dut, "alternating_refresh", (10,))
+    s = env.stream
+    await env.run([s.event(CMD_SET_LIMITS, instrument=10, arg=3 << 32)])
+    resting = [order for price in (300, 301) for order in alternating_level(s, 10, price)]
+    await sweep(env, resting, s.new(0, 10, BUY, 301, 48), 24)
+
+
+@cocotb.test()
+async def alternating_stp(dut):
+    """STP on refreshed slices in the alternating shape. A first buy takes the plain orders and
+    the first slices of level 300, so its icebergs wait refreshed at the tail. A buy of port 4,
+    in one group with port 6, then cancels port 6's refreshed iceberg at 300 and its fresh one
+    at 301, and fills the rest. Gaps are checked between fills with no cancel between them."""
+    env = await setup(dut, "alternating_stp", (11,))
+    s = env.stream
+    await env.run([s.event(CMD_SET_LIMITS, instrument=11, arg=3 << 32)])
+    await env.run([s.event(EV_PORT_UP, port=port, cfg=7 | STP_CANCEL_RESTING << 8)
+                   for port in (4, 6)])
+    resting = [order for price in (300, 301) for order in alternating_level(s, 11, price)]
+    await sweep(env, resting, s.new(0, 11, BUY, 301, 12), 6)
+    _, outs = await env.run([s.new(4, 11, BUY, 301, 26)])
+    env.assert_clean()
+    kinds = [kind for _, kind, _ in outs]
+    assert kinds.count(OC_FILL) == 13, f"{kinds.count(OC_FILL)} fills, expected 13"
+    assert kinds.count(OC_CANCELLED) == 2, f"{kinds.count(OC_CANCELLED)} STP cancels, expected 2"
+    gaps = [b[0] - a[0] for a, b in zip(outs, outs[1:]) if a[1] == OC_FILL and b[1] == OC_FILL]
+    env.dut._log.info("cycles between fills without a cancel between them, worst %d mean %.2f: %s",
+                      max(gaps), sum(gaps) / len(gaps), " ".join(map(str, gaps)))
+    assert max(gaps) <= FILL_TARGET, f"{max(gaps)} cycles between two fills of one message"
 
 
 @cocotb.test()
