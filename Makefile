@@ -15,7 +15,7 @@ MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
 
 export TMPDIR := /tmp
 
-.PHONY: venv lint test coverage elab mutants synth pnr formal clean
+.PHONY: venv lint test coverage elab mutants synth pnr pnr-report formal clean
 
 venv: $(VENV)/.installed
 
@@ -109,9 +109,24 @@ $(SYNTH_TARGETS): synth-%:
 	$(PYTHON) syn/cell_report.py --markdown $(SYNTH_REPORTS)/$(call synth_variant,$*)/synth_stat.txt \
 	  > $(BUILD)/synth/$*-units.md
 
+# Layout runs unit by unit, each unit in its own flow variant named after it.
+# AME_UNIT picks one unit, otherwise every unit listed in syn/config.mk runs
+# in turn, and the target fails at the end if any of them failed.
+AME_UNIT ?=
+PNR_UNITS = $(or $(AME_UNIT),$(shell $(MAKE) -s --no-print-directory -f syn/config.mk \
+  --eval 'pnr-units: ; @echo $$(AME_PNR_UNITS)' pnr-units))
+
 pnr:
-	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(CURDIR)/$(BUILD)/orfs
+	@failed=""; for unit in $(PNR_UNITS); do \
+	  echo "pnr $$unit"; \
+	  $(MAKE) -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	    WORK_HOME=$(CURDIR)/$(BUILD)/orfs FLOW_VARIANT=$$unit AME_UNIT=$$unit \
+	    || failed="$$failed $$unit"; \
+	done; \
+	test -z "$$failed" || { echo "pnr failed:$$failed"; exit 1; }
+
+pnr-report:
+	$(PYTHON) syn/pnr_report.py --work $(BUILD)/orfs $(PNR_UNITS)
 
 # Bounded proofs at small sizes; the depths are in the .sby files
 FORMAL_JOBS := $(basename $(notdir $(wildcard formal/*.sby)))

@@ -6,8 +6,26 @@ AME_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
   fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28
 
 export PLATFORM = asap7
-export DESIGN_NAME ?= ame_top
 export DESIGN_NICKNAME ?= arberth_me
+
+# Layout units
+# The synthesized top is too large to lay out whole, so make pnr lays out one
+# unit at a time, named by AME_UNIT, in its own flow variant. Every unit must
+# stay under 40,000 cells in make synth's count, which is why ame_level_index
+# and ame_match appear only as their parts. The parts of ame_trading_ctrl,
+# ame_journal and the glue of ame_level_index and ame_match are not listed yet.
+AME_PNR_UNITS = ame_regs ame_ingress ame_sequencer ame_session ame_order_map \
+  ame_order_store ame_egress ame_report ame_level_dir ame_level_pool ame_level_stream \
+  ame_match_front ame_match_sweep ame_match_unlink ame_match_uncross ame_match_cmd \
+  ame_match_order ame_match_replace ame_match_rest ame_match_ctrl ame_match_snapshot \
+  ame_auction
+AME_UNIT ?=
+
+ifeq ($(AME_UNIT),)
+export DESIGN_NAME ?= ame_top
+else
+export DESIGN_NAME = $(AME_UNIT)
+endif
 
 # Sources
 # A build list may name one nested list with -f and defines with +define+.
@@ -30,9 +48,19 @@ export ADDER_MAP_FILE :=
 # below a unit is flattened into it, and no other module is kept by size.
 export AME_UNITS ?= ame_regs ame_ingress ame_sequencer ame_session ame_book ame_report \
   ame_egress ame_journal ame_order_map ame_order_store ame_level_index ame_trading_ctrl ame_match
+ifeq ($(AME_UNIT),)
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
 export SYNTH_CANONICALIZE_TCL = $(AME_ROOT)/syn/keep_units.tcl
+else
+export SYNTH_HIERARCHICAL = 0
+endif
+
+# A unit is built with its own default parameters. Every unit's defaults
+# are the values ame_top passes it in the default build, because the feature
+# parameters default to the build list's own options. A unit that differs
+# names its values in AME_PARAMS_<unit> as name value pairs.
+export VERILOG_TOP_PARAMS = $(AME_PARAMS_$(AME_UNIT))
 
 # Corners
 export CORNER = WC
@@ -46,8 +74,21 @@ export ADDITIONAL_LIBS = $(foreach macro,$(AME_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# Floorplan
-export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY ?= 0.60
+# Reset paths of a unit
+# A unit's rst_ni is the released output of the top's synchronizer and is
+# timed like data, but it only gets its buffer tree after global placement.
+# Its paths are left out of the floorplan's timing repair so that the repair
+# does not size for an unbuffered net with thousands of sinks.
+ifneq ($(AME_UNIT),)
+export PRE_FLOORPLAN_TCL = $(AME_ROOT)/syn/reset_paths.tcl
+export POST_FLOORPLAN_TCL = $(AME_ROOT)/syn/reset_paths.tcl
+export POST_FINAL_REPORT_TCL = $(AME_ROOT)/syn/pnr_corners.tcl
+endif
 
-export NUM_CORES := $(shell nproc)
+# Floorplan
+export CORE_UTILIZATION ?= $(or $(AME_UTILIZATION_$(AME_UNIT)),40)
+export PLACE_DENSITY ?= $(or $(AME_DENSITY_$(AME_UNIT)),0.60)
+
+# Four cores leave the rest of the machine to the simulations that run
+# alongside a layout.
+export NUM_CORES := $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))

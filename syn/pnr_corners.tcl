@@ -1,0 +1,27 @@
+# Worst slack at each corner and unrouted nets, after the final report
+#
+# Sourced by the flow's final report step, with the extracted parasitics
+# loaded, so make pnr-report can read one line per figure.
+
+set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
+
+foreach corner $::env(CORNERS) {
+  set scene [sta::find_scene $corner]
+  puts $report "$corner setup [sta::format_time [sta::worst_slack_scene $scene max] 1]"
+  puts $report "$corner hold [sta::format_time [sta::worst_slack_scene $scene min] 1]"
+}
+
+# A signal net with two or more pins and no wire was left unrouted
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND} || [$net isSpecial]} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins > 1 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $report "unrouted nets $unrouted"
+
+close $report
