@@ -15,7 +15,7 @@ MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
 
 export TMPDIR := /tmp
 
-.PHONY: venv lint test coverage elab mutants synth pnr pnr-report formal clean
+.PHONY: venv lint test coverage elab mutants synth pnr pnr-report netlist-reset netlist-test formal clean
 
 venv: $(VENV)/.installed
 
@@ -127,6 +127,26 @@ pnr:
 
 pnr-report:
 	$(PYTHON) syn/pnr_report.py --work $(BUILD)/orfs $(PNR_UNITS)
+
+# Gate-level checks of the default netlist from make synth, outside CI
+NETLIST ?= $(SYNTH_RESULTS)/base/1_2_yosys.v
+CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+NETLIST_MESSAGES ?= 20
+
+netlist-reset:
+	@test -f $(NETLIST) || { echo "netlist-reset: no netlist at $(NETLIST), run make synth"; exit 1; }
+	@mkdir -p $(BUILD)/netlist
+	iverilog -g2012 -s tb_reset -o $(BUILD)/netlist/reset.vvp dv/netlist/tb_reset.sv \
+	  $(NETLIST) $(CELL_MODELS) $(MACRO_MODELS)
+	@vvp -n $(BUILD)/netlist/reset.vvp > $(BUILD)/netlist/reset.log; status=$$?; \
+	  grep "^netlist reset" $(BUILD)/netlist/reset.log; \
+	  test $$status -eq 0 && grep -q "^netlist reset: pass" $(BUILD)/netlist/reset.log
+
+netlist-test: venv
+	@test -f $(NETLIST) || { echo "netlist-test: no netlist at $(NETLIST), run make synth"; exit 1; }
+	AME_BUILD=$(abspath $(BUILD)) FLOW_HOME=$(FLOW_HOME) $(VENV)/bin/python dv/netlist/run_netlist.py \
+	  --messages $(NETLIST_MESSAGES) $(NETLIST)
 
 # Bounded proofs at small sizes; the depths are in the .sby files
 FORMAL_JOBS := $(basename $(notdir $(wildcard formal/*.sby)))
