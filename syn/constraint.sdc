@@ -8,29 +8,41 @@ create_clock -name core_clock -period $clock_period [get_ports clk_i]
 # neighbouring unit's clock-to-output and logic up to its port plus the top
 # level wire for an input, and the wire plus the neighbour's logic and setup
 # for an output. The minimum input delay is the neighbour's fastest
-# clock-to-output at the fast corner, and the minimum output delay of zero
-# allows a neighbour that captures with no logic in front of its flop. Both
-# sides of a boundary assume 60 % for themselves, so a path that uses its full
-# share in both units can still fail when the top is assembled.
+# clock-to-output, and the minimum output delay of zero allows a neighbour
+# that captures with no logic in front of its flop. Both sides of a boundary
+# assume 60 % for themselves, so a path that uses its full share in both
+# units can still fail when the top is assembled.
 set io_max_delay [expr {0.4 * $clock_period}]
 set io_min_input_delay 20
 set io_min_output_delay 0
 
+# A unit's ports are timed from the clock pin of one of its own flops. The
+# neighbours sit on the same clock tree, so the delays then move with the
+# tree's insertion delay at each corner. Timed from the ideal clock, every
+# input would need about 180 ps of hold buffers at the slow corner.
+set top [expr {[current_design] eq "ame_top"}]
+set clock_pins [all_registers -edge_triggered -clock_pins]
+set reference {}
+if {!$top && [llength $clock_pins] > 0} {
+  set reference [list -reference_pin [lindex $clock_pins 0]]
+}
+
 # Inputs and outputs
 set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_ni]]
-set_input_delay -max $io_max_delay -clock core_clock $data_inputs
-set_input_delay -min $io_min_input_delay -clock core_clock $data_inputs
-set_output_delay -max $io_max_delay -clock core_clock [all_outputs]
-set_output_delay -min $io_min_output_delay -clock core_clock [all_outputs]
+set_input_delay -max $io_max_delay -clock core_clock {*}$reference $data_inputs
+set_input_delay -min $io_min_input_delay -clock core_clock {*}$reference $data_inputs
+set_output_delay -max $io_max_delay -clock core_clock {*}$reference [all_outputs]
+set_output_delay -min $io_min_output_delay -clock core_clock {*}$reference [all_outputs]
 
 # Reset
-if {[current_design] eq "ame_top"} {
+if {$top} {
   # rst_ni only reaches the asynchronous inputs of the two synchronizer flops,
   # which assert at any time and release on the clock inside the block.
   set_false_path -from [get_ports rst_ni]
 } else {
   # In a unit rst_ni is the synchronizer's output, released on the clock, so
   # its recovery and removal checks are timed with the data budget.
-  set_input_delay -max $io_max_delay -clock core_clock [get_ports rst_ni]
-  set_input_delay -min $io_min_input_delay -clock core_clock [get_ports rst_ni]
+  set reset [get_ports rst_ni]
+  set_input_delay -max $io_max_delay -clock core_clock {*}$reference $reset
+  set_input_delay -min $io_min_input_delay -clock core_clock {*}$reference $reset
 }
