@@ -9,7 +9,10 @@
 
 module ame_level_pool
   import ame_pkg::*;
-(
+#(
+    // Formal harnesses shrink the pool
+    parameter int unsigned NumIds = NumLevels
+) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
     input  logic                  read_i,
@@ -26,6 +29,7 @@ module ame_level_pool
 );
 
   localparam int unsigned BodyW = $bits(level_key_t) + 2 * $bits(qty_t);
+  localparam int unsigned AddrW = (NumIds > 1) ? $clog2(NumIds) : 1;
 
   typedef logic [LevelW:0] count_t;
 
@@ -55,7 +59,7 @@ module ame_level_pool
   body_t     body_rdata;
   logic      bump_mode;
 
-  assign bump_mode = bump_q != count_t'(NumLevels);
+  assign bump_mode = bump_q != count_t'(NumIds);
   assign avail_o = bump_mode || fifo_count_q != '0;
   assign alloc_level_o = bump_mode ? level_id_t'(bump_q) : fifo_head_q;
   assign in_use_o = bump_q - fifo_count_q;
@@ -84,37 +88,37 @@ module ame_level_pool
   end
 
   ame_ram_sp #(
-      .DEPTH(NumLevels),
+      .DEPTH(NumIds),
       .WIDTH($bits(handle_t))
   ) u_head_ram (
       .clk_i  (clk_i),
       .req_i  (head_req),
       .we_i   (head_we),
-      .addr_i (head_addr),
+      .addr_i (head_addr[AddrW-1:0]),
       .wdata_i(head_wdata),
       .rdata_o(head_rdata)
   );
 
   ame_ram_sp #(
-      .DEPTH(NumLevels),
+      .DEPTH(NumIds),
       .WIDTH($bits(handle_t))
   ) u_tail_ram (
       .clk_i  (clk_i),
       .req_i  (rec_req),
       .we_i   (rec_we),
-      .addr_i (rec_addr),
+      .addr_i (rec_addr[AddrW-1:0]),
       .wdata_i(rec_i.tail),
       .rdata_o(tail_rdata)
   );
 
   ame_ram_sp #(
-      .DEPTH(NumLevels),
+      .DEPTH(NumIds),
       .WIDTH(BodyW)
   ) u_body_ram (
       .clk_i  (clk_i),
       .req_i  (rec_req),
       .we_i   (rec_we),
-      .addr_i (rec_addr),
+      .addr_i (rec_addr[AddrW-1:0]),
       .wdata_i(body_wdata),
       .rdata_o(body_rdata)
   );
@@ -172,9 +176,9 @@ module ame_level_pool
               rst_ni)
   `AME_ASSERT(AllocAvail_A, alloc_i |-> avail_o, clk_i, rst_ni)
   `AME_ASSERT(FreeInUse_A, free_i |-> in_use_o != '0, clk_i, rst_ni)
-  `AME_ASSERT(BumpBound_A, bump_q <= count_t'(NumLevels), clk_i, rst_ni)
+  `AME_ASSERT(BumpBound_A, bump_q <= count_t'(NumIds), clk_i, rst_ni)
   `AME_ASSERT(FifoBound_A, fifo_count_q <= bump_q, clk_i, rst_ni)
-  `AME_ASSERT(InUseBound_A, in_use_o <= count_t'(NumLevels), clk_i, rst_ni)
+  `AME_ASSERT(InUseBound_A, in_use_o <= count_t'(NumIds), clk_i, rst_ni)
   `AME_ASSERT(LinkBeforeFifoAlloc_A, (alloc_i && !bump_mode) |-> $past(link_read_i, 2), clk_i,
               rst_ni)
 
