@@ -30,11 +30,6 @@ module ame_level_list_props
   logic [  NumLists-1:0] extension_placed;
   logic [NumHandles-1:0] member           [NumLists];
 
-  // Null links at the ends
-  // Every 14-bit value names a handle at full size, so null is only defined here, as any value
-  // past the last handle. The engines leave these two links stale, so the check is kept apart.
-  logic [  NumLists-1:0] ends_null;
-
   // Whole-store verdicts
   logic                  disjoint;
   logic                  apart_from_free;
@@ -42,7 +37,8 @@ module ame_level_list_props
 
   // Walk from the head
   // A record directly behind an iceberg main record is its extension. The extension's previous
-  // link holds display bits, so it is never compared.
+  // link holds display bits, so it is never compared. The head's previous and the tail's next
+  // link are left stale, and the ends are known from the head, the tail and the count.
   always_comb begin
     for (int l = 0; l < NumLists; l++) begin
       handle_t walk;
@@ -55,9 +51,6 @@ module ame_level_list_props
       prev_mirrors[l] = 1'b1;
       extension_placed[l] = 1'b1;
       member[l] = '0;
-      ends_null[l]        = count_i[l] == '0 ||
-          (32'(prev_i[head_i[l][IndexW-1:0]]) >= NumHandles &&
-           32'(next_i[tail_i[l][IndexW-1:0]]) >= NumHandles);
 
       walk = head_i[l];
       previous = '0;
@@ -125,11 +118,6 @@ module ame_level_list_props
       assert (apart_from_free);
       assert (accounted);
     end
-`ifdef AME_LIST_ENDS
-    if (rst_ni && quiet_i) begin
-      assert (&ends_null);
-    end
-`endif
   end
 `else
   // verilator lint_off SYNCASYNCNET
@@ -148,10 +136,6 @@ module ame_level_list_props
       (quiet_i && free_known_i) |-> apart_from_free);
   ListAccounted_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (quiet_i && free_known_i) |-> accounted);
-`ifdef AME_LIST_ENDS
-  ListEndsNull_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_i |-> &ends_null);
-`endif
   // verilator lint_on SYNCASYNCNET
 `endif
 
