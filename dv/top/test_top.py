@@ -57,9 +57,13 @@ KNOWN_FAILING = {
 }
 
 
+# Level-list checks bound into the book engine
+LIST_CHECKS = [ame_sim.ROOT / "formal" / "ame_book_list_check.sv", ame_sim.ROOT / "formal" / "ame_book_list_bind.sv"]
+
+
 def run(build, test, module):
     file_list, defines, features = BUILDS[build]
-    ame_sim.run(module, "ame_top", ame_sim.file_list(file_list), defines=defines, name=f"top_{build}_{module}",
+    ame_sim.run(module, "ame_top", ame_sim.file_list(file_list) + LIST_CHECKS, defines=defines, name=f"top_{build}_{module}",
                 testcase=test, max_cycles=400_000, expect_tests=1, share_build=True,
                 extra_env={"AME_FEATURES": features, "AME_BUILD": str(ame_sim.BUILD)})
 
