@@ -50,11 +50,6 @@ SUITES = {
 UNCROSS_WINDOW = "the uncross of a book crossed over the whole window takes about 1,700 cycles to its first fill"
 RESET_CUT = "after a reset in mid-traffic a report is out whose journal record the testbench has not seen"
 KNOWN_FAILING = {
-<<<<<<< HEAD
-    ("default", "RefreshFillTest"): REFRESH_FILL,
-=======
-    ("default", "ResetTest"): RESET_CUT,
->>>>>>> sweep
     ("default", "WindowUncrossTest"): UNCROSS_WINDOW,
 }
 
