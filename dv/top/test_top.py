@@ -45,16 +45,60 @@ SUITES = {
     ("tb_top_states", "reduced"): ["ReducedStateTest", "StateRandomTest"],
 }
 
-# Tests that fail today. Each is a known issue of the README, and stays in the
-# suite so that a fix shows up as a pass.
+# Tests that fail today. Each stays in the suite so that a fix shows up as a
+# pass. Most fail on rules of the specification that the design does not have
+# yet: the journal ahead of reports and market data, journal compaction and
+# the uncross without trade messages. The other reasons are known issues of the
+# README.
 REFRESH_FILL = "an iceberg reached through the link of a plain order is filled 8 cycles after the fill before it"
 UNCROSS_WINDOW = "the uncross of a book crossed over the whole window takes about 1,700 cycles to its first fill"
 RESET_CUT = "after a reset in mid-traffic a report is out whose journal record the testbench has not seen"
-KNOWN_FAILING = {
-    ("default", "ResetTest"): RESET_CUT,
-    ("default", "RefreshFillTest"): REFRESH_FILL,
-    ("default", "WindowUncrossTest"): UNCROSS_WINDOW,
+JOURNAL_FIRST = "reports and market data messages leave before the journal has taken the record of their outcome"
+COMPACTION = "the journal writes the cancel of an aggressor's remainder after a trade as a record of its own"
+UNCROSS_MD = "an uncross sends a trade message for each fill"
+
+ONLY_JOURNAL_FIRST = {
+    "default": ["SmokeTest", "CancelFilledTest", "FokCaseTest", "ReplaceCaseTest", "RandomTest", "EqualStampTest",
+                "DeathTest", "RejoinTest", "SlowConsumerTest", "OutputBackpressureTest", "DeterminismTest",
+                "PerfTest", "OneLevelRateTest", "IngressErrorTest", "RegisterTest", "SessionRulesTest",
+                "InstrumentRulesTest", "LevelTotalTest", "GlobalHaltTest", "IcebergBuildTest", "LongRandomTest",
+                "FokTest", "ReplaceTest", "ReplaceRaceTest", "IcebergTest", "ResumeStallRaceTest", "StoreFullTest",
+                "FokStpSliceTest", "FollowerReferenceTest", "OverlapReferenceTest"],
+    "reduced": ["SmokeTest", "RandomTest", "RegisterTest", "IcebergBuildTest", "CallPhaseTest"],
 }
+WITH_COMPACTION = {
+    "default": ["OrderTypeTest", "StpTest", "StpRefreshTest", "SweepWindowTest", "LevelPoolFullTest",
+                "SnapshotLimitTest", "SliceStpTest", "FullRemainderTest", "SnapshotHoldTest", "DirectoryFullTest",
+                "MapFullTest", "OneSideStressTest", "FullStoreStressTest", "IcebergRefreshStressTest", "BandStpTest",
+                "HazardTest", "OneInstrumentRandomTest"],
+    "reduced": ["InstrumentRulesTest", "FeatureRandomTest", "SnapshotRandomTest", "BuildOptionTest",
+                "ReducedStateTest", "RemovedOptionTest", "StateRandomTest", "TwoInstrumentStressTest"],
+}
+WITH_UNCROSS_MD = {
+    "default": ["UncrossCaseTest", "CallPhaseTest", "UncrossTest", "HaltCallTest", "KillTest", "UncrossStallTest",
+                "BuildOptionTest", "TieBreakTest", "MoveToContinuousTest", "InterruptionRulesTest",
+                "InterruptionStallTest", "KillPaceTest", "BandReferenceTest", "UncrossPriceKeptTest"],
+}
+WITH_BOTH = {
+    "default": ["CallRandomTest", "VolatilityTest", "FeatureRandomTest", "SnapshotRandomTest", "RemovedOptionTest",
+                "TwoInstrumentStressTest", "ReducedStateTest", "StateRandomTest"],
+}
+
+
+def reasons(*parts):
+    return ", and ".join(parts)
+
+
+KNOWN_FAILING = {
+    ("default", "ResetTest"): reasons(RESET_CUT, JOURNAL_FIRST),
+    ("default", "RefreshFillTest"): reasons(REFRESH_FILL, JOURNAL_FIRST),
+    ("default", "WindowUncrossTest"): reasons(UNCROSS_WINDOW, JOURNAL_FIRST, UNCROSS_MD),
+}
+for table, why in ((ONLY_JOURNAL_FIRST, (JOURNAL_FIRST,)), (WITH_COMPACTION, (JOURNAL_FIRST, COMPACTION)),
+                   (WITH_UNCROSS_MD, (JOURNAL_FIRST, UNCROSS_MD)), (WITH_BOTH, (JOURNAL_FIRST, COMPACTION, UNCROSS_MD))):
+    for build, tests in table.items():
+        for test in tests:
+            KNOWN_FAILING[(build, test)] = reasons(*why)
 
 
 def run(build, test, module):
