@@ -14,7 +14,7 @@ from model.layouts import JournalRecord, OrderMsg, Report, SessionCfg
 from model.scenario import expectations, load, order_message
 from model.traffic import PortTraffic, TrafficMix
 from tb_env import (REG_FEATURES, REG_HIGH_WATER, REG_ID, REG_PORT_ENABLE, REG_SILENCE_BOUND, REG_STALL_BOUND,
-                    REG_STATUS, REG_TICK_INTERVAL, Env, Segment)
+                    REG_STATUS, REG_TICK_INTERVAL, Env, Segment, edge_of)
 
 ROOT = Path(__file__).resolve().parents[2]
 CASES = ROOT / "dv" / "tests" / "cases"
@@ -466,6 +466,233 @@ class ResetTest(AmeTest):
         await random_traffic(env, self.rng, (0, 1, 2), 20, TrafficMix(instruments=(1, 2)), gaps=(0, 8))
         await wait_sent(env, (0, 1, 2))
         await self.finish(env)
+
+
+def edge_now():
+    return edge_of(cocotb.utils.get_sim_time("ps"))
+
+
+class ResetWatch:
+    """Samples every port at each edge while the logic is in reset, which lasts until the second edge after rst_ni
+    rises, and at the first edge out of reset, and notes any transfer or ready seen there."""
+
+    SYNC_EDGES = 2
+
+    def __init__(self, env):
+        self.env = env
+        self.errors = []
+        self.in_reset_edges = 0
+        self.first_out = []
+        cocotb.start_soon(self.run())
+
+    def fail(self, text):
+        if len(self.errors) < 20:
+            self.errors.append(text)
+
+    async def run(self):
+        dut = self.env.dut
+        after = self.SYNC_EDGES + 1
+        while True:
+            await RisingEdge(dut.clk_i)
+            edge = edge_now()
+            if not int(dut.rst_ni.value):
+                after = 0
+            elif after <= self.SYNC_EDGES:
+                after += 1
+            else:
+                continue
+            in_reset = after <= self.SYNC_EDGES
+            where = "in reset" if in_reset else "in the first cycle out of reset"
+            if in_reset:
+                self.in_reset_edges += 1
+            else:
+                self.first_out.append(edge)
+            for port in range(NUM_PORTS):
+                if int(getattr(dut, f"in{port}_tready_o").value):
+                    self.fail(f"edge {edge}: in{port}_tready_o high {where}")
+            for prefix in [f"rpt{port}" for port in range(NUM_PORTS)] + ["md", "jnl"]:
+                if int(getattr(dut, f"{prefix}_tvalid_o").value):
+                    self.fail(f"edge {edge}: {prefix}_tvalid_o high {where}")
+            if in_reset and int(dut.apb_pready_o.value):
+                self.fail(f"edge {edge}: apb_pready_o high in reset")
+
+    def check(self):
+        assert self.in_reset_edges, "the reset watch saw no edge in reset"
+        assert not self.errors, "transfers in reset:\n  " + "\n  ".join(self.errors)
+
+
+class RawApb:
+    """Drives the APB port by hand, for accesses placed on exact cycles around a reset."""
+
+    def __init__(self, dut):
+        self.dut = dut
+
+    def setup(self, address, write=False, data=0):
+        dut = self.dut
+        dut.apb_psel_i.value = 1
+        dut.apb_penable_i.value = 0
+        dut.apb_pwrite_i.value = int(write)
+        dut.apb_paddr_i.value = address
+        dut.apb_pwdata_i.value = data
+        dut.apb_pstrb_i.value = 0xF
+        dut.apb_pprot_i.value = 0
+
+    def access(self):
+        self.dut.apb_penable_i.value = 1
+
+    def idle(self):
+        self.dut.apb_psel_i.value = 0
+        self.dut.apb_penable_i.value = 0
+
+    async def complete(self, limit=8):
+        """Edges from the first access edge to the one with pready high, with prdata and pslverr there."""
+        dut = self.dut
+        for waited in range(limit):
+            await RisingEdge(dut.clk_i)
+            if int(dut.apb_pready_o.value):
+                result = (waited, int(dut.apb_prdata_o.value), int(dut.apb_pslverr_o.value))
+                self.idle()
+                return result
+        self.idle()
+        raise AssertionError(f"APB access not completed within {limit} cycles")
+
+
+@pyuvm.test()
+class ResetPortTest(AmeTest):
+    """Two resets alone, each with a transfer offered on every port in the first cycle out of reset, and an APB
+    access that starts inside the reset."""
+
+    async def body(self, env):
+        watch = ResetWatch(env)
+        apb = RawApb(env.dut)
+
+        # APB access whose setup phase falls in reset: decoded again in its first access cycle out of reset and
+        # completed one cycle later
+        env.dut.rst_ni.value = 0
+        await RisingEdge(env.dut.clk_i)
+        env.clear()
+        apb.setup(REG_ID)
+        await RisingEdge(env.dut.clk_i)
+        apb.access()
+        await ClockCycles(env.dut.clk_i, 3)
+        env.dut.rst_ni.value = 1
+        risen = edge_now()
+        waited, data, error = await apb.complete()
+        done = edge_now()
+        first_out = risen + ResetWatch.SYNC_EDGES + 1
+        assert (data, error) == (ID_VALUE, 0), f"ID read across the reset gave {data:#x}, pslverr {error}"
+        assert done == first_out + 1, (f"APB access set up in reset completed at edge {done}, the first edge out "
+                                       f"of reset is {first_out}, so the specification asks for {first_out + 1}")
+        await env.host.wait_init()
+
+        # Second reset: the first cycle out of reset takes an APB read, ingress is offered a message on every
+        # port and every output is ready
+        for port in env.outputs():
+            port.sink.pause = True
+        await RisingEdge(env.dut.clk_i)
+        env.dut.rst_ni.value = 0
+        await ClockCycles(env.dut.clk_i, 4)
+        env.clear()
+        env.dut.rst_ni.value = 1
+        risen = edge_now()
+        stamp = env.time.at(risen + 200)
+
+        # The gateways offer from the edge after the rise, so tvalid is high through the first cycle out of
+        # reset and until init_done
+        offers = []
+        for port in range(NUM_PORTS):
+            msg = OrderMsg(msg_type=Msg.NEW_ORDER, instrument=port, side=port % 2, price=200, quantity=1 + port,
+                           clordid=port + 1)
+            offers.append(cocotb.start_soon(env.gateways[port].send_now(msg, timestamp=stamp)))
+        while edge_now() < risen + ResetWatch.SYNC_EDGES:
+            await RisingEdge(env.dut.clk_i)
+        apb.setup(REG_ID)
+        for port in env.outputs():
+            port.sink.pause = False
+        await RisingEdge(env.dut.clk_i)
+        first_out = edge_now()
+        apb.access()
+        waited, data, error = await apb.complete()
+        assert first_out == risen + ResetWatch.SYNC_EDGES + 1
+        assert (waited, data, error) == (0, ID_VALUE, 0), (
+            f"APB read set up in the first cycle out of reset: {waited} wait states, {data:#x}, pslverr {error}")
+
+        # Ports enabled before init_done join normally and their ingress waits for init_done
+        await env.host.set_ports(up=range(NUM_PORTS))
+        env.joined = set(range(NUM_PORTS))
+        closed = first_out
+        while True:
+            before = edge_now()
+            if await env.host.read(REG_STATUS) & 1:
+                break
+            closed = before
+            assert closed - first_out < 6000, "STATUS.init_done never set"
+        for offer in offers:
+            await offer
+        for port in range(NUM_PORTS):
+            taken = env.gateways[port].taken
+            assert taken and taken[0].first_cycle > closed, (
+                f"in{port} took its first beat at edge {taken[0].first_cycle if taken else None}, STATUS read "
+                f"init_done clear after edge {closed}")
+        model = await self.finish(env)
+        watch.check()
+        assert len(watch.first_out) == 2, f"first cycles out of reset seen at {watch.first_out}"
+
+        # Every session starts its numbering at 1 with its port-up, after the one message it sent
+        for port in range(NUM_PORTS):
+            reports = [Report.from_beats(f.beats) for f in env.rpt[port].frames]
+            assert reports and reports[0].seq == 1 and reports[0].rtype == Rtype.SESSION, (
+                f"rpt{port}: first report after reset {reports[0] if reports else None}")
+        first = JournalRecord.from_beats(env.jnl.frames[0].beats)
+        assert first.is_input and first.report.seq == 1 and first.item.gseq == 1, f"first journal record {first}"
+        responses = [r.report for r in model.journal if r.report.rtype in (Rtype.ACCEPTED, Rtype.REJECTED)]
+        assert len(responses) == NUM_PORTS, f"{len(responses)} responses to the {NUM_PORTS} messages offered"
+
+
+@pyuvm.test()
+class ResetHeldJournalTest(AmeTest):
+    """A reset in mid-traffic while the journal is held not ready and reports are pending, then released. Nothing
+    a session or the market data port saw may be missing from the journal."""
+
+    async def body(self, env):
+        watch = ResetWatch(env)
+        await env.join(0, 1, 2, 3)
+        await self.open_instruments(env, (1, 2))
+        await random_traffic(env, self.rng, (0, 1, 2, 3), 40, TrafficMix(instruments=(1, 2)), gaps=(0, 8))
+        await env.cycles(self.rng.randint(200, 400))
+        env.jnl.sink.pause = True
+        await env.cycles(300)
+        pending = sum(int(getattr(env.dut, f"rpt{p}_tvalid_o").value) for p in range(NUM_PORTS))
+        env.log.info("reset with the journal held, %d report ports valid", pending)
+
+        # The streams seen before the reset are checked as a prefix, and the run goes on after a failure so that
+        # the second period is checked too
+        env.dut.rst_ni.value = 0
+        await env.cycles(3)
+        try:
+            await env.check(Segment(prefix_only=True))
+            before = None
+        except AssertionError as failure:
+            before = failure
+        env.clear()
+        env.dut.rst_ni.value = 1
+        await env.cycles(ResetWatch.SYNC_EDGES)
+        env.jnl.sink.pause = False
+        await env.host.wait_init()
+        watch.check()
+
+        await env.join(0, 1, 2)
+        await self.open_instruments(env, (1, 2))
+        await random_traffic(env, self.rng, (0, 1, 2), 20, TrafficMix(instruments=(1, 2)), gaps=(0, 8))
+        await wait_sent(env, (0, 1, 2))
+        try:
+            await self.finish(env)
+            after = None
+        except AssertionError as failure:
+            after = failure
+        if before is not None or after is not None:
+            raise AssertionError(f"streams seen before the reset: {before or 'passed'}\n"
+                                 f"streams after the reset: {after or 'passed'}")
 
 
 def write_perf(name, lines):

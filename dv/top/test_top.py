@@ -17,7 +17,8 @@ SUITES = {
     ("tb_top", "default"): ["SmokeTest", "CancelFilledTest", "UncrossCaseTest", "FokCaseTest", "ReplaceCaseTest",
                             "RandomTest", "EqualStampTest", "DeathTest", "RejoinTest", "SlowConsumerTest",
                             "OutputBackpressureTest", "DeterminismTest", "ResetTest", "PerfTest", "RefreshFillTest",
-                            "OneLevelRateTest"],
+                            "OneLevelRateTest", "ResetPortTest",
+                            "ResetHeldJournalTest"],
     ("tb_top", "reduced"): ["SmokeTest", "RandomTest"],
     ("tb_top_errors", "default"): ["IngressErrorTest", "RegisterTest", "SessionRulesTest", "InstrumentRulesTest",
                                    "CallPhaseTest", "LevelTotalTest", "GlobalHaltTest", "IcebergBuildTest",
@@ -56,9 +57,11 @@ RESET_CUT = "after a reset in mid-traffic a report is out whose journal record t
 JOURNAL_FIRST = "reports and market data messages leave before the journal has taken the record of their outcome"
 COMPACTION = "the journal writes the cancel of an aggressor's remainder after a trade as a record of its own"
 UNCROSS_MD = "an uncross sends a trade message for each fill"
+HELD_RESET = ("with the journal held, a reset cuts off reports and market data messages whose journal records never "
+              "left")
 
 ONLY_JOURNAL_FIRST = {
-    "default": ["SmokeTest", "CancelFilledTest", "FokCaseTest", "ReplaceCaseTest", "RandomTest", "EqualStampTest",
+    "default": ["ResetPortTest", "SmokeTest", "CancelFilledTest", "FokCaseTest", "ReplaceCaseTest", "RandomTest", "EqualStampTest",
                 "DeathTest", "RejoinTest", "SlowConsumerTest", "OutputBackpressureTest", "DeterminismTest",
                 "PerfTest", "OneLevelRateTest", "IngressErrorTest", "RegisterTest", "SessionRulesTest",
                 "InstrumentRulesTest", "LevelTotalTest", "GlobalHaltTest", "IcebergBuildTest", "LongRandomTest",
@@ -93,6 +96,7 @@ KNOWN_FAILING = {
     ("default", "ResetTest"): reasons(RESET_CUT, JOURNAL_FIRST),
     ("default", "RefreshFillTest"): reasons(REFRESH_FILL, JOURNAL_FIRST),
     ("default", "WindowUncrossTest"): reasons(UNCROSS_WINDOW, JOURNAL_FIRST, UNCROSS_MD),
+    ("default", "ResetHeldJournalTest"): reasons(HELD_RESET, JOURNAL_FIRST),
 }
 for table, why in ((ONLY_JOURNAL_FIRST, (JOURNAL_FIRST,)), (WITH_COMPACTION, (JOURNAL_FIRST, COMPACTION)),
                    (WITH_UNCROSS_MD, (JOURNAL_FIRST, UNCROSS_MD)), (WITH_BOTH, (JOURNAL_FIRST, COMPACTION, UNCROSS_MD))):
