@@ -9,7 +9,7 @@ import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 from pyuvm import uvm_test
 
-from model.codes import NUM_PORTS, Ev, Msg, Rsn, Rtype, Side, StateCmd
+from model.codes import NUM_PORTS, Ev, Msg, Rsn, Rtype, Side, StateCmd, Tif
 from model.layouts import JournalRecord, OrderMsg, Report, SessionCfg
 from model.scenario import expectations, load, order_message
 from model.traffic import PortTraffic, TrafficMix
@@ -695,10 +695,22 @@ class ResetHeldJournalTest(AmeTest):
                                  f"streams after the reset: {after or 'passed'}")
 
 
-def write_perf(name, lines):
-    path = BUILD / name / "perf.txt"
+PERF_FILE = BUILD / "PerfTest" / "perf.txt"
+
+
+def write_perf(lines, path=PERF_FILE):
+    """Write the figures into the figure file, replacing rows of the same name and keeping the others, because
+    every rate test of this module writes there."""
     path.parent.mkdir(parents=True, exist_ok=True)
-    path.write_text("".join(f"{key} {value}\n" for key, value in lines))
+    rows = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            key, _, value = line.partition(" ")
+            if not key or not value:
+                raise AssertionError(f"{path}: line {line!r} is not a figure")
+            rows[key] = value
+    rows.update(dict(lines))
+    path.write_text("".join(f"{key} {value}\n" for key, value in rows.items()))
     return path
 
 
@@ -878,7 +890,7 @@ class PerfTest(AmeTest):
 
     async def report(self, env, figures):
         """Write the figures, check the streams and fail on any figure above its target."""
-        path = write_perf(type(self).__name__, figures)
+        path = write_perf(figures)
         for key, value in figures:
             env.log.info("perf %s %s", key, value)
         env.log.info("perf figures written to %s", path)
@@ -913,6 +925,219 @@ class RefreshFillTest(PerfTest):
         self.watch_fills(env)
         shapes = [("iceberg_refresh", 11, [(100, 2), (100, 8, 2), (100, 2), (101, 1), (101, 4, 1), (102, 2)], 102)]
         await self.report(env, await self.shape_figures(env, shapes))
+
+
+@pyuvm.test()
+class IcebergLevelRateTest(PerfTest):
+    """Fill spacing of a sweep through one level that alternates plain orders and icebergs, every iceberg
+    refreshing to the tail at least once."""
+
+    async def body(self, env):
+        await env.join(2, 3)
+        await self.open_instruments(env, (12,))
+        await env.host.command(Ev.CMD_SET_LIMITS, instrument=12, arg=8 << 32)
+        self.watch_fills(env)
+        level = []
+        for index in range(6):
+            level += [(100, 2), (100, 6, 2)]
+        shapes = [("alternating_icebergs", 12, level, 100)]
+        await self.report(env, await self.shape_figures(env, shapes))
+
+
+class RateTest(PerfTest):
+    """Sustained rates at the sequencer output of message streams made by a factory, one stream a phase."""
+
+    async def stream_rate(self, env, have_seq, make, count=60):
+        """Cycles per message at the sequencer output while every port sends count messages from make(port,
+        index) back to back. The ramps at both ends are left out, as in message_rate."""
+        ports = list(range(NUM_PORTS))
+        journal_start = len(env.jnl.frames)
+        releases_start = len(self.releases) if have_seq else 0
+        for port in ports:
+            gateway = env.gateways[port]
+            gateway.gap = (0, 0)
+            gateway.heartbeat_every = 8
+            for index in range(count):
+                gateway.post(make(port, index))
+        await wait_sent(env, ports)
+        await env.quiesce()
+        journal = [(JournalRecord.from_beats(f.beats), f) for f in env.jnl.frames[journal_start:]]
+        inputs = [f.first for r, f in journal if r.is_input and not r.item.is_event]
+        edges = sorted(self.releases[releases_start:])[-len(inputs):] if have_seq else inputs
+        self.journal_rate = middle_rate(inputs)
+        return middle_rate(edges)
+
+    async def start(self, env, instruments):
+        have_seq = await self.watch_release(env)
+        await env.join(*range(NUM_PORTS))
+        await self.open_instruments(env, instruments)
+        return have_seq
+
+
+def middle_rate(edges):
+    """Cycles per message over the middle 80 % of the given edges."""
+    middle = edges[len(edges) // 10: len(edges) - len(edges) // 10]
+    assert len(middle) > 100, "too few releases to measure the sequencer rate"
+    return (middle[-1] - middle[0]) / (len(middle) - 1)
+
+
+def new_order(instrument, side, price, quantity, clordid, **fields):
+    return OrderMsg(msg_type=Msg.NEW_ORDER, instrument=instrument, side=side, price=price, quantity=quantity,
+                    clordid=clordid, **fields)
+
+
+@pyuvm.test()
+class IocRateTest(RateTest):
+    """Limit IOC orders that each fill one resting lot and cancel their remainder, spread over four instruments
+    and then all on one price level."""
+
+    async def body(self, env):
+        have_seq = await self.start(env, (20, 21, 22, 23, 24))
+        figures = []
+        for name, instrument_of in (("spread", lambda port: 20 + port % 4), ("one_level", lambda port: 24)):
+            await self.stream_rate(env, have_seq, lambda port, index: new_order(
+                instrument_of(port), Side.SELL, 200, 1, 10000 + index))
+            rate = await self.stream_rate(env, have_seq, lambda port, index: new_order(
+                instrument_of(port), Side.BUY, 200, 2, 20000 + index, tif=Tif.IOC))
+            figures += [(f"sequencer_cycles_per_message_ioc_one_fill_{name}", f"{rate:.2f} target<=16"),
+                        (f"journal_cycles_per_message_ioc_one_fill_{name}", f"{self.journal_rate:.2f}")]
+        await self.report(env, figures)
+
+
+@pyuvm.test()
+class MessageRateTest(RateTest):
+    """Post-only orders spread over four instruments and on one price level, then cancel-replaces and cancels of
+    resting orders. Cancels and replaces have no target and are recorded only."""
+
+    async def body(self, env):
+        have_seq = await self.start(env, (25, 26, 27, 28, 29))
+
+        def spread(port):
+            return 25 + port % 4
+
+        post_spread = await self.stream_rate(env, have_seq, lambda port, index: new_order(
+            spread(port), Side.BUY, 199, 1, 30000 + index, post_only=1))
+        post_level = await self.stream_rate(env, have_seq, lambda port, index: new_order(
+            29, Side.BUY, 199, 1, 40000 + index, post_only=1))
+        replace = await self.stream_rate(env, have_seq, lambda port, index: OrderMsg(
+            msg_type=Msg.REPLACE, instrument=spread(port), side=Side.BUY, price=198, quantity=1,
+            orig_or_display=30000 + index, clordid=50000 + index))
+        cancel = await self.stream_rate(env, have_seq, lambda port, index: OrderMsg(
+            msg_type=Msg.CANCEL, instrument=29, orig_or_display=40000 + index, clordid=60000 + index))
+        figures = [("sequencer_cycles_per_message_post_only_spread", f"{post_spread:.2f} target<=16"),
+                   ("sequencer_cycles_per_message_post_only_one_level", f"{post_level:.2f} target<=16"),
+                   ("sequencer_cycles_per_message_replace", f"{replace:.2f}"),
+                   ("sequencer_cycles_per_message_cancel", f"{cancel:.2f}")]
+        await self.report(env, figures)
+
+
+@pyuvm.test()
+class BulkCancelRateTest(RateTest):
+    """Mass cancels with and without an instrument filter, a session kill and an instrument kill, each on sessions
+    holding a few hundred orders over several instruments, timed on the journal port."""
+
+    def rest_orders(self, env, port, placements, first_id):
+        gateway = env.gateways[port]
+        gateway.gap = (0, 0)
+        for index, instrument in enumerate(placements):
+            gateway.post(new_order(instrument, Side.BUY, 150 + index % 40, 1, first_id + index))
+
+    def timed_item(self, env, start, matches, done):
+        """Cancel spacing and total cycles of the first item after journal frame start that matches."""
+        records = [(JournalRecord.from_beats(f.beats), f.first) for f in env.jnl.frames[start:]]
+        index = next((i for i, (r, _) in enumerate(records) if r.is_input and matches(r.item)), None)
+        assert index is not None, "the bulk cancel was not journaled"
+        begin = records[index][1]
+        cancels = []
+        for record, edge in records[index + 1:]:
+            if record.is_input:
+                break
+            if record.report.rtype == Rtype.CANCELLED:
+                cancels.append(edge)
+            if done(record.report):
+                return cancels, edge - begin
+        raise AssertionError("the bulk cancel did not complete in the journal")
+
+    async def bulk(self, env, action, matches, done):
+        start = len(env.jnl.frames)
+        await action()
+
+        # A mass cancel that skips every order keeps the outputs silent for a long time, so we wait for its
+        # last record before the drain check
+        for _ in range(2000):
+            records = [JournalRecord.from_beats(f.beats).report for f in env.jnl.frames[start:]]
+            if any(done(report) for report in records):
+                break
+            await env.cycles(16)
+        await env.quiesce()
+        return self.timed_item(env, start, matches, done)
+
+    @staticmethod
+    def spacing(cancels):
+        assert len(cancels) > 50, f"only {len(cancels)} cancels to time"
+        return (cancels[-1] - cancels[0]) / (len(cancels) - 1), max(b - a for a, b in zip(cancels, cancels[1:]))
+
+    async def body(self, env):
+        await self.start(env, (40, 41, 42, 43))
+
+        # Session 0 holds 100 orders on instrument 40 ahead of 200 on 41 and 42, so the filtered cancels run
+        # without skips between them. Sessions 1 and 2 hold 300 and 150 orders, none on instrument 40.
+        self.rest_orders(env, 0, [40] * 100 + [41, 42] * 100, 100000)
+        self.rest_orders(env, 1, [41, 42, 43] * 100, 200000)
+        self.rest_orders(env, 2, [41, 42, 43] * 50, 300000)
+        self.rest_orders(env, 3, [42] * 200, 400000)
+        await wait_sent(env, range(4))
+        await env.quiesce()
+
+        def mass(port, instrument=None):
+            async def action():
+                fields = dict(instrument=instrument, mc_instr_filter=1) if instrument is not None else {}
+                env.gateways[port].post(OrderMsg(msg_type=Msg.MASS_CANCEL, **fields))
+                await wait_sent(env, (port,))
+            return action
+
+        def is_mass(port):
+            return lambda item: not item.is_event and item.port == port and item.message().msg_type == Msg.MASS_CANCEL
+
+        def is_event(code):
+            return lambda item: item.is_event and item.message().code == code
+
+        def mass_done(report):
+            return report.rtype == Rtype.MASS_DONE
+
+        filtered, _ = await self.bulk(env, mass(0, 40), is_mass(0), mass_done)
+        none_300, time_300 = await self.bulk(env, mass(1, 40), is_mass(1), mass_done)
+        none_150, time_150 = await self.bulk(env, mass(2, 40), is_mass(2), mass_done)
+        whole, _ = await self.bulk(env, mass(0), is_mass(0), mass_done)
+
+        async def kill_session():
+            await env.host.command(Ev.CMD_KILL_SESSION, session=1)
+        killed, _ = await self.bulk(env, kill_session, is_event(Ev.CMD_KILL_SESSION),
+                                    lambda report: report.rtype == Rtype.SESSION)
+        await env.host.command(Ev.CMD_UNKILL_SESSION, session=1)
+
+        async def kill_instrument():
+            await env.host.command(Ev.CMD_KILL_INSTR, instrument=42)
+        instrument, _ = await self.bulk(env, kill_instrument, is_event(Ev.CMD_KILL_INSTR),
+                                        lambda report: report.rtype == Rtype.JNL_STATE)
+
+        assert (len(filtered), len(none_300), len(none_150), len(whole), len(killed)) == (100, 0, 0, 200, 300), (
+            "bulk cancels cancelled the wrong number of orders")
+        figures = []
+        for name, cancels in (("mass_cancel_filtered", filtered), ("mass_cancel", whole), ("session_kill", killed),
+                              ("instrument_kill", instrument)):
+            mean, worst = self.spacing(cancels)
+            figures += [(f"{name}_cancelled", str(len(cancels))),
+                        (f"{name}_cycles_per_cancelled", f"{mean:.2f} target<=4"),
+                        (f"{name}_cycles_per_cancelled_worst", str(worst))]
+
+        # The skip cost is the difference of two filtered mass cancels that cancel nothing, so their fixed
+        # cost drops out. The bound of 2 is the one being added to the specification.
+        per_skip = (time_300 - time_150) / 150
+        figures += [("mass_cancel_filtered_skip_300_cycles", str(time_300)),
+                    ("mass_cancel_filtered_skip_150_cycles", str(time_150)),
+                    ("mass_cancel_filtered_cycles_per_skipped", f"{per_skip:.2f} target<=2")]
+        await self.report(env, figures)
 
 
 def over_target(value):

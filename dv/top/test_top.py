@@ -17,8 +17,8 @@ SUITES = {
     ("tb_top", "default"): ["SmokeTest", "CancelFilledTest", "UncrossCaseTest", "FokCaseTest", "ReplaceCaseTest",
                             "RandomTest", "EqualStampTest", "DeathTest", "RejoinTest", "SlowConsumerTest",
                             "OutputBackpressureTest", "DeterminismTest", "ResetTest", "PerfTest", "RefreshFillTest",
-                            "OneLevelRateTest", "ResetPortTest",
-                            "ResetHeldJournalTest"],
+                            "OneLevelRateTest", "ResetPortTest", "ResetHeldJournalTest", "IcebergLevelRateTest",
+                            "IocRateTest", "MessageRateTest", "BulkCancelRateTest"],
     ("tb_top", "reduced"): ["SmokeTest", "RandomTest"],
     ("tb_top_errors", "default"): ["IngressErrorTest", "RegisterTest", "SessionRulesTest", "InstrumentRulesTest",
                                    "CallPhaseTest", "LevelTotalTest", "GlobalHaltTest", "IcebergBuildTest",
@@ -50,7 +50,8 @@ SUITES = {
 # pass. Most fail on rules of the specification that the design does not have
 # yet: the journal ahead of reports and market data, journal compaction and
 # the uncross without trade messages. The other reasons are known issues of the
-# README.
+# README, and the pace of bulk cancels, which misses the specification's four
+# cycles a cancel.
 REFRESH_FILL = "an iceberg reached through the link of a plain order is filled 8 cycles after the fill before it"
 UNCROSS_WINDOW = "the uncross of a book crossed over the whole window takes about 1,700 cycles to its first fill"
 RESET_CUT = "after a reset in mid-traffic a report is out whose journal record the testbench has not seen"
@@ -59,9 +60,12 @@ COMPACTION = "the journal writes the cancel of an aggressor's remainder after a 
 UNCROSS_MD = "an uncross sends a trade message for each fill"
 HELD_RESET = ("with the journal held, a reset cuts off reports and market data messages whose journal records never "
               "left")
+ALTERNATING_LEVEL = "a level of plain orders alternating with refreshing icebergs is swept at up to 8 cycles a fill"
+BULK_RATE = ("mass cancels and kills cancel one order every 11 to 16 cycles, and a filtered mass cancel takes about "
+             "11 cycles for each order it skips")
 
 ONLY_JOURNAL_FIRST = {
-    "default": ["ResetPortTest", "SmokeTest", "CancelFilledTest", "FokCaseTest", "ReplaceCaseTest", "RandomTest", "EqualStampTest",
+    "default": ["ResetPortTest", "IocRateTest", "MessageRateTest", "SmokeTest", "CancelFilledTest", "FokCaseTest", "ReplaceCaseTest", "RandomTest", "EqualStampTest",
                 "DeathTest", "RejoinTest", "SlowConsumerTest", "OutputBackpressureTest", "DeterminismTest",
                 "PerfTest", "OneLevelRateTest", "IngressErrorTest", "RegisterTest", "SessionRulesTest",
                 "InstrumentRulesTest", "LevelTotalTest", "GlobalHaltTest", "IcebergBuildTest", "LongRandomTest",
@@ -96,6 +100,8 @@ KNOWN_FAILING = {
     ("default", "ResetTest"): reasons(RESET_CUT, JOURNAL_FIRST),
     ("default", "RefreshFillTest"): reasons(REFRESH_FILL, JOURNAL_FIRST),
     ("default", "WindowUncrossTest"): reasons(UNCROSS_WINDOW, JOURNAL_FIRST, UNCROSS_MD),
+    ("default", "IcebergLevelRateTest"): reasons(ALTERNATING_LEVEL, JOURNAL_FIRST),
+    ("default", "BulkCancelRateTest"): reasons(BULK_RATE, JOURNAL_FIRST),
     ("default", "ResetHeldJournalTest"): reasons(HELD_RESET, JOURNAL_FIRST),
 }
 for table, why in ((ONLY_JOURNAL_FIRST, (JOURNAL_FIRST,)), (WITH_COMPACTION, (JOURNAL_FIRST, COMPACTION)),
