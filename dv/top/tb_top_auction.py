@@ -254,6 +254,51 @@ class CallRandomTest(CallTest):
 
 
 @pyuvm.test()
+class DeepUncrossRandomTest(CallTest):
+    """Random deep call books on three instruments, icebergs among them, and every session in one of two STP
+    groups, then the open. The uncross ignores the groups, so fills between sessions of one group are wanted."""
+
+    PORTS = tuple(range(8))
+    CONFIGS = {port: SessionCfg(stp_group=1 + port % 2, stp_action=port % 3) for port in range(8)}
+    CALL_INSTRUMENTS = (44, 45, 46)
+
+    async def scenario(self, env):
+        await self.preopen(env, self.CALL_INSTRUMENTS, reference=200)
+        rng = random.Random(self.rng.random())
+        for port in self.PORTS:
+            env.gateways[port].gap = (0, 4)
+            for _ in range(scale("AME_UNCROSS_MESSAGES", 60)):
+                side = rng.choice((BUY, SELL))
+                price = 200 + rng.randint(-10, 10) + (5 if side == BUY else -5)
+                quantity = rng.randint(1, 40)
+                display = rng.randint(1, 6) if rng.random() < 0.3 else 0
+                instrument = rng.choice(self.CALL_INSTRUMENTS)
+                self.call_order(env, port, side, price, quantity, instrument, display=display)
+        await self.settle(env, cycles=400)
+        for instrument in self.CALL_INSTRUMENTS:
+            self.expect_auction(instrument, 200)
+            await self.command(env, Ev.CMD_INSTR_STATE, instrument, StateCmd.OPEN)
+        await env.cycles(3000)
+        for port in self.PORTS:
+            for _ in range(8):
+                self.order(env, port, rng.choice((BUY, SELL)), 200 + rng.randint(-6, 6), rng.randint(1, 20),
+                           rng.choice(self.CALL_INSTRUMENTS))
+        await self.settle(env, cycles=400)
+
+    def check_call(self, env):
+        opens = [g for g in self.groups if g.item.is_event and g.msg.code == Ev.CMD_INSTR_STATE
+                 and g.msg.arg == StateCmd.OPEN and g.msg.instrument in self.CALL_INSTRUMENTS]
+        fills = [r for g in opens for r in g.of(Rtype.JNL_TRADE)]
+        grouped = [r for r in fills if r.session % 2 == r.other_session % 2]
+        env.log.info("uncross: %d fills, %d between sessions of one STP group", len(fills), len(grouped))
+        self.errors.expect(len(opens) == len(self.CALL_INSTRUMENTS), f"{len(opens)} opens journaled")
+        self.errors.expect(len(fills) >= 60, f"only {len(fills)} uncross fills")
+        self.errors.expect(grouped, "no uncross fill between sessions of one STP group")
+        self.errors.expect(not [r for r in fills if r.reason or r.aggressor],
+                           "an uncross trade record carries a reason or the aggressor bit")
+
+
+@pyuvm.test()
 class VolatilityTest(CallTest):
     """Interruptions started by sweeps of each order type, the call that follows, the end on a tick and the uncross."""
 

@@ -27,7 +27,7 @@ SUITES = {
     ("tb_top_orders", "default"): ["OrderTypeTest", "FokTest", "StpTest", "StpRefreshTest", "ReplaceTest",
                                    "ReplaceRaceTest", "IcebergTest", "SweepWindowTest"],
     ("tb_top_auction", "default"): ["UncrossTest", "CallRandomTest", "VolatilityTest", "HaltCallTest", "KillTest",
-                                    "UncrossStallTest", "ResumeStallRaceTest"],
+                                    "UncrossStallTest", "ResumeStallRaceTest", "DeepUncrossRandomTest"],
     ("tb_top_streams", "default"): ["FeatureRandomTest", "SnapshotRandomTest", "SnapshotLimitTest", "StoreFullTest",
                                     "LevelPoolFullTest", "BuildOptionTest"],
     ("tb_top_corner", "default"): ["SliceStpTest", "FokStpSliceTest", "FullRemainderTest", "RemovedOptionTest",
@@ -88,7 +88,7 @@ WITH_UNCROSS_MD = {
 }
 WITH_BOTH = {
     "default": ["CallRandomTest", "VolatilityTest", "FeatureRandomTest", "SnapshotRandomTest", "RemovedOptionTest",
-                "TwoInstrumentStressTest", "ReducedStateTest", "StateRandomTest"],
+                "TwoInstrumentStressTest", "ReducedStateTest", "StateRandomTest", "DeepUncrossRandomTest"],
 }
 
 
