@@ -35,7 +35,7 @@ Reference model and top-level suite
 The reference model (``dv/model``) takes the sequenced stream, that is the
 input records of the journal, and gives every report, market data message and
 journal outcome the specification asks for. The top-level scoreboard checks a
-run in four steps:
+run in five steps:
 
 #. the invariants that need no model, checked after every sequenced item:
    gap-free numbers on the journal and market data, one response per message,
@@ -47,7 +47,28 @@ run in four steps:
 #. the internal events against what the testbench did (commands, port writes,
    deaths, ticks),
 #. the release order against the release rule and the gateways' streams,
-#. the journal outcomes, market data, reports and counters against the model.
+#. the journal outcomes, market data, reports and counters against the model,
+#. the order of the output ports: no report and no market data message may
+   leave before the journal port has taken the record of its outcome.
+
+A trade record whose reason field is not zero also stands for the cancel of
+the aggressor's remainder that follows the trade, because the journal writes
+no record of its own for that cancel. Every parser of the journal in ``dv/``
+(the model's journal checker, the scoreboard's invariants and the book tests'
+record groups) writes that cancel back out after the trade, with the
+aggressor's leaves as its quantity and the handle and price of the accept or
+replace before it.
+
+The last step matches every report with a journal record by content. A fill
+is found by its match number, which is the count of trade records since
+reset, a self-fill by its session, client order ID, resting handle and
+quantity, and every other report by its session, type, reason, client order
+ID, handle and quantity, in the session's own order. A disconnected report is
+made by the egress queue and has no record. A market data message is matched
+by the model, which notes how many journal records it has written when the
+message is made. Each report's first beat must come in a later cycle than the
+last beat of its record, and a report or message whose record never came
+fails, which is the check of what a client has seen at a reset.
 
 Because the model starts from the journal, the sequencer is checked by the
 release rule and everything after it by the model. The model has its own tests
@@ -251,7 +272,8 @@ Features and rules
      - ``unit/ingress::init_done_gates_ready``,
        ``unit/ingress::reset_mid_message``,
        ``unit/sequencer::reset_mid_traffic``,
-       ``unit/order_map::init_pass``, ``top::ResetTest``
+       ``unit/order_map::init_pass``, ``top::ResetTest``,
+       ``top::ResetPortTest``, ``top::ResetHeldJournalTest``
    * - Port states (join, leave, death, rejoin)
      - ``unit/ingress::port_states``, ``unit/ingress::flush_counts_buffered``,
        ``unit/sequencer::port_leave``,
@@ -310,7 +332,8 @@ Features and rules
        ``top::IcebergTest``, ``top::StpRefreshTest``, ``top::FokTest``,
        ``top::StoreFullTest``, ``top::IcebergBuildTest``
    * - Auction uncross
-     - ``top::UncrossTest``, ``top::CallRandomTest``, ``top::HaltCallTest``
+     - ``top::UncrossTest``, ``top::CallRandomTest``, ``top::HaltCallTest``,
+       ``top::DeepUncrossRandomTest``
    * - Volatility interruptions
      - ``top::VolatilityTest``, ``top::InstrumentRulesTest``,
        ``top::BuildOptionTest``
@@ -374,7 +397,9 @@ Features and rules
    * - Rates and latency
      - ``unit/sequencer::throughput``, ``unit/report::throughput_and_latency``,
        ``unit/journal::full_rate``, ``unit/book::test_throughput``,
-       ``top::PerfTest``
+       ``top::PerfTest``, ``top::OneLevelRateTest``, ``top::IocRateTest``,
+       ``top::MessageRateTest``, ``top::IcebergLevelRateTest``,
+       ``top::BulkCancelRateTest``
 
 Corner cases
 ------------
@@ -501,6 +526,16 @@ cycles a fill). The outcomes of the same cases are checked by tests that
 pass. ``top::ResetTest`` also fails, on a report sent before a reset whose
 journal record had not left, and is listed in the same way.
 
+Three rules have been added to the specification and are being built in the
+design: journal compaction, an uncross without trade messages, and reports and
+market data that leave only after the journal record of their outcome. The
+model and the scoreboard follow them already, so on the current design nearly
+every top-level test fails on the last rule, and many also on one of the first
+two. ``dv/top/test_top.py`` lists each such test as an expected failure with
+the rules it fails on, and the rate and reset tests added with these rules
+with the figure they miss. The model's own tests cover the three rules in
+full.
+
 An iceberg whose total is exactly ``peak << shift`` and one above it, a shift
 that would overflow 32 bits, and a peak above 2^19 with a total of 2^32 - 1
 so that the split peak is read back whole, are covered by
@@ -568,6 +603,13 @@ Top-level book tests
      - random pre-open books on 16 instruments from eight ports, the open,
        then continuous trading, with the auction price checked against the
        books rebuilt from the journal
+   * - ``DeepUncrossRandomTest``
+     - deep random call books on three instruments (480 orders, about 30 %
+       icebergs) from eight sessions that all sit in one of two STP groups,
+       then the open. The auction price and volume are checked against our
+       own search, at least 60 uncross fills are wanted, some of them
+       between sessions of one group, and no uncross trade record may carry
+       a reason or the aggressor bit
    * - ``VolatilityTest``
      - interruptions started by market, limit, IOC and sell sweeps, an FOK
        held back by the band, call-phase rules during the interruption, a
@@ -683,6 +725,91 @@ Trading states have their own testbench (``dv/top/tb_top_states.py``).
      - eight ports at full rate on six instruments with every order type,
        icebergs, state commands, kills, limit changes, band breaches, ticks
        and journal stalls (in both builds)
+
+Reset and rate tests
+--------------------
+
+The reset tests sit in ``dv/top/tb_top.py`` with the other whole-block tests.
+The logic leaves reset at the second edge after ``rst_ni`` rises, so the
+first cycle out of reset is the one that ends on the third edge. A watch in
+both tests samples every port at each edge in reset and at that first edge.
+There, every ingress ``tready``, every output ``tvalid`` and ``pready`` must
+be low (``pready`` is allowed high at the first edge, where an access may
+complete).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it drives and checks
+   * - ``ResetTest``
+     - a reset in mid-traffic, then a port enable, an ID read and an ingress
+       message right after it, and traffic again
+   * - ``ResetPortTest``
+     - two resets alone. In the first, an ID read is set up in reset and held
+       in its access phase, and must complete one cycle after the first
+       cycle out of reset with the ID value. In the second, an ID read is set
+       up in the first cycle out of reset and must complete in its first
+       access cycle. Every gateway offers a message from the edge after
+       ``rst_ni`` rises, and every port is enabled at once. No ingress may
+       take a beat while ``STATUS.init_done`` still reads clear, and every
+       message must then be sequenced and answered. Every output is ready
+       from the first cycle out of reset, the first journal record must be
+       number 1 with global number 1, and every session's first report the
+       port-up session report numbered 1
+   * - ``ResetHeldJournalTest``
+     - random traffic on four ports, the journal held not ready for 300
+       cycles while reports are pending, then a reset with the journal still
+       held. The streams seen before the reset are checked as a prefix, so a
+       report or market data message whose journal record never left fails.
+       After the release the journal is ready again and a second period of
+       traffic is checked in full
+
+The rate tests write their figures into ``build/PerfTest/perf.txt``, one row
+a figure, and each test replaces only its own rows. A figure with a target is
+written as ``<measured> target<=<limit>`` and the test fails when any is above
+its limit. The journal and every other output are always ready. The rate at
+the sequencer output is taken over the middle 80 % of the releases while
+eight ports send back to back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Figures
+   * - ``PerfTest``
+     - plain limit orders of one lot with at most one fill over four
+       instruments, fill spacing of sweeps over three book shapes at the book
+       output and on the journal port, and release to first report
+   * - ``OneLevelRateTest``
+     - plain limit orders with at most one fill, every port on one instrument
+       and price
+   * - ``IocRateTest``
+     - limit IOC orders that each fill one resting lot and cancel one lot,
+       spread over four instruments and then all on one price level, at most
+       16 cycles a message. With journal compaction such an order needs 14
+       journal beats. The spacing of the input records on the journal port
+       is recorded as well, without a target
+   * - ``MessageRateTest``
+     - post-only orders that rest, spread and on one level (at most 16),
+       cancel-replaces to a new price and cancels, which are recorded only
+   * - ``IcebergLevelRateTest``
+     - one level of six plain orders of 2 alternating with six icebergs of 6
+       showing 2, swept by one buy, at most 4 cycles between fills at the
+       book output and on the journal port
+   * - ``BulkCancelRateTest``
+     - sessions holding 300, 300, 150 and 200 orders over four instruments.
+       A mass cancel filtered to the instrument on which the first session
+       holds its first 100 orders, mass cancels filtered to an instrument on
+       which the session holds nothing (300 and 150 skipped), an unfiltered
+       mass cancel, a session kill and an instrument kill. The mean spacing
+       of the cancel records on the journal port must be at most 4 cycles.
+       The cycles per skipped order are the difference of the two mass
+       cancels that cancel nothing over the 150 orders between them, so the
+       fixed cost drops out, and must be at most 2. That bound is being added
+       to the specification and is checked here already
 
 Three scenario files in ``dv/tests/cases`` hold the uncross example of the
 specification, an FOK over two levels and a replace that keeps priority, and
