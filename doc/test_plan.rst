@@ -787,11 +787,15 @@ eight ports send back to back.
      - plain limit orders with at most one fill, every port on one instrument
        and price
    * - ``IocRateTest``
-     - limit IOC orders that each fill one resting lot and cancel one lot,
-       spread over four instruments and then all on one price level, at most
-       16 cycles a message. With journal compaction such an order needs 14
-       journal beats. The spacing of the input records on the journal port
-       is recorded as well, without a target
+     - limit IOC orders with exactly one fill, at most 16 cycles a message.
+       Over eight instruments, one a port, each port first rests one lot at
+       each of 60 rising prices, and its IOC of two lots at each price in
+       turn fills that lot alone and cancels the other (with journal
+       compaction, 14 journal beats). On one price level, 480 resting lots
+       are met by IOC orders of one lot, each filled whole by one order. The
+       test checks from the journal that every IOC filled exactly once, and
+       the spacing of the input records on the journal port is recorded as
+       well, without a target
    * - ``MessageRateTest``
      - post-only orders that rest, spread and on one level (at most 16),
        cancel-replaces to a new price and cancels, which are recorded only

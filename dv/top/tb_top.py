@@ -988,17 +988,40 @@ def new_order(instrument, side, price, quantity, clordid, **fields):
 
 @pyuvm.test()
 class IocRateTest(RateTest):
-    """Limit IOC orders that each fill one resting lot and cancel their remainder, spread over four instruments
-    and then all on one price level."""
+    """Limit IOC orders with exactly one fill each. Over eight instruments, one a port, each IOC fills one lot and
+    cancels the other, and on one price level each IOC of one lot fills one resting order whole."""
+
+    def fills_per_ioc(self, env, start):
+        counts = []
+        for frame in env.jnl.frames[start:]:
+            record = JournalRecord.from_beats(frame.beats)
+            if record.is_input:
+                msg = record.item.message()
+                counts.append(0 if not record.item.is_event and msg.msg_type == Msg.NEW_ORDER
+                              and msg.tif == Tif.IOC else None)
+            elif record.report.rtype == Rtype.JNL_TRADE and counts and counts[-1] is not None:
+                counts[-1] += 1
+        return [count for count in counts if count is not None]
 
     async def body(self, env):
-        have_seq = await self.start(env, (20, 21, 22, 23, 24))
+        have_seq = await self.start(env, tuple(range(20, 29)))
         figures = []
-        for name, instrument_of in (("spread", lambda port: 20 + port % 4), ("one_level", lambda port: 24)):
-            await self.stream_rate(env, have_seq, lambda port, index: new_order(
-                instrument_of(port), Side.SELL, 200, 1, 10000 + index))
-            rate = await self.stream_rate(env, have_seq, lambda port, index: new_order(
-                instrument_of(port), Side.BUY, 200, 2, 20000 + index, tif=Tif.IOC))
+
+        # Port p rests one lot at each of 60 rising prices on its own instrument, so the IOC at the same limit
+        # meets that one lot alone
+        phases = (("remainder_spread",
+                   lambda port, index: new_order(20 + port, Side.SELL, 200 + index, 1, 10000 + index),
+                   lambda port, index: new_order(20 + port, Side.BUY, 200 + index, 2, 20000 + index, tif=Tif.IOC)),
+                  ("one_level",
+                   lambda port, index: new_order(28, Side.SELL, 200, 1, 30000 + index),
+                   lambda port, index: new_order(28, Side.BUY, 200, 1, 40000 + index, tif=Tif.IOC)))
+        for name, resting, ioc in phases:
+            await self.stream_rate(env, have_seq, resting)
+            start = len(env.jnl.frames)
+            rate = await self.stream_rate(env, have_seq, ioc)
+            fills = self.fills_per_ioc(env, start)
+            assert len(fills) == 8 * 60 and set(fills) == {1}, (
+                f"{name}: IOC orders with {sorted(set(fills))} fills, every one should fill once")
             figures += [(f"sequencer_cycles_per_message_ioc_one_fill_{name}", f"{rate:.2f} target<=16"),
                         (f"journal_cycles_per_message_ioc_one_fill_{name}", f"{self.journal_rate:.2f}")]
         await self.report(env, figures)

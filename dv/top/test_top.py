@@ -58,6 +58,8 @@ RESET_CUT = "after a reset in mid-traffic a report is out whose journal record t
 JOURNAL_FIRST = "reports and market data messages leave before the journal has taken the record of their outcome"
 COMPACTION = "the journal writes the cancel of an aggressor's remainder after a trade as a record of its own"
 UNCROSS_MD = "an uncross sends a trade message for each fill"
+IOC_RATE = ("a limit IOC with one fill and a remainder needs 18 journal beats without journal compaction, so it runs "
+            "at 19 cycles a message")
 HELD_RESET = ("with the journal held, a reset cuts off reports and market data messages whose journal records never "
               "left")
 ALTERNATING_LEVEL = "a level of plain orders alternating with refreshing icebergs is swept at up to 8 cycles a fill"
@@ -65,8 +67,8 @@ BULK_RATE = ("mass cancels and kills cancel one order every 11 to 16 cycles, and
              "11 cycles for each order it skips")
 
 ONLY_JOURNAL_FIRST = {
-    "default": ["ResetPortTest", "IocRateTest", "MessageRateTest", "SmokeTest", "CancelFilledTest", "FokCaseTest", "ReplaceCaseTest", "RandomTest", "EqualStampTest",
-                "DeathTest", "RejoinTest", "SlowConsumerTest", "OutputBackpressureTest", "DeterminismTest",
+    "default": ["ResetPortTest", "MessageRateTest", "SmokeTest", "CancelFilledTest", "FokCaseTest",
+                "ReplaceCaseTest", "RandomTest", "EqualStampTest", "DeathTest", "RejoinTest", "SlowConsumerTest", "OutputBackpressureTest", "DeterminismTest",
                 "PerfTest", "OneLevelRateTest", "IngressErrorTest", "RegisterTest", "SessionRulesTest",
                 "InstrumentRulesTest", "LevelTotalTest", "GlobalHaltTest", "IcebergBuildTest", "LongRandomTest",
                 "FokTest", "ReplaceTest", "ReplaceRaceTest", "IcebergTest", "ResumeStallRaceTest", "StoreFullTest",
@@ -103,9 +105,11 @@ KNOWN_FAILING = {
     ("default", "IcebergLevelRateTest"): reasons(ALTERNATING_LEVEL, JOURNAL_FIRST),
     ("default", "BulkCancelRateTest"): reasons(BULK_RATE, JOURNAL_FIRST),
     ("default", "ResetHeldJournalTest"): reasons(HELD_RESET, JOURNAL_FIRST),
+    ("default", "IocRateTest"): reasons(IOC_RATE, JOURNAL_FIRST),
 }
 for table, why in ((ONLY_JOURNAL_FIRST, (JOURNAL_FIRST,)), (WITH_COMPACTION, (JOURNAL_FIRST, COMPACTION)),
-                   (WITH_UNCROSS_MD, (JOURNAL_FIRST, UNCROSS_MD)), (WITH_BOTH, (JOURNAL_FIRST, COMPACTION, UNCROSS_MD))):
+                   (WITH_UNCROSS_MD, (JOURNAL_FIRST, UNCROSS_MD)),
+                   (WITH_BOTH, (JOURNAL_FIRST, COMPACTION, UNCROSS_MD))):
     for build, tests in table.items():
         for test in tests:
             KNOWN_FAILING[(build, test)] = reasons(*why)
