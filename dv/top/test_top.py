@@ -68,7 +68,8 @@ BULK_RATE = ("mass cancels and kills cancel one order every 11 to 16 cycles, and
 
 ONLY_JOURNAL_FIRST = {
     "default": ["ResetPortTest", "MessageRateTest", "SmokeTest", "CancelFilledTest", "FokCaseTest",
-                "ReplaceCaseTest", "RandomTest", "EqualStampTest", "DeathTest", "RejoinTest", "SlowConsumerTest", "OutputBackpressureTest", "DeterminismTest",
+                "ReplaceCaseTest", "RandomTest", "EqualStampTest", "DeathTest", "RejoinTest", "SlowConsumerTest",
+                "OutputBackpressureTest", "DeterminismTest",
                 "PerfTest", "OneLevelRateTest", "IngressErrorTest", "RegisterTest", "SessionRulesTest",
                 "InstrumentRulesTest", "LevelTotalTest", "GlobalHaltTest", "IcebergBuildTest", "LongRandomTest",
                 "FokTest", "ReplaceTest", "ReplaceRaceTest", "IcebergTest", "ResumeStallRaceTest", "StoreFullTest",
