@@ -9,12 +9,12 @@ import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 from pyuvm import uvm_test
 
-from model.codes import NUM_PORTS, Ev, Msg, Rsn, Rtype, Side, StateCmd
+from model.codes import NUM_PORTS, Ev, Msg, Rsn, Rtype, Side, StateCmd, Tif
 from model.layouts import JournalRecord, OrderMsg, Report, SessionCfg
 from model.scenario import expectations, load, order_message
 from model.traffic import PortTraffic, TrafficMix
 from tb_env import (REG_FEATURES, REG_HIGH_WATER, REG_ID, REG_PORT_ENABLE, REG_SILENCE_BOUND, REG_STALL_BOUND,
-                    REG_STATUS, REG_TICK_INTERVAL, Env, Segment)
+                    REG_STATUS, REG_TICK_INTERVAL, Env, Segment, edge_of)
 
 ROOT = Path(__file__).resolve().parents[2]
 CASES = ROOT / "dv" / "tests" / "cases"
@@ -468,10 +468,249 @@ class ResetTest(AmeTest):
         await self.finish(env)
 
 
-def write_perf(name, lines):
-    path = BUILD / name / "perf.txt"
+def edge_now():
+    return edge_of(cocotb.utils.get_sim_time("ps"))
+
+
+class ResetWatch:
+    """Samples every port at each edge while the logic is in reset, which lasts until the second edge after rst_ni
+    rises, and at the first edge out of reset, and notes any transfer or ready seen there."""
+
+    SYNC_EDGES = 2
+
+    def __init__(self, env):
+        self.env = env
+        self.errors = []
+        self.in_reset_edges = 0
+        self.first_out = []
+        cocotb.start_soon(self.run())
+
+    def fail(self, text):
+        if len(self.errors) < 20:
+            self.errors.append(text)
+
+    async def run(self):
+        dut = self.env.dut
+        after = self.SYNC_EDGES + 1
+        while True:
+            await RisingEdge(dut.clk_i)
+            edge = edge_now()
+            if not int(dut.rst_ni.value):
+                after = 0
+            elif after <= self.SYNC_EDGES:
+                after += 1
+            else:
+                continue
+            in_reset = after <= self.SYNC_EDGES
+            where = "in reset" if in_reset else "in the first cycle out of reset"
+            if in_reset:
+                self.in_reset_edges += 1
+            else:
+                self.first_out.append(edge)
+            for port in range(NUM_PORTS):
+                if int(getattr(dut, f"in{port}_tready_o").value):
+                    self.fail(f"edge {edge}: in{port}_tready_o high {where}")
+            for prefix in [f"rpt{port}" for port in range(NUM_PORTS)] + ["md", "jnl"]:
+                if int(getattr(dut, f"{prefix}_tvalid_o").value):
+                    self.fail(f"edge {edge}: {prefix}_tvalid_o high {where}")
+            if in_reset and int(dut.apb_pready_o.value):
+                self.fail(f"edge {edge}: apb_pready_o high in reset")
+
+    def check(self):
+        assert self.in_reset_edges, "the reset watch saw no edge in reset"
+        assert not self.errors, "transfers in reset:\n  " + "\n  ".join(self.errors)
+
+
+class RawApb:
+    """Drives the APB port by hand, for accesses placed on exact cycles around a reset."""
+
+    def __init__(self, dut):
+        self.dut = dut
+
+    def setup(self, address, write=False, data=0):
+        dut = self.dut
+        dut.apb_psel_i.value = 1
+        dut.apb_penable_i.value = 0
+        dut.apb_pwrite_i.value = int(write)
+        dut.apb_paddr_i.value = address
+        dut.apb_pwdata_i.value = data
+        dut.apb_pstrb_i.value = 0xF
+        dut.apb_pprot_i.value = 0
+
+    def access(self):
+        self.dut.apb_penable_i.value = 1
+
+    def idle(self):
+        self.dut.apb_psel_i.value = 0
+        self.dut.apb_penable_i.value = 0
+
+    async def complete(self, limit=8):
+        """Edges from the first access edge to the one with pready high, with prdata and pslverr there."""
+        dut = self.dut
+        for waited in range(limit):
+            await RisingEdge(dut.clk_i)
+            if int(dut.apb_pready_o.value):
+                result = (waited, int(dut.apb_prdata_o.value), int(dut.apb_pslverr_o.value))
+                self.idle()
+                return result
+        self.idle()
+        raise AssertionError(f"APB access not completed within {limit} cycles")
+
+
+@pyuvm.test()
+class ResetPortTest(AmeTest):
+    """Two resets alone, each with a transfer offered on every port in the first cycle out of reset, and an APB
+    access that starts inside the reset."""
+
+    async def body(self, env):
+        watch = ResetWatch(env)
+        apb = RawApb(env.dut)
+
+        # APB access whose setup phase falls in reset: decoded again in its first access cycle out of reset and
+        # completed one cycle later
+        env.dut.rst_ni.value = 0
+        await RisingEdge(env.dut.clk_i)
+        env.clear()
+        apb.setup(REG_ID)
+        await RisingEdge(env.dut.clk_i)
+        apb.access()
+        await ClockCycles(env.dut.clk_i, 3)
+        env.dut.rst_ni.value = 1
+        risen = edge_now()
+        waited, data, error = await apb.complete()
+        done = edge_now()
+        first_out = risen + ResetWatch.SYNC_EDGES + 1
+        assert (data, error) == (ID_VALUE, 0), f"ID read across the reset gave {data:#x}, pslverr {error}"
+        assert done == first_out + 1, (f"APB access set up in reset completed at edge {done}, the first edge out "
+                                       f"of reset is {first_out}, so the specification asks for {first_out + 1}")
+        await env.host.wait_init()
+
+        # Second reset: the first cycle out of reset takes an APB read, ingress is offered a message on every
+        # port and every output is ready
+        for port in env.outputs():
+            port.sink.pause = True
+        await RisingEdge(env.dut.clk_i)
+        env.dut.rst_ni.value = 0
+        await ClockCycles(env.dut.clk_i, 4)
+        env.clear()
+        env.dut.rst_ni.value = 1
+        risen = edge_now()
+        stamp = env.time.at(risen + 200)
+
+        # The gateways offer from the edge after the rise, so tvalid is high through the first cycle out of
+        # reset and until init_done
+        offers = []
+        for port in range(NUM_PORTS):
+            msg = OrderMsg(msg_type=Msg.NEW_ORDER, instrument=port, side=port % 2, price=200, quantity=1 + port,
+                           clordid=port + 1)
+            offers.append(cocotb.start_soon(env.gateways[port].send_now(msg, timestamp=stamp)))
+        while edge_now() < risen + ResetWatch.SYNC_EDGES:
+            await RisingEdge(env.dut.clk_i)
+        apb.setup(REG_ID)
+        for port in env.outputs():
+            port.sink.pause = False
+        await RisingEdge(env.dut.clk_i)
+        first_out = edge_now()
+        apb.access()
+        waited, data, error = await apb.complete()
+        assert first_out == risen + ResetWatch.SYNC_EDGES + 1
+        assert (waited, data, error) == (0, ID_VALUE, 0), (
+            f"APB read set up in the first cycle out of reset: {waited} wait states, {data:#x}, pslverr {error}")
+
+        # Ports enabled before init_done join normally and their ingress waits for init_done
+        await env.host.set_ports(up=range(NUM_PORTS))
+        env.joined = set(range(NUM_PORTS))
+        closed = first_out
+        while True:
+            before = edge_now()
+            if await env.host.read(REG_STATUS) & 1:
+                break
+            closed = before
+            assert closed - first_out < 6000, "STATUS.init_done never set"
+        for offer in offers:
+            await offer
+        for port in range(NUM_PORTS):
+            taken = env.gateways[port].taken
+            assert taken and taken[0].first_cycle > closed, (
+                f"in{port} took its first beat at edge {taken[0].first_cycle if taken else None}, STATUS read "
+                f"init_done clear after edge {closed}")
+        model = await self.finish(env)
+        watch.check()
+        assert len(watch.first_out) == 2, f"first cycles out of reset seen at {watch.first_out}"
+
+        # Every session starts its numbering at 1 with its port-up, after the one message it sent
+        for port in range(NUM_PORTS):
+            reports = [Report.from_beats(f.beats) for f in env.rpt[port].frames]
+            assert reports and reports[0].seq == 1 and reports[0].rtype == Rtype.SESSION, (
+                f"rpt{port}: first report after reset {reports[0] if reports else None}")
+        first = JournalRecord.from_beats(env.jnl.frames[0].beats)
+        assert first.is_input and first.report.seq == 1 and first.item.gseq == 1, f"first journal record {first}"
+        responses = [r.report for r in model.journal if r.report.rtype in (Rtype.ACCEPTED, Rtype.REJECTED)]
+        assert len(responses) == NUM_PORTS, f"{len(responses)} responses to the {NUM_PORTS} messages offered"
+
+
+@pyuvm.test()
+class ResetHeldJournalTest(AmeTest):
+    """A reset in mid-traffic while the journal is held not ready and reports are pending, then released. Nothing
+    a session or the market data port saw may be missing from the journal."""
+
+    async def body(self, env):
+        watch = ResetWatch(env)
+        await env.join(0, 1, 2, 3)
+        await self.open_instruments(env, (1, 2))
+        await random_traffic(env, self.rng, (0, 1, 2, 3), 40, TrafficMix(instruments=(1, 2)), gaps=(0, 8))
+        await env.cycles(self.rng.randint(200, 400))
+        env.jnl.sink.pause = True
+        await env.cycles(300)
+        pending = sum(int(getattr(env.dut, f"rpt{p}_tvalid_o").value) for p in range(NUM_PORTS))
+        env.log.info("reset with the journal held, %d report ports valid", pending)
+
+        # The streams seen before the reset are checked as a prefix, and the run goes on after a failure so that
+        # the second period is checked too
+        env.dut.rst_ni.value = 0
+        await env.cycles(3)
+        try:
+            await env.check(Segment(prefix_only=True))
+            before = None
+        except AssertionError as failure:
+            before = failure
+        env.clear()
+        env.dut.rst_ni.value = 1
+        await env.cycles(ResetWatch.SYNC_EDGES)
+        env.jnl.sink.pause = False
+        await env.host.wait_init()
+        watch.check()
+
+        await env.join(0, 1, 2)
+        await self.open_instruments(env, (1, 2))
+        await random_traffic(env, self.rng, (0, 1, 2), 20, TrafficMix(instruments=(1, 2)), gaps=(0, 8))
+        await wait_sent(env, (0, 1, 2))
+        try:
+            await self.finish(env)
+            after = None
+        except AssertionError as failure:
+            after = failure
+        if before is not None or after is not None:
+            raise AssertionError(f"streams seen before the reset: {before or 'passed'}\n"
+                                 f"streams after the reset: {after or 'passed'}")
+
+
+PERF_FILE = BUILD / "PerfTest" / "perf.txt"
+
+
+def write_perf(lines, path=PERF_FILE):
+    """Write the figures into the figure file, replacing rows of the same name and keeping the others, because
+    every rate test of this module writes there."""
     path.parent.mkdir(parents=True, exist_ok=True)
-    path.write_text("".join(f"{key} {value}\n" for key, value in lines))
+    rows = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            key, _, value = line.partition(" ")
+            if not key or not value:
+                raise AssertionError(f"{path}: line {line!r} is not a figure")
+            rows[key] = value
+    rows.update(dict(lines))
+    path.write_text("".join(f"{key} {value}\n" for key, value in rows.items()))
     return path
 
 
@@ -651,7 +890,7 @@ class PerfTest(AmeTest):
 
     async def report(self, env, figures):
         """Write the figures, check the streams and fail on any figure above its target."""
-        path = write_perf(type(self).__name__, figures)
+        path = write_perf(figures)
         for key, value in figures:
             env.log.info("perf %s %s", key, value)
         env.log.info("perf figures written to %s", path)
@@ -686,6 +925,242 @@ class RefreshFillTest(PerfTest):
         self.watch_fills(env)
         shapes = [("iceberg_refresh", 11, [(100, 2), (100, 8, 2), (100, 2), (101, 1), (101, 4, 1), (102, 2)], 102)]
         await self.report(env, await self.shape_figures(env, shapes))
+
+
+@pyuvm.test()
+class IcebergLevelRateTest(PerfTest):
+    """Fill spacing of a sweep through one level that alternates plain orders and icebergs, every iceberg
+    refreshing to the tail at least once."""
+
+    async def body(self, env):
+        await env.join(2, 3)
+        await self.open_instruments(env, (12,))
+        await env.host.command(Ev.CMD_SET_LIMITS, instrument=12, arg=8 << 32)
+        self.watch_fills(env)
+        level = []
+        for index in range(6):
+            level += [(100, 2), (100, 6, 2)]
+        shapes = [("alternating_icebergs", 12, level, 100)]
+        await self.report(env, await self.shape_figures(env, shapes))
+
+
+class RateTest(PerfTest):
+    """Sustained rates at the sequencer output of message streams made by a factory, one stream a phase."""
+
+    async def stream_rate(self, env, have_seq, make, count=60):
+        """Cycles per message at the sequencer output while every port sends count messages from make(port,
+        index) back to back. The ramps at both ends are left out, as in message_rate."""
+        ports = list(range(NUM_PORTS))
+        journal_start = len(env.jnl.frames)
+        releases_start = len(self.releases) if have_seq else 0
+        for port in ports:
+            gateway = env.gateways[port]
+            gateway.gap = (0, 0)
+            gateway.heartbeat_every = 8
+            for index in range(count):
+                gateway.post(make(port, index))
+        await wait_sent(env, ports)
+        await env.quiesce()
+        journal = [(JournalRecord.from_beats(f.beats), f) for f in env.jnl.frames[journal_start:]]
+        inputs = [f.first for r, f in journal if r.is_input and not r.item.is_event]
+        edges = sorted(self.releases[releases_start:])[-len(inputs):] if have_seq else inputs
+        self.journal_rate = middle_rate(inputs)
+        return middle_rate(edges)
+
+    async def start(self, env, instruments):
+        have_seq = await self.watch_release(env)
+        await env.join(*range(NUM_PORTS))
+        await self.open_instruments(env, instruments)
+        return have_seq
+
+
+def middle_rate(edges):
+    """Cycles per message over the middle 80 % of the given edges."""
+    middle = edges[len(edges) // 10: len(edges) - len(edges) // 10]
+    assert len(middle) > 100, "too few releases to measure the sequencer rate"
+    return (middle[-1] - middle[0]) / (len(middle) - 1)
+
+
+def new_order(instrument, side, price, quantity, clordid, **fields):
+    return OrderMsg(msg_type=Msg.NEW_ORDER, instrument=instrument, side=side, price=price, quantity=quantity,
+                    clordid=clordid, **fields)
+
+
+@pyuvm.test()
+class IocRateTest(RateTest):
+    """Limit IOC orders with exactly one fill each. Over eight instruments, one a port, each IOC fills one lot and
+    cancels the other, and on one price level each IOC of one lot fills one resting order whole."""
+
+    def fills_per_ioc(self, env, start):
+        counts = []
+        for frame in env.jnl.frames[start:]:
+            record = JournalRecord.from_beats(frame.beats)
+            if record.is_input:
+                msg = record.item.message()
+                counts.append(0 if not record.item.is_event and msg.msg_type == Msg.NEW_ORDER
+                              and msg.tif == Tif.IOC else None)
+            elif record.report.rtype == Rtype.JNL_TRADE and counts and counts[-1] is not None:
+                counts[-1] += 1
+        return [count for count in counts if count is not None]
+
+    async def body(self, env):
+        have_seq = await self.start(env, tuple(range(20, 29)))
+        figures = []
+
+        # Port p rests one lot at each of 60 rising prices on its own instrument, so the IOC at the same limit
+        # meets that one lot alone
+        phases = (("remainder_spread",
+                   lambda port, index: new_order(20 + port, Side.SELL, 200 + index, 1, 10000 + index),
+                   lambda port, index: new_order(20 + port, Side.BUY, 200 + index, 2, 20000 + index, tif=Tif.IOC)),
+                  ("one_level",
+                   lambda port, index: new_order(28, Side.SELL, 200, 1, 30000 + index),
+                   lambda port, index: new_order(28, Side.BUY, 200, 1, 40000 + index, tif=Tif.IOC)))
+        for name, resting, ioc in phases:
+            await self.stream_rate(env, have_seq, resting)
+            start = len(env.jnl.frames)
+            rate = await self.stream_rate(env, have_seq, ioc)
+            fills = self.fills_per_ioc(env, start)
+            assert len(fills) == 8 * 60 and set(fills) == {1}, (
+                f"{name}: IOC orders with {sorted(set(fills))} fills, every one should fill once")
+            figures += [(f"sequencer_cycles_per_message_ioc_one_fill_{name}", f"{rate:.2f} target<=16"),
+                        (f"journal_cycles_per_message_ioc_one_fill_{name}", f"{self.journal_rate:.2f}")]
+        await self.report(env, figures)
+
+
+@pyuvm.test()
+class MessageRateTest(RateTest):
+    """Post-only orders spread over four instruments and on one price level, then cancel-replaces and cancels of
+    resting orders. Cancels and replaces have no target and are recorded only."""
+
+    async def body(self, env):
+        have_seq = await self.start(env, (25, 26, 27, 28, 29))
+
+        def spread(port):
+            return 25 + port % 4
+
+        post_spread = await self.stream_rate(env, have_seq, lambda port, index: new_order(
+            spread(port), Side.BUY, 199, 1, 30000 + index, post_only=1))
+        post_level = await self.stream_rate(env, have_seq, lambda port, index: new_order(
+            29, Side.BUY, 199, 1, 40000 + index, post_only=1))
+        replace = await self.stream_rate(env, have_seq, lambda port, index: OrderMsg(
+            msg_type=Msg.REPLACE, instrument=spread(port), side=Side.BUY, price=198, quantity=1,
+            orig_or_display=30000 + index, clordid=50000 + index))
+        cancel = await self.stream_rate(env, have_seq, lambda port, index: OrderMsg(
+            msg_type=Msg.CANCEL, instrument=29, orig_or_display=40000 + index, clordid=60000 + index))
+        figures = [("sequencer_cycles_per_message_post_only_spread", f"{post_spread:.2f} target<=16"),
+                   ("sequencer_cycles_per_message_post_only_one_level", f"{post_level:.2f} target<=16"),
+                   ("sequencer_cycles_per_message_replace", f"{replace:.2f}"),
+                   ("sequencer_cycles_per_message_cancel", f"{cancel:.2f}")]
+        await self.report(env, figures)
+
+
+@pyuvm.test()
+class BulkCancelRateTest(RateTest):
+    """Mass cancels with and without an instrument filter, a session kill and an instrument kill, each on sessions
+    holding a few hundred orders over several instruments, timed on the journal port."""
+
+    def rest_orders(self, env, port, placements, first_id):
+        gateway = env.gateways[port]
+        gateway.gap = (0, 0)
+        for index, instrument in enumerate(placements):
+            gateway.post(new_order(instrument, Side.BUY, 150 + index % 40, 1, first_id + index))
+
+    def timed_item(self, env, start, matches, done):
+        """Cancel spacing and total cycles of the first item after journal frame start that matches."""
+        records = [(JournalRecord.from_beats(f.beats), f.first) for f in env.jnl.frames[start:]]
+        index = next((i for i, (r, _) in enumerate(records) if r.is_input and matches(r.item)), None)
+        assert index is not None, "the bulk cancel was not journaled"
+        begin = records[index][1]
+        cancels = []
+        for record, edge in records[index + 1:]:
+            if record.is_input:
+                break
+            if record.report.rtype == Rtype.CANCELLED:
+                cancels.append(edge)
+            if done(record.report):
+                return cancels, edge - begin
+        raise AssertionError("the bulk cancel did not complete in the journal")
+
+    async def bulk(self, env, action, matches, done):
+        start = len(env.jnl.frames)
+        await action()
+
+        # A mass cancel that skips every order keeps the outputs silent for a long time, so we wait for its
+        # last record before the drain check
+        for _ in range(2000):
+            records = [JournalRecord.from_beats(f.beats).report for f in env.jnl.frames[start:]]
+            if any(done(report) for report in records):
+                break
+            await env.cycles(16)
+        await env.quiesce()
+        return self.timed_item(env, start, matches, done)
+
+    @staticmethod
+    def spacing(cancels):
+        assert len(cancels) > 50, f"only {len(cancels)} cancels to time"
+        return (cancels[-1] - cancels[0]) / (len(cancels) - 1), max(b - a for a, b in zip(cancels, cancels[1:]))
+
+    async def body(self, env):
+        await self.start(env, (40, 41, 42, 43))
+
+        # Session 0 holds 100 orders on instrument 40 ahead of 200 on 41 and 42, so the filtered cancels run
+        # without skips between them. Sessions 1 and 2 hold 300 and 150 orders, none on instrument 40.
+        self.rest_orders(env, 0, [40] * 100 + [41, 42] * 100, 100000)
+        self.rest_orders(env, 1, [41, 42, 43] * 100, 200000)
+        self.rest_orders(env, 2, [41, 42, 43] * 50, 300000)
+        self.rest_orders(env, 3, [42] * 200, 400000)
+        await wait_sent(env, range(4))
+        await env.quiesce()
+
+        def mass(port, instrument=None):
+            async def action():
+                fields = dict(instrument=instrument, mc_instr_filter=1) if instrument is not None else {}
+                env.gateways[port].post(OrderMsg(msg_type=Msg.MASS_CANCEL, **fields))
+                await wait_sent(env, (port,))
+            return action
+
+        def is_mass(port):
+            return lambda item: not item.is_event and item.port == port and item.message().msg_type == Msg.MASS_CANCEL
+
+        def is_event(code):
+            return lambda item: item.is_event and item.message().code == code
+
+        def mass_done(report):
+            return report.rtype == Rtype.MASS_DONE
+
+        filtered, _ = await self.bulk(env, mass(0, 40), is_mass(0), mass_done)
+        none_300, time_300 = await self.bulk(env, mass(1, 40), is_mass(1), mass_done)
+        none_150, time_150 = await self.bulk(env, mass(2, 40), is_mass(2), mass_done)
+        whole, _ = await self.bulk(env, mass(0), is_mass(0), mass_done)
+
+        async def kill_session():
+            await env.host.command(Ev.CMD_KILL_SESSION, session=1)
+        killed, _ = await self.bulk(env, kill_session, is_event(Ev.CMD_KILL_SESSION),
+                                    lambda report: report.rtype == Rtype.SESSION)
+        await env.host.command(Ev.CMD_UNKILL_SESSION, session=1)
+
+        async def kill_instrument():
+            await env.host.command(Ev.CMD_KILL_INSTR, instrument=42)
+        instrument, _ = await self.bulk(env, kill_instrument, is_event(Ev.CMD_KILL_INSTR),
+                                        lambda report: report.rtype == Rtype.JNL_STATE)
+
+        assert (len(filtered), len(none_300), len(none_150), len(whole), len(killed)) == (100, 0, 0, 200, 300), (
+            "bulk cancels cancelled the wrong number of orders")
+        figures = []
+        for name, cancels in (("mass_cancel_filtered", filtered), ("mass_cancel", whole), ("session_kill", killed),
+                              ("instrument_kill", instrument)):
+            mean, worst = self.spacing(cancels)
+            figures += [(f"{name}_cancelled", str(len(cancels))),
+                        (f"{name}_cycles_per_cancelled", f"{mean:.2f} target<=4"),
+                        (f"{name}_cycles_per_cancelled_worst", str(worst))]
+
+        # The skip cost is the difference of two filtered mass cancels that cancel nothing, so their fixed
+        # cost drops out. The bound of 2 is the one being added to the specification.
+        per_skip = (time_300 - time_150) / 150
+        figures += [("mass_cancel_filtered_skip_300_cycles", str(time_300)),
+                    ("mass_cancel_filtered_skip_150_cycles", str(time_150)),
+                    ("mass_cancel_filtered_cycles_per_skipped", f"{per_skip:.2f} target<=2")]
+        await self.report(env, figures)
 
 
 def over_target(value):

@@ -17,7 +17,8 @@ SUITES = {
     ("tb_top", "default"): ["SmokeTest", "CancelFilledTest", "UncrossCaseTest", "FokCaseTest", "ReplaceCaseTest",
                             "RandomTest", "EqualStampTest", "DeathTest", "RejoinTest", "SlowConsumerTest",
                             "OutputBackpressureTest", "DeterminismTest", "ResetTest", "PerfTest", "RefreshFillTest",
-                            "OneLevelRateTest"],
+                            "OneLevelRateTest", "ResetPortTest", "ResetHeldJournalTest", "IcebergLevelRateTest",
+                            "IocRateTest", "MessageRateTest", "BulkCancelRateTest"],
     ("tb_top", "reduced"): ["SmokeTest", "RandomTest"],
     ("tb_top_errors", "default"): ["IngressErrorTest", "RegisterTest", "SessionRulesTest", "InstrumentRulesTest",
                                    "CallPhaseTest", "LevelTotalTest", "GlobalHaltTest", "IcebergBuildTest",
@@ -26,7 +27,7 @@ SUITES = {
     ("tb_top_orders", "default"): ["OrderTypeTest", "FokTest", "StpTest", "StpRefreshTest", "ReplaceTest",
                                    "ReplaceRaceTest", "IcebergTest", "SweepWindowTest"],
     ("tb_top_auction", "default"): ["UncrossTest", "CallRandomTest", "VolatilityTest", "HaltCallTest", "KillTest",
-                                    "UncrossStallTest", "ResumeStallRaceTest"],
+                                    "UncrossStallTest", "ResumeStallRaceTest", "DeepUncrossRandomTest"],
     ("tb_top_streams", "default"): ["FeatureRandomTest", "SnapshotRandomTest", "SnapshotLimitTest", "StoreFullTest",
                                     "LevelPoolFullTest", "BuildOptionTest"],
     ("tb_top_corner", "default"): ["SliceStpTest", "FokStpSliceTest", "FullRemainderTest", "RemovedOptionTest",
@@ -47,11 +48,7 @@ SUITES = {
 
 # Tests that fail today. Each is a known issue of the README, and stays in the
 # suite so that a fix shows up as a pass.
-UNCROSS_WINDOW = "the uncross of a book crossed over the whole window takes about 1,700 cycles to its first fill"
-RESET_CUT = "after a reset in mid-traffic a report is out whose journal record the testbench has not seen"
-KNOWN_FAILING = {
-    ("default", "WindowUncrossTest"): UNCROSS_WINDOW,
-}
+KNOWN_FAILING = {}
 
 
 # Level-list checks bound into the book engine
