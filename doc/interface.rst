@@ -97,10 +97,10 @@ once ``init_done`` is set.
 
 The output ports hold ``tvalid`` low in reset and until they have data. No
 port accepts a transfer while the logic behind it is in reset. Every output
-``tvalid`` and ``tlast`` comes from a flop that reset clears, so the first
-cycle after reset shows ``tvalid`` low on every output port. A frame that was
-partly sent when reset came is not resumed, and the first frame after reset
-starts at beat 0 with its stream's sequence number 1.
+``tvalid`` and ``tlast`` is driven from flops that reset clears, so the first
+cycle after reset shows ``tvalid`` and ``tlast`` low on every output port. A
+frame that was partly sent when reset came is not resumed, and the first
+frame after reset starts at beat 0 with its stream's sequence number 1.
 
 Order-entry messages
 --------------------
@@ -1211,9 +1211,9 @@ port is held, the reports behind it wait in the 32-entry release queue of the
 report stage, and once that is full the report stage and the engine behind
 it wait too. No egress entry is kept for unreleased reports, so the number of
 unreleased reports a queue can hold is zero and all 256 entries are left for
-released ones. A port that is slow while the journal flows sees
-its reports arrive in the same order as without the release, a few cycles
-later, and is shut at the same report.
+released ones. A port that is slow while the journal flows sees its reports
+arrive in the same order as without the release, a few cycles later, and is
+shut at the same report.
 
 The disconnected report is made in the egress queue when a released report
 finds the queue at the mark. It needs no journal position of its own,
@@ -1426,8 +1426,9 @@ A journal port held not ready holds every report and market data message
 behind it, since they wait for their journal records. Market data messages
 that wait for the journal are not presented, so the market data port's count
 does not run for them, but the journal port's count runs on and reaches the
-bound, and trading is halted as above. Reports meanwhile wait in the report stage and never count
-towards a session's high-water mark (see slow consumers).
+bound, and trading is halted as above. Reports meanwhile wait in the report
+stage and never count towards a session's high-water mark (see slow
+consumers).
 
 For example, a resume-all written in the cycle in which a new stall is
 detected enters the queue after that stall event. When the outputs are still

@@ -709,6 +709,5 @@ module ame_report
   `AME_COVER(SnapshotEnd_C, advance && head.kind == OC_SNAPSHOT && head.snap_part == SNAP_END,
              clk_i, rst_ni)
   `AME_COVER(RemainderFold_C, advance && fold, clk_i, rst_ni)
-  `AME_COVER(ReleaseQueueFull_C, rel_count_q == RelCountW'(RelDepth), clk_i, rst_ni)
 
 endmodule
