@@ -14,7 +14,7 @@ module ame_level_index
   import ame_pkg::*;
 #(
     parameter int unsigned DirKickSteps = 2,
-    parameter int unsigned RemoveDepth  = 8,
+    parameter int unsigned RemoveDepth  = 16,
     parameter bit          FeatAuction  = DefFeatAuction
 ) (
     input  logic                       clk_i,

@@ -352,9 +352,11 @@ module ame_match
       .rsp_i            (store_rsp_i)
   );
 
+  // The level index queues removes, so more of its requests can be outstanding
   ame_match_chan #(
       .req_t   (lx_req_t),
       .rsp_t   (lx_rsp_t),
+      .Depth   (32),
       .Captures(2)
   ) u_lx_chan (
       .clk_i,

@@ -458,9 +458,27 @@ module ame_match_uncross
   end
 
   // Store port: head reads first, bids before asks, then the issue unit
-  assign read_push[Bid] = store_ready_i && read_want[Bid] && state_q != UX_IDLE;
-  assign read_push[Ask] = store_ready_i && read_want[Ask] && state_q != UX_IDLE && !read_want[Bid];
-  assign read_pushed    = read_push[Bid] || read_push[Ask];
+  // Head reads and the issue unit take turns when both want the port, which also keeps two frees
+  // apart, because the store takes a free only every other cycle.
+  logic issue_store_want;
+  logic read_turn_q;
+  logic read_go;
+
+  assign read_go = store_ready_i && state_q != UX_IDLE && (read_want[Bid] || read_want[Ask]) &&
+      (!issue_store_want || read_turn_q);
+  assign read_push[Bid] = read_go && read_want[Bid];
+  assign read_push[Ask] = read_go && read_want[Ask] && !read_want[Bid];
+  assign read_pushed = read_go;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_turn_q <= 1'b1;
+    end else if (read_pushed) begin
+      read_turn_q <= 1'b0;
+    end else if (issue_store_push) begin
+      read_turn_q <= 1'b1;
+    end
+  end
 
   always_comb begin
     store_push_o    = issue_store_push;
@@ -586,6 +604,7 @@ module ame_match_uncross
       .link_issued_o (link_issued),
       .store_ready_i (store_ready_i && !read_pushed),
       .store_wanted_i(read_pushed),
+      .store_want_o  (issue_store_want),
       .store_push_o  (issue_store_push),
       .store_req_o   (issue_store_req),
       .map_ready_i   (map_ready_i),

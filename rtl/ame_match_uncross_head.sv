@@ -160,7 +160,7 @@ module ame_match_uncross_head
   function automatic succ_t successor(
       entry_t base, logic moving, handle_t level_tail, handle_t next_tail, logic beyond_valid,
       logic beyond_ok, handle_t beyond_head, logic after_valid, logic after_ok, handle_t after_head,
-      logic relink, handle_t relink_tail, handle_t relink_next);
+      logic relink, handle_t relink_tail, handle_t relink_next, logic ready);
     succ_t   result;
     logic    iceberg;
     handle_t last;
@@ -180,11 +180,16 @@ module ame_match_uncross_head
         in_next: 1'b0,
         handle: iceberg ? base.ext_next : base.main.next
     };
+    // Before its record is back, an order is known to end the level when its own handle is the
+    // tail, because an iceberg's tail is its extension.
+    if (!ready) begin
+      last = base.handle;
+    end
     if (relink && last == relink_tail) begin
       result.found  = 1'b1;
       result.handle = relink_next;
     end else if (last != tail) begin
-      result.found = 1'b1;
+      result.found = ready;
     end else if (base.in_next && !moving) begin
       result.none = 1'b1;
     end else if (valid) begin
@@ -218,7 +223,8 @@ module ame_match_uncross_head
       '0,
       relink_q,
       relink_tail_q,
-      relink_next_q
+      relink_next_q,
+      head_state_q == ENT_READY
   );
   assign next_succ = successor(
       next_q,
@@ -233,15 +239,27 @@ module ame_match_uncross_head
       after_head_i,
       to_tail_i,
       old_tail_i,
-      refreshed_i
+      refreshed_i,
+      next_state_q == ENT_READY
   );
-  assign head_seek = head_state_q == ENT_READY && next_state_q == ENT_EMPTY;
-  assign next_seek = pop_i && next_state_q == ENT_READY;
+  assign head_seek = head_state_q inside {ENT_MAIN_READ, ENT_MAIN_WAIT, ENT_EXT_READ, ENT_EXT_WAIT,
+                                          ENT_READY} && next_state_q == ENT_EMPTY;
+  assign next_seek = pop_i && next_state_q inside {ENT_MAIN_READ, ENT_MAIN_WAIT, ENT_EXT_READ,
+                                                   ENT_EXT_WAIT, ENT_READY};
+
+  // One read in flight per side, because the side has one capture slot
+  logic slot_free;
+
+  assign slot_free = !(head_state_q inside {ENT_MAIN_WAIT, ENT_EXT_WAIT} ||
+                       next_state_q inside {ENT_MAIN_WAIT, ENT_EXT_WAIT}) || got_i;
 
   // Read port: the head in flight first, then the prepared order, then a new one
-  assign head_reads = (head_state_q == ENT_MAIN_READ && !hold_q) || head_state_q == ENT_EXT_READ;
-  assign next_reads = (next_state_q == ENT_MAIN_READ && !hold_q) || next_state_q == ENT_EXT_READ;
-  assign succ_want = head_seek && head_succ.found && !hold_q && !head_reads && !next_reads;
+  assign head_reads = slot_free && ((head_state_q == ENT_MAIN_READ && !hold_q) ||
+                                    head_state_q == ENT_EXT_READ);
+  assign next_reads = slot_free && ((next_state_q == ENT_MAIN_READ && !hold_q) ||
+                                    next_state_q == ENT_EXT_READ);
+  assign succ_want = slot_free && head_seek && head_succ.found && !hold_q && !head_reads &&
+      !next_reads;
 
   always_comb begin
     read_want_o   = head_reads || next_reads || succ_want;
@@ -385,7 +403,9 @@ module ame_match_uncross_head
   end
 
   assign ready_o       = head_state_q == ENT_READY;
-  assign next_known_o  = next_state_q != ENT_EMPTY;
+  // The order behind the head counts as known once its read is on its way, so that a head never
+  // leaves before the read of its successor has gone out
+  assign next_known_o  = !(next_state_q inside {ENT_EMPTY, ENT_MAIN_READ, ENT_EXT_READ});
   assign next_handle_o = next_q.handle;
   assign head_o        = head_q.main;
   assign hidden_o      = head_q.hidden;
@@ -397,10 +417,7 @@ module ame_match_uncross_head
       OneInFlight_A,
       !(head_state_q inside {ENT_MAIN_WAIT, ENT_EXT_WAIT} && next_state_q inside {ENT_MAIN_WAIT, ENT_EXT_WAIT}),
       clk_i, rst_ni)
-  `AME_ASSERT(
-      PushWithNoneWaiting_A,
-      read_push_i |-> !(head_state_q inside {ENT_MAIN_WAIT, ENT_EXT_WAIT} || next_state_q inside {ENT_MAIN_WAIT, ENT_EXT_WAIT}),
-      clk_i, rst_ni)
+  `AME_ASSERT(PushWithSlotFree_A, read_push_i |-> slot_free, clk_i, rst_ni)
   `AME_ASSERT(PushWhenWanted_A, read_push_i |-> read_want_o, clk_i, rst_ni)
   `AME_ASSERT(PopWithSuccessor_A, pop_i |-> ready_o && next_known_o, clk_i, rst_ni)
   `AME_ASSERT(ReadHandleKnown_A, read_want_o |-> !$isunknown(read_handle_o), clk_i, rst_ni)

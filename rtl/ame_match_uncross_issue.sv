@@ -51,6 +51,7 @@ module ame_match_uncross_issue
 
     input  logic       store_ready_i,
     input  logic       store_wanted_i,
+    output logic       store_want_o,
     output logic       store_push_o,
     output store_req_t store_req_o,
 
@@ -243,6 +244,7 @@ module ame_match_uncross_issue
   assign remove_d = remove_load_i ? {remove_i[Ask], remove_i[Bid]} : remove_left;
 
   assign busy_o = ops_q != '0 || map_q != '0 || remove_q != '0 || emit_q != '0;
+  assign store_want_o = load_i ? ops != '0 : ops_q != '0;
   assign drained_o = ops_d == '0 && map_d == '0 && remove_left == '0 && emit_d == '0;
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
