@@ -1791,7 +1791,7 @@ Entries from one leaf word follow one per cycle, and a move to another word
 costs 2 more cycles. A restart costs the same as a start.
 
 The level index takes a ``LX_REMOVE`` in every cycle while its remove queue
-of eight entries has room, also right behind another remove on either side.
+of sixteen entries has room, also right behind another remove on either side.
 Removes leave the queue for the request pipeline in the order they were taken,
 at most one every 3 cycles, and a remove that finds the queue empty and the
 pipeline free enters the pipeline at once. Every other request waits until the
@@ -1802,13 +1802,13 @@ behind the consumer changes nothing.
 
 The level index also uses the walks to find the new best level when the
 best level is removed. When a best-first walk on that side has popped the
-removed level within its last twelve entries, the new best is the next entry
+removed level within its last twenty entries, the new best is the next entry
 it popped that is still in the book, or its queue head, and the removal is
-answered 3 cycles after it enters the pipeline, without a search. Twelve
+answered 3 cycles after it enters the pipeline, without a search. Twenty
 entries cover a full remove queue and four levels more, so a consumer that
 removes the levels it pops in order (the uncross does) keeps this quick
 answer while its removes are queued. For example, a walk that has popped
-bids at 120 down to 109 while the removes of 120 to 113 wait in the queue
+bids at 120 down to 101 while the removes of 120 to 105 wait in the queue
 still answers each of them, the removal of 120 giving 119 as the new best.
 
 Order pipeline

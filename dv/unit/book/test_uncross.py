@@ -26,9 +26,10 @@ def test_uncross_units():
     run(check_rate=False)
 
 
-# Known failing, listed in the README: the uncross misses 4 cycles per fill
-# when fills empty levels or meet icebergs
+# Known failing, listed in the README: the uncross misses 4 cycles per fill while
+# icebergs refresh, and when a long run of fills empties a level on both sides
 @pytest.mark.xdist_group("uncross_units")
-@pytest.mark.xfail(reason="the uncross fill rate is above 4 cycles in several book shapes", strict=False)
+@pytest.mark.xfail(reason="the uncross fill rate is above 4 cycles with icebergs refreshing and on "
+                          "the whole window", strict=False)
 def test_uncross_fill_rate():
     run(check_rate=True)
