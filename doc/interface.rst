@@ -580,6 +580,28 @@ it. Cancels are taken throughout. While the global halt is set no trade can
 happen: an open or resume command is rejected with ``BAD_COMMAND`` and timer
 ticks do not count towards the end of a volatility interruption.
 
+The instrument table is split by how its fields are written. The settings
+that only commands change (remembered state, window base, tick size, bands,
+maximum quantity, iceberg ratio shift and reference price) are kept in a
+64-entry RAM, which the initialisation pass clears. The state, last trade
+price and interruption length of every instrument are kept in registers that
+reset clears, because trades, band breaches and tick ends write them outside
+commands. A command reads its record from the RAM and is evaluated two cycles
+after it is offered, or later when engines keep the RAM busy with reads. Its settings are written to the RAM in the first cycle
+after the commit in which no engine reads a record, and until then a read of
+that instrument is answered from the waiting write, so a command counts for
+the next message whatever the cycle of the write.
+
+For the interruption, the table keeps one mark for each instrument instead of
+a count. Counted ticks (those that arrive while the global halt is clear) are
+numbered modulo 512. While an instrument is in the interruption its mark is
+the number of the tick that ends it, and every counted tick compares its own
+number with the mark of each instrument in the interruption. A halt or a kill
+during the interruption turns the mark into the count so far, a resume turns
+it back into an end tick, and a set limits command during the interruption
+moves the end tick by the change of length, or to the next tick when the new
+length is at or below the count. The rules below are the same as with a count.
+
 New orders
 ~~~~~~~~~~
 
@@ -1697,6 +1719,14 @@ level pool and the instrument and session tables. Message buffers (ingress
 buffers, egress queues and output FIFOs) and the grand total of every memory
 bit are reported on separate lines by ``make synth``.
 
+The instrument and session tables are counted with every register of
+``ame_trading_ctrl`` and ``ame_session``, as the netlist holds them. The
+instrument settings are one 64 x 173 array, which synthesis places on one
+``fakeram7_64x256`` macro. The state, last trade price, interruption length
+and interruption mark of each instrument stay in registers (64 x 52 bits),
+because they are written by several engines outside commands and every
+counted tick compares all marks.
+
 Book engine internals
 ---------------------
 
@@ -1826,6 +1856,11 @@ The back end wins every shared channel (map, order store and level index) and
 the instrument-record read. The front stage sends a request or reads the
 record only in a cycle in which no engine of the back end does.
 
+A record read gives the record in the next cycle and keeps showing that
+instrument until the next read, with every write made since. The settings
+come from the RAM, or from the write that waits for it, and the other fields
+from the registers.
+
 A request on a channel sees every request taken on that channel before it, so
 the own-level find and the map lookup are exact when they are sent, and level
 records, leaf words and directory buckets are read only through the channel.
@@ -1836,8 +1871,13 @@ waits in the channel or has been taken and not yet answered (the side is then
 called quiet). The front stage sees every request that the back end pushes on
 the level-index channel in the cycle it is pushed, and the last trade price
 and the start of an interruption that the order path writes to the instrument
-record. Hazards are found by level key, by instrument and side, and by map
-key, and each is resolved within the cost given below.
+record. A level-index request is looked at in the cycle after it is pushed,
+in the channel's request register, so that the key compare starts from a
+register. A change found there is treated as pushed after any find or cache
+read of the cycle before, and in that cycle the front stage cannot be taken
+unless the change is the removal of the level found. Hazards are found by
+level key, by instrument and side, and by map key, and each is resolved within
+the cost given below.
 
 .. list-table:: Front-stage hazards
    :header-rows: 1
@@ -1853,7 +1893,7 @@ key, and each is resolved within the cost given below.
        (remove)
      - own-level find
      - a create or remove on the own level key of ``N+1``, pushed after
-       the find
+       the find or in the cycle before it
      - a remove of the level found clears the found flag, every other
        change sends the find again once the answer to the last one is in
      - 0 for a remove of the level found, otherwise 4 cycles after the
@@ -1863,7 +1903,8 @@ key, and each is resolved within the cost given below.
      - rest (create), sweep (remove)
      - cache read
      - the opposite side of ``N+1`` is not quiet when the cache is read, or
-       a create or remove on it is pushed after
+       a create or remove on it is pushed after the read or in the cycle
+       before it
      - the cache is read again once the side is quiet, and the entry checks
        run again
      - 3 cycles after the change is answered

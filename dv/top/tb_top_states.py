@@ -1083,3 +1083,110 @@ class StateRandomTest(BookTest):
             wanted = {InstrState.PREOPEN, InstrState.CONTINUOUS, InstrState.HALTED, InstrState.VOLATILITY}
             self.errors.expect(wanted <= seen, f"states reached {sorted(seen)}")
             self.errors.expect(len(auction_list(env)) >= 2, f"auctions {auction_list(env)}")
+
+
+@pyuvm.test()
+class RecordWriteTest(BookTest):
+    """Commands released right after initialisation, instrument commands followed at once by an order on that
+    instrument, and interruptions that end on a tick next to ones that start right after it."""
+
+    PORTS = (0, 1, 2)
+    TICK_INTERVAL = 4096
+    EARLY = (0, 63)
+    WRITTEN = 51
+    CALLS = (50, 52, 53)
+    INSTRUMENTS = (WRITTEN,) + CALLS
+
+    async def during_init(self, env):
+        # Queued while the tables are still being cleared, so the engine takes them as its first items
+        await env.host.command(Ev.CMD_SET_REF_PRICE, instrument=63, arg=300)
+        await env.host.command(Ev.CMD_SET_TICK, instrument=63, arg=1)
+        await env.host.command(Ev.CMD_INSTR_STATE, instrument=63, arg=StateCmd.OPEN)
+        await env.host.command(Ev.CMD_SET_REF_PRICE, instrument=0, arg=100)
+        await env.host.command(Ev.CMD_INSTR_STATE, instrument=0, arg=StateCmd.OPEN)
+
+    async def written_then_order(self, env, code, arg, side, price, quantity, note):
+        """An instrument command and, as soon as it is written, an order on the same instrument."""
+        await self.command(env, code, self.WRITTEN, arg)
+        ids = self.order(env, 1, side, price, quantity, self.WRITTEN)
+        self.expect(1, ids, note=f"order behind the command, {note}")
+        await self.settle(env)
+
+    async def scenario(self, env):
+        # The first commands took effect
+        ids = self.order(env, 0, BUY, 301, 1, 63)
+        self.expect(0, ids, [reject(Rsn.TICK)], note="odd price on a tick of 2 set during initialisation")
+        self.order(env, 0, BUY, 300, 1, 63)
+        self.order(env, 1, SELL, 100, 1, 0)
+        await self.settle(env)
+
+        # Each order is sequenced right behind the command that changes what it is checked against
+        written = self.WRITTEN
+        self.order(env, 0, SELL, 204, 4, written)
+        await self.settle(env)
+        await self.written_then_order(env, Ev.CMD_SET_TICK, 1, BUY, 199, 1, "tick")
+        await self.written_then_order(env, Ev.CMD_SET_TICK, 0, BUY, 199, 1, "tick back")
+        await self.written_then_order(env, Ev.CMD_SET_LIMITS, arg_limits(max_qty=2, iceberg_shift=8), BUY, 190, 3,
+                                      "maximum quantity")
+        await self.written_then_order(env, Ev.CMD_SET_LIMITS, arg_limits(iceberg_shift=8), BUY, 190, 3,
+                                      "no maximum")
+        await self.written_then_order(env, Ev.CMD_SET_BANDS, arg_bands(static=10), BUY, 185, 1, "static band")
+        await self.written_then_order(env, Ev.CMD_SET_REF_PRICE, 190, BUY, 185, 1, "moved reference")
+        await self.written_then_order(env, Ev.CMD_INSTR_STATE, StateCmd.HALT, BUY, 200, 1, "halted")
+        await self.written_then_order(env, Ev.CMD_RECENTER, 128, BUY, 150, 1, "recentered while halted")
+        await self.written_then_order(env, Ev.CMD_INSTR_STATE, StateCmd.RESUME, BUY, 204, 1, "resumed")
+        await self.written_then_order(env, Ev.CMD_SET_BANDS, 0, SELL, 150, 1, "bands off")
+
+        # Interruptions: 50 lasts two ticks, 52 and 53 one each
+        lengths = {50: 2, 52: 1, 53: 1}
+        for instrument in self.CALLS:
+            await self.paced_command(env, Ev.CMD_SET_BANDS, instrument, arg=arg_bands(dynamic=5))
+            await self.paced_command(env, Ev.CMD_SET_LIMITS, instrument,
+                                     arg=arg_limits(iceberg_shift=8, vi_ticks=lengths[instrument]))
+            self.order(env, 1, SELL, 203, 2, instrument)
+            self.order(env, 1, SELL, 209, 2, instrument)
+        await self.settle(env)
+
+        # 50 starts after one tick and 52 after the next, so both end on the tick after that, and 53 starts
+        # right behind that tick and ends on the one after
+        await next_tick(env)
+        ids = self.order(env, 0, BUY, 212, 3, 50)
+        self.expect(0, ids, [ACCEPT, STATE], [(203, 2)], note="50 enters")
+        await self.settle(env)
+        await next_tick(env)
+        ids = self.order(env, 0, BUY, 212, 3, 52)
+        self.expect(0, ids, [ACCEPT, STATE], [(203, 2)], note="52 enters")
+        await self.settle(env)
+        await next_tick(env)
+        ids = self.order(env, 0, BUY, 212, 3, 53)
+        self.expect(0, ids, [ACCEPT, STATE], [(203, 2)], note="53 enters behind the tick that ends 50 and 52")
+        await self.settle(env)
+        await self.wait_ticks(env, 3)
+
+    def check(self, env):
+        # Every command reports the state too, so only the last two records are the interruption
+        trail = state_trail(self.groups)
+        for instrument in self.CALLS:
+            seen = trail.get(instrument, [])
+            self.errors.expect(seen.count(InstrState.VOLATILITY) == 1 and
+                               seen[-2:] == [InstrState.VOLATILITY, InstrState.CONTINUOUS],
+                               f"instrument {instrument}: states {seen}")
+
+        # The tick that ends 50 and 52 comes before the entry of 53, which ends on the next tick
+        ticks = 0
+        events = []
+        for group in self.groups:
+            if is_event(group, Ev.TICK):
+                ticks += 1
+            for record in group.records:
+                if record.rtype == Rtype.JNL_STATE and record.instrument in self.CALLS:
+                    events.append((ticks, record.instrument, record.quantity))
+        starts = {i: t for t, i, q in events if q == InstrState.VOLATILITY}
+        ends = {i: t for t, i, q in events if q == InstrState.CONTINUOUS}
+        try:
+            self.errors.expect(ends[50] == ends[52] == starts[52] + 1 == starts[50] + 2,
+                               f"50 and 52 end on one tick: starts {starts}, ends {ends}")
+            self.errors.expect(starts[53] == ends[50] and ends[53] == starts[53] + 1,
+                               f"53 starts behind that tick and ends on the next: starts {starts}, ends {ends}")
+        except KeyError as missing:
+            self.errors.append(f"no state record of instrument {missing}")

@@ -41,7 +41,7 @@ SUITES = {
     ("tb_top_states", "default"): ["TieBreakTest", "WindowUncrossTest", "MoveToContinuousTest", "InterruptionRulesTest",
                                    "InterruptionStallTest", "KillPaceTest", "BandReferenceTest", "BandStpTest",
                                    "OverlapReferenceTest", "FollowerReferenceTest",
-                                   "UncrossPriceKeptTest", "ReducedStateTest", "StateRandomTest"],
+                                   "UncrossPriceKeptTest", "ReducedStateTest", "StateRandomTest", "RecordWriteTest"],
     ("tb_top_states", "reduced"): ["ReducedStateTest", "StateRandomTest"],
 }
 
