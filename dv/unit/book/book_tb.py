@@ -910,9 +910,6 @@ async def test_random_one_side(dut):
     env.assert_clean()
 
 
-LX_REMOVE = 2
-
-
 async def count_front_events(dut, counts):
     """Counts the writes of the order ahead that the front stage acted on."""
     front = dut.u_match.u_front
@@ -920,7 +917,7 @@ async def count_front_events(dut, counts):
         await FallingEdge(dut.clk_i)
         await ReadOnly()
         if int(front.state_q.value) != 0 and int(front.own_hit.value):
-            applied = int(front.lx_seen_op_i.value) == LX_REMOVE and int(front.own_valid_q.value)
+            applied = int(front.own_drop.value)
             key = "own remove" if applied else "own find again"
             counts[key] = counts.get(key, 0) + 1
         if int(front.watching.value) and int(front.other_hit.value):
