@@ -1786,7 +1786,7 @@ level being filled and holds up to two orders behind the order being filled,
 each complete with its extension when it is an iceberg. The other starts at
 the head of the next level as soon as the level stream gives that level and
 it passes the limit and band tests, and reads the first two orders of that
-level in the same way. A level move swaps the two roles, so that the reads in
+level in the same way. A level move swaps the two roles, so the reads in
 flight carry on, and the unit that held the old level starts on the level
 after the next.
 
@@ -1794,13 +1794,13 @@ A store read takes 3 cycles from its push to the cycle in which its record
 can be used, and a chase unit pushes the read that a record names in the
 cycle the record arrives. Following the links therefore costs 3 cycles for a
 plain order and 6 for an iceberg, whose main record names its extension and
-whose extension names the next order. One read per unit is out at a time.
+whose extension names the next order. Each unit has one read out at a time.
 
 The store has one request port, which is given in this order of priority:
 
-#. a read of the current level's unit while it holds no complete order, so
-   the fill engine would wait for it,
-#. the fill engine's writes and frees,
+#. a read of the current level's unit while it holds no complete order,
+   because the fill engine is about to wait for it,
+#. the fill engine's writes, frees and fill records,
 #. any other read of the current level's unit,
 #. the reads of the next level's unit.
 
@@ -1810,10 +1810,11 @@ when the handle it has just consumed (a plain order, or the extension of an
 iceberg) equals the working tail, never on a link that was read earlier.
 
 A level move is made in the cycle in which the main record of the next
-level's head arrives, or later. Before the first fill of a message the move
-also waits for the second order of the level (or for the news that the level
-ends before it), because the time to the first fill has its own budget and an
-iceberg behind a plain head would otherwise come late for the second fill.
+level's head arrives, or later. Before the first fill of a message, when the
+head's display quantity is less than the order's quantity, the move also
+waits for the second order of the level or for the news that the level ends
+before it. The time to the first fill has its own budget, and an iceberg
+behind a plain head would otherwise be late for the second fill.
 
 Each fill uses the port in the cycles below. A cycle without a request is
 free for the chase units.
@@ -1850,19 +1851,27 @@ free for the chase units.
      - fill record with the free of the extension
 
 The worst shape for the port is a level that alternates plain orders and
-icebergs, each iceberg refreshing to the tail. Two fills (a plain order and
-an iceberg) then need 4 requests of the fill engine and 3 reads (the plain
-order, the iceberg's main record and its extension), which is 7 requests in
-the 8 cycles that two fills of 4 cycles allow. The reads, however, depend on
-one another. The three records of such a pair take 9 cycles to follow, so
-the two orders held ahead cover the difference only for a few pairs, and a
-long level of that shape is filled at 4.5 cycles a fill on average.
+icebergs, each iceberg refreshing to the tail. A plain order and an iceberg
+then need 4 requests of the fill engine and 3 reads (the plain order, the
+iceberg's main record and its extension), which is 7 requests in the 8
+cycles that two fills of 4 cycles allow. The reads depend on one another,
+however, and the three records of such a pair take 9 cycles to follow. The
+two orders held ahead cover the difference only for the first pair or two of
+a level, so the first pass over a long level of that shape cannot hold 4
+cycles between fills, whatever the port schedule. A plain fill whose next
+order is still being read, or is an iceberg with nothing read behind it,
+therefore waits until 4 cycles after the fill before it, which spreads the
+time the reads need over the fills instead of leaving one long gap.
 
 A refreshed iceberg goes to the tail and is met again when the chase reaches
 the old tail's new link. Its own records are written by the same refresh, so
-the chase never reads it then. The sweep keeps the refreshed iceberg in its
-registers and the chase unit takes that copy when the link it follows names
-the iceberg's main record.
+the chase must not read them then. The sweep keeps up to four refreshed
+icebergs of the current level in refresh order, and a chase unit takes the
+oldest kept copy when the link it follows names that iceberg's main record.
+Refreshed icebergs reach the tail in the order they refresh and the chase
+follows the level in order, so the oldest kept copy is always the next one
+met. An iceberg that refreshes while four are kept is read from the store
+when the chase reaches it, by which time its writes have gone out.
 
 Every write of the fill engine either touches only the order being filled,
 which no chase unit holds, or is resolved as below.
@@ -1875,20 +1884,22 @@ which no chase unit holds, or is resolved as below.
      - Action
    * - refresh to the tail, link write into the old tail
      - the old tail's record in the current unit (an order held, the last
-       record of the chain, a read that lands later)
+       record of the chain, a read that lands later) and in the kept
+       icebergs
      - the new link (the refreshed iceberg's main handle) is forwarded into
        every copy, from the cycle after the extension write until the next
        refresh or level move
    * - refresh to the tail, main record and extension writes
      - the refreshed iceberg, met again behind the old tail
-     - never read, the chase unit takes the sweep's copy, which is set in
-       the same cycle as the forwarded link and the new working tail
+     - not read while kept, the chase unit takes the kept copy, which is
+       shown in the same cycle as the forwarded link and the new working
+       tail
    * - fill, free or display write of the order being filled, STP cancel
      - none
      - none needed, and the sweep goes on with the next order held
    * - level record write or removal
      - the next level's record, from the level stream
-     - none needed, the level stream keeps it exact (see the level stream)
+     - none needed, the level stream keeps it exact
    * - FOK pass reads on capture slot 0, then the restart
      - both units, cleared at the start of the message
      - a unit whose slot still has a read out waits for it to land before
@@ -1896,7 +1907,7 @@ which no chase unit holds, or is resolved as below.
    * - level move, end of the sweep
      - the old level's unit, or both
      - cleared, reads in flight land and are dropped, and the forwarded link
-       and the kept iceberg are cleared
+       and the kept icebergs are cleared
 
 Order pipeline
 ~~~~~~~~~~~~~~

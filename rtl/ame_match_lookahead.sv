@@ -4,9 +4,9 @@
 // against the limit and the dynamic band. Two chase units read orders ahead, one on each capture
 // slot of the store. One follows the current level behind the order being filled, and the other
 // starts at the next level's head. A level move swaps their roles, so reads in flight carry on,
-// and the unit that held the old level starts on the level after the next. Reads for the current
-// level go first, even ahead of the fill engine's writes, because its link chain is what paces a
-// level of icebergs. Reads for the next level take cycles that both leave free.
+// and the unit that held the old level starts on the level after the next. A read for the current
+// level goes ahead of the fill engine's requests while that unit holds no complete order, because
+// its link chain then paces the fills. Reads for the next level take cycles that both leave free.
 
 `include "ame_assert.svh"
 
@@ -29,7 +29,6 @@ module ame_match_lookahead
     input logic clear_i,
     input logic move_fire_i,
     input logic fill_push_i,
-    input logic fill_firm_i,
     input logic first_i,
     input qty_t remaining_i,
 
@@ -175,10 +174,8 @@ module ame_match_lookahead
 
   // Taken from the wants, which do not depend on any grant
   assign current_urgent = role_q ? urgent_1 : urgent_0;
-  assign ready_0 = store_ready_i && (role_q ? !want_1 && !fill_push_i :
-      (urgent_0 ? !fill_firm_i : !fill_push_i));
-  assign ready_1 = store_ready_i && (role_q ? (urgent_1 ? !fill_firm_i : !fill_push_i) :
-      !want_0 && !fill_push_i);
+  assign ready_0 = store_ready_i && (role_q ? !want_1 && !fill_push_i : urgent_0 || !fill_push_i);
+  assign ready_1 = store_ready_i && (role_q ? urgent_1 || !fill_push_i : !want_0 && !fill_push_i);
 
   ame_match_sweep_chase #(
       .FeatIceberg(FeatIceberg)
@@ -286,8 +283,9 @@ module ame_match_lookahead
   `AME_ASSERT(NextYields_A, (role_q ? push_0 : push_1) |-> !fill_push_i, clk_i, rst_ni)
   `AME_ASSERT(
       UrgentFirst_A,
-      store_urgent_o && store_ready_i && !fill_firm_i && !clear_i && !start_i && !move_fire_i |-> store_push_o,
+      store_urgent_o && store_ready_i && !clear_i && !start_i && !move_fire_i |-> store_push_o,
       clk_i, rst_ni)
+  `AME_ASSERT(UrgentAlone_A, store_urgent_o |-> !fill_push_i, clk_i, rst_ni)
   `AME_ASSERT(CurrentPopOnly_A, pop_i |-> head_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -1,14 +1,11 @@
 // Matching of one aggressor against the opposite side, level by level from the level stream.
 //
-// ame_match_lookahead hands us the orders of the level in order, already read with their
-// extensions, and the next level with its first orders, so a fill only sizes and writes back. We
-// keep a working copy of the level record, remove an emptied level once when we leave it and
-// write back a level we stop in once at the end. A refresh to the tail writes the old tail's link
-// and keeps the refreshed iceberg here, so the lookahead forwards that link into its copies and
-// takes the iceberg from us instead of reading it. An STP cancel takes the order off whole and
-// goes on with the next one. An FOK first runs its pass (ame_match_fok) on the same walk and starts
-// it again. The iceberg slices are sized in ame_match_sweep_slice and the fill and cancel records
-// are built in ame_match_sweep_emit.
+// ame_match_lookahead hands us the orders of each level already read with their extensions, so a
+// fill only sizes and writes back, and we keep a working copy of the level record that goes back
+// once, when we leave or stop in the level. Iceberg fills and STP cancels are written back by
+// ame_match_sweep_writeback, and ame_match_sweep_keep holds the link and the icebergs that a
+// refresh to the tail writes, for the lookahead. An FOK first runs its pass (ame_match_fok) on
+// the same walk and starts it again.
 
 `include "ame_assert.svh"
 
@@ -214,8 +211,7 @@ module ame_match_sweep
   assign entry = walk_i[0];
   assign order_in = head_main;
 
-  // A read that the order queue is waiting for goes ahead of our requests, except a fill that is
-  // already 4 cycles after the one before
+  // A read that the order queue is waiting for goes ahead of our requests
   assign store_free = store_ready_i && !ahead_urgent;
 
   // A plain fill waits up to 4 cycles after the fill before it while the order behind it is
@@ -288,7 +284,6 @@ module ame_match_sweep
       .clear_i         (done_o),
       .move_fire_i     (move_fire),
       .fill_push_i     (fill_store_push),
-      .fill_firm_i     (fill_store_push && !store_free),
       .first_i         (!filled_q),
       .remaining_i     (remaining_q),
       .tail_i          (level_rec_q.tail),

@@ -4,9 +4,9 @@
 // filling, each with its extension when it is an iceberg. One read is out at a time, and the read
 // that a response makes possible goes out in the cycle it arrives, so a hop costs the store's
 // three cycles. We stop at the level's working tail and go on when a refresh moves the tail.
-// The link that a refresh writes into the old tail is forwarded into every copy we hold, and the
-// refreshed iceberg itself is taken from the sweep's registers rather than read, because its
-// writes may still be on their way.
+// The link that a refresh writes into the old tail is forwarded into every copy we hold, and a
+// refreshed iceberg is taken from the kept copies rather than read, because its writes may still
+// be on their way.
 
 `include "ame_assert.svh"
 

@@ -4,7 +4,8 @@ import cocotb
 
 from book_env import BookEnv
 from book_model import (BUY, CMD_INSTR_STATE, CMD_RECENTER, CMD_SET_BANDS, CMD_SET_LIMITS,
-                        CMD_SET_REF_PRICE, EV_PORT_UP, OC_CANCELLED, OC_FILL, SELL, STATE_HALT,
+                        CMD_SET_REF_PRICE, EV_PORT_UP, OC_ACCEPTED, OC_CANCELLED, OC_FILL, SELL,
+                        STATE_HALT,
                         STATE_OPEN, STATE_PREOPEN, STATE_RESUME, STP_CANCEL_RESTING)
 
 FILL_TARGET = 4
@@ -140,6 +141,27 @@ async def alternating_stp(dut):
     env.dut._log.info("cycles between fills without a cancel between them, worst %d mean %.2f: %s",
                       max(gaps), sum(gaps) / len(gaps), " ".join(map(str, gaps)))
     assert max(gaps) <= FILL_TARGET, f"{max(gaps)} cycles between two fills of one message"
+
+
+@cocotb.test()
+async def head_fills_whole(dut):
+    """An order that the head of the first level fills whole does not wait for the order behind
+    the head, which is read ahead only when a second fill may follow."""
+    env = await setup(dut, "head_fills_whole", (12,))
+    s = env.stream
+    delays = []
+    for behind in (False, True):
+        resting = [s.new(1, 12, SELL, 200, 4)] + ([s.new(2, 12, SELL, 200, 4)] if behind else [])
+        await env.run(resting)
+        _, outs = await env.run([s.new(0, 12, BUY, 200, 4)])
+        accept = next(cycle for cycle, kind, _ in outs if kind == OC_ACCEPTED)
+        fill = next(cycle for cycle, kind, _ in outs if kind == OC_FILL)
+        delays.append(fill - accept)
+        await env.run([s.mass(port) for port in (1, 2)])
+    env.assert_clean()
+    env.dut._log.info("accept to fill, head alone %d cycles, head with an order behind %d cycles",
+                      *delays)
+    assert delays[0] == delays[1], f"accept to fill {delays[1]} cycles with an order behind the head"
 
 
 @cocotb.test()
