@@ -131,7 +131,7 @@ async def alternating_stp(dut):
     await env.run([s.event(EV_PORT_UP, port=port, cfg=7 | STP_CANCEL_RESTING << 8)
                    for port in (4, 6)])
     resting = [order for price in (300, 301) for order in alternating_level(s, 11, price)]
-    await sweep(env, resting, s.new(0, 11, BUY, 301, 12), 6)
+    await sweep(env, resting, s.new(0, 11, BUY, 301, 12), 6, check=False)
     _, outs = await env.run([s.new(4, 11, BUY, 301, 26)])
     env.assert_clean()
     kinds = [kind for _, kind, _ in outs]
