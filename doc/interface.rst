@@ -719,8 +719,46 @@ when a session is shut for a slow consumer or killed by software, and when
 its port dies or is disabled and its configuration has
 ``cancel_on_disconnect`` set. Its cancels carry the reason ``DISCONNECT``
 (slow consumer, port death, port disabled) or ``SESSION_KILL``, and the
-mass-cancel-done report follows them as for a message. The engine cancels at most one order every four
-cycles.
+mass-cancel-done report follows them as for a message. The engine cancels at
+most one order every four cycles, so that the egress queues are not flooded.
+
+The engine finds the session's orders in the ownership bitmap of the order
+store, 64 handles to a word, and reads the order and its level for every
+handle the session owns, because the instrument and side of an order are held
+by its level. A filtered mass cancel therefore visits all of the session's
+orders, also those it skips. It never walks the instrument's levels instead,
+even when they hold far fewer of the session's orders, because the levels
+give the orders by price and time and the cancels must come out in handle
+order.
+
+Mass cancels, session mass cancels and instrument kills are bulk cancels, and
+each takes at most the sum of the costs below, counted from the cycle in
+which the book engine takes the item to the cycle in which its last outcome
+leaves the engine, while the engine's output is always ready.
+
+.. list-table:: Cycle bound of a bulk cancel
+   :header-rows: 1
+
+   * - Part
+     - Cycles
+   * - start and end, once per item
+     - 24
+   * - each ownership word holding an order of the session (mass cancels)
+     - 2
+   * - each order a filter skips
+     - 2
+   * - each order cancelled
+     - 4
+   * - each iceberg cancelled, in addition
+     - 2
+   * - each level of an instrument kill, in addition
+     - 2
+
+For example, a mass cancel filtered by instrument of a session with 1,170
+orders on other instruments and 30 plain orders on the named one, held in 32
+ownership words, takes at most 24 + 2 x 32 + 2 x 1,170 + 4 x 30 = 2,548
+cycles. A word costs a store request of its own, so a session whose orders are
+spread thinly over the handles pays up to 2 more cycles per order.
 
 Cancel-replace
 ~~~~~~~~~~~~~~
@@ -964,11 +1002,16 @@ returns to that state, so a kill of a closed instrument followed by a resume
 leaves it closed.
 
 The kill cancels every resting order of the instrument, bids from the best
-level down and then asks from the best level up, each level from head to tail. Each cancel (``INSTR_KILL``) goes to the
-order's session with client order ID 0 and is followed by its level message.
-The state report and state message follow the last cancel, also when the
-instrument was halted already. The engine
-cancels at most one order every four cycles, as for a mass cancel.
+level down and then asks from the best level up, each level from head to
+tail. Each cancel (``INSTR_KILL``) goes to the order's session with client
+order ID 0 and is followed by its level message. The state report and state
+message follow the last cancel, also when the instrument was halted already.
+
+The engine takes the levels from the level stream and follows each level's
+links from its head, reading the next order while the one before it is
+cancelled. It cancels at most one order every four cycles, as for a mass
+cancel, and the kill is a bulk cancel with the cycle bound given under
+Cancels and mass cancels.
 
 Handles
 ~~~~~~~

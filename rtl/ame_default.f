@@ -29,6 +29,10 @@ rtl/ame_match_sweep_slice.sv
 rtl/ame_match_sweep.sv
 rtl/ame_match_uncross_issue.sv
 rtl/ame_match_uncross.sv
+rtl/ame_match_track.sv
+rtl/ame_match_bulk_source.sv
+rtl/ame_match_bulk_log.sv
+rtl/ame_match_bulk.sv
 rtl/ame_match_unlink.sv
 rtl/ame_match_rest.sv
 rtl/ame_match_cmd.sv

@@ -238,8 +238,8 @@ module ame_match
   walk_req_t sweep_walk_req[NumWalks];
   logic [NumWalks-1:0] kill_walk_start, kill_walk_ready, kill_walk_stop;
   walk_req_t kill_walk_req[NumWalks];
-  logic kill_walks, unlink_kill, unlink_gone;
-  handle_t unlink_kill_handle, unlink_after;
+  logic kill_walks, unlink_kill, kill_level_valid, kill_level_ready, kill_end;
+  walk_level_t kill_level;
   logic rest_more;
 
   // Uncross
@@ -645,10 +645,11 @@ module ame_match
       .walk_stop_o    (kill_walk_stop),
       .kill_busy_o    (kill_walks),
       .kill_o         (unlink_kill),
-      .kill_handle_o  (unlink_kill_handle),
-      .unlink_done_i  (unlink_done),
-      .unlink_gone_i  (unlink_gone),
-      .unlink_after_i (unlink_after)
+      .kill_level_valid_o(kill_level_valid),
+      .kill_level_ready_i(kill_level_ready),
+      .kill_level_o   (kill_level),
+      .kill_end_o     (kill_end),
+      .unlink_done_i  (unlink_done)
   );
 
   assign vi_instr_o = vi_end_commit_o ? cmd_vi_instr : tc_last_instr_o;
@@ -941,11 +942,13 @@ module ame_match
       .rst_ni,
       .cancel_i       (unlink_cancel),
       .replace_i      (unlink_replace),
-      .kill_i         (unlink_kill),
       .full_i         (unlink_full),
-      .kill_handle_i  (unlink_full ? replace_handle : unlink_kill_handle),
-      .level_gone_o   (unlink_gone),
-      .after_o        (unlink_after),
+      .full_handle_i  (replace_handle),
+      .kill_i         (unlink_kill),
+      .kill_level_valid_i(kill_level_valid),
+      .kill_level_ready_o(kill_level_ready),
+      .kill_level_i   (kill_level),
+      .kill_end_i     (kill_end),
       .replace_go_i   (unlink_go),
       .replace_keep_i (unlink_keep),
       .replace_drop_i (unlink_drop),
@@ -980,12 +983,18 @@ module ame_match
       .map_push_o     (unlink_map_push),
       .map_req_o      (unlink_map_req),
       .store_ready_i  (store_ready),
+      .store_push_i   (store_push),
+      .store_rsp_valid_i,
+      .store_rsp_raw_i(store_rsp_i),
       .store_got_i    (store_got[0]),
       .store_rsp_i    (store_rsp[0]),
       .store_push_o   (unlink_store_push),
       .store_capture_o(unlink_store_capture),
       .store_req_o    (unlink_store_req),
       .lx_ready_i     (lx_ready),
+      .lx_push_i      (lx_push),
+      .lx_rsp_valid_i,
+      .lx_rsp_raw_i   (lx_rsp_i),
       .lx_got_i       (lx_got[OwnSlot]),
       .lx_rec_i       (lx_rsp[OwnSlot].rec),
       .lx_push_o      (unlink_lx_push),

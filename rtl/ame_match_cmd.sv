@@ -60,47 +60,48 @@ module ame_match_cmd
     output price_t              tc_last_price_o,
 
     // Ticks, interruptions and snapshots
-    output logic                   tc_read_valid_o,
-    output instr_t                 tc_read_instr_o,
-    input  instr_rec_t             tc_read_rec_i,
-    output logic                   tc_tick_o,
-    input  logic    [NumInstr-1:0] vi_end_i,
-    output logic                   vi_end_commit_o,
-    output instr_t                 vi_instr_o,
-    output logic    [         7:0] snap_depth_o,
-    output logic                   snap_start_o,
-    output instr_t                 snap_instr_o,
-    output instr_rec_t             snap_rec_o,
-    input  logic                   snap_done_i,
+    output logic                      tc_read_valid_o,
+    output instr_t                    tc_read_instr_o,
+    input  instr_rec_t                tc_read_rec_i,
+    output logic                      tc_tick_o,
+    input  logic       [NumInstr-1:0] vi_end_i,
+    output logic                      vi_end_commit_o,
+    output instr_t                    vi_instr_o,
+    output logic       [         7:0] snap_depth_o,
+    output logic                      snap_start_o,
+    output instr_t                    snap_instr_o,
+    output instr_rec_t                snap_rec_o,
+    input  logic                      snap_done_i,
 
     // Uncross
-    output logic                   auction_start_o,
-    output instr_t                 auction_instr_o,
-    output price_t                 auction_base_o,
-    output price_t                 auction_ref_price_o,
-    input  logic                   auction_done_i,
-    input  logic                   auction_crossed_i,
-    input  price_t                 auction_price_i,
-    input  logic       [       45:0] auction_volume_i,
-    output logic                   uncross_o,
-    output logic                   uncross_start_o,
-    output sweep_req_t             uncross_req_o,
-    input  logic                   uncross_done_i,
-    input  logic       [       45:0] uncross_volume_i,
+    output logic              auction_start_o,
+    output instr_t            auction_instr_o,
+    output price_t            auction_base_o,
+    output price_t            auction_ref_price_o,
+    input  logic              auction_done_i,
+    input  logic              auction_crossed_i,
+    input  price_t            auction_price_i,
+    input  logic       [45:0] auction_volume_i,
+    output logic              uncross_o,
+    output logic              uncross_start_o,
+    output sweep_req_t        uncross_req_o,
+    input  logic              uncross_done_i,
+    input  logic       [45:0] uncross_volume_i,
 
     // Instrument kill: the walks give the levels, the unlink engine cancels
     output logic        [NumWalks-1:0] walk_start_o,
-    output walk_req_t                  walk_req_o      [NumWalks],
+    output walk_req_t                  walk_req_o        [NumWalks],
     input  logic        [NumWalks-1:0] walk_valid_i,
     output logic        [NumWalks-1:0] walk_ready_o,
-    input  walk_level_t                walk_i          [NumWalks],
+    input  walk_level_t                walk_i            [NumWalks],
     output logic        [NumWalks-1:0] walk_stop_o,
     output logic                       kill_busy_o,
     output logic                       kill_o,
-    output handle_t                    kill_handle_o,
-    input  logic                       unlink_done_i,
-    input  logic                       unlink_gone_i,
-    input  handle_t                    unlink_after_i
+    output logic                       kill_level_valid_o,
+    input  logic                       kill_level_ready_i,
+    output walk_level_t                kill_level_o,
+    output logic                       kill_end_o,
+    input  logic                       unlink_done_i
 );
 
   typedef enum logic [4:0] {
@@ -119,7 +120,6 @@ module ame_match_cmd
     CM_SNAP_START,
     CM_SNAP_WAIT,
     CM_KILL_POP,
-    CM_KILL_CANCEL,
     CM_KILL_WAIT,
     CM_UNX_START,
     CM_UNX_SEARCH,
@@ -138,11 +138,7 @@ module ame_match_cmd
   price_t ref_price_q, ref_price_d;
   instr_t lowest;
   logic kill_side_q, kill_side_d;
-  handle_t kill_handle_q, kill_handle_d;
-  // The level entry's record gives the head order, the rest of it is for other engines
-  // verilator lint_off UNUSEDSIGNAL
   walk_level_t kill_entry;
-  // verilator lint_on UNUSEDSIGNAL
   logic snap_on;
 
   // Next snapshot, registered only in a snapshot build
@@ -179,16 +175,19 @@ module ame_match_cmd
   assign vi_instr_o = instr_q;
   assign snap_instr_o = snap_next_q;
   assign snap_rec_o = snap_rec_q;
-  assign kill_busy_o = state_q inside {CM_KILL_POP, CM_KILL_CANCEL, CM_KILL_WAIT};
-  assign kill_handle_o = kill_handle_q;
+  assign kill_busy_o = state_q inside {CM_KILL_POP, CM_KILL_WAIT};
   assign kill_entry = walk_i[kill_side_q];
+  assign kill_level_o = kill_entry;
+  assign kill_level_valid_o = state_q == CM_KILL_POP && walk_valid_i[kill_side_q] &&
+      !kill_entry.last;
+  assign kill_end_o = state_q == CM_KILL_WAIT;
 
-  assign auction_instr_o     = unx_instr_q;
-  assign auction_base_o      = unx_base_q;
+  assign auction_instr_o = unx_instr_q;
+  assign auction_base_o = unx_base_q;
   assign auction_ref_price_o = unx_ref_q;
-  assign uncross_o           = state_q inside {CM_UNX_SWEEP, CM_UNX_WAIT};
-  assign tc_last_instr_o     = unx_instr_q;
-  assign tc_last_price_o     = unx_price_q;
+  assign uncross_o = state_q inside {CM_UNX_SWEEP, CM_UNX_WAIT};
+  assign tc_last_instr_o = unx_instr_q;
+  assign tc_last_price_o = unx_price_q;
 
   // Both sides rest, so the uncross takes no band, STP or FOK and fills at the one price
   always_comb begin
@@ -237,7 +236,6 @@ module ame_match_cmd
     vi_end_commit_o      = 1'b0;
     snap_start_o         = 1'b0;
     kill_side_d          = kill_side_q;
-    kill_handle_d        = kill_handle_q;
     kill_o               = 1'b0;
     from_tick_d          = from_tick_q;
     unx_instr_d          = unx_instr_q;
@@ -359,6 +357,7 @@ module ame_match_cmd
             state_d     = CM_UNX_START;
           end else if (event_i.code == CMD_KILL_INSTR) begin
             walk_start_o = '1;
+            kill_o       = 1'b1;
             kill_side_d  = 1'b0;
             state_d      = CM_KILL_POP;
           end else begin
@@ -367,30 +366,21 @@ module ame_match_cmd
         end
       end
 
-      // Each level from head to tail, the unlink engine telling us the next order
+      // Bids then asks, each level handed to the bulk engine, which cancels it from head to tail
       CM_KILL_POP: begin
-        walk_ready_o[kill_side_q] = 1'b1;
-        if (walk_valid_i[kill_side_q]) begin
-          kill_handle_d = kill_entry.rec.head;
-          if (!kill_entry.last) begin
-            state_d = CM_KILL_CANCEL;
-          end else if (kill_side_q == 1'b0) begin
+        walk_ready_o[kill_side_q] = kill_entry.last || kill_level_ready_i;
+        if (walk_valid_i[kill_side_q] && kill_entry.last) begin
+          if (kill_side_q == 1'b0) begin
             kill_side_d = 1'b1;
           end else begin
-            state_d = CM_COMMIT;
+            state_d = CM_KILL_WAIT;
           end
         end
       end
 
-      CM_KILL_CANCEL: begin
-        kill_o  = 1'b1;
-        state_d = CM_KILL_WAIT;
-      end
-
       CM_KILL_WAIT: begin
         if (unlink_done_i) begin
-          kill_handle_d = unlink_after_i;
-          state_d       = unlink_gone_i ? CM_KILL_POP : CM_KILL_CANCEL;
+          state_d = CM_COMMIT;
         end
       end
 
@@ -510,7 +500,6 @@ module ame_match_cmd
     instr_q     <= instr_d;
     ref_price_q <= ref_price_d;
     kill_side_q <= kill_side_d;
-    kill_handle_q <= kill_handle_d;
   end
 
   // Uncross state

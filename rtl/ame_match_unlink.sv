@@ -1,14 +1,14 @@
-// Cancel, mass cancel and the book side of a cancel-replace: takes resting orders out of their
-// levels and reports each one.
+// Cancel, mass cancel, instrument kill and the book side of a cancel-replace: takes resting orders
+// out of their levels and reports each one.
 //
-// A cancel starts from the handle its map delete returns, a mass cancel walks the session's
-// ownership bits in handle order. Either way we read the order and its level, unlink the order,
-// write the level back or remove it, and free the handle. A middle order needs both neighbour
-// links rewritten before the handle is freed. A replace starts from a map lookup and holds once
-// the order and its level are read, so that the request control can check it. It then either
-// shrinks the order in place or unlinks it and keeps the handles, and reports the replace. An
-// iceberg that shrinks in place shows the smaller of its displayed and new quantity and hides the
-// rest, so its extension is written after its main record.
+// A cancel starts from the handle its map delete returns: we read the order and its level, unlink
+// the order, write the level back or remove it, and free the handle. A middle order needs both
+// neighbour links rewritten before the handle is freed. A replace starts from a map lookup and
+// holds once the order and its level are read, so that the request control can check it. It then
+// either shrinks the order in place or unlinks it and keeps the handles, and reports the replace.
+// An iceberg that shrinks in place shows the smaller of its displayed and new quantity and hides
+// the rest, so its extension is written after its main record. Mass cancels and kills go to the
+// bulk engine, which shares our channels and output.
 
 `include "ame_assert.svh"
 
@@ -20,38 +20,40 @@ module ame_match_unlink
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic       cancel_i,
-    input  logic       replace_i,
-    input  logic       replace_go_i,
-    input  logic       replace_keep_i,
-    input  logic       replace_drop_i,
-    input  logic       replace_more_i,
-    input  price_t     replace_price_i,
-    output logic       hold_o,
-    output logic       missing_o,
-    output handle_t    order_o,
-    output qty_t       open_qty_o,
-    output logic       iceberg_o,
-    output qty_t       display_o,
-    output handle_t    extension_o,
-    output level_key_t order_key_o,
-    input  logic       kill_i,
-    input  logic       full_i,
-    input  handle_t    kill_handle_i,
-    output logic       level_gone_o,
-    output handle_t    after_o,
-    input  logic       mass_i,
-    input  session_t   mass_session_i,
-    input  reason_e    mass_reason_i,
-    input  logic       is_event_i,
+    input  logic        cancel_i,
+    input  logic        replace_i,
+    input  logic        replace_go_i,
+    input  logic        replace_keep_i,
+    input  logic        replace_drop_i,
+    input  logic        replace_more_i,
+    input  price_t      replace_price_i,
+    output logic        hold_o,
+    output logic        missing_o,
+    output handle_t     order_o,
+    output qty_t        open_qty_o,
+    output logic        iceberg_o,
+    output qty_t        display_o,
+    output handle_t     extension_o,
+    output level_key_t  order_key_o,
+    input  logic        full_i,
+    input  handle_t     full_handle_i,
+    input  logic        kill_i,
+    input  logic        kill_level_valid_i,
+    output logic        kill_level_ready_o,
+    input  walk_level_t kill_level_i,
+    input  logic        kill_end_i,
+    input  logic        mass_i,
+    input  session_t    mass_session_i,
+    input  reason_e     mass_reason_i,
+    input  logic        is_event_i,
     // Only a few fields of the message are read
     // verilator lint_off UNUSEDSIGNAL
-    input  order_msg_t msg_i,
+    input  order_msg_t  msg_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic       busy_o,
-    output logic       done_o,
-    output logic       done_unknown_o,
-    output logic       done_session_o,
+    output logic        busy_o,
+    output logic        done_o,
+    output logic        done_unknown_o,
+    output logic        done_session_o,
 
     input  logic     out_free_i,
     output logic     emit_o,
@@ -68,6 +70,9 @@ module ame_match_unlink
     output map_req_t map_req_o,
 
     input  logic       store_ready_i,
+    input  logic       store_push_i,
+    input  logic       store_rsp_valid_i,
+    input  store_rsp_t store_rsp_raw_i,
     input  logic       store_got_i,
     input  store_rsp_t store_rsp_i,
     output logic       store_push_o,
@@ -75,14 +80,15 @@ module ame_match_unlink
     output store_req_t store_req_o,
 
     input  logic    lx_ready_i,
+    input  logic    lx_push_i,
+    input  logic    lx_rsp_valid_i,
+    input  lx_rsp_t lx_rsp_raw_i,
     input  logic    lx_got_i,
     input  level_rec_t lx_rec_i,
     output logic    lx_push_o,
     output logic    lx_capture_o,
     output lx_req_t lx_req_o
 );
-
-  localparam handle_t LastHandle = handle_t'(NumOrders - 1);
 
   typedef enum logic [4:0] {
     UL_IDLE,
@@ -93,22 +99,17 @@ module ame_match_unlink
     UL_UNLINK_A,
     UL_UNLINK_B,
     UL_UNLINK_C,
-    UL_MASS_FIND,
-    UL_MASS_WAIT,
-    UL_MASS_DONE,
     UL_HOLD,
     UL_REDUCE,
     UL_REDUCE_EMIT,
     UL_EXT,
     UL_REDUCE_EXT,
     UL_FREE_EXT,
-    UL_KILL
+    UL_FULL
   } unlink_state_e;
 
   unlink_state_e state_q, state_d;
-  logic mass_q, mass_d;
   logic replace_q, replace_d;
-  logic kill_q, kill_d;
   logic full_q, full_d;
   logic missing_q, missing_d;
   logic more_q, more_d;
@@ -116,10 +117,6 @@ module ame_match_unlink
   qty_t cut_q, cut_d;
   qty_t shown_q, shown_d;
   logic [32:0] shown_less;
-  session_t mass_session_q, mass_session_d;
-  reason_e mass_reason_q, mass_reason_d;
-  handle_t mass_bound_q, mass_bound_d;
-  qty_t mass_count_q, mass_count_d;
   handle_t order_q, order_d;
   store_rsp_t order_rsp_q, order_rsp_d;
   level_id_t level_q, level_d;
@@ -138,17 +135,35 @@ module ame_match_unlink
   // verilator lint_on UNUSEDSIGNAL
   handle_t after_q, after_d;
   qty_t open_q, open_d;
-  unlink_state_e freed_next;
   // The extension's display bits matter only to the sweep
   // verilator lint_off UNUSEDSIGNAL
-  iceberg_ext_t  ext_body;
+  iceberg_ext_t ext_body;
   // verilator lint_on UNUSEDSIGNAL
 
   assign ext_body = iceberg_ext_t'(store_rsp_i.body);
 
-  unlink_state_e unlink_next;
-  instr_t        instr;
-  outcome_t      replaced_oc;
+  outcome_t   replaced_oc;
+
+  // Single cancel and replace, and the bulk engine
+  logic       single_busy;
+  logic       single_done;
+  logic       single_emit;
+  outcome_t   single_oc;
+  logic       single_tc_read_valid;
+  logic       single_store_push;
+  store_req_t single_store_req;
+  logic       single_lx_push;
+  lx_req_t    single_lx_req;
+  logic       bulk_busy;
+  logic       bulk_done;
+  logic       bulk_emit;
+  outcome_t   bulk_oc;
+  logic       bulk_tc_read_valid;
+  instr_t     bulk_tc_read_instr;
+  logic       bulk_store_push;
+  store_req_t bulk_store_req;
+  logic       bulk_lx_push;
+  lx_req_t    bulk_lx_req;
 
   // Replaced report, with the update of the level the order leaves or shrinks
   always_comb begin
@@ -178,7 +193,7 @@ module ame_match_unlink
     return price_t'({upper, slot});
   endfunction
 
-  assign busy_o      = state_q != UL_IDLE;
+  assign single_busy = state_q != UL_IDLE;
   assign hold_o      = state_q == UL_HOLD;
   assign missing_o   = missing_q;
   assign order_o     = order_q;
@@ -187,89 +202,55 @@ module ame_match_unlink
   assign display_o   = display_q;
   assign extension_o = last_q;
   assign order_key_o = level_rec_q.key;
-  assign level_gone_o = level_gone_q;
-  assign after_o     = after_q;
-  assign instr  = instr_t'(msg_i.instrument);
-
-  assign freed_next = iceberg_q ? UL_FREE_EXT : unlink_next;
 
   // Displayed quantity against the new quantity, whose borrow says which one is shown
-  assign shown_less = {1'b0, order_rsp_q.body.display_qty} - {1'b0, msg_i.quantity};
-
-  // After an unlink, a mass cancel moves on unless the last handle was just done
-  always_comb begin
-    if (!mass_q) begin
-      unlink_next = UL_IDLE;
-    end else if (order_q == LastHandle) begin
-      unlink_next = UL_MASS_DONE;
-    end else begin
-      unlink_next = UL_MASS_FIND;
-    end
-  end
+  assign shown_less  = {1'b0, order_rsp_q.body.display_qty} - {1'b0, msg_i.quantity};
 
   always_comb begin
-    state_d         = state_q;
-    mass_d          = mass_q;
-    replace_d       = replace_q;
-    kill_d          = kill_q;
-    full_d          = full_q;
-    missing_d       = missing_q;
-    more_d          = more_q;
-    reduce_d        = reduce_q;
-    cut_d           = cut_q;
-    shown_d         = shown_q;
-    hidden_d        = hidden_q;
-    mass_session_d  = mass_session_q;
-    mass_reason_d   = mass_reason_q;
-    mass_bound_d    = mass_bound_q;
-    mass_count_d    = mass_count_q;
-    order_d         = order_q;
-    order_rsp_d     = order_rsp_q;
-    level_d         = level_q;
-    level_rec_d     = level_rec_q;
-    level_price_d   = level_price_q;
-    level_gone_d    = level_gone_q;
-    middle_d        = middle_q;
-    iceberg_d       = iceberg_q;
-    display_d       = display_q;
-    last_d          = last_q;
-    after_d         = after_q;
-    open_d          = open_q;
+    state_d              = state_q;
+    replace_d            = replace_q;
+    full_d               = full_q;
+    missing_d            = missing_q;
+    more_d               = more_q;
+    reduce_d             = reduce_q;
+    cut_d                = cut_q;
+    shown_d              = shown_q;
+    hidden_d             = hidden_q;
+    order_d              = order_q;
+    order_rsp_d          = order_rsp_q;
+    level_d              = level_q;
+    level_rec_d          = level_rec_q;
+    level_price_d        = level_price_q;
+    level_gone_d         = level_gone_q;
+    middle_d             = middle_q;
+    iceberg_d            = iceberg_q;
+    display_d            = display_q;
+    last_d               = last_q;
+    after_d              = after_q;
+    open_d               = open_q;
 
-    done_o          = 1'b0;
-    done_unknown_o  = 1'b0;
-    done_session_o  = 1'b0;
-    emit_o          = 1'b0;
-    emit_oc_o       = '0;
-    tc_read_valid_o = 1'b0;
-    tc_read_instr_o = level_rec_q.key.instrument;
-    map_push_o      = 1'b0;
-    map_req_o       = '{op: MAP_DELETE_HANDLE, key: '0, handle: order_q};
-    store_push_o    = 1'b0;
-    store_capture_o = 1'b0;
-    store_req_o     = '0;
-    lx_push_o       = 1'b0;
-    lx_capture_o    = 1'b0;
-    lx_req_o        = '0;
+    single_done          = 1'b0;
+    done_unknown_o       = 1'b0;
+    single_emit          = 1'b0;
+    single_oc            = '0;
+    single_tc_read_valid = 1'b0;
+    single_store_push    = 1'b0;
+    store_capture_o      = 1'b0;
+    single_store_req     = '0;
+    single_lx_push       = 1'b0;
+    lx_capture_o         = 1'b0;
+    single_lx_req        = '0;
 
     unique case (state_q)
       UL_IDLE: begin
-        mass_d         = mass_i;
-        replace_d      = replace_i;
-        kill_d         = kill_i || full_i;
-        full_d         = full_i;
-        missing_d      = 1'b0;
-        mass_session_d = mass_session_i;
-        mass_reason_d  = mass_reason_i;
-        mass_bound_d   = '0;
-        mass_count_d   = '0;
-        if (kill_i || full_i) begin
-          order_d = kill_handle_i;
-          state_d = UL_KILL;
+        replace_d = replace_i;
+        full_d    = full_i;
+        missing_d = 1'b0;
+        if (full_i) begin
+          order_d = full_handle_i;
+          state_d = UL_FULL;
         end else if (cancel_i || replace_i) begin
           state_d = UL_KEY;
-        end else if (mass_i) begin
-          state_d = UL_MASS_FIND;
         end
       end
 
@@ -280,16 +261,16 @@ module ame_match_unlink
             missing_d = 1'b1;
             state_d   = UL_HOLD;
           end else if (map_rsp_i.status != MAP_OK) begin
-            done_o         = 1'b1;
+            single_done    = 1'b1;
             done_unknown_o = 1'b1;
             state_d        = UL_IDLE;
           end else if (store_ready_i) begin
-            order_d            = map_rsp_i.handle;
-            store_push_o       = 1'b1;
-            store_capture_o    = 1'b1;
-            store_req_o.op     = STORE_READ;
-            store_req_o.handle = map_rsp_i.handle;
-            state_d            = UL_ORDER;
+            order_d                 = map_rsp_i.handle;
+            single_store_push       = 1'b1;
+            store_capture_o         = 1'b1;
+            single_store_req.op     = STORE_READ;
+            single_store_req.handle = map_rsp_i.handle;
+            state_d                 = UL_ORDER;
           end
         end
       end
@@ -301,21 +282,21 @@ module ame_match_unlink
         open_d    = store_rsp_i.body.display_qty;
         if (store_got_i && store_rsp_i.body.kind == KIND_ICEBERG_MAIN) begin
           if (store_ready_i) begin
-            order_rsp_d        = store_rsp_i;
-            store_push_o       = 1'b1;
-            store_capture_o    = 1'b1;
-            store_req_o.op     = STORE_READ;
-            store_req_o.handle = store_rsp_i.next;
-            state_d            = UL_EXT;
+            order_rsp_d             = store_rsp_i;
+            single_store_push       = 1'b1;
+            store_capture_o         = 1'b1;
+            single_store_req.op     = STORE_READ;
+            single_store_req.handle = store_rsp_i.next;
+            state_d                 = UL_EXT;
           end
         end else if (store_got_i && lx_ready_i) begin
-          order_rsp_d    = store_rsp_i;
-          lx_push_o      = 1'b1;
-          lx_capture_o   = 1'b1;
-          lx_req_o.op    = LX_READ;
-          lx_req_o.level = store_rsp_i.body.level;
-          level_d        = store_rsp_i.body.level;
-          state_d        = UL_LEVEL;
+          order_rsp_d         = store_rsp_i;
+          single_lx_push      = 1'b1;
+          lx_capture_o        = 1'b1;
+          single_lx_req.op    = LX_READ;
+          single_lx_req.level = store_rsp_i.body.level;
+          level_d             = store_rsp_i.body.level;
+          state_d             = UL_LEVEL;
         end
       end
 
@@ -326,28 +307,20 @@ module ame_match_unlink
         open_d    = order_rsp_q.body.display_qty + ext_body.hidden_qty;
         display_d = {store_rsp_i.prev[ExtDisplayHighW-1:0], ext_body.display_low};
         if (store_got_i && lx_ready_i) begin
-          lx_push_o      = 1'b1;
-          lx_capture_o   = 1'b1;
-          lx_req_o.op    = LX_READ;
-          lx_req_o.level = order_rsp_q.body.level;
-          level_d        = order_rsp_q.body.level;
-          state_d        = UL_LEVEL;
+          single_lx_push      = 1'b1;
+          lx_capture_o        = 1'b1;
+          single_lx_req.op    = LX_READ;
+          single_lx_req.level = order_rsp_q.body.level;
+          level_d             = order_rsp_q.body.level;
+          state_d             = UL_LEVEL;
         end
       end
 
-      // Mass cancel skips orders outside its filters and moves its bound past them
       UL_LEVEL: begin
         if (lx_got_i) begin
-          level_rec_d     = lx_rec_i;
-          tc_read_valid_o = 1'b1;
-          tc_read_instr_o = lx_rec_i.key.instrument;
-          state_d         = replace_q ? UL_HOLD : UL_UNLINK;
-          if (mass_q && !is_event_i && ((msg_i.mc_instr_filter &&
-              lx_rec_i.key.instrument != instr) || (msg_i.mc_side_filter &&
-              lx_rec_i.key.side != msg_i.side))) begin
-            mass_bound_d = order_q + 1'b1;
-            state_d      = order_q == LastHandle ? UL_MASS_DONE : UL_MASS_FIND;
-          end
+          level_rec_d          = lx_rec_i;
+          single_tc_read_valid = 1'b1;
+          state_d              = replace_q ? UL_HOLD : UL_UNLINK;
         end
       end
 
@@ -358,7 +331,7 @@ module ame_match_unlink
         shown_d  = shown_less[32] ? order_rsp_q.body.display_qty : msg_i.quantity;
         hidden_d = shown_less[32] ? msg_i.quantity - order_rsp_q.body.display_qty : '0;
         if (replace_drop_i) begin
-          done_o  = 1'b1;
+          single_done = 1'b1;
           state_d = UL_IDLE;
         end else if (replace_go_i) begin
           more_d  = replace_more_i;
@@ -375,55 +348,53 @@ module ame_match_unlink
 
       // The report has no level message when the displayed quantity stays or a cancel follows
       UL_REDUCE_EMIT: begin
-        emit_oc_o        = replaced_oc;
-        emit_oc_o.last   = !more_q;
-        emit_oc_o.md_qty = level_rec_q.display_qty;
+        single_oc        = replaced_oc;
+        single_oc.last   = !more_q;
+        single_oc.md_qty = level_rec_q.display_qty;
         if (cut_q == '0 || more_q) begin
-          emit_oc_o.md_valid = 1'b0;
-          emit_oc_o.md_side  = SIDE_BUY;
-          emit_oc_o.md_price = '0;
-          emit_oc_o.md_qty   = '0;
+          single_oc.md_valid = 1'b0;
+          single_oc.md_side  = SIDE_BUY;
+          single_oc.md_price = '0;
+          single_oc.md_qty   = '0;
         end
         if (out_free_i && store_ready_i && lx_ready_i) begin
-          emit_o                       = 1'b1;
-          store_push_o                 = 1'b1;
-          store_req_o.op               = STORE_WRITE;
-          store_req_o.handle           = order_q;
-          store_req_o.we_body          = 1'b1;
-          store_req_o.body             = order_rsp_q.body;
-          store_req_o.body.display_qty = shown_q;
-          lx_push_o                    = 1'b1;
-          lx_req_o.op                  = LX_WRITE;
-          lx_req_o.level               = level_q;
-          lx_req_o.rec                 = level_rec_q;
-          done_o                       = !iceberg_q;
-          state_d                      = iceberg_q ? UL_REDUCE_EXT : UL_IDLE;
+          single_emit                       = 1'b1;
+          single_store_push                 = 1'b1;
+          single_store_req.op               = STORE_WRITE;
+          single_store_req.handle           = order_q;
+          single_store_req.we_body          = 1'b1;
+          single_store_req.body             = order_rsp_q.body;
+          single_store_req.body.display_qty = shown_q;
+          single_lx_push                    = 1'b1;
+          single_lx_req.op                  = LX_WRITE;
+          single_lx_req.level               = level_q;
+          single_lx_req.rec                 = level_rec_q;
+          single_done                       = !iceberg_q;
+          state_d                           = iceberg_q ? UL_REDUCE_EXT : UL_IDLE;
         end
       end
 
       // The display quantity stays as it is, split over the body and the previous link
       UL_REDUCE_EXT: begin
         if (store_ready_i) begin
-          store_push_o        = 1'b1;
-          store_req_o.op      = STORE_WRITE;
-          store_req_o.handle  = last_q;
-          store_req_o.we_body = 1'b1;
-          store_req_o.body    = order_body_t'(iceberg_ext_t'{
-              display_low: display_q[ExtDisplayLowW-1:0],
-              hidden_qty: hidden_q
-          });
-          done_o              = 1'b1;
-          state_d             = UL_IDLE;
+          single_store_push = 1'b1;
+          single_store_req.op = STORE_WRITE;
+          single_store_req.handle = last_q;
+          single_store_req.we_body = 1'b1;
+          single_store_req.body = order_body_t'(iceberg_ext_t
+'{display_low: display_q[ExtDisplayLowW-1:0], hidden_qty: hidden_q}
+          );
+          single_done = 1'b1;
+          state_d = UL_IDLE;
         end
       end
 
       UL_UNLINK: begin
-        level_price_d           = replace_q ? replace_price_i :
-            level_price(tc_base_i, level_rec_q.key.slot);
-        level_gone_d            = order_q == level_rec_q.head && last_q == level_rec_q.tail;
-        middle_d                = order_q != level_rec_q.head && last_q != level_rec_q.tail;
+        level_price_d = replace_q ? replace_price_i : level_price(tc_base_i, level_rec_q.key.slot);
+        level_gone_d = order_q == level_rec_q.head && last_q == level_rec_q.tail;
+        middle_d = order_q != level_rec_q.head && last_q != level_rec_q.tail;
         level_rec_d.display_qty = level_rec_q.display_qty - order_rsp_q.body.display_qty;
-        level_rec_d.total_qty   = level_rec_q.total_qty - open_q;
+        level_rec_d.total_qty = level_rec_q.total_qty - open_q;
         if (order_q == level_rec_q.head) begin
           level_rec_d.head = after_q;
         end
@@ -434,151 +405,97 @@ module ame_match_unlink
       end
 
       UL_UNLINK_A: begin
-        emit_oc_o.kind         = OC_CANCELLED;
-        emit_oc_o.reason       = full_q ? RSN_MAP_FULL : kill_q ? RSN_INSTR_KILL :
-            mass_q ? mass_reason_q : RSN_USER_CANCEL;
-        emit_oc_o.last         = full_q || (!mass_q && !kill_q);
-        emit_oc_o.session      = order_rsp_q.body.session;
-        emit_oc_o.instrument   = level_rec_q.key.instrument;
-        emit_oc_o.side         = level_rec_q.key.side;
-        emit_oc_o.clordid      = full_q ? msg_i.clordid : mass_q || kill_q ? '0 :
-            msg_i.orig_or_display;
-        emit_oc_o.handle_valid = 1'b1;
-        emit_oc_o.handle       = order_q;
-        emit_oc_o.price        = level_price_q;
-        emit_oc_o.quantity     = open_q;
-        emit_oc_o.md_valid     = 1'b1;
-        emit_oc_o.md_side      = level_rec_q.key.side;
-        emit_oc_o.md_price     = level_price_q;
-        emit_oc_o.md_qty       = level_gone_q ? '0 : level_rec_q.display_qty;
+        single_oc.kind         = OC_CANCELLED;
+        single_oc.reason       = full_q ? RSN_MAP_FULL : RSN_USER_CANCEL;
+        single_oc.last         = 1'b1;
+        single_oc.session      = order_rsp_q.body.session;
+        single_oc.instrument   = level_rec_q.key.instrument;
+        single_oc.side         = level_rec_q.key.side;
+        single_oc.clordid      = full_q ? msg_i.clordid : msg_i.orig_or_display;
+        single_oc.handle_valid = 1'b1;
+        single_oc.handle       = order_q;
+        single_oc.price        = level_price_q;
+        single_oc.quantity     = open_q;
+        single_oc.md_valid     = 1'b1;
+        single_oc.md_side      = level_rec_q.key.side;
+        single_oc.md_price     = level_price_q;
+        single_oc.md_qty       = level_gone_q ? '0 : level_rec_q.display_qty;
         if (replace_q) begin
-          emit_oc_o        = replaced_oc;
-          emit_oc_o.md_qty = level_gone_q ? '0 : level_rec_q.display_qty;
+          single_oc        = replaced_oc;
+          single_oc.md_qty = level_gone_q ? '0 : level_rec_q.display_qty;
         end
-        if (out_free_i && map_ready_i && store_ready_i && lx_ready_i) begin
-          emit_o    = 1'b1;
-          lx_push_o = 1'b1;
+        if (out_free_i && store_ready_i && lx_ready_i) begin
+          single_emit    = 1'b1;
+          single_lx_push = 1'b1;
           if (level_gone_q) begin
-            lx_req_o.op    = LX_REMOVE;
-            lx_req_o.key   = level_rec_q.key;
-            lx_req_o.level = level_q;
+            single_lx_req.op    = LX_REMOVE;
+            single_lx_req.key   = level_rec_q.key;
+            single_lx_req.level = level_q;
           end else begin
-            lx_req_o.op    = LX_WRITE;
-            lx_req_o.level = level_q;
-            lx_req_o.rec   = level_rec_q;
+            single_lx_req.op    = LX_WRITE;
+            single_lx_req.level = level_q;
+            single_lx_req.rec   = level_rec_q;
           end
-          // A replaced order that found no room in the map has no entry left to delete
-          map_push_o = mass_q || (kill_q && !full_q);
-          if (mass_q) begin
-            mass_count_d = mass_count_q + 1'b1;
-            mass_bound_d = order_q + 1'b1;
-          end
-          store_push_o = 1'b1;
+          single_store_push = 1'b1;
           if (middle_q) begin
-            store_req_o.op      = STORE_WRITE;
-            store_req_o.handle  = order_rsp_q.prev;
-            store_req_o.we_next = 1'b1;
-            store_req_o.next    = after_q;
-            state_d             = UL_UNLINK_B;
+            single_store_req.op      = STORE_WRITE;
+            single_store_req.handle  = order_rsp_q.prev;
+            single_store_req.we_next = 1'b1;
+            single_store_req.next    = after_q;
+            state_d                  = UL_UNLINK_B;
           end else begin
             // A replaced order keeps its handle
-            store_push_o        = !replace_q;
-            store_req_o.op      = STORE_FREE;
-            store_req_o.handle  = order_q;
-            store_req_o.session = order_rsp_q.body.session;
-            state_d             = freed_next;
-            done_o              = freed_next == UL_IDLE;
+            single_store_push        = !replace_q;
+            single_store_req.op      = STORE_FREE;
+            single_store_req.handle  = order_q;
+            single_store_req.session = order_rsp_q.body.session;
+            state_d                  = iceberg_q ? UL_FREE_EXT : UL_IDLE;
+            single_done              = !iceberg_q;
           end
         end
       end
 
       UL_UNLINK_B: begin
         if (store_ready_i) begin
-          store_push_o        = 1'b1;
-          store_req_o.op      = STORE_WRITE;
-          store_req_o.handle  = after_q;
-          store_req_o.we_prev = 1'b1;
-          store_req_o.prev    = order_rsp_q.prev;
-          state_d             = UL_UNLINK_C;
+          single_store_push        = 1'b1;
+          single_store_req.op      = STORE_WRITE;
+          single_store_req.handle  = after_q;
+          single_store_req.we_prev = 1'b1;
+          single_store_req.prev    = order_rsp_q.prev;
+          state_d                  = UL_UNLINK_C;
         end
       end
 
       UL_UNLINK_C: begin
         if (store_ready_i) begin
-          store_push_o        = !replace_q;
-          store_req_o.op      = STORE_FREE;
-          store_req_o.handle  = order_q;
-          store_req_o.session = order_rsp_q.body.session;
-          state_d             = freed_next;
-          done_o              = freed_next == UL_IDLE;
+          single_store_push        = !replace_q;
+          single_store_req.op      = STORE_FREE;
+          single_store_req.handle  = order_q;
+          single_store_req.session = order_rsp_q.body.session;
+          state_d                  = iceberg_q ? UL_FREE_EXT : UL_IDLE;
+          single_done              = !iceberg_q;
         end
       end
 
       // An iceberg frees its extension right after its main record
       UL_FREE_EXT: begin
         if (store_ready_i) begin
-          store_push_o       = !replace_q;
-          store_req_o.op     = STORE_FREE_EXT;
-          store_req_o.handle = last_q;
-          state_d            = unlink_next;
-          done_o             = unlink_next == UL_IDLE;
+          single_store_push       = !replace_q;
+          single_store_req.op     = STORE_FREE_EXT;
+          single_store_req.handle = last_q;
+          state_d                 = UL_IDLE;
+          single_done             = 1'b1;
         end
       end
 
-      // An instrument kill names the order by its handle
-      UL_KILL: begin
+      // A replaced order that found no room in the map is cancelled by its handle
+      UL_FULL: begin
         if (store_ready_i) begin
-          store_push_o       = 1'b1;
-          store_capture_o    = 1'b1;
-          store_req_o.op     = STORE_READ;
-          store_req_o.handle = order_q;
-          state_d            = UL_ORDER;
-        end
-      end
-
-      // Mass cancel walks the session's orders in handle order
-      UL_MASS_FIND: begin
-        if (store_ready_i) begin
-          store_push_o        = 1'b1;
-          store_capture_o     = 1'b1;
-          store_req_o.op      = STORE_OWN_FIND;
-          store_req_o.session = mass_session_q;
-          store_req_o.handle  = mass_bound_q;
-          state_d             = UL_MASS_WAIT;
-        end
-      end
-
-      UL_MASS_WAIT: begin
-        if (store_got_i) begin
-          if (!store_rsp_i.found || store_rsp_i.handle < mass_bound_q) begin
-            state_d = UL_MASS_DONE;
-          end else if (store_ready_i) begin
-            order_d            = store_rsp_i.handle;
-            store_push_o       = 1'b1;
-            store_capture_o    = 1'b1;
-            store_req_o.op     = STORE_READ;
-            store_req_o.handle = store_rsp_i.handle;
-            state_d            = UL_ORDER;
-          end
-        end
-      end
-
-      UL_MASS_DONE: begin
-        emit_o             = out_free_i;
-        emit_oc_o.kind     = OC_MASS_DONE;
-        emit_oc_o.reason   = mass_reason_q;
-        emit_oc_o.session  = mass_session_q;
-        emit_oc_o.quantity = mass_count_q;
-        emit_oc_o.last     = !is_event_i;
-        if (!is_event_i) begin
-          emit_oc_o.clordid    = msg_i.clordid;
-          emit_oc_o.instrument = instr;
-          emit_oc_o.side       = msg_i.side;
-        end
-        if (out_free_i) begin
-          done_o         = 1'b1;
-          done_session_o = is_event_i;
-          state_d        = UL_IDLE;
+          single_store_push       = 1'b1;
+          store_capture_o         = 1'b1;
+          single_store_req.op     = STORE_READ;
+          single_store_req.handle = order_q;
+          state_d                 = UL_ORDER;
         end
       end
 
@@ -589,39 +506,31 @@ module ame_match_unlink
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q   <= UL_IDLE;
-      mass_q    <= 1'b0;
       replace_q <= 1'b0;
-      kill_q    <= 1'b0;
       full_q    <= 1'b0;
       missing_q <= 1'b0;
     end else begin
       missing_q <= missing_d;
       state_q   <= state_d;
-      mass_q    <= mass_d;
       replace_q <= replace_d;
-      kill_q    <= kill_d;
       full_q    <= full_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    reduce_q       <= reduce_d;
-    more_q         <= more_d;
-    cut_q          <= cut_d;
-    shown_q        <= shown_d;
-    mass_session_q <= mass_session_d;
-    mass_reason_q  <= mass_reason_d;
-    mass_bound_q   <= mass_bound_d;
-    mass_count_q   <= mass_count_d;
-    order_q        <= order_d;
-    order_rsp_q    <= order_rsp_d;
-    level_q        <= level_d;
-    level_rec_q    <= level_rec_d;
-    level_price_q  <= level_price_d;
-    level_gone_q   <= level_gone_d;
-    middle_q       <= middle_d;
-    after_q        <= after_d;
-    open_q         <= open_d;
+    reduce_q      <= reduce_d;
+    more_q        <= more_d;
+    cut_q         <= cut_d;
+    shown_q       <= shown_d;
+    order_q       <= order_d;
+    order_rsp_q   <= order_rsp_d;
+    level_q       <= level_d;
+    level_rec_q   <= level_rec_d;
+    level_price_q <= level_price_d;
+    level_gone_q  <= level_gone_d;
+    middle_q      <= middle_d;
+    after_q       <= after_d;
+    open_q        <= open_d;
   end
 
   // Iceberg extension
@@ -643,16 +552,66 @@ module ame_match_unlink
                 rst_ni)
   end
 
-  `AME_ASSERT(StartWhenIdle, (cancel_i || mass_i) |-> state_q == UL_IDLE, clk_i, rst_ni)
-  `AME_ASSERT(StartWhenIdle_Replace, replace_i |-> state_q == UL_IDLE, clk_i, rst_ni)
+  // Bulk cancels
+  ame_match_bulk #(
+      .FeatIceberg(FeatIceberg)
+  ) u_bulk (
+      .clk_i,
+      .rst_ni,
+      .mass_i,
+      .mass_session_i,
+      .mass_reason_i,
+      .is_event_i,
+      .msg_i,
+      .kill_i,
+      .kill_level_valid_i,
+      .kill_level_ready_o,
+      .kill_level_i,
+      .kill_end_i,
+      .busy_o         (bulk_busy),
+      .done_o         (bulk_done),
+      .done_session_o,
+      .out_free_i,
+      .emit_o         (bulk_emit),
+      .emit_oc_o      (bulk_oc),
+      .tc_read_valid_o(bulk_tc_read_valid),
+      .tc_read_instr_o(bulk_tc_read_instr),
+      .tc_base_i,
+      .map_ready_i,
+      .map_push_o,
+      .map_req_o,
+      .store_ready_i,
+      .store_push_i,
+      .store_rsp_valid_i,
+      .store_rsp_i    (store_rsp_raw_i),
+      .store_push_o   (bulk_store_push),
+      .store_req_o    (bulk_store_req),
+      .lx_ready_i,
+      .lx_push_i,
+      .lx_rsp_valid_i,
+      .lx_rsp_i       (lx_rsp_raw_i),
+      .lx_push_o      (bulk_lx_push),
+      .lx_req_o       (bulk_lx_req)
+  );
+
+  // One engine runs at a time
+  assign busy_o          = single_busy || bulk_busy;
+  assign done_o          = single_done || bulk_done;
+  assign emit_o          = single_emit || bulk_emit;
+  assign emit_oc_o       = bulk_emit ? bulk_oc : single_oc;
+  assign tc_read_valid_o = single_tc_read_valid || bulk_tc_read_valid;
+  assign tc_read_instr_o = bulk_tc_read_valid ? bulk_tc_read_instr : lx_rec_i.key.instrument;
+  assign store_push_o    = single_store_push || bulk_store_push;
+  assign store_req_o     = bulk_store_push ? bulk_store_req : single_store_req;
+  assign lx_push_o       = single_lx_push || bulk_lx_push;
+  assign lx_req_o        = bulk_lx_push ? bulk_lx_req : single_lx_req;
+
+  `AME_ASSERT(StartWhenIdle, cancel_i |-> !busy_o, clk_i, rst_ni)
+  `AME_ASSERT(StartWhenIdle_Replace, replace_i |-> !busy_o, clk_i, rst_ni)
+  `AME_ASSERT(StartWhenIdle_Bulk, (mass_i || kill_i || full_i) |-> !busy_o, clk_i, rst_ni)
   `AME_ASSERT(OneStart, $onehot0({cancel_i, replace_i, mass_i, kill_i, full_i}), clk_i, rst_ni)
-  `AME_ASSERT(StartWhenIdle_Kill, kill_i |-> state_q == UL_IDLE, clk_i, rst_ni)
-  `AME_ASSERT(VerdictInHold, (replace_go_i || replace_drop_i) |-> state_q == UL_HOLD, clk_i,
-              rst_ni)
-  `AME_ASSERT(
-      OwnFindHonoursBound,
-      (state_q == UL_MASS_WAIT && store_got_i && store_rsp_i.found) |-> store_rsp_i.handle >= mass_bound_q,
-      clk_i, rst_ni)
+  `AME_ASSERT(EnginesApart, !(single_busy && bulk_busy), clk_i, rst_ni)
+  `AME_ASSERT(VerdictInHold, (replace_go_i || replace_drop_i) |-> state_q == UL_HOLD, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // Unlink positions

@@ -155,8 +155,10 @@ module ame_order_store
   assign alloc_wait = !bump_mode && !prefetch_valid && list_count_q != '0;
 
   // An ownership find holds the port for its word read and its possible
-  // second read, so no request follows it through the pipe.
-  assign find_busy = s1_valid_q && s1_op_q == STORE_OWN_FIND;
+  // second read, so no request follows it through the pipe. A bound at the
+  // start of a word masks nothing and never needs the second read.
+  assign find_busy = s1_valid_q && s1_op_q == STORE_OWN_FIND && s1_bound_q &&
+      s1_bound_bit_q != '0;
 
   always_comb begin
     req_ready_o = !init_busy_q && !find_busy;
@@ -481,6 +483,9 @@ module ame_order_store
         if (s1_op_q == STORE_OWN_FIND) begin
           s2_rsp_q.found  <= s1_found_q && find_masked != '0;
           s2_rsp_q.handle <= handle_t'({s1_word_q, find_bit});
+          // The word's owned bits from the bound up go back in the next link and body, which a
+          // find does not read, so that a mass cancel can walk the word without asking again
+          {s2_rsp_q.next, s2_rsp_q.body} <= (HandleW + BodyW)'(find_masked);
         end
       end
     end

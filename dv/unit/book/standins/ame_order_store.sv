@@ -103,6 +103,18 @@ module ame_order_store
             rsp.handle = handle_t'(h);
           end
         end
+        // The found word's bits from the bound up, in the next link and body
+        if (rsp.found) begin
+          logic [63:0] bits;
+          bits = '0;
+          for (int b = 0; b < 64; b++) begin
+            int h;
+            h = int'(rsp.handle) / 64 * 64 + b;
+            if (h >= int'(req.handle) && owned[h] && !ext[h] && owner[h] == req.session)
+              bits[b] = 1'b1;
+          end
+          {rsp.next, rsp.body} = 65'(bits);
+        end
       end
       default: $error("store stand-in: bad op");
     endcase

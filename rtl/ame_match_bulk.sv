@@ -1,0 +1,735 @@
+// Bulk cancels: the mass cancel of a session and the instrument kill, with the reads of later
+// orders running while earlier ones are cancelled.
+//
+// A mass cancel asks the store for the session's ownership words one at a time and reads every
+// owned handle of a word back to back, the level record following each order record, and drops
+// orders of other instruments or sides as their levels come back. A kill is handed the
+// instrument's levels by the command engine and follows each level's links from its head. The
+// orders wait in a few slots, and the oldest is cancelled at a paced rate: its level written back
+// or removed, its neighbours relinked and its handles freed. Reads that went out before a later
+// cancel wrote the same handle or level are corrected from a log of the last few cancels.
+
+`include "ame_assert.svh"
+
+module ame_match_bulk
+  import ame_pkg::*;
+#(
+    parameter bit          FeatIceberg = DefFeatIceberg,
+    parameter int unsigned Slots       = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic       mass_i,
+    input session_t   mass_session_i,
+    input reason_e    mass_reason_i,
+    input logic       is_event_i,
+    // Only the filter and the done report read the message
+    // verilator lint_off UNUSEDSIGNAL
+    input order_msg_t msg_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input  logic        kill_i,
+    input  logic        kill_level_valid_i,
+    output logic        kill_level_ready_o,
+    // The walk's slot and price are not needed, the level record carries both
+    // verilator lint_off UNUSEDSIGNAL
+    input  walk_level_t kill_level_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic        kill_end_i,
+
+    output logic busy_o,
+    output logic done_o,
+    output logic done_session_o,
+
+    input  logic     out_free_i,
+    output logic     emit_o,
+    output outcome_t emit_oc_o,
+
+    output logic   tc_read_valid_o,
+    output instr_t tc_read_instr_o,
+    input  price_t tc_base_i,
+
+    input  logic     map_ready_i,
+    output logic     map_push_o,
+    output map_req_t map_req_o,
+
+    input  logic       store_ready_i,
+    input  logic       store_push_i,
+    input  logic       store_rsp_valid_i,
+    input  store_rsp_t store_rsp_i,
+    output logic       store_push_o,
+    output store_req_t store_req_o,
+
+    input  logic    lx_ready_i,
+    input  logic    lx_push_i,
+    input  logic    lx_rsp_valid_i,
+    // Only the record of a read is taken
+    // verilator lint_off UNUSEDSIGNAL
+    input  lx_rsp_t lx_rsp_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic    lx_push_o,
+    output lx_req_t lx_req_o
+);
+
+  localparam int unsigned SlotIndexW = $clog2(Slots);
+  localparam int unsigned Logs = Slots;
+  localparam int unsigned WordW = 64;
+  localparam int unsigned CountW = SlotIndexW + 1;
+
+  typedef logic [SlotIndexW-1:0] slot_index_t;
+  typedef logic [CountW-1:0] slot_count_t;
+  typedef logic [WordW-1:0] own_word_t;
+
+  typedef enum logic [1:0] {
+    RD_MAIN,
+    RD_EXT,
+    RD_WORD
+  } read_kind_e;
+
+  typedef struct packed {
+    read_kind_e  kind;
+    slot_index_t slot;
+  } store_tag_t;
+
+  typedef enum logic [2:0] {
+    BK_IDLE,
+    BK_RUN,
+    BK_CALC,
+    BK_EMIT,
+    BK_DONE
+  } bulk_state_e;
+
+  // Price of a slot in a window, without a carry chain behind the subtract
+  function automatic price_t level_price(price_t base, slot_t slot);
+    logic [31-SlotW:0] upper;
+    upper = base[31:SlotW];
+    if (slot < base[SlotW-1:0]) begin
+      upper = upper + 1'b1;
+    end
+    return price_t'({upper, slot});
+  endfunction
+
+  bulk_state_e state_q, state_d;
+
+  // Request
+  logic mass_q;
+  logic kill_q;
+  session_t session_q;
+  reason_e reason_q;
+  qty_t count_q;
+
+  // Order slots, oldest at the head
+  slot_index_t head_q;
+  slot_index_t tail_q;
+  slot_count_t used_q;
+  logic [Slots-1:0] main_back_q;
+  logic [Slots-1:0] ext_need_q;
+  logic [Slots-1:0] ext_ask_q;
+  logic [Slots-1:0] ext_back_q;
+  logic [Slots-1:0] lx_ask_q;
+  logic [Slots-1:0] lx_back_q;
+  logic [Slots-1:0] own_rec_q;
+  handle_t slot_handle_q[Slots];
+  handle_t slot_prev_q[Slots];
+  handle_t slot_next_q[Slots];
+  handle_t slot_after_q[Slots];
+  qty_t slot_display_q[Slots];
+  qty_t slot_hidden_q[Slots];
+  session_t slot_session_q[Slots];
+  level_id_t slot_level_q[Slots];
+  level_rec_t slot_rec_q[Slots];
+
+  // Order being cancelled
+  level_rec_t calc_rec_q;
+  handle_t calc_prev_q;
+  handle_t calc_after_q;
+  handle_t calc_last_q;
+  logic calc_gone_q;
+  logic calc_middle_q;
+  price_t calc_price_q;
+  qty_t calc_open_q;
+  logic [1:0] pace_q;
+
+  // Store writes left over from the last cancel
+  logic op_free_q;
+  logic op_next_q;
+  logic op_prev_q;
+  logic op_ext_q;
+  handle_t op_handle_q;
+  session_t op_session_q;
+  handle_t op_before_q;
+  handle_t op_after_q;
+  handle_t op_ext_handle_q;
+
+  // Responses
+  logic store_mine;
+  store_tag_t store_rsp_tag;
+  slot_index_t lx_rsp_tag;
+  logic lx_mine;
+  logic store_read_push;
+  store_tag_t store_push_tag;
+  logic lx_read_push;
+  slot_index_t lx_push_tag;
+
+  ame_match_track #(
+      .Depth(8),
+      .TagW ($bits(store_tag_t))
+  ) u_store_track (
+      .clk_i,
+      .rst_ni,
+      .push_i     (store_push_i),
+      .push_mine_i(store_read_push),
+      .push_tag_i (store_push_tag),
+      .rsp_valid_i(store_rsp_valid_i),
+      .rsp_mine_o (store_mine),
+      .rsp_tag_o  (store_rsp_tag)
+  );
+
+  ame_match_track #(
+      .Depth(8),
+      .TagW (SlotIndexW)
+  ) u_lx_track (
+      .clk_i,
+      .rst_ni,
+      .push_i     (lx_push_i),
+      .push_mine_i(lx_read_push),
+      .push_tag_i (lx_push_tag),
+      .rsp_valid_i(lx_rsp_valid_i),
+      .rsp_mine_o (lx_mine),
+      .rsp_tag_o  (lx_rsp_tag)
+  );
+
+  logic store_main_back;
+  logic store_ext_back;
+  logic store_word_back;
+  own_word_t store_word;
+  // The display bits of an extension matter only to the sweep
+  // verilator lint_off UNUSEDSIGNAL
+  iceberg_ext_t store_ext;
+  // verilator lint_on UNUSEDSIGNAL
+  logic store_iceberg;
+
+  assign store_main_back = store_mine && store_rsp_tag.kind == RD_MAIN;
+  assign store_ext_back = store_mine && store_rsp_tag.kind == RD_EXT;
+  assign store_word_back = store_mine && store_rsp_tag.kind == RD_WORD;
+  // A find answers with the rest of the word in its next link and body
+  assign store_word = own_word_t'({store_rsp_i.next, store_rsp_i.body});
+  assign store_ext = iceberg_ext_t'(store_rsp_i.body);
+  assign store_iceberg = FeatIceberg && store_rsp_i.body.kind == KIND_ICEBERG_MAIN;
+
+  // Next handle to read
+  logic source_valid;
+  handle_t source_handle;
+  logic find_want;
+  handle_t find_bound;
+  logic words_left;
+  logic chain_active;
+  logic chain_first;
+  logic chain_back;
+  handle_t chain_record;
+  logic running;
+  logic skip_pop;
+  logic pop;
+  logic alloc;
+  logic ext_arrival_push;
+  logic emit_ready;
+  logic op_clear;
+
+  assign running = state_q inside {BK_RUN, BK_CALC, BK_EMIT};
+
+  // A kill's chain moves on when the order's last record is back
+  assign chain_back = kill_q && ((store_main_back && !store_iceberg) || store_ext_back);
+  assign chain_record = store_ext_back ? slot_next_q[store_rsp_tag.slot] :
+      slot_handle_q[store_rsp_tag.slot];
+
+  ame_match_bulk_source u_source (
+      .clk_i,
+      .rst_ni,
+      .mass_i         (state_q == BK_IDLE && mass_i),
+      .kill_i         (state_q == BK_IDLE && kill_i),
+      .running_i      (running),
+      .find_want_o    (find_want),
+      .find_bound_o   (find_bound),
+      .find_take_i    (store_push_o && store_req_o.op == STORE_OWN_FIND),
+      .word_back_i    (store_word_back),
+      .word_found_i   (store_rsp_i.found),
+      .word_handle_i  (store_rsp_i.handle),
+      .word_bits_i    (store_word),
+      .words_left_o   (words_left),
+      .level_valid_i  (kill_level_valid_i),
+      .level_room_i   (used_q < slot_count_t'(Slots)),
+      .level_ready_o  (kill_level_ready_o),
+      .level_head_i   (kill_level_i.rec.head),
+      .level_tail_i   (kill_level_i.rec.tail),
+      .record_back_i  (chain_back),
+      .record_handle_i(chain_record),
+      .record_next_i  (store_rsp_i.next),
+      .chain_active_o (chain_active),
+      .chain_first_o  (chain_first),
+      .valid_o        (source_valid),
+      .handle_o       (source_handle),
+      .take_i         (alloc)
+  );
+  // Oldest slot waiting for an extension read or a level read
+  logic ext_pick_valid;
+  slot_index_t ext_pick;
+  logic lx_pick_valid;
+  slot_index_t lx_pick;
+
+  always_comb begin
+    ext_pick_valid = 1'b0;
+    ext_pick       = head_q;
+    lx_pick_valid  = 1'b0;
+    lx_pick        = head_q;
+    for (int i = Slots - 1; i >= 0; i--) begin
+      if (ext_ask_q[head_q+slot_index_t'(i)]) begin
+        ext_pick_valid = 1'b1;
+        ext_pick       = head_q + slot_index_t'(i);
+      end
+      if (lx_ask_q[head_q+slot_index_t'(i)]) begin
+        lx_pick_valid = 1'b1;
+        lx_pick       = head_q + slot_index_t'(i);
+      end
+    end
+  end
+
+  // Head slot with the log applied
+  slot_index_t head;
+  logic head_ready;
+  handle_t head_last;
+  level_rec_t head_rec;
+  handle_t head_prev;
+  handle_t head_after;
+  logic head_known;
+  logic head_skip;
+  logic head_arriving;
+  instr_t head_instr;
+  side_e head_side;
+  instr_t filter_instr;
+
+  assign head = head_q;
+  assign filter_instr = instr_t'(msg_i.instrument);
+  assign head_ready = used_q != '0 && main_back_q[head] && (!ext_need_q[head] || ext_back_q[head])
+      && lx_back_q[head];
+  assign head_last = ext_need_q[head] ? slot_next_q[head] : slot_handle_q[head];
+
+  ame_match_bulk_log #(
+      .Depth(Logs)
+  ) u_log (
+      .clk_i,
+      .rst_ni,
+      .clear_i      (state_q == BK_IDLE && (mass_i || kill_i)),
+      .push_i       (state_q == BK_EMIT && emit_ready),
+      .push_level_i (slot_level_q[head]),
+      .push_rec_i   (calc_rec_q),
+      .push_relink_i(calc_middle_q),
+      .push_prev_i  (calc_prev_q),
+      .push_after_i (calc_after_q),
+      .handle_i     (slot_handle_q[head]),
+      .last_i       (head_last),
+      .level_i      (slot_level_q[head]),
+      .rec_valid_i  (own_rec_q[head]),
+      .rec_i        (slot_rec_q[head]),
+      .prev_i       (slot_prev_q[head]),
+      .after_i      (slot_after_q[head]),
+      .rec_valid_o  (head_known),
+      .rec_o        (head_rec),
+      .prev_o       (head_prev),
+      .after_o      (head_after)
+  );
+
+  // A skip is decided on the level read as it arrives, a cancel a cycle later from the slot
+  assign head_arriving = used_q != '0 && main_back_q[head] &&
+      (!ext_need_q[head] || ext_back_q[head]) && lx_mine && lx_rsp_tag == head;
+  assign head_instr = lx_back_q[head] ? slot_rec_q[head].key.instrument :
+      lx_rsp_i.rec.key.instrument;
+  assign head_side = lx_back_q[head] ? slot_rec_q[head].key.side : lx_rsp_i.rec.key.side;
+  assign head_skip = mass_q && !is_event_i && ((msg_i.mc_instr_filter &&
+      head_instr != filter_instr) || (msg_i.mc_side_filter && head_side != msg_i.side));
+
+  // Cancel steps
+  assign op_clear = !(op_free_q || op_next_q || op_prev_q || op_ext_q) || ($onehot(
+      {op_free_q, op_next_q, op_prev_q, op_ext_q}
+  ) && store_ready_i);
+  assign emit_ready = pace_q == '0 && out_free_i && map_ready_i && lx_ready_i && op_clear;
+  assign skip_pop = state_q == BK_RUN && (head_ready || head_arriving) && head_skip;
+  assign pop = skip_pop || (state_q == BK_EMIT && emit_ready);
+
+  // Store requests: leftover writes, then extension reads, then the next word, then order reads.
+  // An order read ahead of a cancel that has not yet written misses that cancel's writes, and a
+  // slot is refilled in the cycle it empties, so the log holds as many cancels as there are
+  // slots.
+  always_comb begin
+    store_push_o     = 1'b0;
+    store_req_o      = '0;
+    store_read_push  = 1'b0;
+    store_push_tag   = '{kind: RD_MAIN, slot: tail_q};
+    alloc            = 1'b0;
+    ext_arrival_push = 1'b0;
+    if (store_ready_i) begin
+      if (op_free_q) begin
+        store_push_o        = 1'b1;
+        store_req_o.op      = STORE_FREE;
+        store_req_o.handle  = op_handle_q;
+        store_req_o.session = op_session_q;
+      end else if (op_next_q) begin
+        store_push_o        = 1'b1;
+        store_req_o.op      = STORE_WRITE;
+        store_req_o.handle  = op_before_q;
+        store_req_o.we_next = 1'b1;
+        store_req_o.next    = op_after_q;
+      end else if (op_prev_q) begin
+        store_push_o        = 1'b1;
+        store_req_o.op      = STORE_WRITE;
+        store_req_o.handle  = op_after_q;
+        store_req_o.we_prev = 1'b1;
+        store_req_o.prev    = op_before_q;
+      end else if (op_ext_q) begin
+        store_push_o       = 1'b1;
+        store_req_o.op     = STORE_FREE_EXT;
+        store_req_o.handle = op_ext_handle_q;
+      end else if (ext_pick_valid) begin
+        store_push_o       = 1'b1;
+        store_req_o.op     = STORE_READ;
+        store_req_o.handle = slot_next_q[ext_pick];
+        store_read_push    = 1'b1;
+        store_push_tag     = '{kind: RD_EXT, slot: ext_pick};
+      end else if (store_main_back && store_iceberg) begin
+        store_push_o       = 1'b1;
+        store_req_o.op     = STORE_READ;
+        store_req_o.handle = store_rsp_i.next;
+        store_read_push    = 1'b1;
+        store_push_tag     = '{kind: RD_EXT, slot: store_rsp_tag.slot};
+        ext_arrival_push   = 1'b1;
+      end else if (find_want) begin
+        store_push_o        = 1'b1;
+        store_req_o.op      = STORE_OWN_FIND;
+        store_req_o.session = session_q;
+        store_req_o.handle  = find_bound;
+        store_read_push     = 1'b1;
+        store_push_tag      = '{kind: RD_WORD, slot: tail_q};
+      end else if (running && source_valid && (used_q < slot_count_t'(Slots) || pop)) begin
+        store_push_o       = 1'b1;
+        store_req_o.op     = STORE_READ;
+        store_req_o.handle = source_handle;
+        store_read_push    = 1'b1;
+        alloc              = 1'b1;
+      end
+    end
+  end
+
+  // Level requests: the cancel's write, then reads of levels whose orders are back
+  logic lx_commit;
+  logic lx_arrival_push;
+
+  always_comb begin
+    lx_push_o       = 1'b0;
+    lx_req_o        = '0;
+    lx_read_push    = 1'b0;
+    lx_push_tag     = lx_pick;
+    lx_commit       = state_q == BK_EMIT && emit_ready;
+    lx_arrival_push = 1'b0;
+    if (lx_commit) begin
+      lx_push_o = 1'b1;
+      if (calc_gone_q) begin
+        lx_req_o.op    = LX_REMOVE;
+        lx_req_o.key   = calc_rec_q.key;
+        lx_req_o.level = slot_level_q[head];
+      end else begin
+        lx_req_o.op    = LX_WRITE;
+        lx_req_o.level = slot_level_q[head];
+        lx_req_o.rec   = calc_rec_q;
+      end
+    end else if (lx_ready_i && lx_pick_valid) begin
+      lx_push_o      = 1'b1;
+      lx_req_o.op    = LX_READ;
+      lx_req_o.level = slot_level_q[lx_pick];
+      lx_read_push   = 1'b1;
+    end else if (lx_ready_i && mass_q && store_main_back) begin
+      lx_push_o       = 1'b1;
+      lx_req_o.op     = LX_READ;
+      lx_req_o.level  = store_rsp_i.body.level;
+      lx_read_push    = 1'b1;
+      lx_push_tag     = store_rsp_tag.slot;
+      lx_arrival_push = 1'b1;
+    end
+  end
+
+  // Reports and the other requests of a cancel
+  always_comb begin
+    state_d         = state_q;
+    done_o          = 1'b0;
+    done_session_o  = 1'b0;
+    emit_o          = 1'b0;
+    emit_oc_o       = '0;
+    tc_read_valid_o = 1'b0;
+    tc_read_instr_o = head_rec.key.instrument;
+    map_push_o      = 1'b0;
+    map_req_o       = '{op: MAP_DELETE_HANDLE, key: '0, handle: slot_handle_q[head]};
+
+    unique case (state_q)
+      BK_IDLE: begin
+        if (mass_i || kill_i) begin
+          state_d = BK_RUN;
+        end
+      end
+
+      BK_RUN: begin
+        if (head_ready && !head_skip) begin
+          tc_read_valid_o = 1'b1;
+          state_d         = BK_CALC;
+        end else if (used_q == '0 && !alloc && mass_q && !words_left) begin
+          state_d = BK_DONE;
+        end else if (used_q == '0 && !alloc && kill_q && kill_end_i && !chain_active) begin
+          state_d = BK_DONE;
+        end
+      end
+
+      BK_CALC: state_d = BK_EMIT;
+
+      BK_EMIT: begin
+        emit_oc_o.kind         = OC_CANCELLED;
+        emit_oc_o.reason       = kill_q ? RSN_INSTR_KILL : reason_q;
+        emit_oc_o.session      = slot_session_q[head];
+        emit_oc_o.instrument   = calc_rec_q.key.instrument;
+        emit_oc_o.side         = calc_rec_q.key.side;
+        emit_oc_o.handle_valid = 1'b1;
+        emit_oc_o.handle       = slot_handle_q[head];
+        emit_oc_o.price        = calc_price_q;
+        emit_oc_o.quantity     = calc_open_q;
+        emit_oc_o.md_valid     = 1'b1;
+        emit_oc_o.md_side      = calc_rec_q.key.side;
+        emit_oc_o.md_price     = calc_price_q;
+        emit_oc_o.md_qty       = calc_gone_q ? '0 : calc_rec_q.display_qty;
+        if (emit_ready) begin
+          emit_o     = 1'b1;
+          map_push_o = 1'b1;
+          state_d    = BK_RUN;
+        end
+      end
+
+      // The leftover writes go out before we let the next item have the channels
+      BK_DONE: begin
+        emit_oc_o.kind     = OC_MASS_DONE;
+        emit_oc_o.reason   = reason_q;
+        emit_oc_o.session  = session_q;
+        emit_oc_o.quantity = count_q;
+        emit_oc_o.last     = !is_event_i;
+        if (!is_event_i) begin
+          emit_oc_o.clordid    = msg_i.clordid;
+          emit_oc_o.instrument = filter_instr;
+          emit_oc_o.side       = msg_i.side;
+        end
+        if (op_clear && (kill_q || out_free_i)) begin
+          emit_o         = mass_q;
+          done_o         = 1'b1;
+          done_session_o = mass_q && is_event_i;
+          state_d        = BK_IDLE;
+        end
+      end
+
+      default: state_d = BK_IDLE;
+    endcase
+  end
+
+  // Control state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= BK_IDLE;
+      mass_q      <= 1'b0;
+      kill_q      <= 1'b0;
+      head_q      <= '0;
+      tail_q      <= '0;
+      used_q      <= '0;
+      main_back_q <= '0;
+      ext_need_q  <= '0;
+      ext_ask_q   <= '0;
+      ext_back_q  <= '0;
+      lx_ask_q    <= '0;
+      lx_back_q   <= '0;
+      own_rec_q   <= '0;
+      pace_q      <= '0;
+      op_free_q   <= 1'b0;
+      op_next_q   <= 1'b0;
+      op_prev_q   <= 1'b0;
+      op_ext_q    <= 1'b0;
+    end else begin
+      state_q <= state_d;
+
+      // Start
+      if (state_q == BK_IDLE && (mass_i || kill_i)) begin
+        mass_q <= mass_i;
+        kill_q <= kill_i;
+        pace_q <= '0;
+      end else if (state_q == BK_DONE && state_d == BK_IDLE) begin
+        mass_q <= 1'b0;
+        kill_q <= 1'b0;
+      end
+
+      // Slots
+      if (pop) begin
+        head_q <= head_q + 1'b1;
+      end
+      used_q <= used_q + slot_count_t'(alloc) - slot_count_t'(pop);
+
+      if (store_main_back) begin
+        main_back_q[store_rsp_tag.slot] <= 1'b1;
+        ext_need_q[store_rsp_tag.slot]  <= store_iceberg;
+        ext_ask_q[store_rsp_tag.slot]   <= store_iceberg && !ext_arrival_push;
+        lx_ask_q[store_rsp_tag.slot]    <= mass_q && !lx_arrival_push;
+      end
+      if (store_read_push && store_push_tag.kind == RD_EXT && !ext_arrival_push) begin
+        ext_ask_q[ext_pick] <= 1'b0;
+      end
+      if (store_ext_back) begin
+        ext_back_q[store_rsp_tag.slot] <= 1'b1;
+      end
+      if (lx_read_push && !lx_arrival_push) begin
+        lx_ask_q[lx_pick] <= 1'b0;
+      end
+      if (lx_mine) begin
+        lx_back_q[lx_rsp_tag] <= 1'b1;
+        own_rec_q[lx_rsp_tag] <= 1'b1;
+      end
+
+      // A slot emptied by a skip on arrival may be filled again in the same cycle
+      if (alloc) begin
+        tail_q              <= tail_q + 1'b1;
+        main_back_q[tail_q] <= 1'b0;
+        ext_need_q[tail_q]  <= 1'b0;
+        ext_ask_q[tail_q]   <= 1'b0;
+        ext_back_q[tail_q]  <= 1'b0;
+        lx_ask_q[tail_q]    <= 1'b0;
+        lx_back_q[tail_q]   <= kill_q;
+        own_rec_q[tail_q]   <= kill_q && chain_first;
+      end
+
+      // Pace
+      if (state_q == BK_EMIT && emit_ready) begin
+        pace_q <= 2'd3;
+      end else if (pace_q != '0) begin
+        pace_q <= pace_q - 1'b1;
+      end
+
+      // Leftover writes, pushed one a cycle ahead of everything else
+      if (store_ready_i) begin
+        if (op_free_q) begin
+          op_free_q <= 1'b0;
+        end else if (op_next_q) begin
+          op_next_q <= 1'b0;
+        end else if (op_prev_q) begin
+          op_prev_q <= 1'b0;
+        end else begin
+          op_ext_q <= 1'b0;
+        end
+      end
+      if (state_q == BK_EMIT && emit_ready) begin
+        op_free_q <= 1'b1;
+        op_next_q <= calc_middle_q;
+        op_prev_q <= calc_middle_q;
+        op_ext_q  <= ext_need_q[head];
+      end
+    end
+  end
+
+  // Data
+  always_ff @(posedge clk_i) begin
+    if (state_q == BK_IDLE && (mass_i || kill_i)) begin
+      session_q <= mass_session_i;
+      reason_q  <= mass_reason_i;
+      count_q   <= '0;
+    end else if (state_q == BK_EMIT && emit_ready) begin
+      count_q <= count_q + 1'b1;
+    end
+
+    // The first order of a kill's level takes the record that the walk gave
+    if (kill_level_valid_i && kill_level_ready_o) begin
+      slot_rec_q[tail_q] <= kill_level_i.rec;
+    end
+
+    if (alloc) begin
+      slot_handle_q[tail_q] <= source_handle;
+    end
+    if (store_main_back) begin
+      slot_prev_q[store_rsp_tag.slot]    <= store_rsp_i.prev;
+      slot_next_q[store_rsp_tag.slot]    <= store_rsp_i.next;
+      slot_after_q[store_rsp_tag.slot]   <= store_rsp_i.next;
+      slot_display_q[store_rsp_tag.slot] <= store_rsp_i.body.display_qty;
+      slot_hidden_q[store_rsp_tag.slot]  <= '0;
+      slot_session_q[store_rsp_tag.slot] <= store_rsp_i.body.session;
+      slot_level_q[store_rsp_tag.slot]   <= store_rsp_i.body.level;
+    end
+    if (store_ext_back) begin
+      slot_after_q[store_rsp_tag.slot]  <= store_rsp_i.next;
+      slot_hidden_q[store_rsp_tag.slot] <= store_ext.hidden_qty;
+    end
+    if (lx_mine) begin
+      slot_rec_q[lx_rsp_tag] <= lx_rsp_i.rec;
+    end
+
+    // The head's record and links as the earlier cancels left them
+    if (state_q == BK_RUN) begin
+      calc_rec_q   <= head_rec;
+      calc_prev_q  <= head_prev;
+      calc_after_q <= head_after;
+      calc_last_q  <= head_last;
+      calc_open_q  <= slot_display_q[head] + slot_hidden_q[head];
+    end
+
+    if (state_q == BK_CALC) begin
+      calc_gone_q <= slot_handle_q[head] == calc_rec_q.head && calc_last_q == calc_rec_q.tail;
+      calc_middle_q <= slot_handle_q[head] != calc_rec_q.head && calc_last_q != calc_rec_q.tail;
+      calc_price_q <= level_price(tc_base_i, calc_rec_q.key.slot);
+      calc_rec_q.display_qty <= calc_rec_q.display_qty - slot_display_q[head];
+      calc_rec_q.total_qty <= calc_rec_q.total_qty - calc_open_q;
+      if (slot_handle_q[head] == calc_rec_q.head) begin
+        calc_rec_q.head <= calc_after_q;
+      end
+      if (calc_last_q == calc_rec_q.tail) begin
+        calc_rec_q.tail <= calc_prev_q;
+      end
+    end
+
+    if (state_q == BK_EMIT && emit_ready) begin
+      op_handle_q <= slot_handle_q[head];
+      op_session_q <= slot_session_q[head];
+      op_before_q <= calc_prev_q;
+      op_after_q <= calc_after_q;
+      op_ext_handle_q <= slot_next_q[head];
+    end
+  end
+
+  assign busy_o = state_q != BK_IDLE;
+
+
+  // Without icebergs no order needs an extension read
+  if (!FeatIceberg) begin : g_no_iceberg
+    `AME_ASSERT(NoExtension_A, ext_need_q == '0, clk_i, rst_ni)
+  end
+
+  `AME_ASSERT(StartWhenIdle_A, (mass_i || kill_i) |-> state_q == BK_IDLE, clk_i, rst_ni)
+  `AME_ASSERT(OneStart_A, !(mass_i && kill_i), clk_i, rst_ni)
+  `AME_ASSERT(IdleEmpty_A, state_q == BK_IDLE |-> used_q == '0, clk_i, rst_ni)
+  `AME_ASSERT(SlotBound_A, used_q <= slot_count_t'(Slots), clk_i, rst_ni)
+  `AME_ASSERT(HeadRecordKnown_A, (state_q == BK_RUN && head_ready && !head_skip) |-> head_known,
+              clk_i, rst_ni)
+  `AME_ASSERT(ReadOwnSession_A,
+              (mass_q && store_main_back) |-> store_rsp_i.body.session == session_q, clk_i, rst_ni)
+  `AME_ASSERT(MainRecordRead_A,
+              store_main_back |-> store_rsp_i.body.kind inside {KIND_PLAIN, KIND_ICEBERG_MAIN},
+              clk_i, rst_ni)
+  `AME_ASSERT(PacedCancels_A, (state_q == BK_EMIT && emit_o) |-> pace_q == '0, clk_i, rst_ni)
+  `AME_ASSERT(LevelKeepsQuantity_A, (lx_commit && !calc_gone_q) |-> calc_rec_q.total_qty != '0,
+              clk_i, rst_ni)
+
+  `AME_COVER(SkipAndRead_C, pop && alloc && state_q == BK_RUN, clk_i, rst_ni)
+  `AME_COVER(
+      LevelFromLog_C,
+      state_q == BK_RUN && head_ready && !head_skip && own_rec_q[head] && head_rec != slot_rec_q[head],
+      clk_i, rst_ni)
+  `AME_COVER(LinkFromLog_C,
+             state_q == BK_RUN && head_ready && !head_skip && head_after != slot_after_q[head],
+             clk_i, rst_ni)
+
+endmodule
