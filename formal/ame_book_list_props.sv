@@ -60,14 +60,18 @@ module ame_book_list_props
   // bits, so that link is never compared. The head's previous and the tail's next link are left
   // stale by the engines and are not read.
   always_comb begin
-    no_repeat = 1'b1;
+    no_repeat    = 1'b1;
+    totals_match = '1;
     for (int l = 0; l < NumIds; l++) begin
       handle_t walk;
       handle_t previous;
       logic    behind_main;
       qty_t    total;
       qty_t    shown;
+      // Only the hidden quantity of an extension is summed
+      // verilator lint_off UNUSEDSIGNAL
       iceberg_ext_t extension;
+      // verilator lint_on UNUSEDSIGNAL
 
       not_empty[l] = !level_live_i[l] || records[l] != '0;
       reaches_tail[l] = 1'b1;
@@ -76,6 +80,7 @@ module ame_book_list_props
       member[l] = '0;
       total = '0;
       shown = '0;
+      extension = '0;
       walk = head_i[l];
       previous = '0;
       behind_main = 1'b0;
@@ -205,6 +210,8 @@ module ame_book_list_props
   end
 
   always_comb begin
+    sums_ok = '1;
+    ends_ok = '1;
     for (int l = 0; l < NumIds; l++) begin
       qty_t total;
       qty_t shown;
@@ -213,6 +220,7 @@ module ame_book_list_props
       // verilator lint_on UNUSEDSIGNAL
       total = '0;
       shown = '0;
+      part  = '0;
       for (int h = 0; h < NumHandles; h++) begin
         if (!free_i[h] && 32'(level_of[h]) == l) begin
           part = iceberg_ext_t'(body_i[h]);
@@ -257,6 +265,14 @@ module ame_book_list_props
   end
 `else
   // verilator lint_off SYNCASYNCNET
+  LevelForward_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_i |-> &forward_ok);
+  LevelBackward_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_i |-> &backward_ok);
+  LevelEnds_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_i |-> &ends_ok);
+  LevelSums_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_i |-> &sums_ok);
   LevelNotEmpty_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_i |-> &not_empty);
   LevelReachesTail_A :
