@@ -746,8 +746,19 @@ module ame_book_list_formal
   end
 
   // Request control
-  // One engine runs at a time, and each starts only once every channel is idle, so the own-level
-  // find and the handle picked for a cancel are exact.
+  // The starts below assume only what the units upstream guarantee, each named by its check:
+  //   one back-end engine at a time (EnginesApart and OneStorePusher in ame_match)
+  //   the rest starts idle with both request channels ready (StartWhenIdle_A, StartWhenReady_A)
+  //   the rest's handle is the store's free head once every allocate and free is answered, and
+  //     one free handle exists, two for an iceberg (free_quiet and handle_free in the order path,
+  //     which cancels with STORE_FULL otherwise)
+  //   the unlink starts idle and one way at a time (StartWhenIdle, StartWhenIdle_Kill, OneStart)
+  //   the sweep starts idle (StartWhenIdle_A of ame_match_sweep)
+  //   a cancel or kill names the main record of a resting order, as the map and the level
+  //     stream hand it over
+  //   the walk keeps the level-stream rules of the specification
+  // Beyond these, every start waits for idle channels, so the own-level find and the picked
+  // handle are exact, quantities stay below 2**QtyW, and no replace or uncross is driven.
   logic quiet;
   logic pick_ok;
   op_e  op;

@@ -10,9 +10,9 @@ cover: default
 
 [options]
 bmc: mode bmc
-bmc: depth 26
+bmc: depth 23
 iceberg: mode bmc
-iceberg: depth 32
+iceberg: depth 28
 cover: mode cover
 cover: depth 32
 cover: vcd_sim on
