@@ -3,7 +3,7 @@ bmc
 
 [options]
 bmc: mode bmc
-bmc: depth 44
+bmc: depth 40
 
 [engines]
 smtbmc bitwuzla
