@@ -1,10 +1,12 @@
 // Level-list checks in every simulation of the book engine
+// The order path counts as busy until its message is done, because a replaced order that lost
+// its place holds its handles off every list until it rests again.
 bind ame_book ame_book_list_check u_list_check (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
-    .quiet_i           (u_match.store_idle && u_match.lx_idle && !u_match.sweep_busy &&
-                        !u_match.rest_busy && !u_match.unlink_busy && !u_match.unx_busy &&
-                        !u_match.replace_busy),
+    .quiet_i           (u_match.store_idle && u_match.lx_idle && !u_match.order_busy &&
+                        !u_match.sweep_busy && !u_match.rest_busy && !u_match.unlink_busy &&
+                        !u_match.unx_busy && !u_match.replace_busy),
     .store_take_i      (u_order_store.req_valid_i && u_order_store.req_ready_o),
     .store_op_i        (u_order_store.req_i.op),
     .store_handle_i    (u_order_store.req_i.handle),
