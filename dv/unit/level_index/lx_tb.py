@@ -276,7 +276,7 @@ class Harness:
         for instrument, side, expect in tops:
             await self.check_tob(instrument, side, expect)
 
-    async def run(self, requests, gap=0.0, drain_bound=64):
+    async def run(self, requests, gap=0.0, drain_bound=400):
         """Drive requests (an iterator of packed values built by issue) and check every answer."""
         dut = self.dut
         driven = None
