@@ -1,9 +1,20 @@
-# Worst slack at each corner and unrouted nets, after the final report
+# Logic cells, worst slack at each corner and unrouted nets, after the final report
 #
 # Sourced by the flow's final report step, with the extracted parasitics
 # loaded, so make pnr-report can read one line per figure.
 
 set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
+
+# Logic cells, without macros and the fillers, taps and decaps
+set physical [find_physical_only_masters]
+set cells 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if {![$master isBlock] && [$master getName] ni $physical} {
+    incr cells
+  }
+}
+puts $report "cells $cells"
 
 foreach corner $::env(CORNERS) {
   set scene [sta::find_scene $corner]

@@ -22,21 +22,20 @@ def read_metrics(path, keys):
 
 
 def read_corners(path):
-    """Read the slack and unrouted lines that syn/pnr_corners.tcl writes."""
+    """Read the cell, slack and unrouted lines that syn/pnr_corners.tcl writes."""
     figures = {}
     for line in path.read_text().splitlines():
         slack = re.fullmatch(r"(\w+) (setup|hold) (-?[0-9.]+)", line.strip())
-        unrouted = re.fullmatch(r"unrouted nets (\d+)", line.strip())
+        count = re.fullmatch(r"(cells|unrouted nets) (\d+)", line.strip())
         if slack:
             figures[(slack.group(1), slack.group(2))] = float(slack.group(3))
-        elif unrouted:
-            figures["unrouted"] = int(unrouted.group(1))
+        elif count:
+            figures[count.group(1)] = int(count.group(2))
         else:
             raise ValueError(f"{path.name}: cannot read '{line.strip()}'")
     missing = [f"{corner} {check}" for corner in CORNERS for check in ("setup", "hold")
                if (corner, check) not in figures]
-    if "unrouted" not in figures:
-        missing.append("unrouted nets")
+    missing += [name for name in ("cells", "unrouted nets") if name not in figures]
     if missing:
         raise ValueError(f"{path.name} has no {', '.join(missing)}")
     return figures
@@ -54,18 +53,17 @@ def unit_row(work, unit):
         return row
 
     try:
-        cells, area, utilisation = read_metrics(
+        area, utilisation = read_metrics(
             logs / "6_report.json",
-            ["finish__design__instance__count__stdcell", "finish__design__instance__area",
-             "finish__design__instance__utilization"])
+            ["finish__design__instance__area", "finish__design__instance__utilization"])
         (drc,) = read_metrics(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
         corners = read_corners(reports / "6_corners.rpt")
     except (OSError, ValueError) as error:
         row["status"] = f"unreadable: {error}"
         return row
 
-    row.update(cells=cells, area=area, utilisation=utilisation, drc=drc,
-               unrouted=corners["unrouted"])
+    row.update(cells=corners["cells"], area=area, utilisation=utilisation, drc=drc,
+               unrouted=corners["unrouted nets"])
     for corner in CORNERS:
         row[f"{corner} setup"] = corners[(corner, "setup")]
         row[f"{corner} hold"] = corners[(corner, "hold")]
