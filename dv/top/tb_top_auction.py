@@ -7,7 +7,7 @@ import pyuvm
 from cocotb.triggers import RisingEdge
 
 from model.codes import Ev, InstrState, Md, Msg, StateCmd, Tif
-from model.layouts import CmdWord, SessionCfg
+from model.layouts import CmdWord, JournalRecord, SessionCfg
 from tb_book import (ACCEPT, NO_HANDLE, BookTest, Rsn, Rtype, Side, arg_bands, arg_limits, cancelled,
                      md_messages, reject, replaced, scale)
 from tb_env import REG_CMD, REG_CMD_ARG_LO, REG_STALL_BOUND, REG_STATUS
@@ -635,3 +635,44 @@ class ResumeStallRaceTest(BookTest):
             ids = self.order(env, 1, BUY, 189, 1, 57)
             self.expect(1, ids, [ACCEPT], [], note=f"offset {offset}, after the later resume-all")
             await self.settle(env)
+
+
+@pyuvm.test()
+class UncrossEmptyLevelsRateTest(CallTest):
+    """An uncross of one-lot levels in which every fill empties the best bid and the best ask, timed on the
+    journal port with every output ready."""
+
+    PORTS = (0, 1, 2)
+    INSTRUMENT = 58
+
+    async def scenario(self, env):
+        await self.preopen(env, (self.INSTRUMENT,), reference=100)
+        for offset in range(30):
+            self.call_order(env, 1, BUY, 100 + offset, 1, self.INSTRUMENT)
+            self.call_order(env, 2, SELL, 71 + offset, 1, self.INSTRUMENT)
+        await self.settle(env, cycles=400)
+
+        self.expect_auction(self.INSTRUMENT, 100)
+        await self.command(env, Ev.CMD_INSTR_STATE, self.INSTRUMENT, StateCmd.OPEN)
+        await env.cycles(1500)
+        await self.settle(env)
+
+    def check_call(self, env):
+        trades = []
+        in_open = False
+        for frame in env.jnl.frames:
+            record = JournalRecord.from_beats(frame.beats)
+            if record.is_input:
+                msg = record.item.message()
+                in_open = (record.item.is_event and msg.code == Ev.CMD_INSTR_STATE
+                           and msg.instrument == self.INSTRUMENT and msg.arg == StateCmd.OPEN)
+            elif in_open and record.report.rtype == Rtype.JNL_TRADE:
+                trades.append((record.report, frame.first))
+        fills = [(report.price, report.quantity) for report, _ in trades]
+        self.errors.expect(fills == [(100, 1)] * 30, f"uncross fills {fills}, expected 30 of one lot at 100")
+
+        gaps = [b - a for (_, a), (_, b) in zip(trades, trades[1:])]
+        worst = max(gaps, default=0)
+        env.log.info("uncross of emptied levels: %d fills, worst gap %d cycles", len(trades), worst)
+        self.errors.expect(worst <= 4, f"uncross trade records up to {worst} cycles apart on the journal port, "
+                                       f"gaps {gaps}")

@@ -27,7 +27,8 @@ SUITES = {
     ("tb_top_orders", "default"): ["OrderTypeTest", "FokTest", "StpTest", "StpRefreshTest", "ReplaceTest",
                                    "ReplaceRaceTest", "IcebergTest", "SweepWindowTest"],
     ("tb_top_auction", "default"): ["UncrossTest", "CallRandomTest", "VolatilityTest", "HaltCallTest", "KillTest",
-                                    "UncrossStallTest", "ResumeStallRaceTest", "DeepUncrossRandomTest"],
+                                    "UncrossStallTest", "ResumeStallRaceTest", "DeepUncrossRandomTest",
+                                    "UncrossEmptyLevelsRateTest"],
     ("tb_top_streams", "default"): ["FeatureRandomTest", "SnapshotRandomTest", "SnapshotLimitTest", "StoreFullTest",
                                     "LevelPoolFullTest", "BuildOptionTest"],
     ("tb_top_corner", "default"): ["SliceStpTest", "FokStpSliceTest", "FullRemainderTest", "RemovedOptionTest",
@@ -91,7 +92,8 @@ WITH_UNCROSS_MD = {
 }
 WITH_BOTH = {
     "default": ["CallRandomTest", "VolatilityTest", "FeatureRandomTest", "SnapshotRandomTest", "RemovedOptionTest",
-                "TwoInstrumentStressTest", "ReducedStateTest", "StateRandomTest", "DeepUncrossRandomTest"],
+                "TwoInstrumentStressTest", "ReducedStateTest", "StateRandomTest", "DeepUncrossRandomTest",
+                "UncrossEmptyLevelsRateTest"],
 }
 
 
