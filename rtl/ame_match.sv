@@ -333,6 +333,7 @@ module ame_match
   ame_match_chan #(
       .req_t   (store_req_t),
       .rsp_t   (store_rsp_t),
+      .Depth   (StoreChanDepth),
       .Captures(2)
   ) u_store_chan (
       .clk_i,
@@ -352,11 +353,10 @@ module ame_match
       .rsp_i            (store_rsp_i)
   );
 
-  // The level index queues removes, so more of its requests can be outstanding
   ame_match_chan #(
       .req_t   (lx_req_t),
       .rsp_t   (lx_rsp_t),
-      .Depth   (32),
+      .Depth   (LxChanDepth),
       .Captures(2)
   ) u_lx_chan (
       .clk_i,

@@ -173,7 +173,7 @@ module ame_match_bulk
   slot_index_t lx_push_tag;
 
   ame_match_track #(
-      .Depth(8),
+      .Depth(StoreChanDepth),
       .TagW ($bits(store_tag_t))
   ) u_store_track (
       .clk_i,
@@ -187,7 +187,7 @@ module ame_match_bulk
   );
 
   ame_match_track #(
-      .Depth(8),
+      .Depth(LxChanDepth),
       .TagW (SlotIndexW)
   ) u_lx_track (
       .clk_i,

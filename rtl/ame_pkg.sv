@@ -412,6 +412,11 @@ package ame_pkg;
     level_rec_t rec;    // READ
   } lx_rsp_t;
 
+  // Requests in flight on the book engine's store and level-index channels.
+  // The level index queues removes, so more of its requests can be outstanding.
+  localparam int unsigned StoreChanDepth = 8;
+  localparam int unsigned LxChanDepth = 32;
+
   // Level stream: two walks, each giving the levels of one (instrument, side)
   // in price order, best first unless reversed
   localparam int unsigned NumWalks = 2;
