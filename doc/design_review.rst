@@ -210,15 +210,16 @@ written, from the requirements, the plan and the specification alone.
      - ``unit/report::directed_kinds``
    * - A limit IOC with one fill needs 18 journal beats.
      - serious
-     - Not changed. The 16-cycle figure is stated for day limit orders, and
-       an IOC's remainder cancel is one more journal record.
-     - not measured, known issue
+     - First not changed, then fixed after the code review below: a trade
+       record carries the cancel of the aggressor's remainder that follows it.
+     - ``top::IocRateTest``
    * - A fill of the uncross that empties a level on each side needs six
        market data beats.
      - minor
-     - Stated in the specification, and the uncross fill figure in that book
-       shape is the market data port's.
-     - ``unit/book::test_uncross_units``, ``top::UncrossTest``
+     - First stated in the specification, then fixed after the code review
+       below: an uncross publishes no trade message per fill.
+     - ``unit/book::test_uncross_units``, ``top::UncrossTest``,
+       ``top::UncrossEmptyLevelsRateTest``
    * - ``SNAPSHOT_DEPTH`` is read when the engine reaches a tick, so the
        snapshots depend on engine timing and a replay differs.
      - minor
@@ -241,3 +242,125 @@ written, from the requirements, the plan and the specification alone.
        remove ahead of the walk restarts it behind the last pop.
      - ``unit/level_index::walk_coherence``, ``unit/level_index::walk_order_cases``
 
+
+Code review of the feature-complete release
+-------------------------------------------
+
+The first release with every feature at the top level was read against the
+requirements, the plan and the specification. These rows are its findings and
+what was built for them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Reset in mid-traffic after an accept has left an egress port but
+       before its journal record has left the journal port. The client holds
+       an order that replay of the journal does not know.
+     - serious
+     - Reports and market data wait in the report stage until the journal
+       port has taken the record of their outcome (release queue with a
+       latched done flag per entry). An egress queue holds only released
+       reports, so its high-water check counts only those.
+     - ``top::ResetTest``, ``top::ResetHeldJournalTest``,
+       ``top::ResetPortTest``, ``unit/report`` journal-held cases, and the
+       journal-order check of every top-level test
+   * - A limit IOC with one fill needs 18 journal beats, so IOC traffic runs
+       at 18 cycles a message against the 16-cycle target.
+     - serious
+     - The remainder cancel that directly follows a trade is carried in the
+       trade record's reason field and takes no record, so the order needs
+       14 beats.
+     - ``top::IocRateTest``, ``unit/report`` fold cases, model tests
+   * - The instrument table (64 records of about 230 bits) and 64
+       interruption counters sit in flops with 64-way read muxes, about
+       114,000 cells.
+     - serious
+     - The records move into a RAM behind the wrapper, and an interruption
+       keeps the tick number at which it ends with one flag per instrument.
+     - ``make synth`` unit table, ``top::RecordWriteTest``,
+       ``top::InterruptionRulesTest``
+   * - An iceberg reached through a plain order's link is filled 8 cycles
+       after the fill before it, and uncross fills take 5 to 11 cycles.
+     - serious
+     - A two-order lookahead per capture slot with extensions read behind
+       their main records and refreshed icebergs kept in registers. The
+       level index takes removes back to back, and the uncross keeps a
+       prefetched next order per side. Two shapes still miss 4 cycles and
+       are known issues.
+     - ``top::RefreshFillTest``, ``unit/book::iceberg_refresh``,
+       ``unit/book::alternating_refresh``, ``unit/book::test_uncross_fill_rate``,
+       ``unit/level_index::back_to_back_removes``
+   * - A mass cancel filtered by instrument reads every order of the session
+       at about 14 cycles for each order it skips, and the instrument kill
+       cancels at about 11.8 cycles an order.
+     - serious
+     - A bulk engine reads the owned handles back to back from the ownership
+       words, filters them as they return and keeps the cancels flowing at
+       one every 4 cycles, with a log of recent writes that corrects reads
+       already in flight.
+     - ``unit/book::test_bulk``, ``top::BulkCancelRateTest``,
+       ``top::KillPaceTest``
+
+Review of the journal order, the journal fold, the uncross output and the lookahead
+-----------------------------------------------------------------------------------
+
+The specification of these changes was reviewed from the requirements and
+the specification alone, in the same way as the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - An uncross in which every fill empties a one-lot level on each side
+       pushes two level removes every 4 cycles, while the level index drains
+       one every 3 cycles. The remove queue fills after about 23 fills and
+       later fills wait 6 cycles.
+     - serious
+     - Not fixed. The level directory has one port, and a remove needs a read
+       of both tables and a write. Listed as a known issue with the measured
+       figure.
+     - ``top::UncrossEmptyLevelsRateTest`` and
+       ``unit/book::test_uncross_fill_rate``, both known failing
+   * - A long level alternating plain orders and icebergs needs three
+       dependent store reads per pair (plain order, iceberg, extension),
+       9 cycles for two fills.
+     - serious
+     - Not fixed. Reading further ahead cannot shorten the chain. Linking a
+       main record directly to the next order and deriving its extension's
+       handle would, and was not built. Listed as a known issue.
+     - ``top::LongIcebergLevelRateTest``, ``unit/book::alternating_refresh``,
+       both known failing
+   * - A market data message held by its own port falls out of the modulo
+       window of the journal position compare when many records follow, and
+       is never presented.
+     - serious
+     - Every waiting entry latches its done flag the first time the signed
+       difference reaches zero, so a released message stays released.
+     - ``unit/report`` journal-held cases, ``top::OutputBackpressureTest``
+   * - A session disabled and enabled again during a journal hold is
+       disconnected, and its orders cancelled, for reports of its old
+       connection that are released after the hold.
+     - serious
+     - Not fixed. The slow-consumer request would have to name the
+       connection it belongs to. Listed as a known issue.
+     - none yet
+   * - The disconnected report can leave before the journal has taken the
+       record of the slow-consumer event, so after a reset the client holds a
+       disconnect that the journal lacks.
+     - minor
+     - See the known issues of the README.
+     - none yet
+   * - A fill's level update sits between the trade and the remainder cancel,
+       so a literal reading of the fold rule never folds.
+     - minor
+     - The rule names the next outcome that takes a record of its own.
+     - ``top::IocRateTest``
