@@ -11,7 +11,7 @@ export root=$PWD
 export table=dv/mutants/mutants.tsv
 export out=build/mutants
 export pytest=${PYTEST:-$root/.venv/bin/pytest}
-export wall_limit=${MUTANT_WALL_LIMIT:-1800}
+export wall_limit=${MUTANT_WALL_LIMIT:-3600}
 export max_cycles=${MUTANT_MAX_CYCLES:-}
 jobs=${MUTANT_JOBS:-4}
 
