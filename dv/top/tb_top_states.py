@@ -148,6 +148,11 @@ class TieBreakTest(CallTest):
 
 
 @pyuvm.test()
+def search_bound(asks, bids):
+    """Uncross search bound of the specification for the ask and bid levels in the crossed range."""
+    return 9 * asks // 4 + bids + 60
+
+
 class WindowUncrossTest(CallTest):
     """Both sides at every price of a recentered window, so 512 candidates, with the search and fill time measured
     against a two-candidate book."""
@@ -194,8 +199,11 @@ class WindowUncrossTest(CallTest):
         if wide is None or small is None:
             self.errors.append(f"no uncross trade after an open: wide {wide}, small {small}")
             return
-        self.errors.expect(wide <= small + 1064, f"512-candidate search took {wide} cycles to its first trade, "
-                                                 f"{wide - small} more than the two-candidate book")
+        # The specification bounds the search by 9 * NA / 4 + NB + 60 cycles for NA ask and NB bid levels in the
+        # crossed range, so the whole window may take that much longer than a book with one level a side
+        extra = search_bound(512, 512) - search_bound(1, 1)
+        self.errors.expect(wide <= small + extra, f"512-candidate search took {wide} cycles to its first trade, "
+                                                  f"{wide - small} more than the two-candidate book, bound {extra}")
 
         # Fill pacing on the market data port, where every fill empties a level on each side. An uncross sends
         # no trade messages, so each fill is counted by the bid level it empties.
@@ -210,7 +218,7 @@ class WindowUncrossTest(CallTest):
         span = auction[0] - trades[0]
         env.log.info("uncross execution: %d fills in %d cycles on the market data port", fills, span)
         self.errors.expect(fills == 256, f"{fills} uncross fills, expected 256")
-        self.errors.expect(span <= 6 * fills + 12, f"{fills} uncross fills took {span} cycles on the market data port")
+        self.errors.expect(span <= 4 * fills + 12, f"{fills} uncross fills took {span} cycles on the market data port")
 
 
 @pyuvm.test()
