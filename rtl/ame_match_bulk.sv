@@ -349,9 +349,10 @@ module ame_match_bulk
       head_instr != filter_instr) || (msg_i.mc_side_filter && head_side != msg_i.side));
 
   // Cancel steps
-  assign op_clear = !(op_free_q || op_next_q || op_prev_q || op_ext_q) || ($onehot(
+  // $countones rather than $onehot, which the synthesis frontend does not take in design logic
+  assign op_clear = !(op_free_q || op_next_q || op_prev_q || op_ext_q) || ($countones(
       {op_free_q, op_next_q, op_prev_q, op_ext_q}
-  ) && store_ready_i);
+  ) == 1 && store_ready_i);
   assign emit_ready = pace_q == '0 && out_free_i && map_ready_i && lx_ready_i && op_clear;
   assign skip_pop = state_q == BK_RUN && (head_ready || head_arriving) && head_skip;
   assign pop = skip_pop || (state_q == BK_EMIT && emit_ready);
