@@ -115,6 +115,7 @@ module ame_book_list_formal
   ame_match_chan #(
       .req_t   (store_req_t),
       .rsp_t   (store_rsp_t),
+      .Depth   (StoreChanDepth),
       .Captures(2)
   ) u_store_chan (
       .clk_i,
@@ -137,6 +138,7 @@ module ame_book_list_formal
   ame_match_chan #(
       .req_t   (lx_req_t),
       .rsp_t   (lx_rsp_t),
+      .Depth   (LxChanDepth),
       .Captures(2)
   ) u_lx_chan (
       .clk_i,
@@ -324,66 +326,101 @@ module ame_book_list_formal
     end
   end
 
-  // Walk stand-in
+  // Walk stand-ins
   // The entry on offer is worked out from the directory and the pool in every cycle, so it is
-  // exact when popped. It is the best level of the side behind the last one popped.
-  logic                    walk_on_q;
-  logic                    walk_done_q;
-  side_e                   walk_side_q;
-  logic                    walk_popped_q;
-  slot_t                   walk_slot_q;
-  logic                    walk_offer_q;
+  // exact when popped. It is the best level of the side behind the last one popped. Stream 0 is
+  // the sweep's walk and stream 1 hands an instrument kill its levels, bids then asks, as the
+  // command engine does.
+  logic                     walk_on_q;
+  logic                     walk_done_q;
+  logic                     walk_offer_q;
+  side_e                    stream_side     [2];
+  logic                     stream_popped_q [2];
+  slot_t                    stream_slot_q   [2];
+  walk_level_t              stream_entry    [2];
+  logic                     stream_pop      [2];
   logic      [NumWalks-1:0] walk_start;
-  walk_req_t               walk_req      [NumWalks];
+  walk_req_t                walk_req        [NumWalks];
   logic      [NumWalks-1:0] walk_valid;
   logic      [NumWalks-1:0] walk_ready;
   logic      [NumWalks-1:0] walk_stop;
-  walk_level_t             walk_entry    [NumWalks];
-  logic                    walk_pop;
+  walk_level_t              walk_entry      [NumWalks];
+  logic                     walk_pop;
+  side_e                    walk_side_q;
+
+  logic        unlink_kill;
+  logic        unlink_done;
+  logic        kill_on_q;
+  logic [1:0]  kill_phase_q;
+  logic        kill_offer;
+  logic        kill_level_valid;
+  logic        kill_level_ready;
+  logic        kill_end;
+  walk_level_t kill_entry;
+
+  assign stream_side[0] = walk_side_q;
+  assign stream_side[1] = kill_phase_q == 2'd0 ? SIDE_BUY : SIDE_SELL;
 
   always_comb begin
-    logic found;
-    found = 1'b0;
-    walk_entry[0] = '0;
-    walk_entry[1] = '0;
-    walk_entry[0].last = 1'b1;
-    for (int l = 0; l < NumIds; l++) begin
-      logic behind;
-      logic better;
-      slot_t slot;
-      slot   = dir_key_q[l].slot;
-      behind = !walk_popped_q || (walk_side_q == SIDE_SELL ? slot > walk_slot_q :
-          slot < walk_slot_q);
-      better = !found || (walk_side_q == SIDE_SELL ? slot < walk_entry[0].slot :
-          slot > walk_entry[0].slot);
-      if (dir_valid_q[l] && dir_key_q[l].side == walk_side_q && behind && better) begin
-        found               = 1'b1;
-        walk_entry[0].last  = 1'b0;
-        walk_entry[0].slot  = slot;
-        walk_entry[0].price = price_t'(slot);
-        walk_entry[0].level = level_id_t'(l);
-        walk_entry[0].rec   = '{
-            key: level_key[l],
-            total_qty: level_total[l],
-            display_qty: level_display[l],
-            tail: level_tail[l],
-            head: level_head[l]
-        };
+    for (int w = 0; w < 2; w++) begin
+      logic found;
+      found = 1'b0;
+      stream_entry[w] = '0;
+      stream_entry[w].last = 1'b1;
+      for (int l = 0; l < NumIds; l++) begin
+        logic behind;
+        logic better;
+        slot_t slot;
+        slot   = dir_key_q[l].slot;
+        behind = !stream_popped_q[w] || (stream_side[w] == SIDE_SELL ?
+            slot > stream_slot_q[w] : slot < stream_slot_q[w]);
+        better = !found || (stream_side[w] == SIDE_SELL ? slot < stream_entry[w].slot :
+            slot > stream_entry[w].slot);
+        if (dir_valid_q[l] && dir_key_q[l].side == stream_side[w] && behind && better) begin
+          found                  = 1'b1;
+          stream_entry[w].last  = 1'b0;
+          stream_entry[w].slot  = slot;
+          stream_entry[w].price = price_t'(slot);
+          stream_entry[w].level = level_id_t'(l);
+          stream_entry[w].rec   = '{
+              key: level_key[l],
+              total_qty: level_total[l],
+              display_qty: level_display[l],
+              tail: level_tail[l],
+              head: level_head[l]
+          };
+        end
       end
     end
   end
 
+  // Sweep walk
+  assign walk_entry[0] = stream_entry[0];
+  assign walk_entry[1] = '0;
   assign walk_valid[0] = walk_on_q && !walk_done_q && walk_offer_q && lx_state_q == LS_IDLE;
   assign walk_valid[1] = 1'b0;
   assign walk_pop      = walk_valid[0] && walk_ready[0];
+  assign stream_pop[0] = walk_pop;
+
+  // Kill levels
+  // A side's last entry is popped without the bulk engine, which sees only real levels, and
+  // the end is held until the unlink is done.
+  assign kill_entry       = stream_entry[1];
+  assign kill_offer       = kill_on_q && kill_phase_q != 2'd2 && walk_offer_q &&
+      lx_state_q == LS_IDLE;
+  assign kill_level_valid = kill_offer && !kill_entry.last;
+  assign kill_end         = kill_on_q && kill_phase_q == 2'd2;
+  assign stream_pop[1]    = kill_offer && (kill_entry.last || kill_level_ready);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_on_q    <= 1'b0;
       walk_done_q  <= 1'b0;
       walk_offer_q <= 1'b0;
+      kill_on_q    <= 1'b0;
+      kill_phase_q <= 2'd0;
     end else begin
-      walk_offer_q <= (walk_offer_q || walk_offer_i) && !walk_pop;
+      walk_offer_q <= (walk_offer_q || walk_offer_i) && !walk_pop && !stream_pop[1];
       if (walk_start[0]) begin
         walk_on_q   <= 1'b1;
         walk_done_q <= 1'b0;
@@ -392,16 +429,29 @@ module ame_book_list_formal
       end else if (walk_pop && walk_entry[0].last) begin
         walk_done_q <= 1'b1;
       end
+      if (unlink_kill) begin
+        kill_on_q    <= 1'b1;
+        kill_phase_q <= 2'd0;
+      end else if (unlink_done) begin
+        kill_on_q <= 1'b0;
+      end else if (stream_pop[1] && kill_entry.last) begin
+        kill_phase_q <= kill_phase_q + 2'd1;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (walk_start[0]) begin
-      walk_side_q   <= walk_req[0].side;
-      walk_popped_q <= 1'b0;
-    end else if (walk_pop) begin
-      walk_popped_q <= 1'b1;
-      walk_slot_q   <= walk_entry[0].slot;
+      walk_side_q <= walk_req[0].side;
+    end
+    for (int w = 0; w < 2; w++) begin
+      if ((w == 0 && walk_start[0]) || (w == 1 && (unlink_kill || (stream_pop[1] &&
+          kill_entry.last)))) begin
+        stream_popped_q[w] <= 1'b0;
+      end else if (stream_pop[w]) begin
+        stream_popped_q[w] <= 1'b1;
+        stream_slot_q[w]   <= stream_entry[w].slot;
+      end
     end
   end
 
@@ -550,7 +600,7 @@ module ame_book_list_formal
       .lx_req_o       (rest_lx_req)
   );
 
-  logic       unlink_cancel, unlink_kill, unlink_mass, unlink_busy, unlink_done;
+  logic       unlink_cancel, unlink_mass, unlink_busy;
   logic       unlink_emit, unlink_map_push, unlink_store_push, unlink_store_capture;
   logic       unlink_lx_push, unlink_lx_capture;
   map_req_t   unlink_map_req;
@@ -582,8 +632,8 @@ module ame_book_list_formal
   if (WithUnlink) begin : g_unlink
     // Outputs that only the replace path and the reports read
     // verilator lint_off UNUSEDSIGNAL
-    logic       hold, missing, iceberg, level_gone, done_unknown, done_session, tc_read_valid;
-    handle_t    order, extension, after;
+    logic       hold, missing, iceberg, done_unknown, done_session, tc_read_valid;
+    handle_t    order, extension;
     qty_t       open_qty, shown;
     level_key_t order_key;
     outcome_t   emit_oc;
@@ -610,11 +660,13 @@ module ame_book_list_formal
         .display_o      (shown),
         .extension_o    (extension),
         .order_key_o    (order_key),
-        .kill_i         (unlink_kill),
         .full_i         (1'b0),
-        .kill_handle_i  (pick_i),
-        .level_gone_o   (level_gone),
-        .after_o        (after),
+        .full_handle_i  ('0),
+        .kill_i         (unlink_kill),
+        .kill_level_valid_i(kill_level_valid),
+        .kill_level_ready_o(kill_level_ready),
+        .kill_level_i   (kill_entry),
+        .kill_end_i     (kill_end),
         .mass_i         (unlink_mass),
         .mass_session_i (session_i),
         .mass_reason_i  (RSN_NONE),
@@ -636,12 +688,18 @@ module ame_book_list_formal
         .map_push_o     (unlink_map_push),
         .map_req_o      (unlink_map_req),
         .store_ready_i  (store_ready),
+        .store_push_i   (store_push),
+        .store_rsp_valid_i(store_rsp_valid),
+        .store_rsp_raw_i(store_rsp_raw),
         .store_got_i    (store_got[0]),
         .store_rsp_i    (store_rsp[0]),
         .store_push_o   (unlink_store_push),
         .store_capture_o(unlink_store_capture),
         .store_req_o    (unlink_store_req),
         .lx_ready_i     (lx_ready),
+        .lx_push_i      (lx_push),
+        .lx_rsp_valid_i (lx_rsp_valid_q),
+        .lx_rsp_raw_i   (lx_rsp_out),
         .lx_got_i       (lx_got[0]),
         .lx_rec_i       (lx_rsp[0].rec),
         .lx_push_o      (unlink_lx_push),
@@ -660,6 +718,7 @@ module ame_book_list_formal
     assign unlink_lx_push       = 1'b0;
     assign unlink_lx_capture    = 1'b0;
     assign unlink_lx_req        = '0;
+    assign kill_level_ready     = 1'b0;
   end
 
   logic       sweep_start, sweep_busy, sweep_done;
@@ -713,7 +772,7 @@ module ame_book_list_formal
         .map_req_o      (sweep_map_req),
         .store_ready_i  (store_ready),
         .store_got_i    (store_got),
-        .store_pending_i(store_pending[1]),
+        .store_pending_i(store_pending),
         .store_rsp_i    (store_rsp),
         .store_push_o   (sweep_store_push),
         .store_capture_o(sweep_store_capture),
@@ -752,11 +811,12 @@ module ame_book_list_formal
   //   the rest's handle is the store's free head once every allocate and free is answered, and
   //     one free handle exists, two for an iceberg (free_quiet and handle_free in the order path,
   //     which cancels with STORE_FULL otherwise)
-  //   the unlink starts idle and one way at a time (StartWhenIdle, StartWhenIdle_Kill, OneStart)
+  //   the unlink starts idle and one way at a time (StartWhenIdle, StartWhenIdle_Bulk, OneStart)
   //   the sweep starts idle (StartWhenIdle_A of ame_match_sweep)
-  //   a cancel or kill names the main record of a resting order, as the map and the level
-  //     stream hand it over
-  //   the walk keeps the level-stream rules of the specification
+  //   a cancel names the main record of a resting order, as the map hands it over
+  //   a kill is handed every level of the instrument, bids then asks, and its end once both
+  //     walks are done (CM_KILL_POP and CM_KILL_WAIT of ame_match_cmd)
+  //   the walks keep the level-stream rules of the specification
   // Beyond these, every start waits for idle channels, so the own-level find and the picked
   // handle are exact, quantities stay below 2**QtyW, and no replace or uncross is driven.
   logic quiet;
@@ -789,7 +849,7 @@ module ame_book_list_formal
   assign rest_start = quiet && op_room && go_i && op == OP_REST && quantity != '0 &&
       (iceberg_i ? display != '0 && free_two : free_avail);
   assign unlink_cancel = WithUnlink && quiet && op_room && go_i && op == OP_CANCEL && pick_ok;
-  assign unlink_kill = WithUnlink && quiet && op_room && go_i && op == OP_KILL && pick_ok;
+  assign unlink_kill = WithUnlink && quiet && op_room && go_i && op == OP_KILL;
   assign unlink_mass = WithUnlink && quiet && op_room && go_i && op == OP_MASS;
   assign sweep_start = WithSweep && quiet && op_room && go_i && op == OP_SWEEP && quantity != '0;
   assign cancel_push = unlink_cancel;
