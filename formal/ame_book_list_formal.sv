@@ -377,7 +377,7 @@ module ame_book_list_formal
         better = !found || (stream_side[w] == SIDE_SELL ? slot < stream_entry[w].slot :
             slot > stream_entry[w].slot);
         if (dir_valid_q[l] && dir_key_q[l].side == stream_side[w] && behind && better) begin
-          found                  = 1'b1;
+          found                 = 1'b1;
           stream_entry[w].last  = 1'b0;
           stream_entry[w].slot  = slot;
           stream_entry[w].price = price_t'(slot);
@@ -1067,6 +1067,8 @@ module ame_book_list_formal
       cover (fill_head);
       cover (rest_existing);
       cover (rest_iceberg_existing);
+      cover (kill_level_valid && kill_level_ready);
+      cover (kill_end && unlink_done);
     end
   end
 `endif
