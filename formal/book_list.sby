@@ -1,9 +1,9 @@
 # Level-list integrity under the rest, unlink and sweep engines, on the real order store and level
 # pool with 8 handles, 2 level ids and one instrument. The reset task is a bounded proof from an
 # empty book. The cover task starts from a preloaded book that the properties accept and shows
-# that the harness reaches every unlink position and both refreshes. A bounded proof from the
-# preloaded book does not finish at a useful depth. The engine files are the read_slang line and
-# the files section below.
+# that the harness reaches every unlink position, both refreshes and a whole instrument kill. A
+# bounded proof from the preloaded book does not finish at a useful depth. The engine files are
+# the read_slang line and the files section below.
 
 [tasks]
 reset
