@@ -1294,13 +1294,17 @@ report stage, and once that is full the report stage and the engine behind
 it wait too. No egress entry is kept for unreleased reports, so the number of
 unreleased reports a queue can hold is zero and all 256 entries are left for
 released ones. A port that is slow while the journal flows sees its reports
-arrive in the same order as without the release, a few cycles later, and is
-shut at the same report.
+arrive in the same order as without the release, a few cycles later.
 
 The disconnected report is made in the egress queue when a released report
-finds the queue at the mark. It needs no journal position of its own,
-because the record of that report's outcome, and every record before it, has
-already been taken. A session report (port up, down, dead, slow consumer,
+finds the queue at the mark. It follows the journal record at that report's
+journal position, which the journal port has already taken together with
+every record before it, so it needs no position of its own. Note that the
+report at which a session is shut can move with the release timing, because
+the queue level at each arrival depends on how far the port has drained by
+then. A testbench should therefore take the shut point from the queue level
+it sees when each report arrives, not from a fixed report count. A session
+report (port up, down, dead, slow consumer,
 kill, unkill) waits for its own record like every other report, so the
 port-up report that restarts a session's numbering leaves only after the
 port-up's record.
@@ -1462,9 +1466,14 @@ journal sequence number, which starts at 1 and counts records. Every stream's
 sequence numbers are 32 bits, start at 1, have no gaps and wrap from
 ``0xffffffff`` to 0. Match numbers wrap the same way.
 
-When the outcome right after a trade outcome of the same item is the cancel
-of that trade's aggressor remainder, the cancel gets no record of its own and
-the trade record carries it. This holds whatever the cancel's reason is
+After a trade outcome, we look at the next outcome of the same item that
+takes a record of its own, and outcomes without a record in between are
+passed over. When that outcome is the cancel of the trade's aggressor
+remainder, the cancel gets no record of its own and the trade record carries
+it. For example, an IOC that buys 2 at
+100 against a single ask of 1 gives an accept, a fill, the level update for
+the emptied ask level and the cancel of its remainder, and the cancel is
+folded into the trade record. This holds whatever the cancel's reason is
 (``IOC_REMAINDER``, ``MARKET_REMAINDER``, ``MAP_FULL``, ``LEVEL_FULL``,
 ``LEVEL_TOTAL``, ``STORE_FULL``, ``STP``, ``BAND_BREACH`` and so on). The trade
 record's reason field then holds the cancel's reason, and the cancelled
@@ -1488,6 +1497,14 @@ that count has reached the outcome's journal position (see outcomes). The
 count and the positions are compared modulo 256 as a signed difference, which
 is exact because no more than 64 records are between the journal port and
 the report stage, and every waiting message is compared every cycle.
+
+Each entry of the release queue and of the market data queue has a done flag,
+which is latched the first time the signed difference reaches zero and then
+stays set until the entry is reused. A message that is held by its own port
+for a long time after its record was taken can never fall out of the compare
+window, because its flag no longer depends on the count. The market data
+queue of the report stage holds 16 messages, and the report stage stops
+taking outcomes while it has no room for an outcome's messages.
 
 Journal stall
 ~~~~~~~~~~~~~
