@@ -1298,16 +1298,15 @@ arrive in the same order as without the release, a few cycles later.
 
 The disconnected report is made in the egress queue when a released report
 finds the queue at the mark. It follows the journal record at that report's
-journal position, which the journal port has already taken together with
-every record before it, so it needs no position of its own. Note that the
-report at which a session is shut can move with the release timing, because
-the queue level at each arrival depends on how far the port has drained by
-then. A testbench should therefore take the shut point from the queue level
-it sees when each report arrives, not from a fixed report count. A session
-report (port up, down, dead, slow consumer,
-kill, unkill) waits for its own record like every other report, so the
-port-up report that restarts a session's numbering leaves only after the
-port-up's record.
+journal position, which the journal port has already taken together with every
+record before it, so it needs no position of its own. Note that the report at
+which a session is shut can move with the release timing, because the queue
+level at each arrival depends on how far the port has drained by then. A
+testbench should therefore take the shut point from the queue level it sees
+when each report arrives, not from a fixed report count. A session report
+(port up, down, dead, slow consumer, kill, unkill) waits for its own record
+like every other report, so the port-up report that restarts a session's
+numbering leaves only after the port-up's record.
 
 Market data
 ~~~~~~~~~~~
@@ -1466,24 +1465,23 @@ journal sequence number, which starts at 1 and counts records. Every stream's
 sequence numbers are 32 bits, start at 1, have no gaps and wrap from
 ``0xffffffff`` to 0. Match numbers wrap the same way.
 
-After a trade outcome, we look at the next outcome of the same item that
-takes a record of its own, and outcomes without a record in between are
-passed over. When that outcome is the cancel of the trade's aggressor
-remainder, the cancel gets no record of its own and the trade record carries
-it. For example, an IOC that buys 2 at
-100 against a single ask of 1 gives an accept, a fill, the level update for
-the emptied ask level and the cancel of its remainder, and the cancel is
-folded into the trade record. This holds whatever the cancel's reason is
-(``IOC_REMAINDER``, ``MARKET_REMAINDER``, ``MAP_FULL``, ``LEVEL_FULL``,
-``LEVEL_TOTAL``, ``STORE_FULL``, ``STP``, ``BAND_BREACH`` and so on). The trade
-record's reason field then holds the cancel's reason, and the cancelled
-quantity is the trade record's aggressor leaves. Because the journal sequence
-number counts records, the cancel takes no number. Its execution report is
-still sent to the session's egress queue and numbered there as before, and
-its journal position is that of the trade record. A cancel that follows
-anything else, such as a resting order's self-trade prevention cancel
-between the last fill and the remainder, keeps its own record. Uncross fills
-have no aggressor and carry no cancel.
+After a trade outcome, we look at the next outcome of the same item that takes
+a record of its own, and outcomes without a record in between are passed over.
+When that outcome is the cancel of the trade's aggressor remainder, the cancel
+gets no record of its own and the trade record carries it. This holds whatever
+the cancel's reason is (``IOC_REMAINDER``, ``MARKET_REMAINDER``, ``MAP_FULL``,
+``LEVEL_FULL``, ``LEVEL_TOTAL``, ``STORE_FULL``, ``STP``, ``BAND_BREACH`` and
+so on). The trade record's reason field then holds the cancel's reason, and
+the cancelled quantity is the trade record's aggressor leaves. Because the
+journal sequence number counts records, the cancel takes no number. Its
+execution report is still sent to the session's egress queue and numbered
+there as before, and its journal position is that of the trade record. A
+cancel that follows anything else, such as a resting order's self-trade
+prevention cancel between the last fill and the remainder, keeps its own
+record. Uncross fills have no aggressor and carry no cancel. For example, an
+IOC that buys 2 at 100 against a single ask of 1 gives an accept, a fill, the
+level update for the emptied ask level and the cancel of its remainder, and
+the cancel is folded into the trade record.
 
 For example, a limit IOC that fills once and cancels its remainder journals
 14 beats: the input record (6), the accept (4) and the trade carrying the
