@@ -944,6 +944,24 @@ class IcebergLevelRateTest(PerfTest):
         await self.report(env, await self.shape_figures(env, shapes))
 
 
+@pyuvm.test()
+class LongIcebergLevelRateTest(PerfTest):
+    """Fill spacing of a sweep through one level of twenty plain orders of one lot, each followed by an iceberg
+    showing one lot of two, which one buy of 60 takes whole."""
+
+    async def body(self, env):
+        await env.join(2, 3)
+        await self.open_instruments(env, (13,))
+        await env.host.command(Ev.CMD_SET_LIMITS, instrument=13, arg=8 << 32)
+        self.watch_fills(env)
+        level = []
+        for index in range(20):
+            level += [(100, 1), (100, 2, 1)]
+        assert sweep_fills(level) == 60
+        shapes = [("long_alternating_icebergs", 13, level, 100)]
+        await self.report(env, await self.shape_figures(env, shapes))
+
+
 class RateTest(PerfTest):
     """Sustained rates at the sequencer output of message streams made by a factory, one stream a phase."""
 

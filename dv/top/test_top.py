@@ -18,7 +18,7 @@ SUITES = {
                             "RandomTest", "EqualStampTest", "DeathTest", "RejoinTest", "SlowConsumerTest",
                             "OutputBackpressureTest", "DeterminismTest", "ResetTest", "PerfTest", "RefreshFillTest",
                             "OneLevelRateTest", "ResetPortTest", "ResetHeldJournalTest", "IcebergLevelRateTest",
-                            "IocRateTest", "MessageRateTest", "BulkCancelRateTest"],
+                            "IocRateTest", "MessageRateTest", "BulkCancelRateTest", "LongIcebergLevelRateTest"],
     ("tb_top", "reduced"): ["SmokeTest", "RandomTest"],
     ("tb_top_errors", "default"): ["IngressErrorTest", "RegisterTest", "SessionRulesTest", "InstrumentRulesTest",
                                    "CallPhaseTest", "LevelTotalTest", "GlobalHaltTest", "IcebergBuildTest",
@@ -64,6 +64,9 @@ IOC_RATE = ("a limit IOC with one fill and a remainder needs 18 journal beats wi
 HELD_RESET = ("with the journal held, a reset cuts off reports and market data messages whose journal records never "
               "left")
 ALTERNATING_LEVEL = "a level of plain orders alternating with refreshing icebergs is swept at up to 8 cycles a fill"
+LONG_ALTERNATING = ("the sweep lookahead of the specification holds two orders ahead, which covers the dependent "
+                    "reads of only the first pair or two of a level alternating plain orders and refreshing "
+                    "icebergs, so the first pass over twenty pairs cannot keep 4 cycles between fills")
 BULK_RATE = ("mass cancels and kills cancel one order every 11 to 16 cycles, and a filtered mass cancel takes about "
              "11 cycles for each order it skips")
 
@@ -106,6 +109,7 @@ KNOWN_FAILING = {
     ("default", "RefreshFillTest"): reasons(REFRESH_FILL, JOURNAL_FIRST),
     ("default", "WindowUncrossTest"): reasons(UNCROSS_WINDOW, JOURNAL_FIRST, UNCROSS_MD),
     ("default", "IcebergLevelRateTest"): reasons(ALTERNATING_LEVEL, JOURNAL_FIRST),
+    ("default", "LongIcebergLevelRateTest"): reasons(ALTERNATING_LEVEL, LONG_ALTERNATING, JOURNAL_FIRST),
     ("default", "BulkCancelRateTest"): reasons(BULK_RATE, JOURNAL_FIRST),
     ("default", "ResetHeldJournalTest"): reasons(HELD_RESET, JOURNAL_FIRST),
     ("default", "IocRateTest"): reasons(IOC_RATE, JOURNAL_FIRST),
