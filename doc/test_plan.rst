@@ -333,7 +333,7 @@ Features and rules
        ``top::StoreFullTest``, ``top::IcebergBuildTest``
    * - Auction uncross
      - ``top::UncrossTest``, ``top::CallRandomTest``, ``top::HaltCallTest``,
-       ``top::DeepUncrossRandomTest``
+       ``top::DeepUncrossRandomTest``, ``top::UncrossEmptyLevelsRateTest``
    * - Volatility interruptions
      - ``top::VolatilityTest``, ``top::InstrumentRulesTest``,
        ``top::BuildOptionTest``
@@ -399,7 +399,8 @@ Features and rules
        ``unit/journal::full_rate``, ``unit/book::test_throughput``,
        ``top::PerfTest``, ``top::OneLevelRateTest``, ``top::IocRateTest``,
        ``top::MessageRateTest``, ``top::IcebergLevelRateTest``,
-       ``top::BulkCancelRateTest``
+       ``top::LongIcebergLevelRateTest``, ``top::BulkCancelRateTest``,
+       ``top::UncrossEmptyLevelsRateTest``
 
 Corner cases
 ------------
@@ -610,6 +611,12 @@ Top-level book tests
        own search, at least 60 uncross fills are wanted, some of them
        between sessions of one group, and no uncross trade record may carry
        a reason or the aggressor bit
+   * - ``UncrossEmptyLevelsRateTest``
+     - a call book of one-lot bids at 100 to 129 and one-lot asks at 71 to
+       100 on one instrument, then the open. The uncross must give 30 fills
+       of one lot at 100, each emptying the best bid and the best ask, and
+       with every output ready its trade records must be at most 4 cycles
+       apart on the journal port
    * - ``VolatilityTest``
      - interruptions started by market, limit, IOC and sell sweeps, an FOK
        held back by the band, call-phase rules during the interruption, a
@@ -803,6 +810,13 @@ eight ports send back to back.
      - one level of six plain orders of 2 alternating with six icebergs of 6
        showing 2, swept by one buy, at most 4 cycles between fills at the
        book output and on the journal port
+   * - ``LongIcebergLevelRateTest``
+     - the same shape over twenty pairs, plain orders of 1 and icebergs of 2
+       showing 1, taken whole by one buy of 60 in 60 fills, with the same
+       targets. The sweep lookahead of the specification holds only two
+       orders ahead, which is not enough for the first pass over a level
+       this long, so the test fails until the lookahead or the target
+       changes
    * - ``BulkCancelRateTest``
      - sessions holding 300, 300, 150 and 200 orders over four instruments.
        A mass cancel filtered to the instrument on which the first session
