@@ -671,6 +671,12 @@ class UncrossEmptyLevelsRateTest(CallTest):
         fills = [(report.price, report.quantity) for report, _ in trades]
         self.errors.expect(fills == [(100, 1)] * 30, f"uncross fills {fills}, expected 30 of one lot at 100")
 
+        emptied = [(msg.side, msg.price) for msg in md_messages(env)
+                   if msg.mtype == Md.LEVEL and msg.instrument == self.INSTRUMENT and msg.quantity == 0]
+        want = [level for offset in range(30) for level in ((BUY, 129 - offset), (SELL, 71 + offset))]
+        self.errors.expect(emptied == want, f"emptied levels {emptied}, expected bid and ask in turn from the "
+                                            f"outside in")
+
         gaps = [b - a for (_, a), (_, b) in zip(trades, trades[1:])]
         worst = max(gaps, default=0)
         env.log.info("uncross of emptied levels: %d fills, worst gap %d cycles", len(trades), worst)
