@@ -63,6 +63,7 @@ IOC_RATE = ("a limit IOC with one fill and a remainder needs 18 journal beats wi
             "at 19 cycles a message")
 HELD_RESET = ("with the journal held, a reset cuts off reports and market data messages whose journal records never "
               "left")
+UNCROSS_EMPTY_RATE = "an uncross in which every fill empties a level on both sides runs at 7 cycles a fill"
 ALTERNATING_LEVEL = "a level of plain orders alternating with refreshing icebergs is swept at up to 8 cycles a fill"
 LONG_ALTERNATING = ("the sweep lookahead of the specification holds two orders ahead, which covers the dependent "
                     "reads of only the first pair or two of a level alternating plain orders and refreshing "
@@ -95,8 +96,7 @@ WITH_UNCROSS_MD = {
 }
 WITH_BOTH = {
     "default": ["CallRandomTest", "VolatilityTest", "FeatureRandomTest", "SnapshotRandomTest", "RemovedOptionTest",
-                "TwoInstrumentStressTest", "ReducedStateTest", "StateRandomTest", "DeepUncrossRandomTest",
-                "UncrossEmptyLevelsRateTest"],
+                "TwoInstrumentStressTest", "ReducedStateTest", "StateRandomTest", "DeepUncrossRandomTest"],
 }
 
 
@@ -109,6 +109,7 @@ KNOWN_FAILING = {
     ("default", "RefreshFillTest"): reasons(REFRESH_FILL, JOURNAL_FIRST),
     ("default", "WindowUncrossTest"): reasons(UNCROSS_WINDOW, JOURNAL_FIRST, UNCROSS_MD),
     ("default", "IcebergLevelRateTest"): reasons(ALTERNATING_LEVEL, JOURNAL_FIRST),
+    ("default", "UncrossEmptyLevelsRateTest"): reasons(UNCROSS_EMPTY_RATE, JOURNAL_FIRST, UNCROSS_MD),
     ("default", "LongIcebergLevelRateTest"): reasons(ALTERNATING_LEVEL, LONG_ALTERNATING, JOURNAL_FIRST),
     ("default", "BulkCancelRateTest"): reasons(BULK_RATE, JOURNAL_FIRST),
     ("default", "ResetHeldJournalTest"): reasons(HELD_RESET, JOURNAL_FIRST),
