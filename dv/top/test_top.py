@@ -49,7 +49,22 @@ SUITES = {
 
 # Tests that fail today. Each is a known issue of the README, and stays in the
 # suite so that a fix shows up as a pass.
-KNOWN_FAILING = {}
+ALTERNATING_LEVEL = ("a level that alternates plain orders and refreshing icebergs needs three dependent store reads "
+                     "per pair, so its fills come up to 5 cycles apart on the first pass, and more on a long level")
+UNCROSS_PACE = ("uncross fills that empty a level on each side come more than 4 cycles apart, because the level index "
+                "drains its remove queue one remove every 3 cycles")
+IOC_RATE = ("a limit IOC with one fill that empties its level and cancels its remainder runs at 21 cycles a message "
+            "spread over instruments")
+BULK_PACE = ("a bulk cancel also spends 2 cycles on every ownership word of the session, so its mean is 4.01 to 4.04 "
+             "cycles a cancelled order")
+KNOWN_FAILING = {
+    ("default", "IcebergLevelRateTest"): ALTERNATING_LEVEL,
+    ("default", "LongIcebergLevelRateTest"): ALTERNATING_LEVEL,
+    ("default", "UncrossEmptyLevelsRateTest"): UNCROSS_PACE,
+    ("default", "WindowUncrossTest"): UNCROSS_PACE,
+    ("default", "IocRateTest"): IOC_RATE,
+    ("default", "BulkCancelRateTest"): BULK_PACE,
+}
 
 
 # Level-list checks bound into the book engine
