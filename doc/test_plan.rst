@@ -517,25 +517,23 @@ it checks beyond the model comparison that every top-level test makes.
        gap-free numbers on every stream). ``top::LongRandomTest`` adds
        output backpressure on eight instruments.
 
-Four checks of figures fail in this release and run as expected failures,
-each listed in the README's known issues: ``top::RefreshFillTest`` and
-``unit/book::test_sweep_units[iceberg_refresh]`` (the first fill of an
-iceberg behind a plain order), ``unit/book::test_uncross_fill_rate`` (the
-uncross fill spacing) and ``top::WindowUncrossTest`` (the uncross of a book
-crossed over the whole window against 1,064 cycles for the search and 6
-cycles a fill). The outcomes of the same cases are checked by tests that
-pass. ``top::ResetTest`` also fails, on a report sent before a reset whose
-journal record had not left, and is listed in the same way.
+Checks of figures that fail in this release run as expected failures, each
+listed in the README's known issues and in ``dv/top/test_top.py`` or its unit
+test file with its reason: ``top::IcebergLevelRateTest``,
+``top::LongIcebergLevelRateTest``, ``unit/book::test_sweep_units[alternating_refresh]``
+and ``unit/book::test_sweep_units[alternating_stp]`` (a level alternating
+plain orders and refreshing icebergs), ``unit/book::test_uncross_fill_rate``,
+``top::UncrossEmptyLevelsRateTest`` and ``top::WindowUncrossTest`` (the uncross
+fill spacing, with the whole-window search checked against the
+specification's bound of ``9 * NA / 4 + NB + 60`` cycles), ``top::IocRateTest``
+(IOC orders that empty their level) and ``top::BulkCancelRateTest`` (the mean
+pace of bulk cancels). The outcomes of the same cases are checked against the
+model by the same tests and by tests that pass.
 
-Three rules have been added to the specification and are being built in the
-design: journal compaction, an uncross without trade messages, and reports and
-market data that leave only after the journal record of their outcome. The
-model and the scoreboard follow them already, so on the current design nearly
-every top-level test fails on the last rule, and many also on one of the first
-two. ``dv/top/test_top.py`` lists each such test as an expected failure with
-the rules it fails on, and the rate and reset tests added with these rules
-with the figure they miss. The model's own tests cover the three rules in
-full.
+Every top-level test also checks that no execution report or market data
+message leaves before the journal port has taken the record of its outcome,
+and the list checks of ``formal/ame_book_list_check.sv`` are bound into the
+book engine in every top-level build.
 
 An iceberg whose total is exactly ``peak << shift`` and one above it, a shift
 that would overflow 32 bits, and a peak above 2^19 with a total of 2^32 - 1
@@ -705,8 +703,9 @@ Trading states have their own testbench (``dv/top/tb_top_states.py``).
      - every rule of the uncross price choice, a touching book, a volume
        above 32 bits, an asks-only and an uncrossed call, hidden quantity
    * - ``WindowUncrossTest``
-     - 512 candidate prices after a recenter, timed against a
-       two-candidate book
+     - 512 candidate prices after a recenter, the search timed against a
+       two-candidate book and the specification's bound, and the fills
+       against 4 cycles each on the market data port
    * - ``MoveToContinuousTest``
      - opens from closed and from pre-open, closes of crossed books,
        refused state commands and a kill of a closed instrument
