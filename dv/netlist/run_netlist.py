@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import re
 import sys
 from pathlib import Path
 
@@ -19,6 +20,19 @@ CELLS = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow")) / "platforms" / "asa
 # The cell models leave undriven and unused pins, and the netlist has no
 # timescale of its own.
 NETLIST_ARGS = ["-Wno-fatal", "-Wno-lint", "-Wno-style", "--timescale", "1ns/10ps"]
+
+# Verilator allocated 393 MB for the 10,543 cells of the ame_regs netlist, so
+# we refuse a build whose share at that rate is more than the free memory
+# rather than let it run into the out-of-memory killer hours later.
+BYTES_PER_CELL = 38_000
+CELL = re.compile(r"^\s*\w+_ASAP7_75t_R\s", re.MULTILINE)
+
+
+def available_memory():
+    for line in Path("/proc/meminfo").read_text().splitlines():
+        if line.startswith("MemAvailable:"):
+            return int(line.split()[1]) * 1024
+    raise RuntimeError("no MemAvailable in /proc/meminfo")
 
 
 class NetlistVerilator(Verilator):
@@ -48,6 +62,12 @@ def main():
     missing = [str(source) for source in sources if not source.is_file()]
     if missing:
         sys.exit(f"netlist test: missing {' '.join(missing)}")
+
+    cells = len(CELL.findall(args.netlist.read_text()))
+    needed, available = cells * BYTES_PER_CELL, available_memory()
+    if needed > available:
+        sys.exit(f"netlist test: the Verilator build of {cells:,} cells needs about "
+                 f"{needed / 2**30:.1f} GB and {available / 2**30:.1f} GB are free")
 
     path = [str(Path(sys.executable).parent), str(ame_sim.VERILATOR.parent)]
     os.environ["PATH"] = os.pathsep.join(path + [os.environ["PATH"]])
