@@ -927,39 +927,51 @@ class RefreshFillTest(PerfTest):
         await self.report(env, await self.shape_figures(env, shapes))
 
 
-@pyuvm.test()
-class IcebergLevelRateTest(PerfTest):
+class AlternatingLevelTest(PerfTest):
     """Fill spacing of a sweep through one level that alternates plain orders and icebergs, every iceberg
     refreshing to the tail at least once."""
 
+    SHAPE = ""
+    INSTRUMENT = 0
+    PAIRS = 0
+    PLAIN = (100, 0)
+    ICEBERG = (100, 0, 0)
+    FILLS = None
+
     async def body(self, env):
         await env.join(2, 3)
-        await self.open_instruments(env, (12,))
-        await env.host.command(Ev.CMD_SET_LIMITS, instrument=12, arg=8 << 32)
+        await self.open_instruments(env, (self.INSTRUMENT,))
+        await env.host.command(Ev.CMD_SET_LIMITS, instrument=self.INSTRUMENT, arg=8 << 32)
         self.watch_fills(env)
-        level = []
-        for index in range(6):
-            level += [(100, 2), (100, 6, 2)]
-        shapes = [("alternating_icebergs", 12, level, 100)]
+        level = [self.PLAIN, self.ICEBERG] * self.PAIRS
+        if self.FILLS is not None:
+            assert sweep_fills(level) == self.FILLS
+        shapes = [(self.SHAPE, self.INSTRUMENT, level, 100)]
         await self.report(env, await self.shape_figures(env, shapes))
 
 
 @pyuvm.test()
-class LongIcebergLevelRateTest(PerfTest):
-    """Fill spacing of a sweep through one level of twenty plain orders of one lot, each followed by an iceberg
-    showing one lot of two, which one buy of 60 takes whole."""
+class IcebergLevelRateTest(AlternatingLevelTest):
+    """Six pairs of a plain order of two lots and an iceberg showing two of six."""
 
-    async def body(self, env):
-        await env.join(2, 3)
-        await self.open_instruments(env, (13,))
-        await env.host.command(Ev.CMD_SET_LIMITS, instrument=13, arg=8 << 32)
-        self.watch_fills(env)
-        level = []
-        for index in range(20):
-            level += [(100, 1), (100, 2, 1)]
-        assert sweep_fills(level) == 60
-        shapes = [("long_alternating_icebergs", 13, level, 100)]
-        await self.report(env, await self.shape_figures(env, shapes))
+    SHAPE = "alternating_icebergs"
+    INSTRUMENT = 12
+    PAIRS = 6
+    PLAIN = (100, 2)
+    ICEBERG = (100, 6, 2)
+
+
+@pyuvm.test()
+class LongIcebergLevelRateTest(AlternatingLevelTest):
+    """Twenty plain orders of one lot, each followed by an iceberg showing one lot of two, which one buy of 60
+    takes whole."""
+
+    SHAPE = "long_alternating_icebergs"
+    INSTRUMENT = 13
+    PAIRS = 20
+    PLAIN = (100, 1)
+    ICEBERG = (100, 2, 1)
+    FILLS = 60
 
 
 class RateTest(PerfTest):
