@@ -1957,8 +1957,13 @@ The level index also uses the walks to find the new best level when the
 best level is removed. When a best-first walk on that side has popped the
 removed level within its last twenty entries, the new best is the next entry
 it popped that is still in the book, or its queue head, and the removal is
-answered 3 cycles after it enters the pipeline, without a search. Twenty
-entries cover a full remove queue and four levels more, so a consumer that
+answered 3 cycles after it enters the pipeline, without a search. The walk
+is asked in the cycle after the removal enters the pipeline, so the answer
+stands when the consumer starts the walk again or stops it in that cycle.
+The sweep leaves its walk running when it ends for the same reason. The
+removal of the last level it filled enters the pipeline in the cycle in
+which the order is done, and the next new order starts the walk again in
+the cycle after. Twenty entries cover a full remove queue and four levels more, so a consumer that
 removes the levels it pops in order (the uncross does) keeps this quick
 answer while its removes are queued. For example, a walk that has popped
 bids at 120 down to 101 while the removes of 120 to 105 wait in the queue
@@ -2001,7 +2006,9 @@ level's head arrives, or later. Before the first fill of a message, when the
 head's display quantity is less than the order's quantity, the move also
 waits for the second order of the level or for the news that the level ends
 before it. The time to the first fill has its own budget, and an iceberg
-behind a plain head would otherwise be late for the second fill.
+behind a plain head would otherwise be late for the second fill. A plain
+head whose handle is the level's tail is itself that news, so the move can
+then be made in the cycle in which its record arrives.
 
 Each fill uses the port in the cycles below. A cycle without a request is
 free for the chase units.

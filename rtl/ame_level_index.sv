@@ -89,6 +89,10 @@ module ame_level_index
   word_t                        s2_start_q;
   summary_t                     s2_summary_q;
   price_t                       s2_delta_q;
+  logic                         s2_known_q;
+  logic                         s2_known_found_q;
+  slot_t                        s2_known_slot_q;
+  level_id_t                    s2_known_level_q;
 
   logic                         rsp_valid_q;
   lx_rsp_t                      rsp_q;
@@ -284,6 +288,9 @@ module ame_level_index
   end
 
   // Stage 2: decide inputs
+  // The walk's answer for a removal of the best level is taken here, a cycle before the decide,
+  // because the consumer that removed the level often starts its walk again in the next cycle.
+  // Nothing else modifies the book while the remove is in the pipeline, so the answer holds.
   pair_t  s1_pair;
   price_t s1_delta;
 
@@ -303,6 +310,10 @@ module ame_level_index
       s2_summary_q <= summary[{s1_req_q.key.instrument, SIDE_BUY}]
                     | summary[{s1_req_q.key.instrument, SIDE_SELL}];
       s2_delta_q <= s1_delta;
+      s2_known_q <= known;
+      s2_known_found_q <= known_found;
+      s2_known_slot_q <= known_slot;
+      s2_known_level_q <= known_level;
     end
   end
 
@@ -361,7 +372,7 @@ module ame_level_index
     end
   end
 
-  assign remove_known = remove_top && known;
+  assign remove_known = remove_top && s2_known_q;
   assign search_start = remove_top && !remove_known;
 
   ame_level_best u_best (
@@ -468,7 +479,7 @@ module ame_level_index
       .write_valid_i  (issue && issue_req.op == LX_WRITE),
       .write_level_i  (issue_req.level),
       .write_rec_i    (issue_req.rec),
-      .known_key_i    (s2_req_q.key),
+      .known_key_i    (s1_req_q.key),
       .known_o        (known),
       .known_found_o  (known_found),
       .known_slot_o   (known_slot),
@@ -486,9 +497,9 @@ module ame_level_index
       .new_level_i      (s2_alloc_q),
       .word_left_i      (|removed_word),
       .known_i          (remove_known),
-      .known_found_i    (known_found),
-      .known_slot_i     (known_slot),
-      .known_level_i    (known_level),
+      .known_found_i    (s2_known_found_q),
+      .known_slot_i     (s2_known_slot_q),
+      .known_level_i    (s2_known_level_q),
       .best_i           (best_done),
       .best_instrument_i(best_instrument),
       .best_side_i      (best_side),
@@ -641,8 +652,9 @@ module ame_level_index
   `AME_ASSERT(QueueFirst_A, issue && queue_valid |-> issue_req.op == LX_REMOVE, clk_i, rst_ni)
   `AME_ASSERT(OthersBehindQueue_A, accept && req_i.op != LX_REMOVE |-> !queue_valid, clk_i, rst_ni)
   `AME_ASSERT(SearchAlone_A, search_start |-> !best_busy && !s1_valid_q, clk_i, rst_ni)
-  `AME_ASSERT(KnownBestAfter_A, remove_known |-> !known_found || known_slot != s2_req_q.key.slot,
-              clk_i, rst_ni)
+  `AME_ASSERT(KnownBestAfter_A,
+              remove_known |-> !s2_known_found_q || s2_known_slot_q != s2_req_q.key.slot, clk_i,
+              rst_ni)
   `AME_ASSERT(StreamDirQuiet_A, $past(best_find) |-> !$past(stream_find_req && stream_find_grant),
               clk_i, rst_ni)
   `AME_ASSERT(DirAnswersInStage_A,

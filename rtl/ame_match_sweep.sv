@@ -243,9 +243,11 @@ module ame_match_sweep
     walk_req_o[0].instrument = fill_oc_i.instrument;
     walk_req_o[0].side = (fok_restart ? req_q.side : req_i.side) == SIDE_BUY ? SIDE_SELL : SIDE_BUY;
     walk_req_o[0].base = base_i;
-    walk_stop_o[0] = done_o;
     walk_ready_o[0] = walk_pop || fok_pop;
   end
+
+  // The walk is left running when the sweep ends. It can then still give the new best level for
+  // the removal of the last level filled, which is taken after the sweep is done.
 
   assign fok_start = state_q == SW_IDLE && start_i && req_i.fok;
 

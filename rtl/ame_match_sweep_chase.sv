@@ -93,6 +93,7 @@ module ame_match_sweep_chase
   logic alloc;
   logic push;
   logic head_main_valid;
+  logic head_ends;
 
   // The link a refresh wrote into the old tail
   function automatic store_rsp_t patch(store_rsp_t record, logic valid, handle_t handle,
@@ -257,12 +258,15 @@ module ame_match_sweep_chase
   assign head_valid_o = head_main_valid && (!is_main(
       entry_q[0].main.body.kind
   ) || entry_q[0].ext_ok);
-  // Both orders in, or the level ends before the second
-  assign settled_o = head_valid_o && (entry_q[Depth-1].valid ? entry_q[Depth-1].main_ok &&
-      (!is_main(
+  // Both orders in, or the level ends before the second. A plain head that is the level's tail
+  // settles the level in the cycle it arrives, so a one-order level costs no extra cycle.
+  assign head_ends = arrive && !wait_ext_q && wait_index_q == 1'b0 && !arrived_main &&
+      !entry_q[Depth-1].valid && arrived.handle == tail_i;
+  assign settled_o = head_ends || (head_valid_o && (entry_q[Depth-1].valid ?
+      entry_q[Depth-1].main_ok && (!is_main(
       entry_q[Depth-1].main.body.kind
   ) || entry_q[Depth-1].ext_ok) :
-      !wait_q && front_valid_q && !front_main_q && front_q.handle == tail_i);
+      !wait_q && front_valid_q && !front_main_q && front_q.handle == tail_i));
   assign second_valid_o = entry_q[1].valid && entry_q[1].main_ok && (!is_main(
       entry_q[1].main.body.kind
   ) || entry_q[1].ext_ok);
