@@ -53,8 +53,6 @@ ALTERNATING_LEVEL = ("a level that alternates plain orders and refreshing iceber
                      "per pair, so its fills come up to 5 cycles apart on the first pass, and more on a long level")
 UNCROSS_PACE = ("uncross fills that empty a level on each side come more than 4 cycles apart, because the level index "
                 "drains its remove queue one remove every 3 cycles")
-IOC_RATE = ("a limit IOC with one fill that empties its level and cancels its remainder runs at 21 cycles a message "
-            "spread over instruments")
 BULK_PACE = ("a bulk cancel also spends 2 cycles on every ownership word of the session, so its mean is 4.01 to 4.04 "
              "cycles a cancelled order")
 KNOWN_FAILING = {
@@ -62,7 +60,6 @@ KNOWN_FAILING = {
     ("default", "LongIcebergLevelRateTest"): ALTERNATING_LEVEL,
     ("default", "UncrossEmptyLevelsRateTest"): UNCROSS_PACE,
     ("default", "WindowUncrossTest"): UNCROSS_PACE,
-    ("default", "IocRateTest"): IOC_RATE,
     ("default", "BulkCancelRateTest"): BULK_PACE,
 }
 
