@@ -130,7 +130,7 @@ fakeram macros as black boxes) and the storage report that it runs.
 | Cycles between further fills, 16 levels of 4 orders | at most 4 | 4 (mean 3.94 at the book, 4.00 at the journal) | yes | `make test` (`PerfTest`) |
 | Cycles between further fills, levels with gaps in every leaf word | at most 4 | 4 (mean 4.00) | yes | `make test` (`PerfTest`) |
 | Cycles between further fills, an iceberg refreshing in the middle of a sweep | at most 4 | 4 (mean 3.82 at the book) | yes | `make test` (`RefreshFillTest`, `dv/unit/book` `iceberg_refresh`) |
-| Cycles between further fills, a level alternating plain orders and refreshing icebergs | at most 4 | 5 (mean 4.43 at the book, 4.39 at the journal) | no | `make test` (`IcebergLevelRateTest`, `dv/unit/book` `alternating_refresh`, known failing) |
+| Cycles between further fills, a level alternating plain orders and refreshing icebergs | at most 4 | 5 on six pairs (mean 4.43 at the book, 4.39 at the journal), 7 on twenty pairs | no | `make test` (`IcebergLevelRateTest`, `LongIcebergLevelRateTest`, `dv/unit/book` `alternating_refresh`, known failing) |
 | Cycles from sequencer release to the first report beat, one level crossed | at most 48 | 28 | yes | `make test` (`PerfTest`) |
 | Cycles between uncross fills in the engine, by book shape (below) | at most 4 | 3 to 9 | no | `make test` (`dv/unit/book` `test_uncross_fill_rate`, known failing) |
 | Uncross of a book crossed on all 512 ticks on both sides, command to first fill | at most 1,724 (the specification's bound) | 1,716 | yes | `make test` (`dv/unit/book` `whole_window`) |
@@ -235,9 +235,9 @@ them run in CI as expected failures.
   journal needs 14 beats for such an order, so the book engine, not the
   journal, sets the rate; the cause is not yet found.
 - A level that alternates plain orders and refreshing icebergs is filled on
-  its first pass at up to 5 cycles between fills (target 4, missed after two
-  designs), and at up to 6 with self-trade prevention cancelling refreshed
-  slices. Each plain order and iceberg pair needs three store reads that each
+  its first pass at up to 5 cycles between fills on six pairs and up to 7 on
+  twenty (target 4, missed after two designs), and at up to 6 with self-trade
+  prevention cancelling refreshed slices. Each plain order and iceberg pair needs three store reads that each
   wait for the one before (plain order, iceberg main record, its extension),
   9 cycles for two fills, and the two orders read ahead cover only the first
   pair or two of a level, so a long level of that shape falls further behind.
