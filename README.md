@@ -122,7 +122,7 @@ fakeram macros as black boxes) and the storage report that it runs.
 |---|---|---|---|---|
 | Cycles per message at the sequencer output, limit orders with at most one fill, spread over instruments | at most 16 | 12.12 | yes | `make test` (`PerfTest`) |
 | Cycles per message, limit orders with at most one fill, every port on one instrument and one price | at most 16 | 11.99 | yes | `make test` (`OneLevelRateTest`) |
-| Cycles per message, limit IOC orders with one fill and a remainder, spread over instruments | at most 16 | 21.00 | no | `make test` (`IocRateTest`) |
+| Cycles per message, limit IOC orders with one fill that empties its level and a remainder, spread over instruments | at most 16 | 16.00 | yes | `make test` (`IocRateTest`) |
 | Cycles per message, limit IOC orders filled whole on one level | at most 16 | 14.00 | yes | `make test` (`IocRateTest`) |
 | Cycles per message, post-only orders, spread and on one level | at most 16 | 10.00 and 10.00 | yes | `make test` (`MessageRateTest`) |
 | Cycles per message, cancels and cancel-replaces | none | 15.00 and 37.00 | | `make test` (`MessageRateTest`) |
@@ -229,11 +229,6 @@ reason. The top-level tests that fail on them are listed in
 `dv/top/test_top.py`, and the unit tests in their own test files, and all of
 them run in CI as expected failures.
 
-- A limit IOC order with one fill that empties its level and cancels its
-  remainder runs at 21.00 cycles a message spread over instruments (target 16,
-  `IocRateTest`), while an IOC filled whole on one level runs at 14.00. The
-  journal needs 14 beats for such an order, so the book engine, not the
-  journal, sets the rate; the cause is not yet found.
 - A level that alternates plain orders and refreshing icebergs is filled on
   its first pass at up to 5 cycles between fills on six pairs and up to 7 on
   twenty (target 4, missed after two designs), and at up to 6 with self-trade
