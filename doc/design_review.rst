@@ -274,7 +274,11 @@ what was built for them.
      - serious
      - The remainder cancel that directly follows a trade is carried in the
        trade record's reason field and takes no record, so the order needs
-       14 beats.
+       14 beats. An IOC that empties its level then still ran at 21 cycles,
+       because the best-level search after the sweep's last remove held the
+       next order. The level index now takes the walk's answer for a removed
+       best level a stage earlier and the sweep leaves its walk running, so
+       the search is not needed.
      - ``top::IocRateTest``, ``unit/report`` fold cases, model tests
    * - The instrument table (64 records of about 230 bits) and 64
        interruption counters sit in flops with 64-way read muxes, about
