@@ -198,6 +198,23 @@ slack. The run has no wires, no clock tree, and paths from the synchronized
 reset are left out until the reset tree exists. Hold and the fast corner are
 checked only by layout.
 
+### Layout
+
+The synthesized top has about 400,000 cells, so it is laid out unit by unit
+with the stock OpenROAD flow on ASAP7. `make pnr AME_UNIT=ame_regs` lays out
+one unit and `make pnr` every unit in `AME_PNR_UNITS` of `syn/config.mk`, one
+after the other, each synthesized flat from the same sources and defines as
+the top with the parameters the default build gives it. `ame_level_index` and
+`ame_match` are laid out as their parts. Unit ports are timed in
+`syn/constraint.sdc` against the 2,500 ps clock, with 40 % of the period left
+to the neighbouring unit and the wire as the maximum delay and the
+neighbour's clock-to-output as the minimum, both taken from the clock pin of
+one of the unit's flops so that they follow the clock tree at each corner.
+`make pnr-report` prints one row per unit (cells, area, utilisation, worst
+setup and hold slack at the slow and fast corners, router DRC count and
+unrouted nets) and fails on a unit that did not finish. No unit has finished
+yet (see the known issues).
+
 ### Register arrays of 256 bits or more
 
 Every array of 256 bits or more that stays in flip-flops, with its reason.
@@ -325,8 +342,17 @@ them run in CI as expected failures.
   known. In that run `ame_sequencer` had 40,783 cells, over the 40,000 cells
   of a layout unit, and `ame_level_index`, `ame_match` and `ame_journal` are
   laid out in parts.
-- Layout (`make pnr`) has been brought up unit by unit and run on the first
-  units only (below), so the release has not passed it.
+- No unit has a finished layout yet. `make pnr` was brought up on
+  `ame_regs` and `ame_ingress`, whose second attempts, after the SDC was
+  changed to time unit ports from the clock pin of one of the unit's flops
+  for input hold, reached detailed routing and were stopped there, so
+  `make pnr-report` has no rows and the release has not passed layout. The
+  gate-level checks (`make netlist-reset`, `make netlist-test`) have not been
+  run on the top netlist, and a Verilator build of the whole top netlist is
+  estimated at 18.5 GB from the `ame_regs` netlist, so `netlist-test` refuses
+  to start when that much memory is not free. The logic placed directly in
+  `ame_level_index` and `ame_match`, outside their parts, has no layout unit
+  yet.
 - A silent port is declared dead 5 to 13 cycles after its silence bound has
   passed, because the sequencer checks one port per cycle.
 - `EGRESS_DROP` can lag a flush by up to 256 cycles, because drop pulses are
