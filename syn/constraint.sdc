@@ -21,10 +21,17 @@ set io_min_output_delay 0
 # tree's insertion delay at each corner. Timed from the ideal clock, every
 # input would need about 180 ps of hold buffers at the slow corner.
 set top [expr {[current_design] eq "ame_top"}]
-set clock_pins [all_registers -edge_triggered -clock_pins]
+# The reference is a standard-cell flop, never a macro, because a macro's
+# clock pin sits at the end of a long branch of the tree and its insertion
+# delay would be charged to every port.
 set reference {}
-if {!$top && [llength $clock_pins] > 0} {
-  set reference [list -reference_pin [lindex $clock_pins 0]]
+if {!$top} {
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    if {![string match fakeram* [get_property [get_cells -of_objects $pin] ref_name]]} {
+      set reference [list -reference_pin $pin]
+      break
+    }
+  }
 }
 
 # Inputs and outputs
