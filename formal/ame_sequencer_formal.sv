@@ -18,6 +18,7 @@ module ame_sequencer_formal
     input logic               cmd_valid_i,
     input command_t           cmd_i,
     input logic               slow_consumer_i     [NumPorts],
+    input conn_t              connection_i        [NumPorts],
     input logic               journal_stall_i,
     input logic               hold_i,
     input logic               out_ready_i
@@ -80,6 +81,7 @@ module ame_sequencer_formal
       .cmd_ready_o        (cmd_ready),
       .cmd_i              (cmd_i),
       .slow_consumer_i    (slow_consumer_i),
+      .connection_i       (connection_i),
       .journal_stall_i    (journal_stall_i),
       .hold_i             (hold_i),
       .out_valid_o        (out_valid),

@@ -4,8 +4,10 @@
 // kept in a 256-entry RAM without their sequence number, which is counted
 // again as each report is loaded into the output register, because every
 // queued report is numbered and they leave in order. A report that finds the
-// queue at the high-water mark shuts the session with a RPT_DISCONNECTED in the
-// spare entry, and everything after it is dropped until the port comes up again.
+// queue at the high-water mark shuts the session and raises a slow-consumer
+// request, and everything after it is dropped until the port comes up again,
+// except that the slow-consumer event's own session report is queued as a
+// RPT_DISCONNECTED in the spare entry, so the notice follows its record.
 module ame_egress
   import ame_pkg::*;
 (
@@ -21,6 +23,7 @@ module ame_egress
     output logic    [KeepW-1:0] m_tkeep_o,
     output logic                m_tlast_o,
     output logic                slow_consumer_o,
+    output conn_t               connection_o,
     output logic                drop_o
 );
 
@@ -114,15 +117,20 @@ module ame_egress
   logic   [                     31:0] out_seq_q;
   logic   [                DebtW-1:0] drop_debt_q;
   logic                               slow_consumer_q;
+  logic                               notice_owed_q;
+  conn_t                              connection_q;
 
   // Arrival
   // Reopen flushes what has not reached the output register and takes the
   // arriving report without the high-water check, so the port-up report is
-  // always number 1.
+  // always number 1. The notice stands in for a report that is counted as
+  // dropped, because the session report itself never leaves.
   logic                               flush;
   logic                               at_mark;
   logic                               accept;
   logic                               shut_now;
+  logic                               slow_report;
+  logic                               notice;
   logic                               drop_arrival;
   logic                               enqueue;
   entry_t                             enqueue_entry;
@@ -131,9 +139,11 @@ module ame_egress
   assign at_mark = occupancy_q >= CountW'(high_water_i);
   assign accept = in_valid_i && (flush || (!shut_q && !at_mark));
   assign shut_now = in_valid_i && !flush && !shut_q && at_mark;
+  assign slow_report = in_i.rtype == RPT_SESSION && in_i.quantity == qty_t'(EV_SLOW_CONSUMER);
+  assign notice = in_valid_i && !flush && shut_q && notice_owed_q && slow_report;
   assign drop_arrival = in_valid_i && !flush && (shut_q || at_mark);
-  assign enqueue = accept || shut_now;
-  assign enqueue_entry = shut_now ? disconnect_entry(in_i.session) : pack_entry(in_i);
+  assign enqueue = accept || notice;
+  assign enqueue_entry = notice ? disconnect_entry(in_i.session) : pack_entry(in_i);
 
   // Routing
   // An arriving report goes straight to the output register when nothing
@@ -262,7 +272,8 @@ module ame_egress
   // Occupancy and shutdown
   // Occupancy counts every report from enqueue until its last beat is taken.
   // Flushed and dropped reports become a drop debt that is paid out as one
-  // drop_o pulse per cycle.
+  // drop_o pulse per cycle. A shut queue takes nothing but the notice, and
+  // the mark is at most 255, so the notice always finds the spare entry.
   logic [CountW-1:0] flushed;
   logic [ DebtW-1:0] debt_next;
 
@@ -273,16 +284,21 @@ module ame_egress
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shut_q          <= 1'b0;
+      notice_owed_q   <= 1'b0;
       occupancy_q     <= '0;
       drop_debt_q     <= '0;
       slow_consumer_q <= 1'b0;
     end else begin
       if (flush) begin
-        shut_q      <= 1'b0;
-        occupancy_q <= CountW'(out_valid_q && !out_done) + CountW'(enqueue);
+        shut_q        <= 1'b0;
+        notice_owed_q <= 1'b0;
+        occupancy_q   <= CountW'(out_valid_q && !out_done) + CountW'(enqueue);
       end else begin
         if (shut_now) begin
-          shut_q <= 1'b1;
+          shut_q        <= 1'b1;
+          notice_owed_q <= 1'b1;
+        end else if (notice) begin
+          notice_owed_q <= 1'b0;
         end
         occupancy_q <= occupancy_q - CountW'(out_done) + CountW'(enqueue);
       end
@@ -291,7 +307,20 @@ module ame_egress
     end
   end
 
+  // Connection number
+  // Counts port-up reports. The request pulse comes a cycle after the shut,
+  // and a shut cycle is never a reopen, so the count still names the shut
+  // connection while the pulse is high.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      connection_q <= '0;
+    end else if (flush) begin
+      connection_q <= connection_q + conn_t'(1);
+    end
+  end
+
   assign slow_consumer_o = slow_consumer_q;
+  assign connection_o    = connection_q;
   assign drop_o          = (drop_debt_q != '0);
 
   // Checks
@@ -309,11 +338,14 @@ module ame_egress
   `AME_ASSERT(NormalBelowMark_A, (accept && !flush) |-> occupancy_q < CountW'(high_water_i), clk_i,
               rst_ni)
   `AME_ASSERT(DebtBound_A, drop_debt_q < DebtW'(EgressDepth * 2), clk_i, rst_ni)
+  `AME_ASSERT(NoticeOnlyWhenShut_A, notice_owed_q |-> shut_q, clk_i, rst_ni)
   `AME_ASSERT_KNOWN(InValidKnown_A, in_valid_i, clk_i, rst_ni)
   `AME_ASSERT_KNOWN(ReopenKnown_A, reopen_i, clk_i, rst_ni)
   `AME_ASSERT_KNOWN(TvalidKnown_A, m_tvalid_o, clk_i, rst_ni)
 
   `AME_COVER(ShutAtMark_C, shut_now, clk_i, rst_ni)
+  `AME_COVER(NoticeQueued_C, notice, clk_i, rst_ni)
+  `AME_COVER(ReopenBeforeNotice_C, flush && notice_owed_q, clk_i, rst_ni)
   `AME_COVER(ReopenWithBacklog_C, flush && (ram_count_q != '0 || prefetch_valid_q), clk_i, rst_ni)
 
 `ifndef SYNTHESIS

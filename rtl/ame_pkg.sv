@@ -32,6 +32,7 @@ package ame_pkg;
   localparam int unsigned WindowWords = 8;
   localparam int unsigned IngressDepth = 64;
   localparam int unsigned EgressDepth = 256;
+  localparam int unsigned ConnW = 6;
   localparam int unsigned BeatW = 64;
   localparam int unsigned KeepW = 8;
   localparam int unsigned MsgW = 256;
@@ -53,6 +54,7 @@ package ame_pkg;
   typedef logic [InstrW-1:0] instr_t;
   typedef logic [PortW-1:0] session_t;
   typedef logic [SlotW-1:0] slot_t;
+  typedef logic [ConnW-1:0] conn_t;
 
   // Handle field value on the wire for "no handle"
   localparam logic [15:0] WireNoHandle = 16'hffff;

@@ -5,7 +5,9 @@
 // stay in the timer and meet the queue head at a one-entry release slot, which
 // takes whichever has the lower stamp, so a tick the timer raises late still
 // keeps its multiple. We also publish a time mark: nothing that is not yet in
-// the slot can be stamped below it.
+// the slot can be stamped below it. A slow-consumer request names its
+// connection, and one of a connection whose successor's port-up has already
+// been taken is dropped here.
 module ame_seq_event_queue
   import ame_pkg::*;
 (
@@ -27,6 +29,7 @@ module ame_seq_event_queue
     input  logic         down_i         [NumPorts],
     input  session_cfg_t session_cfg_i  [NumPorts],
     input  logic         slow_consumer_i[NumPorts],
+    input  conn_t        connection_i   [NumPorts],
     input  logic         journal_stall_i,
     input  logic         cmd_valid_i,
     output logic         cmd_ready_o,
@@ -73,13 +76,32 @@ module ame_seq_event_queue
   port_mask_t up_in;
   port_mask_t down_in;
   port_mask_t slow_in;
+  port_mask_t slow_stale;
+  port_mask_t clear_up;
+  conn_t      up_count_q[NumPorts];
+  conn_t      up_count  [NumPorts];
 
+  // Port-ups taken, counting the one taken this cycle. A request is current
+  // when its connection is the latest port-up taken. Every later port-up is
+  // sequenced ahead of it, so a stale one would shut the new connection.
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      dead_in[p] = dead_i[p];
-      up_in[p]   = up_i[p];
-      down_in[p] = down_i[p];
-      slow_in[p] = slow_consumer_i[p];
+      up_count[p]   = up_count_q[p] + conn_t'(clear_up[p]);
+      slow_stale[p] = slow_consumer_i[p] && (connection_i[p] != up_count[p]);
+      dead_in[p]    = dead_i[p];
+      up_in[p]      = up_i[p];
+      down_in[p]    = down_i[p];
+      slow_in[p]    = slow_consumer_i[p] && !slow_stale[p];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        up_count_q[p] <= '0;
+      end
+    end else begin
+      up_count_q <= up_count;
     end
   end
 
@@ -98,7 +120,6 @@ module ame_seq_event_queue
   logic          [PortW-1:0] slow_port;
   port_mask_t                port_any;
   port_mask_t                clear_dead;
-  port_mask_t                clear_up;
   port_mask_t                clear_down;
   port_mask_t                clear_slow;
   queued_event_t             taken;
@@ -122,7 +143,8 @@ module ame_seq_event_queue
 
   // A slow-consumer request goes ahead of the port requests, because the
   // report that raised it was sequenced before any port event still waiting
-  // here, and a port-up must not be followed by the old connection's shutdown.
+  // here. It also keeps a port-up from being taken while it waits, so a
+  // request that was current on arrival is still current when taken.
   assign take_slow = can_take && (slow_q != '0);
   assign take_dead = can_take && (slow_q == '0) && (dead_q != '0);
   assign take_port = can_take && (slow_q == '0) && (dead_q == '0) && (port_any != '0);
@@ -430,6 +452,8 @@ module ame_seq_event_queue
   `AME_ASSERT(TimeMarkRises, time_mark_q >= $past(time_mark_q), clk_i, rst_ni)
   `AME_ASSERT_HANDSHAKE(CommandHandshake, cmd_valid_i, cmd_ready_o, cmd_i, clk_i, rst_ni)
   `AME_ASSERT_HANDSHAKE(SlotHandshake, slot_valid_q, pop_i, slot_q, clk_i, rst_ni)
+
+  `AME_COVER(StaleSlowDropped_C, slow_stale != '0, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // Slot loads come out in stamp order, and never below the time mark

@@ -37,6 +37,7 @@ module ame_sequencer
     input  command_t                    cmd_i,
     output logic                        resume_o,
     input  logic                        slow_consumer_i    [NumPorts],
+    input  conn_t                       connection_i       [NumPorts],
     input  logic                        journal_stall_i,
     input  logic                        hold_i,
 
@@ -110,6 +111,7 @@ module ame_sequencer
       .down_i            (down_request),
       .session_cfg_i     (session_cfg_i),
       .slow_consumer_i   (slow_consumer_i),
+      .connection_i      (connection_i),
       .journal_stall_i   (journal_stall_i),
       .cmd_valid_i       (cmd_valid_i),
       .cmd_ready_o       (cmd_ready_o),

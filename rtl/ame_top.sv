@@ -238,6 +238,7 @@ module ame_top
   report_t    report[NumPorts];
   logic       report_reopen[NumPorts];
   logic       slow_consumer[NumPorts];
+  conn_t      connection[NumPorts];
   logic       egress_drop[NumPorts];
   logic       jnl_valid;
   logic       jnl_ready;
@@ -343,6 +344,7 @@ module ame_top
     .cmd_i              (cmd),
     .resume_o           (resume),
     .slow_consumer_i    (slow_consumer),
+    .connection_i       (connection),
     .journal_stall_i    (journal_stall),
     .hold_i             (sequencer_hold),
     .out_valid_o        (seq_valid),
@@ -424,6 +426,7 @@ module ame_top
       .m_tkeep_o      (rpt_tkeep[port]),
       .m_tlast_o      (rpt_tlast[port]),
       .slow_consumer_o(slow_consumer[port]),
+      .connection_o   (connection[port]),
       .drop_o         (egress_drop[port])
     );
   end

@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
 import ame_tb
-from egress_tb import Harness, port_up_report, random_report
+from egress_tb import Harness, port_up_report, random_report, slow_report
 from model.codes import Rtype
 
 M32 = (1 << 32) - 1
@@ -24,7 +24,7 @@ async def step_reopen_at_last(h):
     h.cycle += 1
     h.drop_pulses += int(dut.drop_o.value)
     if int(dut.slow_consumer_o.value):
-        h.slow_pulses.append(h.cycle)
+        h.slow_pulses.append((h.cycle, int(dut.connection_o.value)))
     tvalid = bool(int(dut.m_tvalid_o.value))
     done = tvalid and bool(int(dut.m_tready_i.value)) and bool(int(dut.m_tlast_o.value))
     h.model.edge(h.cycle, int(dut.high_water_i.value), arrival, last, tvalid, done)
@@ -54,20 +54,23 @@ async def number_wrap(dut):
 
 @cocotb.test()
 async def mark_zero(dut):
-    """With HIGH_WATER 0 the port-up report goes in, the next arrival shuts the session."""
+    """With HIGH_WATER 0 the port-up report goes in, the next arrival shuts the session, and the notice still
+    finds room."""
     h = Harness(dut)
     rng = ame_tb.rng("egress-zero")
     await h.reset(high_water=0)
     await h.step(random_report(rng))
+    await h.step(slow_report())
     await h.step(port_up_report(), reopen=True)
     await h.step(random_report(rng))
+    await h.step(slow_report())
     for _ in range(5):
         await h.step(random_report(rng))
     await h.idle()
     h.check()
     kinds = [(f.seq, f.rtype) for f in h.frames]
     assert kinds == [(1, Rtype.DISCONNECTED), (1, Rtype.SESSION), (2, Rtype.DISCONNECTED)], kinds
-    assert len(h.slow_pulses) == 2 and h.drop_pulses == 7
+    assert [connection for _, connection in h.slow_pulses] == [0, 1] and h.drop_pulses == 9
 
 
 @cocotb.test()

@@ -1,4 +1,4 @@
-"""ame_egress against a queue model: numbering, high-water shutdown, reopen and reset."""
+"""ame_egress against a queue model: numbering, high-water shutdown, the disconnect notice, reopen and reset."""
 
 from dataclasses import replace
 
@@ -12,6 +12,7 @@ from model.codes import WIRE_NO_HANDLE, Ev, Rsn, Rtype
 from model.layouts import Report, bytes_to_beats
 
 PORT = 3
+CONNECTIONS = 64
 REPORT_TYPES = (Rtype.ACCEPTED, Rtype.REJECTED, Rtype.FILL, Rtype.FILL_SELF, Rtype.CANCELLED,
                 Rtype.MASS_DONE, Rtype.SESSION)
 
@@ -40,6 +41,14 @@ def port_up_report():
     return Report(rtype=Rtype.SESSION, session=PORT, handle=WIRE_NO_HANDLE, quantity=Ev.PORT_UP)
 
 
+def slow_report():
+    return Report(rtype=Rtype.SESSION, session=PORT, handle=WIRE_NO_HANDLE, quantity=Ev.SLOW_CONSUMER)
+
+
+def is_slow_report(rpt):
+    return rpt.rtype == Rtype.SESSION and rpt.quantity == Ev.SLOW_CONSUMER
+
+
 class EgressModel:
     """Queue as seen from the ports, numbered at enqueue."""
 
@@ -52,7 +61,9 @@ class EgressModel:
     def reset(self):
         self.queue = []
         self.shut = False
+        self.owed = False
         self.next_number = 1
+        self.connection = 0
 
     def _enqueue(self, rpt):
         entry = replace(rpt, seq=self.next_number, reserved0=0, reserved1=0)
@@ -68,18 +79,24 @@ class EgressModel:
             self.drops += len(self.queue) - len(keep)
             self.queue = keep
             self.shut = False
+            self.owed = False
             self.next_number = 1
+            self.connection = (self.connection + 1) % CONNECTIONS
             if arrival is not None:
                 self._enqueue(arrival)
         elif arrival is not None:
             if self.shut:
+                # The slow-consumer session report leaves as the notice and is counted as dropped
                 self.drops += 1
+                if self.owed and is_slow_report(arrival):
+                    self._enqueue(Report(rtype=Rtype.DISCONNECTED, reason=Rsn.DISCONNECT, session=PORT,
+                                         handle=WIRE_NO_HANDLE))
+                    self.owed = False
             elif len(self.queue) >= high_water:
-                self._enqueue(Report(rtype=Rtype.DISCONNECTED, reason=Rsn.DISCONNECT, session=PORT,
-                                     handle=WIRE_NO_HANDLE))
                 self.shut = True
+                self.owed = True
                 self.drops += 1
-                self.slow.append(cycle + 1)
+                self.slow.append((cycle + 1, self.connection))
             else:
                 self._enqueue(arrival)
         if done:
@@ -128,7 +145,7 @@ class Harness:
         self.cycle += 1
         self.drop_pulses += int(dut.drop_o.value)
         if int(dut.slow_consumer_o.value):
-            self.slow_pulses.append(self.cycle)
+            self.slow_pulses.append((self.cycle, int(dut.connection_o.value)))
         if reset:
             assert not int(dut.m_tvalid_o.value), "tvalid during reset"
             self.model.reset()
@@ -183,14 +200,18 @@ async def random_traffic(dut):
     await h.reset()
     shutdowns = 0
     reopens = 0
+    notices = 0
     for phase in range(30):
         high_water = rng.choice([1, 8, 40, 224, 224, 255])
         rate = rng.choice([0.02, 0.05, 0.1, 0.2, 1.0])
         h.pause(pause_pattern(rng, rng.choice([0.0, 0.2, 0.5, 0.9])))
         for n in range(rng.randrange(300, 1500)):
-            if rng.random() < 0.001 or (h.model.shut and rng.random() < 0.05):
+            if rng.random() < 0.001 or (h.model.shut and rng.random() < 0.02):
                 reopens += 1
                 await h.step(port_up_report(), reopen=True, high_water=high_water if n == 0 else None)
+            elif h.model.shut and rng.random() < 0.03:
+                notices += int(h.model.owed)
+                await h.step(slow_report(), high_water=high_water if n == 0 else None)
             elif rng.random() < rate:
                 was_shut = h.model.shut
                 await h.step(random_report(rng), high_water=high_water if n == 0 else None)
@@ -200,14 +221,15 @@ async def random_traffic(dut):
     h.pause(None)
     await h.idle()
     h.check()
-    dut._log.info("%d reports delivered, %d dropped, %d shutdowns, %d reopens",
-                  len(h.frames), h.model.drops, shutdowns, reopens)
-    assert shutdowns >= 5 and reopens >= 10
+    dut._log.info("%d reports delivered, %d dropped, %d shutdowns, %d notices, %d reopens",
+                  len(h.frames), h.model.drops, shutdowns, notices, reopens)
+    assert shutdowns >= 5 and reopens >= 10 and notices >= 3
 
 
 @cocotb.test()
 async def high_water_burst(dut):
-    """A burst into a stalled consumer: 224 reports, RPT_DISCONNECTED as 225, the rest dropped."""
+    """A burst into a stalled consumer: 224 reports, the rest dropped, and RPT_DISCONNECTED as 225 once the
+    slow-consumer session report arrives."""
     h = Harness(dut)
     rng = ame_tb.rng("egress-burst")
     await h.reset(high_water=224)
@@ -219,27 +241,31 @@ async def high_water_burst(dut):
     for _ in range(299):
         await h.step(random_report(rng))
     await h.step()
-    assert len(h.model.queue) == 225 and h.model.drops == 76
+    assert len(h.model.queue) == 224 and h.model.drops == 76
+    await h.step(slow_report())
+    assert len(h.model.queue) == 225 and h.model.drops == 77
     h.pause(None)
     await h.idle()
     h.check()
     seqs = [f.seq for f in h.frames]
     assert seqs == list(range(1, 226))
     assert h.frames[-1].rtype == Rtype.DISCONNECTED and h.frames[-1].reason == Rsn.DISCONNECT
-    assert len(h.slow_pulses) == 1 and h.drop_pulses == 76
+    assert [connection for _, connection in h.slow_pulses] == [0] and h.drop_pulses == 77
 
-    # Still shut: everything is dropped and nothing is raised again
+    # Still shut: everything is dropped, a second slow-consumer report too, and nothing is raised again
     for _ in range(20):
         await h.step(random_report(rng))
+    await h.step(slow_report())
     await h.idle()
     h.check()
-    assert h.drop_pulses == 96 and len(h.slow_pulses) == 1
+    assert h.drop_pulses == 98 and len(h.slow_pulses) == 1
 
-    # Port up reopens at number 1; at a mark of 255 the spare entry is the 256th
+    # Port up reopens at number 1; at a mark of 255 the notice takes the 256th entry
     await h.step(port_up_report(), reopen=True, high_water=255)
     h.pause(True)
     for _ in range(300):
         await h.step(random_report(rng))
+    await h.step(slow_report())
     await h.step()
     assert len(h.model.queue) == 256
     h.pause(None)
@@ -247,6 +273,7 @@ async def high_water_burst(dut):
     h.check()
     assert [f.seq for f in h.frames[225:]] == list(range(1, 257))
     assert h.frames[225].rtype == Rtype.SESSION and h.frames[-1].rtype == Rtype.DISCONNECTED
+    assert [connection for _, connection in h.slow_pulses] == [0, 1]
 
     # Reopen with a full queue behind a stalled consumer flushes all but the report on the wire
     await h.step(port_up_report(), reopen=True)
@@ -262,6 +289,64 @@ async def high_water_burst(dut):
     h.pause(None)
     await h.idle()
     h.check()
+
+
+@cocotb.test()
+async def notice_waits_for_event(dut):
+    """A shut session sends nothing more, however long the consumer reads, until the slow-consumer session
+    report arrives. A port-up before it ends the connection without a notice, and the request names the
+    connection."""
+    h = Harness(dut)
+    rng = ame_tb.rng("egress-notice")
+    await h.reset(high_water=8)
+
+    # Shut at the mark, then drain the queue while reports keep arriving
+    h.pause(True)
+    for _ in range(12):
+        await h.step(random_report(rng))
+    assert h.model.shut and len(h.model.queue) == 8
+    h.pause(None)
+    for _ in range(300):
+        await h.step(random_report(rng) if rng.random() < 0.3 else None)
+    h.collect()
+    assert [f.seq for f in h.frames] == list(range(1, 9)), "a report left after the shut"
+    assert not int(dut.m_tvalid_o.value), "the notice left ahead of the slow-consumer session report"
+
+    # The session report becomes the notice, numbered after the last report sent
+    await h.step(slow_report())
+    await h.idle()
+    h.check()
+    assert h.frames[-1].rtype == Rtype.DISCONNECTED and h.frames[-1].seq == 9
+    assert h.frames[-1].session == PORT and h.frames[-1].handle == WIRE_NO_HANDLE
+
+    # Two port-ups, then a shut that is ended by a third port-up before its notice
+    for _ in range(2):
+        await h.step(port_up_report(), reopen=True)
+        await h.idle()
+    h.pause(True)
+    for _ in range(10):
+        await h.step(random_report(rng))
+    assert h.model.shut and h.model.owed
+    await h.step(port_up_report(), reopen=True)
+    h.pause(None)
+    await h.step(slow_report())
+    await h.idle()
+    h.check()
+    assert h.frames[-1].rtype == Rtype.SESSION and h.frames[-1].quantity == Ev.SLOW_CONSUMER
+    assert h.frames[-1].seq == 2, "the reopened session's report was not numbered on"
+    assert [connection for _, connection in h.slow_pulses] == [0, 2]
+
+    # The number wraps after 64 port-ups
+    for _ in range(62):
+        await h.step(port_up_report(), reopen=True)
+    await h.idle()
+    h.pause(True)
+    for _ in range(10):
+        await h.step(random_report(rng))
+    h.pause(None)
+    await h.idle()
+    h.check()
+    assert h.slow_pulses[-1][1] == 1
 
 
 @cocotb.test()

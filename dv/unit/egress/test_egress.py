@@ -8,5 +8,5 @@ def test_egress():
         "egress_tb",
         "ame_egress",
         ame_sim.rtl("ame_pkg", "ame_ram_sp", "ame_egress"),
-        expect_tests=3,
+        expect_tests=4,
     )

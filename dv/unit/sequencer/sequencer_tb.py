@@ -15,6 +15,7 @@ MASK256 = (1 << 256) - 1
 PORT_DOWN, PORT_JOINING, PORT_LIVE, PORT_LEAVING, PORT_DEAD = range(5)
 EV_TICK, EV_PORT_UP, EV_PORT_DOWN, EV_PORT_DEAD, EV_SLOW_CONSUMER, EV_JOURNAL_STALL = range(1, 7)
 CMD_INSTR_STATE, CMD_KILL_SESSION = 0x10, 0x17
+CONNECTIONS = 64
 
 
 class Released:
@@ -100,6 +101,7 @@ class Harness:
         self.command_times = []
         self.write_times = []
         self.slow_pulse = 0
+        self.slow_connection = {}
         self.stall_pulse = 0
         self.cycles = 0
         self.tick_interval = 0
@@ -127,6 +129,7 @@ class Harness:
             dut.watermark_i[p].value = 0
             dut.session_cfg_i[p].value = 0x1000 + p
             dut.slow_consumer_i[p].value = 0
+            dut.connection_i[p].value = 0
 
     async def start(self):
         self.drive_defaults()
@@ -162,6 +165,7 @@ class Harness:
         self.slow_pulse = 0
         for p in range(NUM_PORTS):
             dut.slow_consumer_i[p].value = (slow >> p) & 1
+            dut.connection_i[p].value = self.connection(p) if (slow >> p) & 1 else 0
         dut.journal_stall_i.value = self.stall_pulse
         self.stall_pulse = 0
 
@@ -239,6 +243,13 @@ class Harness:
             assert item.gseq == index + 1, f"gseq {item.gseq} at position {index}"
             assert item.timestamp >= previous_ts, f"{item} after stamp {previous_ts}"
             previous_ts = item.timestamp
+
+    def connection(self, port):
+        """The connection a slow-consumer request names: the one given by the test, else that of the latest
+        port-up released, as from an egress queue that has seen every report."""
+        if port in self.slow_connection:
+            return self.slow_connection[port] % CONNECTIONS
+        return len([e for e in self.events(EV_PORT_UP) if e.session == port]) % CONNECTIONS
 
     def port_releases(self):
         return [(r.port, r.tag) for r in self.released if not r.is_event]
@@ -895,6 +906,81 @@ async def requests_into_full_queue(dut):
         f"last tick of the old interval {max(old)}, interval changed at {changed_at}"
     assert all(t % 2048 == 0 for t in new) and len(new) >= 3, new
     assert {b - a for a, b in zip(new, new[1:])} == {2048}, new
+
+
+@cocotb.test()
+async def stale_slow_consumer(dut):
+    """A slow-consumer request of a connection whose successor's port-up is already in the event queue is
+    dropped, also when both arrive in the same cycle, and a current one goes ahead of a waiting port-up."""
+    h = Harness(dut, "stale-slow")
+    await h.start()
+    await h.enable_all(0b100)
+    h.ports[2].auto_heartbeat = True
+
+    async def reconnect():
+        h.write_enable(0)
+        await h.run_until(lambda: h.ports[2].state == PORT_DOWN, 400, "port 2 down")
+        h.write_enable(0b100)
+
+    def port_2_events():
+        return [e.code for e in h.events() if e.session == 2 and e.code != EV_TICK]
+
+    # Port-up 2 is in the queue behind a stopped output, and egress still counts 1
+    await reconnect()
+    h.out_ready_rate = 0.0
+    await h.run(20)
+    h.slow_connection = {2: 1}
+    h.slow_pulse = 0b100
+    await h.run(5)
+    h.slow_connection = {2: 2}
+    h.slow_pulse = 0b100
+    await h.run(5)
+    h.out_ready_rate = 1.0
+    await h.run_until(lambda: h.ports[2].state == PORT_LIVE, 400, "port 2 live")
+    await h.run(50)
+    assert port_2_events() == [EV_PORT_UP, EV_PORT_DOWN, EV_PORT_UP, EV_SLOW_CONSUMER], port_2_events()
+
+    # A request of connection 2 in the cycle port-up 3 is taken
+    raced = []
+
+    def race():
+        if not raced and int(dut.u_events.take_port.value) and (int(dut.u_events.up_q.value) >> 2) & 1:
+            raced.append(h.cycles)
+            h.slow_connection = {2: 2}
+            h.slow_pulse = 0b100
+
+    await reconnect()
+    h.before_drive = race
+    await h.run_until(lambda: raced, 400, "port-up 3 taken")
+    h.before_drive = None
+    await h.run_until(lambda: h.ports[2].state == PORT_LIVE, 400, "port 2 live")
+    await h.run(50)
+    assert port_2_events()[4:] == [EV_PORT_DOWN, EV_PORT_UP], port_2_events()
+
+    # A request of connection 3 while port-up 4 waits in its latch goes first
+    h.out_ready_rate = 0.0
+    await h.run(10)
+    h.commands.extend((CMD_INSTR_STATE, 0, k, 0) for k in range(20))
+    await h.run(80)
+    h.write_enable(0)
+    await h.run(5)
+    h.out_ready_rate = 1.0
+    await h.run_until(lambda: h.ports[2].state == PORT_DOWN, 1000, "port 2 down")
+    h.out_ready_rate = 0.0
+    await h.run(10)
+    h.commands.extend((CMD_INSTR_STATE, 0, k, 0) for k in range(20))
+    await h.run(80)
+    h.write_enable(0b100)
+    await h.run(5)
+    assert int(dut.u_events.up_q.value) >> 2 & 1, "port-up 4 is not waiting"
+    h.slow_connection = {2: 3}
+    h.slow_pulse = 0b100
+    await h.run(5)
+    h.out_ready_rate = 1.0
+    await h.run_until(lambda: h.ports[2].state == PORT_LIVE, 2000, "port 2 live")
+    await h.run(50)
+    assert port_2_events()[6:] == [EV_PORT_DOWN, EV_SLOW_CONSUMER, EV_PORT_UP], port_2_events()
+    h.check_common()
 
 
 def check_internal_order(h):

@@ -10,7 +10,7 @@ TESTS = ["random_order_two_timings", "equal_stamps_rotate", "throughput", "death
          "port_leave", "timer_ticks", "ticks_interleave_with_ports", "tick_minimum_interval",
          "tick_interval_changes", "commands_and_requests", "reset_mid_traffic",
          "silence_bound_written_while_live", "enable_view_follows_writes", "enable_write_in_death_cycle",
-         "requests_into_full_queue", "tick_races"]
+         "requests_into_full_queue", "tick_races", "stale_slow_consumer"]
 
 KNOWN_FAILING = set()
 
