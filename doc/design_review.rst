@@ -354,15 +354,23 @@ the specification alone, in the same way as the plan.
        disconnected, and its orders cancelled, for reports of its old
        connection that are released after the hold.
      - serious
-     - Not fixed. The slow-consumer request would have to name the
-       connection it belongs to. Listed as a known issue.
-     - none yet
+     - The egress queue and the event queue count the port's connections,
+       and a slow-consumer request carries the egress count. The event queue
+       drops a request whose count is not that of its latest port-up taken,
+       before it is stamped, so the journal never holds it. This also covers
+       a request raised after the port's next port-up has entered the queue.
+     - ``unit/sequencer::stale_slow_consumer``,
+       ``unit/egress::notice_waits_for_event``, ``top::ReconnectInHoldTest``
    * - The disconnected report can leave before the journal has taken the
        record of the slow-consumer event, so after a reset the client holds a
        disconnect that the journal lacks.
      - minor
-     - See the known issues of the README.
-     - none yet
+     - A shut queue drops every report until the slow-consumer event's own
+       session report arrives, which waits for its journal record, and queues
+       that as the disconnected report in the reserved entry.
+     - ``unit/egress::notice_waits_for_event``,
+       ``unit/egress::high_water_burst``, ``top::SlowNoticeHeldJournalTest``,
+       the journal-first check of every ``top`` test
    * - A fill's level update sits between the trade and the remainder cancel,
        so a literal reading of the fold rule never folds.
      - minor

@@ -404,7 +404,7 @@ its own until there is room, and is stamped when it enters.
      - the port keeps its state (down or dead, live or joining) until the
        event enters, and the join time is the stamp
    * - slow consumer
-     - a second request of the same port merges with the waiting one
+     - no port-up of the same port is taken, so the request stays current
    * - journal stall
      - at most one waits, and none is raised again until a resume-all enters
        the queue
@@ -414,10 +414,8 @@ its own until there is room, and is stamped when it enters.
 
 A slow-consumer request enters ahead of the port deaths and port events that
 wait with it, because the report that raised it belongs to the connection
-before any of them. A request raised after the port's port-up has entered
-the queue is still sequenced after that port-up and disconnects the new
-session, so software should see the slow-consumer event before it enables
-the port again.
+before any of them. A request of a connection older than the port's latest
+port-up in the queue is dropped instead (see slow consumers).
 
 Timer ticks are raised when ``time_i`` crosses one or more whole multiples of
 the tick interval, stamped at the largest multiple not above ``time_i``.
@@ -1225,7 +1223,8 @@ Unlisted bits are zero.
        unkill)
    * - 0x09
      - disconnected
-     - reason ``DISCONNECT``, the last report of a shut session
+     - reason ``DISCONNECT``, sent in place of the slow-consumer session
+       report of a shut session and the last report of its connection
 
 Match numbers count fills from 1 after reset and appear on both sides' reports.
 
@@ -1278,13 +1277,28 @@ Slow consumers
 
 An egress queue holds 256 reports and never holds up the engine. When a report
 arrives for a session whose queue already holds ``HIGH_WATER`` reports, the
-session is shut at once: a disconnected report takes the next number in a
-reserved entry, the arriving report and every later one for that session are
-dropped, counted in ``EGRESS_DROP[N]`` and given no number, and a
-slow-consumer event is raised. When that event is sequenced the session is
-disabled and all of its orders are cancelled, whatever its
+session is shut at once: the arriving report and every later one for that
+session are dropped, counted in ``EGRESS_DROP[N]`` and given no number, and a
+slow-consumer request is raised. When the slow-consumer event is sequenced
+the session is disabled and all of its orders are cancelled, whatever its
 ``cancel_on_disconnect`` setting, because nobody is listening for their
 fills. Dropped reports still appear in the journal.
+
+A shut queue still takes one report, the session report of the slow-consumer
+event. It enters the reserved entry as a disconnected report (type 0x09,
+reason ``DISCONNECT``, no handle, other fields zero), takes the next number,
+and ends the connection. The session report it replaces is counted in
+``EGRESS_DROP[N]`` like the other dropped reports. Because that report waits
+for its own journal record like every other, a client never holds a
+disconnect that the journal lacks, also across a reset. The cancels of the
+session's orders come before the session report in the sequence and are
+dropped. The mark is at most 255, so the reserved entry is always free.
+
+For example, with ``HIGH_WATER`` at 16, a client that stops reading after
+report 40 leaves reports 41 to 56 in its queue. Report 57 shuts the session
+and is dropped, and so is everything after it until the slow-consumer event
+has been sequenced and journaled. Its session report then becomes the
+disconnected report, number 57, which the client reads after 56.
 
 Reports arrive in an egress queue only once the journal has released them
 (see execution reports), so the high-water check counts released reports
@@ -1296,17 +1310,43 @@ unreleased reports a queue can hold is zero and all 256 entries are left for
 released ones. A port that is slow while the journal flows sees its reports
 arrive in the same order as without the release, a few cycles later.
 
-The disconnected report is made in the egress queue when a released report
-finds the queue at the mark. It follows the journal record at that report's
-journal position, which the journal port has already taken together with every
-record before it, so it needs no position of its own. Note that the report at
-which a session is shut can move with the release timing, because the queue
-level at each arrival depends on how far the port has drained by then. A
-testbench should therefore take the shut point from the queue level it sees
-when each report arrives, not from a fixed report count. A session report
-(port up, down, dead, slow consumer, kill, unkill) waits for its own record
-like every other report, so the port-up report that restarts a session's
-numbering leaves only after the port-up's record.
+Note that the report at which a session is shut can move with the release
+timing, because the queue level at each arrival depends on how far the port
+has drained by then. A testbench should therefore take the shut point from
+the queue level it sees when each report arrives, not from a fixed report
+count. A session report (port up, down, dead, slow consumer, kill, unkill)
+waits for its own record like every other report, so the port-up report that
+restarts a session's numbering leaves only after the port-up's record.
+
+A slow-consumer request names the connection it belongs to, so that a late
+request never shuts a later connection of the same port. Every port-up starts
+a connection. The egress queue counts the port-up reports it has received,
+the internal event queue counts the port-up events it has taken, both modulo
+64 from zero after reset, and the request carries the egress count. The event
+queue compares it with its own count, including a port-up taken in the same
+cycle. When they differ, a port-up of a later connection is already queued
+and would be sequenced ahead of the slow-consumer event, so the request is
+dropped. No event is queued, sequenced or journaled for it, and replay sees
+nothing. The old connection then ends without a disconnected report, and the
+queue stays shut until the new port-up report reopens it. A request that
+waits for room in the event queue cannot go stale, because no port-up of its
+port is taken while it waits.
+
+For example, port 2 is disabled and enabled again while the journal port is
+held. The port-down and port-up events enter the event queue at the two
+writes and are sequenced, while the reports of the old connection wait in the
+release queue. When the journal port resumes, those reports find the egress
+queue at the mark and shut it. The request names connection 1 and the event
+queue has taken port-up 2, so the request is dropped. The port-up report
+reopens the queue and the new connection carries on with its orders.
+
+The count of 64 cannot alias. A port can be enabled again only once its last
+port-up has been released from the event queue and the port has gone down or
+died, so at most one of its port-ups is in the event queue, and behind it the
+port-ups of one port alternate with its port-down or port-dead events. Each
+of those takes its own entry of the 32-entry release queue, and the session
+stage, book engine and report stage around it hold a few items more, so far
+fewer than 64 port-ups of one port can lie between the two counts.
 
 Market data
 ~~~~~~~~~~~

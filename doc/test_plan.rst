@@ -64,7 +64,8 @@ is found by its match number, which is the count of trade records since
 reset, a self-fill by its session, client order ID, resting handle and
 quantity, and every other report by its session, type, reason, client order
 ID, handle and quantity, in the session's own order. A disconnected report is
-made by the egress queue and has no record. A market data message is matched
+matched with the record of the slow-consumer session report it replaces. A
+market data message is matched
 by the model, which notes how many journal records it has written when the
 message is made. Each report's first beat must come in a later cycle than the
 last beat of its record, and a report or message whose record never came
@@ -373,7 +374,11 @@ Features and rules
        ``unit/egress::reopen_on_last_beat``, ``top::RejoinTest``
    * - Slow consumer at the high-water mark
      - ``unit/egress::high_water_burst``, ``unit/egress::mark_zero``,
-       ``top::SlowConsumerTest``
+       ``unit/egress::notice_waits_for_event``, ``top::SlowConsumerTest``,
+       ``top::SlowNoticeHeldJournalTest``
+   * - Slow-consumer request of an old connection
+     - ``unit/sequencer::stale_slow_consumer``,
+       ``unit/egress::notice_waits_for_event``, ``top::ReconnectInHoldTest``
    * - Market data
      - ``unit/report::random_streams``, every ``top`` test
    * - Journal records and output backpressure
@@ -924,6 +929,21 @@ last column gives the tests that hit it in the coverage run.
      - a port-up reopens the queue while reports wait behind the output
        register
      - ``unit/egress::reopen_on_last_beat``, ``unit/egress::random_traffic``
+   * - ``ame_egress``
+     - ``NoticeQueued_C``
+     - the slow-consumer session report of a shut queue is queued as the
+       disconnected report
+     - ``unit/egress::notice_waits_for_event``, ``top::SlowConsumerTest``,
+       ``top::SlowNoticeHeldJournalTest``
+   * - ``ame_egress``
+     - ``ReopenBeforeNotice_C``
+     - a port-up reopens a shut queue that has not sent its disconnected
+       report
+     - ``unit/egress::notice_waits_for_event``, ``top::ReconnectInHoldTest``
+   * - ``ame_seq_event_queue``
+     - ``StaleSlowDropped_C``
+     - a slow-consumer request of an old connection is dropped
+     - ``unit/sequencer::stale_slow_consumer``, ``top::ReconnectInHoldTest``
    * - ``ame_journal``
      - ``StallRequest_C``
      - a journal stall request

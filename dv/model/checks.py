@@ -282,8 +282,9 @@ def compare_egress(session, seen, epochs, allow_loss):
 
     Every epoch after the first starts with the port-up RPT_SESSION numbered 1.
     Within an epoch we expect the model's reports numbered from 1, possibly cut
-    short by a RPT_DISCONNECTED (slow consumer) or by the flush of the next
-    reopen when allow_loss is set.
+    short by a RPT_DISCONNECTED or by the flush of the next reopen when
+    allow_loss is set. A RPT_DISCONNECTED stands in for the slow-consumer
+    session report, so the epoch must hold one at or after its place.
     """
     errors = []
     segments = [[]]
@@ -304,6 +305,10 @@ def compare_egress(session, seen, epochs, allow_loss):
                     errors.append(f"session {session} epoch {number}: bad disconnect record {rep}")
                 if index != len(segment) - 1:
                     errors.append(f"session {session} epoch {number}: reports after the disconnect")
+                if not any(e.report.rtype == Rtype.SESSION and e.report.quantity == Ev.SLOW_CONSUMER
+                           for e in epoch[index:]):
+                    errors.append(f"session {session} epoch {number}: disconnect at report {index + 1} with no "
+                                  f"slow-consumer event from there on")
                 break
             if index >= len(epoch):
                 errors.append(f"session {session} epoch {number}: unexpected report {rep}")

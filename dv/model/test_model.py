@@ -318,12 +318,36 @@ def test_egress_epochs_and_comparison():
         for number, expected in enumerate(epoch, 1):
             seen.append(expected.report.__class__(**{**expected.report.__dict__, "seq": number}))
     assert compare_egress(0, seen, epochs, allow_loss=False).errors == []
-    cut = seen[:2] + [seen[0].__class__(seq=3, rtype=Rtype.DISCONNECTED, reason=Rsn.DISCONNECT, session=0)] + seen[3:]
-    result = compare_egress(0, cut, epochs, allow_loss=False)
-    assert result.errors == [] and result.undelivered == 1 and result.disconnects == 1
     wrong = list(seen)
     wrong[1] = wrong[1].__class__(**{**wrong[1].__dict__, "price": 7})
     assert compare_egress(0, wrong, epochs, allow_loss=False).errors
+
+    # A disconnect needs a slow-consumer event in its epoch
+    cut = seen[:2] + [seen[0].__class__(seq=3, rtype=Rtype.DISCONNECTED, reason=Rsn.DISCONNECT, session=0)] + seen[3:]
+    result = compare_egress(0, cut, epochs, allow_loss=False)
+    assert len(result.errors) == 1 and "no slow-consumer event" in result.errors[0]
+
+
+def test_disconnect_stands_for_slow_consumer_report():
+    d = Driver()
+    d.up(0)
+    d.open(1)
+    d.new(0, Side.BUY, 100, 1, 1)
+    d.new(0, Side.BUY, 101, 1, 2)
+    d.event(Ev.SLOW_CONSUMER, session=0)
+    d.up(0)
+    d.new(0, Side.BUY, 100, 1, 3)
+    epochs = d.model.egress.epochs[0]
+    first = [e.report for e in epochs[1]]
+    assert first[-1].rtype == Rtype.SESSION and first[-1].quantity == Ev.SLOW_CONSUMER
+    seen = []
+    for epoch in epochs:
+        for number, expected in enumerate(epoch, 1):
+            seen.append(expected.report.__class__(**{**expected.report.__dict__, "seq": number}))
+    notice = seen[0].__class__(seq=3, rtype=Rtype.DISCONNECTED, reason=Rsn.DISCONNECT, session=0)
+    cut = seen[:2] + [notice] + seen[len(first):]
+    result = compare_egress(0, cut, epochs, allow_loss=False)
+    assert result.errors == [] and result.disconnects == 1 and result.undelivered == len(first) - 2
 
 
 @pytest.mark.parametrize("seed", range(6))

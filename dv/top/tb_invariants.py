@@ -3,7 +3,7 @@
 from dataclasses import dataclass, field
 
 from model.checks import expand_compacted
-from model.codes import InstrState, Md, Msg, OrdType, Rsn, Rtype, Side, Tif
+from model.codes import Ev, InstrState, Md, Msg, OrdType, Rsn, Rtype, Side, Tif
 
 MASK32 = 0xFFFFFFFF
 NO_HANDLE = 0xFFFF
@@ -508,8 +508,6 @@ def check_journal_first(journal, reports, md, md_positions):
         candidates = by_session.get(port, [])
         for report, edge in port_reports:
             label = f"port {port} report {report.seq} ({Rtype(report.rtype).name})"
-            if report.rtype == Rtype.DISCONNECTED:
-                continue
             if report.rtype == Rtype.FILL:
                 number = report.match_or_leaves2
                 if not 1 <= number <= len(trades):
@@ -534,7 +532,10 @@ def check_journal_first(journal, reports, md, md_positions):
                     continue
                 taken = found
             else:
+                # The disconnected report stands in for the slow-consumer event's session report
                 key = report_key(report)
+                if report.rtype == Rtype.DISCONNECTED:
+                    key = (port, Rtype.SESSION, Ev.SLOW_CONSUMER)
                 position = next((i for i in range(cursor, len(candidates)) if candidates[i][0] == key), None)
                 if position is None:
                     errors.append(f"{label} at cycle {edge}: no journal record of its outcome {key}")

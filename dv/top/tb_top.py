@@ -330,6 +330,89 @@ class SlowConsumerTest(AmeTest):
         assert not any(r.report.other_session == 1 for r in fills), "a shut session's order traded"
 
 
+@pyuvm.test()
+class ReconnectInHoldTest(AmeTest):
+    """A port disabled and enabled again while the journal is held is not shut by the reports of its old
+    connection, which reach its egress queue after the hold and find it at the high-water mark."""
+
+    async def body(self, env):
+        await env.host.write(REG_HIGH_WATER, 4)
+        await env.join(0, 1)
+        await self.open_instruments(env, (1,))
+        await env.quiesce()
+        env.segment = Segment(lossy_ports={1})
+        env.rpt[1].sink.pause = True
+        env.jnl.sink.pause = True
+        for clordid in range(1, 11):
+            env.gateways[1].post(OrderMsg(msg_type=Msg.NEW_ORDER, instrument=1, side=Side.BUY, price=150 + clordid,
+                                          quantity=3, clordid=clordid))
+        await wait_sent(env, (1,))
+        await env.cycles(200)
+        await env.leave(1)
+        await env.cycles(300)
+        await env.join(1)
+        env.gateways[1].post(OrderMsg(msg_type=Msg.NEW_ORDER, instrument=1, side=Side.BUY, price=120, quantity=1,
+                                      clordid=77))
+        await wait_sent(env, (1,))
+        await env.cycles(300)
+
+        # The old connection's reports now reach the stalled port, and the new connection's port-up report follows
+        env.jnl.sink.pause = False
+        await env.cycles(600)
+        env.rpt[1].sink.pause = False
+        model = await self.finish(env)
+        codes = [r.item.message().code for r in model.journal if r.is_input and r.item.is_event]
+        assert codes.count(Ev.PORT_UP) == 3 and Ev.SLOW_CONSUMER not in codes, \
+            "the old connection's reports shut the new connection"
+        seen = [Report.from_beats(f.beats) for f in env.rpt[1].frames]
+        start = max(i for i, r in enumerate(seen) if r.rtype == Rtype.SESSION and r.quantity == Ev.PORT_UP)
+        current = [(r.rtype, r.clordid) for r in seen[start:]]
+        assert current == [(Rtype.SESSION, 0), (Rtype.ACCEPTED, 77)], \
+            f"reports of the new connection {current}"
+
+
+@pyuvm.test()
+class SlowNoticeHeldJournalTest(AmeTest):
+    """The disconnected report of a slow consumer waits for the journal record of the slow-consumer event, here
+    held back by a journal port that stops right after the shut."""
+
+    async def body(self, env):
+        await env.host.write(REG_HIGH_WATER, 8)
+        await env.join(0, 1)
+        await self.open_instruments(env, (1,))
+        await env.quiesce()
+        env.segment = Segment(lossy_ports={1})
+        env.rpt[1].sink.pause = True
+        pause_edge = env.time.edge
+        for clordid in range(1, 13):
+            env.gateways[1].post(OrderMsg(msg_type=Msg.NEW_ORDER, instrument=1, side=Side.BUY, price=150 + clordid,
+                                          quantity=3, clordid=clordid))
+        egress = env.dut.g_egress[1].u_egress
+        for _ in range(5000):
+            await RisingEdge(env.dut.clk_i)
+            if int(egress.shut_q.value):
+                break
+        else:
+            raise AssertionError("port 1 was never shut")
+        env.jnl.sink.pause = True
+        env.rpt[1].sink.pause = False
+        await env.cycles(600)
+        read_before = sum(1 for f in env.rpt[1].frames if f.first < pause_edge)
+        seen = [Report.from_beats(f.beats) for f in env.rpt[1].frames]
+        assert len(seen) == read_before + 8, f"{len(seen) - read_before} reports left after the pause, expected 8"
+        assert not any(r.rtype == Rtype.DISCONNECTED for r in seen), \
+            "the disconnected report left while the journal held the slow-consumer record"
+
+        env.jnl.sink.pause = False
+        await wait_sent(env, (1,))
+        model = await self.finish(env)
+        seen = [Report.from_beats(f.beats) for f in env.rpt[1].frames]
+        assert [(r.rtype, r.seq) for r in seen[read_before + 8:]] == [(Rtype.DISCONNECTED, read_before + 9)], \
+            f"reports after the shut {seen[read_before + 8:]}"
+        codes = [r.item.message().code for r in model.journal if r.is_input and r.item.is_event]
+        assert codes.count(Ev.SLOW_CONSUMER) == 1
+
+
 def pause_pattern(rng, busy):
     while True:
         yield rng.random() < busy

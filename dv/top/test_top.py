@@ -16,7 +16,7 @@ BUILDS = {"default": ("ame_default.f", {}, "1111"), "reduced": ("ame_reduced.f",
 SUITES = {
     ("tb_top", "default"): ["SmokeTest", "CancelFilledTest", "UncrossCaseTest", "FokCaseTest", "ReplaceCaseTest",
                             "RandomTest", "EqualStampTest", "DeathTest", "RejoinTest", "SlowConsumerTest",
-                            "OutputBackpressureTest", "DeterminismTest", "ResetTest", "PerfTest", "RefreshFillTest",
+                            "ReconnectInHoldTest", "SlowNoticeHeldJournalTest", "OutputBackpressureTest", "DeterminismTest", "ResetTest", "PerfTest", "RefreshFillTest",
                             "OneLevelRateTest", "ResetPortTest", "ResetHeldJournalTest", "IcebergLevelRateTest",
                             "IocRateTest", "MessageRateTest", "BulkCancelRateTest", "LongIcebergLevelRateTest"],
     ("tb_top", "reduced"): ["SmokeTest", "RandomTest"],

@@ -280,15 +280,12 @@ them run in CI as expected failures.
   A filtered mass cancel reads every order of the session, because the
   specification orders its cancels by handle, so the cheaper walk over the
   instrument's own levels is not used. An iceberg in a kill costs 6 cycles.
-- A session disabled and enabled again while the journal is held can be
-  disconnected, and its new orders cancelled, for reports of its old
-  connection that are released after the hold, because the slow-consumer
-  request does not name the connection it belongs to. Until this is fixed,
-  software must not enable a port again during a journal stall. There is no
-  test of this case yet.
-- The disconnected report of a slow consumer can leave its egress port before
-  the journal has taken the record of the slow-consumer event, so after a
-  reset at that moment the client holds a disconnect that the journal lacks.
+- A slow-consumer request of a connection whose port has been enabled again
+  before the request reached the event queue is dropped. The old connection
+  then ends without a disconnected report, and its orders are left to the
+  port-down's `cancel_on_disconnect` setting. The 6-bit connection count is
+  held wide enough by the argument in the interface specification (slow
+  consumers), not by a check in simulation.
 - Only new orders overlap in the book engine. Cancels, replaces, mass
   cancels, events and commands wait for the order ahead, and a replace also
   waits for the level index to go idle.
@@ -303,9 +300,6 @@ them run in CI as expected failures.
   multiples, the timer takes up to 140 cycles to work out its next multiple.
   Port messages and internal events stamped after the write or the step still
   enter on time, but are released only once it is done.
-- A slow-consumer request raised after a port-up of the same port has
-  entered the internal event queue is sequenced after it, so software must
-  wait for the slow-consumer event before it enables the port again.
 - The order store tests the iceberg option as a constant in its extension
   requests rather than by a generate block. The interruption marks of the
   trading controller stay in the build without the auction, because there an
