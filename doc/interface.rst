@@ -1327,8 +1327,9 @@ queue compares it with its own count, including a port-up taken in the same
 cycle. When they differ, a port-up of a later connection is already queued
 and would be sequenced ahead of the slow-consumer event, so the request is
 dropped. No event is queued, sequenced or journaled for it, and replay sees
-nothing. The old connection then ends without a disconnected report, and the
-queue stays shut until the new port-up report reopens it. A request that
+nothing. The old connection then ends without a disconnected report, its
+orders are left as its port-down or port-dead event decided, and the queue
+stays shut until the new port-up report reopens it. A request that
 waits for room in the event queue cannot go stale, because no port-up of its
 port is taken while it waits.
 
