@@ -356,13 +356,13 @@ the specification alone, in the same way as the plan.
      - serious
      - Not fixed. The slow-consumer request would have to name the
        connection it belongs to. Listed as a known issue.
-     - none yet
+     - ``top::ReconnectHeldJournalTest``, known failing
    * - The disconnected report can leave before the journal has taken the
        record of the slow-consumer event, so after a reset the client holds a
        disconnect that the journal lacks.
      - minor
      - See the known issues of the README.
-     - none yet
+     - ``top::SlowConsumerResetTest``, known failing
    * - A fill's level update sits between the trade and the remainder cancel,
        so a literal reading of the fold rule never folds.
      - minor

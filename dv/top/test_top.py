@@ -45,6 +45,7 @@ SUITES = {
                                    "OverlapReferenceTest", "FollowerReferenceTest",
                                    "UncrossPriceKeptTest", "ReducedStateTest", "StateRandomTest", "RecordWriteTest"],
     ("tb_top_states", "reduced"): ["ReducedStateTest", "StateRandomTest"],
+    ("tb_top_sessions", "default"): ["ReconnectHeldJournalTest", "SlowConsumerResetTest", "FullSessionBulkRateTest"],
 }
 
 # Tests that fail today. Each is a known issue of the README, and stays in the
@@ -55,12 +56,20 @@ UNCROSS_PACE = ("uncross fills that empty a level on each side come more than 4 
                 "drains its remove queue one remove every 3 cycles")
 BULK_PACE = ("a bulk cancel also spends 2 cycles on every ownership word of the session, so its mean is 4.01 to 4.04 "
              "cycles a cancelled order")
+FULL_SESSION_BULK_PACE = ("on sessions of more than 1,000 orders the filtered mass cancel and the session kill average 4.01 "
+                          "and 4.02 cycles a cancelled order, with gaps of 8")
+RECONNECT_HELD = ("the slow-consumer event raised by old reports released after a journal hold is sequenced after the "
+                  "new port-up, so it disables the new connection and cancels its orders")
+NOTICE_FIRST = "the disconnected report leaves before the journal has taken the record of the slow-consumer event"
 KNOWN_FAILING = {
     ("default", "IcebergLevelRateTest"): ALTERNATING_LEVEL,
     ("default", "LongIcebergLevelRateTest"): ALTERNATING_LEVEL,
     ("default", "UncrossEmptyLevelsRateTest"): UNCROSS_PACE,
     ("default", "WindowUncrossTest"): UNCROSS_PACE,
     ("default", "BulkCancelRateTest"): BULK_PACE,
+    ("default", "FullSessionBulkRateTest"): FULL_SESSION_BULK_PACE,
+    ("default", "ReconnectHeldJournalTest"): RECONNECT_HELD,
+    ("default", "SlowConsumerResetTest"): NOTICE_FIRST,
 }
 
 

@@ -280,15 +280,20 @@ them run in CI as expected failures.
   A filtered mass cancel reads every order of the session, because the
   specification orders its cancels by handle, so the cheaper walk over the
   instrument's own levels is not used. An iceberg in a kill costs 6 cycles.
+  On sessions of more than 1,000 orders in a dense run of handles
+  (`FullSessionBulkRateTest`) the filtered mass cancel and the session kill
+  average 4.01 and 4.02 cycles a cancelled order with gaps of 8, while the
+  unfiltered mass cancel and the instrument kill hold 4.00.
 - A session disabled and enabled again while the journal is held can be
   disconnected, and its new orders cancelled, for reports of its old
   connection that are released after the hold, because the slow-consumer
   request does not name the connection it belongs to. Until this is fixed,
-  software must not enable a port again during a journal stall. There is no
-  test of this case yet.
+  software must not enable a port again during a journal stall.
+  `ReconnectHeldJournalTest` fails on it.
 - The disconnected report of a slow consumer can leave its egress port before
   the journal has taken the record of the slow-consumer event, so after a
   reset at that moment the client holds a disconnect that the journal lacks.
+  `SlowConsumerResetTest` fails on it at every reset point it tries.
 - Only new orders overlap in the book engine. Cancels, replaces, mass
   cancels, events and commands wait for the order ahead, and a replace also
   waits for the level index to go idle.
