@@ -85,7 +85,7 @@ Plan review
      - serious
      - The target applies to the state that sizes a partition, and buffers and
        the grand total are reported beside it.
-     - ``make synth`` storage report
+     - ``make synth`` storage report, ``top::test_partition_storage``
    * - An FOK pass over orders plus 4-cycle fills costs 5 cycles a fill.
      - serious
      - The pass reads level totals unless STP applies.
