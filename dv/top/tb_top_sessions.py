@@ -8,7 +8,8 @@ from cocotb.triggers import ClockCycles, Event, First, RisingEdge
 from model.checks import compare_egress
 from model.codes import NUM_PORTS, Ev, Msg, Rsn, Rtype, Side
 from model.layouts import JournalRecord, OrderMsg, Report, SessionCfg
-from tb_env import REG_HIGH_WATER, REG_PORT_ENABLE, REG_RELEASED, REG_STATUS, Scoreboard, Segment, edge_of
+from tb_env import (REG_EGRESS_DROP, REG_HIGH_WATER, REG_PORT_ENABLE, REG_RELEASED, REG_STATUS, Scoreboard, Segment,
+                    edge_of)
 from tb_invariants import check_journal_first, journal_outcomes
 from tb_top import AmeTest, BulkCancelRateTest, new_order, wait_sent
 
@@ -57,18 +58,22 @@ def port_epoch(env, port):
 
 
 class RemovedNoticeScoreboard(Scoreboard):
-    """The model's report epochs hold no disconnected report, so one that a port-up removes from the queue is
-    added to the EGRESS_DROP count of its port here."""
+    """EGRESS_DROP counts the reports that a port-up removes, and the specification does not say whether a
+    disconnected report waiting in its reserved entry is one of them. The model's epochs hold no disconnected
+    report, so for the ports named here the count may be one above the reports the model lost."""
 
     def __init__(self, *args):
         super().__init__(*args)
-        self.removed_notices = {}
+        self.removed_notice = set()
 
-    def compare_reports(self, model, segment):
-        undelivered = super().compare_reports(model, segment)
-        for port, count in self.removed_notices.items():
-            undelivered[port] += count
-        return undelivered
+    async def check_counters(self, model, items, undelivered, segment):
+        undelivered = list(undelivered)
+        for port in self.removed_notice:
+            seen = await self.env.host.read(REG_EGRESS_DROP + 4 * port)
+            if seen == undelivered[port] + 1:
+                self.log.info("EGRESS_DROP[%d] counts the disconnected report that the port-up removed", port)
+                undelivered[port] = seen
+        await super().check_counters(model, items, undelivered, segment)
 
 
 @pyuvm.test()
@@ -148,11 +153,10 @@ class ReconnectHeldJournalTest(AmeTest):
             f"{queued} reports of the old connection queued before the hold and {len(old)} in all, HIGH_WATER is "
             f"{HIGH_WATER}")
 
-        # The old connection was shut at the mark, and the port-up removed its disconnected report from the queue
-        # unsent, so EGRESS_DROP counts it with the reports removed
+        # The old connection was shut at the mark, and the port-up removed its disconnected report unsent
         delivered = [Report.from_beats(f.beats) for f in env.rpt[1].frames]
         if Rtype.DISCONNECTED not in [r.rtype for r in delivered[:len(delivered) - len(port_epoch(env, 1))]]:
-            env.scoreboard.removed_notices[1] = 1
+            env.scoreboard.removed_notice.add(1)
 
         failures = []
         try:

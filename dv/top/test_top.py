@@ -56,8 +56,8 @@ UNCROSS_PACE = ("uncross fills that empty a level on each side come more than 4 
                 "drains its remove queue one remove every 3 cycles")
 BULK_PACE = ("a bulk cancel also spends 2 cycles on every ownership word of the session, so its mean is 4.01 to 4.04 "
              "cycles a cancelled order")
-FULL_SESSION_BULK_PACE = ("on sessions of more than 1,000 orders the filtered mass cancel and the session kill average 4.01 "
-                          "and 4.02 cycles a cancelled order, with gaps of 8")
+FULL_SESSION_BULK_PACE = ("on sessions of more than 1,000 orders the filtered mass cancel and the session kill "
+                          "average 4.01 and 4.02 cycles a cancelled order, with gaps of 8")
 RECONNECT_HELD = ("the slow-consumer event raised by old reports released after a journal hold is sequenced after the "
                   "new port-up, so it disables the new connection and cancels its orders")
 NOTICE_FIRST = "the disconnected report leaves before the journal has taken the record of the slow-consumer event"
