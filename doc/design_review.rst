@@ -85,7 +85,7 @@ Plan review
      - serious
      - The target applies to the state that sizes a partition, and buffers and
        the grand total are reported beside it.
-     - ``make synth`` storage report
+     - ``make synth`` storage report, ``top::test_partition_storage``
    * - An FOK pass over orders plus 4-cycle fills costs 5 cycles a fill.
      - serious
      - The pass reads level totals unless STP applies.
@@ -360,7 +360,8 @@ the specification alone, in the same way as the plan.
        before it is stamped, so the journal never holds it. This also covers
        a request raised after the port's next port-up has entered the queue.
      - ``unit/sequencer::stale_slow_consumer``,
-       ``unit/egress::notice_waits_for_event``, ``top::ReconnectInHoldTest``
+       ``unit/egress::notice_waits_for_event``, ``top::ReconnectInHoldTest``,
+       ``top::ReconnectHeldJournalTest``
    * - The disconnected report can leave before the journal has taken the
        record of the slow-consumer event, so after a reset the client holds a
        disconnect that the journal lacks.
@@ -370,7 +371,7 @@ the specification alone, in the same way as the plan.
        that as the disconnected report in the reserved entry.
      - ``unit/egress::notice_waits_for_event``,
        ``unit/egress::high_water_burst``, ``top::SlowNoticeHeldJournalTest``,
-       the journal-first check of every ``top`` test
+       ``top::SlowConsumerResetTest``, the journal-first check of every ``top`` test
    * - A fill's level update sits between the trade and the remainder cancel,
        so a literal reading of the fold rule never folds.
      - minor

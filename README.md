@@ -280,6 +280,10 @@ them run in CI as expected failures.
   A filtered mass cancel reads every order of the session, because the
   specification orders its cancels by handle, so the cheaper walk over the
   instrument's own levels is not used. An iceberg in a kill costs 6 cycles.
+  On sessions of more than 1,000 orders in a dense run of handles
+  (`FullSessionBulkRateTest`) the filtered mass cancel and the session kill
+  average 4.01 and 4.02 cycles a cancelled order with gaps of 8, while the
+  unfiltered mass cancel and the instrument kill hold 4.00.
 - A slow-consumer request of a connection whose port has been enabled again
   before the request reached the event queue is dropped. The old connection
   then ends without a disconnected report, and its orders are left to the
