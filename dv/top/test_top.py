@@ -58,9 +58,6 @@ BULK_PACE = ("a bulk cancel also spends 2 cycles on every ownership word of the 
              "cycles a cancelled order")
 FULL_SESSION_BULK_PACE = ("on sessions of more than 1,000 orders the filtered mass cancel and the session kill "
                           "average 4.01 and 4.02 cycles a cancelled order, with gaps of 8")
-RECONNECT_HELD = ("the slow-consumer event raised by old reports released after a journal hold is sequenced after the "
-                  "new port-up, so it disables the new connection and cancels its orders")
-NOTICE_FIRST = "the disconnected report leaves before the journal has taken the record of the slow-consumer event"
 KNOWN_FAILING = {
     ("default", "IcebergLevelRateTest"): ALTERNATING_LEVEL,
     ("default", "LongIcebergLevelRateTest"): ALTERNATING_LEVEL,
@@ -68,8 +65,6 @@ KNOWN_FAILING = {
     ("default", "WindowUncrossTest"): UNCROSS_PACE,
     ("default", "BulkCancelRateTest"): BULK_PACE,
     ("default", "FullSessionBulkRateTest"): FULL_SESSION_BULK_PACE,
-    ("default", "ReconnectHeldJournalTest"): RECONNECT_HELD,
-    ("default", "SlowConsumerResetTest"): NOTICE_FIRST,
 }
 
 
