@@ -91,9 +91,7 @@ module ame_match_uncross_issue
 
   logic [NumOps-1:0] ops;
   store_req_t op_req[NumOps];
-  logic fresh;
-
-  assign fresh = load_i && !store_wanted_i;
+  logic picked;
 
   // Requests of the fill
   always_comb begin
@@ -169,15 +167,27 @@ module ame_match_uncross_issue
     end
 
     // One store request a cycle, in the order main record, extension, link, bid side first. In
-    // the load cycle they come straight from the fill when no head read wants the store.
-    if (store_ready_i) begin
+    // the load cycle that is the bid's main record, straight from the fill, when no head read
+    // wants the store. A request is only read with store_push_o, so ready and wanted gate the
+    // push and stay off the request mux, and the head subtract meets a single select.
+    picked = 1'b0;
+    if (load_i) begin
+      store_req_o = op_req[Bid*OpsPerSide+OpMain];
+      if (store_ready_i && !store_wanted_i) begin
+        store_push_o                 = 1'b1;
+        ops_d[Bid*OpsPerSide+OpMain] = 1'b0;
+      end
+    end else begin
       for (int op = 0; op < NumOps; op++) begin
-        if ((fresh ? ops[op] : ops_q[op]) && !store_push_o) begin
-          store_push_o = 1'b1;
-          store_req_o  = fresh ? op_req[op] : op_req_q[op];
-          ops_d[op]    = 1'b0;
-          if (op % OpsPerSide == OpLink) begin
-            link_issued_o[op/OpsPerSide] = 1'b1;
+        if (ops_q[op] && !picked) begin
+          picked      = 1'b1;
+          store_req_o = op_req_q[op];
+          if (store_ready_i) begin
+            store_push_o = 1'b1;
+            ops_d[op]    = 1'b0;
+            if (op % OpsPerSide == OpLink) begin
+              link_issued_o[op/OpsPerSide] = 1'b1;
+            end
           end
         end
       end
