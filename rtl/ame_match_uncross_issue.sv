@@ -255,7 +255,18 @@ module ame_match_uncross_issue
 
   assign busy_o = ops_q != '0 || map_q != '0 || remove_q != '0 || emit_q != '0;
   assign store_want_o = load_i ? ops != '0 : ops_q != '0;
-  assign drained_o = ops_d == '0 && map_d == '0 && remove_left == '0 && emit_d == '0;
+
+  // Drained after this cycle: at most one request left of each kind, and its channel ready. We
+  // form it from the registers so that each ready input only meets the last gates. A load never
+  // drains, because it sets the ask's main record.
+  logic store_drained, map_drained, remove_drained, emit_drained;
+
+  assign store_drained = (ops_q & (ops_q - 1'b1)) == '0 && (ops_q == '0 || store_ready_i);
+  assign map_drained = (map_q & (map_q - 1'b1)) == '0 && (map_q == '0 || map_ready_i);
+  assign remove_drained = (remove_q & (remove_q - 1'b1)) == '0 && (remove_q == '0 || lx_ready_i);
+  assign emit_drained = (emit_q & (emit_q - 1'b1)) == '0 && (emit_q == '0 || out_free_i);
+  assign drained_o = !load_i && store_drained && map_drained && remove_drained && emit_drained;
+
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -291,6 +302,9 @@ module ame_match_uncross_issue
 
   `AME_ASSERT(LoadWhenIdle_A, load_i |-> ops_q == '0 && map_q == '0 && emit_q == '0, clk_i, rst_ni)
   `AME_ASSERT(RemoveLoadWhenDrained_A, remove_load_i |-> drained_o, clk_i, rst_ni)
+  `AME_ASSERT(DrainedExact_A,
+              drained_o == (ops_d == '0 && map_d == '0 && remove_left == '0 && emit_d == '0),
+              clk_i, rst_ni)
   `AME_ASSERT(StorePushWhenReady_A, store_push_o |-> store_ready_i, clk_i, rst_ni)
   `AME_ASSERT(RemovePushWhenReady_A, lx_push_o |-> lx_ready_i, clk_i, rst_ni)
   `AME_ASSERT(MapPushWhenReady_A, map_push_o |-> map_ready_i, clk_i, rst_ni)
