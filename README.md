@@ -101,6 +101,7 @@ make lint elab test formal coverage mutants
 | `coverage` | the same suite with line, branch and cover-point coverage, gated at 90 % (`dv/coverage_report.py`, waivers with reasons in `dv/coverage_waivers.txt`) |
 | `mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test |
 | `synth` | synthesis of both builds in the OpenROAD flow on ASAP7 (`syn/config.mk`), their cells and storage, the cells of each unit, and setup timing of the default netlist |
+| `unit-timing` | one unit (`AME_UNIT=`) synthesized flat in the OpenROAD flow and its setup timing at the slow corner with the unit port budget, outside CI |
 | `pnr` | the stock OpenROAD flow to layout, unit by unit (`AME_UNIT=` one unit), outside CI |
 | `pnr-report` | one table of every laid-out unit from the flow's reports (`syn/pnr_report.py`), failing on a missing report or unit |
 | `netlist-reset` | the synthesized default netlist in Icarus from unknown values, checking that every control output is known after reset, outside CI |
@@ -198,6 +199,24 @@ register and end at its walk limit (`limit_q`), with 323.4 to 347.1 ps of
 slack. The run has no wires, no clock tree, and paths from the synchronized
 reset are left out until the reset tree exists. Hold and the fast corner are
 checked only by layout.
+
+### Unit timing after synthesis
+
+`make unit-timing AME_UNIT=<module>` synthesizes one module flat, as
+`make pnr` does, and times it at the slow corner with `syn/synth_timing.tcl`
+against the port budget of `syn/constraint.sdc`. Like the top-level run it
+has no wires and no clock tree. The table gives the units timed so far on
+the RTL of this release.
+
+| Unit | Worst setup slack | Worst path |
+|---|---:|---|
+| ame_match_front | +170.5 ps | a level-index key (`lx_held_key_i`) through the own-level compare to `done_o` |
+| ame_match_uncross | +2.6 ps | a head read's response (`store_got_i`) through the next head read to `store_req_o` |
+| ame_match_uncross_issue | -105.5 ps | the head display quantity less the fill, from port to port (see the known issues) |
+| ame_seq_tick | +835.9 ps | `time_i` through the step subtract to `step_high_q` |
+
+Inside `ame_match_uncross` the issue unit's first store request leaves the
+head and fill registers with 591.4 ps of slack.
 
 ### Layout
 
@@ -354,6 +373,17 @@ them run in CI as expected failures.
   to start when that much memory is not free. The logic placed directly in
   `ame_level_index` and `ame_match`, outside their parts, has no layout unit
   yet.
+- The uncross issue unit forms the new display, hidden and open quantities of
+  both heads, and its first store request, from the uncross registers in the
+  cycle after the fill's decision. Its ports are therefore not unit
+  boundaries, and it must stay in the same layout unit as those registers.
+  Timed alone with the port budget (`make unit-timing
+  AME_UNIT=ame_match_uncross_issue`), these port-to-port subtracts miss setup
+  by up to 105.5 ps.
+- `ame_match_uncross` meets setup after synthesis by only 2.6 ps (`make
+  unit-timing AME_UNIT=ame_match_uncross`), on the path from a head read's
+  response through the choice of the next head read to the store request,
+  which leaves nothing for wires.
 - A silent port is declared dead 5 to 13 cycles after its silence bound has
   passed, because the sequencer checks one port per cycle.
 - `EGRESS_DROP` can lag a flush by up to 256 cycles, because drop pulses are
