@@ -91,9 +91,7 @@ module ame_match_uncross_issue
 
   logic [NumOps-1:0] ops;
   store_req_t op_req[NumOps];
-  logic fresh;
-
-  assign fresh = load_i && !store_wanted_i;
+  logic picked;
 
   // Requests of the fill
   always_comb begin
@@ -169,15 +167,27 @@ module ame_match_uncross_issue
     end
 
     // One store request a cycle, in the order main record, extension, link, bid side first. In
-    // the load cycle they come straight from the fill when no head read wants the store.
-    if (store_ready_i) begin
+    // the load cycle that is the bid's main record, straight from the fill, when no head read
+    // wants the store. A request is only read with store_push_o, so ready and wanted gate the
+    // push and stay off the request mux, and the head subtract meets a single select.
+    picked = 1'b0;
+    if (load_i) begin
+      store_req_o = op_req[Bid*OpsPerSide+OpMain];
+      if (store_ready_i && !store_wanted_i) begin
+        store_push_o                 = 1'b1;
+        ops_d[Bid*OpsPerSide+OpMain] = 1'b0;
+      end
+    end else begin
       for (int op = 0; op < NumOps; op++) begin
-        if ((fresh ? ops[op] : ops_q[op]) && !store_push_o) begin
-          store_push_o = 1'b1;
-          store_req_o  = fresh ? op_req[op] : op_req_q[op];
-          ops_d[op]    = 1'b0;
-          if (op % OpsPerSide == OpLink) begin
-            link_issued_o[op/OpsPerSide] = 1'b1;
+        if (ops_q[op] && !picked) begin
+          picked      = 1'b1;
+          store_req_o = op_req_q[op];
+          if (store_ready_i) begin
+            store_push_o = 1'b1;
+            ops_d[op]    = 1'b0;
+            if (op % OpsPerSide == OpLink) begin
+              link_issued_o[op/OpsPerSide] = 1'b1;
+            end
           end
         end
       end
@@ -245,7 +255,18 @@ module ame_match_uncross_issue
 
   assign busy_o = ops_q != '0 || map_q != '0 || remove_q != '0 || emit_q != '0;
   assign store_want_o = load_i ? ops != '0 : ops_q != '0;
-  assign drained_o = ops_d == '0 && map_d == '0 && remove_left == '0 && emit_d == '0;
+
+  // Drained after this cycle: at most one request left of each kind, and its channel ready. We
+  // form it from the registers so that each ready input only meets the last gates. A load never
+  // drains, because it sets the ask's main record.
+  logic store_drained, map_drained, remove_drained, emit_drained;
+
+  assign store_drained = (ops_q & (ops_q - 1'b1)) == '0 && (ops_q == '0 || store_ready_i);
+  assign map_drained = (map_q & (map_q - 1'b1)) == '0 && (map_q == '0 || map_ready_i);
+  assign remove_drained = (remove_q & (remove_q - 1'b1)) == '0 && (remove_q == '0 || lx_ready_i);
+  assign emit_drained = (emit_q & (emit_q - 1'b1)) == '0 && (emit_q == '0 || out_free_i);
+  assign drained_o = !load_i && store_drained && map_drained && remove_drained && emit_drained;
+
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -281,6 +302,9 @@ module ame_match_uncross_issue
 
   `AME_ASSERT(LoadWhenIdle_A, load_i |-> ops_q == '0 && map_q == '0 && emit_q == '0, clk_i, rst_ni)
   `AME_ASSERT(RemoveLoadWhenDrained_A, remove_load_i |-> drained_o, clk_i, rst_ni)
+  `AME_ASSERT(DrainedExact_A,
+              drained_o == (ops_d == '0 && map_d == '0 && remove_left == '0 && emit_d == '0),
+              clk_i, rst_ni)
   `AME_ASSERT(StorePushWhenReady_A, store_push_o |-> store_ready_i, clk_i, rst_ni)
   `AME_ASSERT(RemovePushWhenReady_A, lx_push_o |-> lx_ready_i, clk_i, rst_ni)
   `AME_ASSERT(MapPushWhenReady_A, map_push_o |-> map_ready_i, clk_i, rst_ni)
