@@ -4,9 +4,9 @@
 // offers a key (timestamp, class, rank): a port with a head offers the head,
 // a live port without one offers its watermark, and an empty event queue
 // offers its time mark. The smallest key is released when it belongs to a real
-// head. We snapshot the keys, compare all pairs in 32-bit halves and pick the
-// winner in three registered stages, and a release voids the stages behind it,
-// so each decision is made on data taken after the previous release landed.
+// head. We snapshot the keys and pick the winner through a tree of compares in
+// three registered stages, and a release voids the stages behind it, so each
+// decision is made on data taken after the previous release landed.
 module ame_sequencer
   import ame_pkg::*;
 (
@@ -49,15 +49,10 @@ module ame_sequencer
 
   localparam int unsigned NumSrc = NumPorts + 1;
   localparam int unsigned EventSrc = NumPorts;
-  localparam int unsigned NumPairs = NumSrc * (NumSrc - 1) / 2;
   localparam int unsigned HalfW = 32;
 
   typedef logic [PortW-1:0] rank_t;
   typedef logic [NumSrc-1:0] src_mask_t;
-
-  function automatic int unsigned pair_index(int unsigned first, int unsigned second);
-    return first * NumSrc - (first * (first + 1)) / 2 + (second - first - 1);
-  endfunction
 
   function automatic logic live_like(port_state_e state);
     return (state == PORT_LIVE) || (state == PORT_LEAVING);
@@ -354,35 +349,45 @@ module ame_sequencer
     key_inf_q  <= key_inf;
   end
 
-  // Pairwise compares in 32-bit halves. Ranks need no snapshot because only
-  // a release changes them, and a release voids this stage.
-  logic      [NumPairs-1:0] high_lt_q;
-  logic      [NumPairs-1:0] high_eq_q;
-  logic      [NumPairs-1:0] low_lt_q;
-  logic      [NumPairs-1:0] low_eq_q;
-  logic      [NumPairs-1:0] first_wins_tie_q;
-  src_mask_t                cmp_real_q;
-  src_mask_t                cmp_inf_q;
-  logic                     cmp_valid_q;
+  // Merge tree. A port key is {infinite, stamp, rank}, so one compare orders
+  // two ports, and infinite keys sort last. Ranks need no snapshot because
+  // only a release changes them, and a release voids both stages. The first
+  // stage takes the ports down to two candidates, and the second picks
+  // between them and then meets the event source.
+  typedef struct packed {
+    logic             infinite;
+    ts_t              stamp;
+    rank_t            rank;
+    logic             head;
+    logic [PortW-1:0] port;
+  } merge_key_t;
 
-  for (genvar i = 0; i < NumSrc; i++) begin : g_row
-    for (genvar j = i + 1; j < NumSrc; j++) begin : g_col
-      localparam int unsigned Pair = pair_index(i, j);
-      always_ff @(posedge clk_i) begin
-        high_lt_q[Pair] <= key_ts_q[i][63:HalfW] < key_ts_q[j][63:HalfW];
-        high_eq_q[Pair] <= key_ts_q[i][63:HalfW] == key_ts_q[j][63:HalfW];
-        low_lt_q[Pair]  <= key_ts_q[i][HalfW-1:0] < key_ts_q[j][HalfW-1:0];
-        low_eq_q[Pair]  <= key_ts_q[i][HalfW-1:0] == key_ts_q[j][HalfW-1:0];
-      end
-      if (j == EventSrc) begin : g_event
-        always_ff @(posedge clk_i) begin
-          first_wins_tie_q[Pair] <= 1'b0;
-        end
-      end else begin : g_port
-        always_ff @(posedge clk_i) begin
-          first_wins_tie_q[Pair] <= rank_q[i] < rank_q[j];
-        end
-      end
+  function automatic merge_key_t earlier(merge_key_t first, merge_key_t second);
+    return ({first.infinite, first.stamp, first.rank} < {second.infinite, second.stamp, second.rank})
+         ? first : second;
+  endfunction
+
+  merge_key_t leaf      [NumPorts];
+  merge_key_t pair_min  [NumPorts/2];
+  merge_key_t half_min  [2];
+  merge_key_t half_q    [2];
+  ts_t        event_ts_q;
+  logic       event_real_q;
+  logic       cmp_valid_q;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      leaf[p].infinite = key_inf_q[p];
+      leaf[p].stamp    = key_ts_q[p];
+      leaf[p].rank     = rank_q[p];
+      leaf[p].head     = key_real_q[p];
+      leaf[p].port     = PortW'(p);
+    end
+    for (int p = 0; p < NumPorts / 2; p++) begin
+      pair_min[p] = earlier(leaf[2*p], leaf[2*p+1]);
+    end
+    for (int h = 0; h < 2; h++) begin
+      half_min[h] = earlier(pair_min[2*h], pair_min[2*h+1]);
     end
   end
 
@@ -395,32 +400,27 @@ module ame_sequencer
   end
 
   always_ff @(posedge clk_i) begin
-    cmp_real_q <= key_real_q;
-    cmp_inf_q  <= key_inf_q;
+    half_q       <= half_min;
+    event_ts_q   <= key_ts_q[EventSrc];
+    event_real_q <= key_real_q[EventSrc];
   end
 
-  // Winner: the finite key below every other finite key
-  src_mask_t beats_all;
-  src_mask_t winner;
-  logic      win_valid_q;
+  // Winner
+  merge_key_t port_min;
+  logic       event_first;
+  src_mask_t  winner;
+  logic       win_valid_q;
+
+  // The event source offers rank 0 and wins an exact tie
+  assign port_min = earlier(half_q[0], half_q[1]);
+  assign event_first = !({port_min.infinite, port_min.stamp, port_min.rank}
+                         < {1'b0, event_ts_q, rank_t'(0)});
 
   always_comb begin
-    logic                        first_beats;
-    logic [$clog2(NumPairs)-1:0] pair;
-    first_beats = 1'b0;
-    pair = '0;
-    for (int i = 0; i < NumSrc; i++) begin
-      beats_all[i] = !cmp_inf_q[i];
-      for (int j = 0; j < NumSrc; j++) begin
-        if (j != i) begin
-          pair = $clog2(NumPairs)'((i < j) ? pair_index(i, j) : pair_index(j, i));
-          first_beats = high_lt_q[pair] || (high_eq_q[pair] && low_lt_q[pair])
-                      || (high_eq_q[pair] && low_eq_q[pair] && first_wins_tie_q[pair]);
-          beats_all[i] = beats_all[i] && (cmp_inf_q[j] || ((i < j) ? first_beats : !first_beats));
-        end
-      end
+    for (int p = 0; p < NumPorts; p++) begin
+      winner[p] = !event_first && port_min.head && (port_min.port == PortW'(p));
     end
-    winner = beats_all & cmp_real_q;
+    winner[EventSrc] = event_first && event_real_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
