@@ -135,82 +135,53 @@ module ame_sequencer
 
   assign act_event = act && win_q[EventSrc];
 
-  // Silence check, one port per cycle: add the bound in two halves, then
-  // compare with the sampled time. Each stage holds a different port, so the
-  // low sum and the overflow flag are carried along until they are used.
-  // The bound is sampled with the watermark and travels with it, because a
-  // bound written while a port is in flight would otherwise meet a sum taken
-  // with the old one (watermark plus zero) and kill a healthy port.
+  // Silence check, one port per cycle. The bound is added to the watermark as
+  // it is sampled, the sum is compared with the time sampled in the same
+  // cycle, and the verdict then waits two more cycles, which places a death 5
+  // to 13 cycles after the bound has passed. Each stage holds a different
+  // port.
   logic [PortW-1:0] silence_port_q;
-  logic [      4:1] silence_valid_q;
-  logic [      4:1] silence_set_q;
-  ts_t              silence_bound_q;
-  logic [HalfW-1:0] silence_bound_high_q;
-  logic [PortW-1:0] silence_at_q            [4:1];
-  ts_t              silence_time_q          [3:1];
-  ts_t              silence_mark_q          [2:1];
-  logic [HalfW-1:0] silence_low_q;
-  logic             silence_carry_q;
-  logic [HalfW-1:0] silence_high_q;
+  logic             silence_valid_q;
+  logic [      4:2] silence_past_q;
+  logic [PortW-1:0] silence_at_q      [4:1];
+  ts_t              silence_time_q;
+  ts_t              silence_limit_q;
   logic             silence_overflow_q;
-  logic [HalfW-1:0] silence_low_late_q;
-  logic             silence_overflow_late_q;
-  logic             silence_high_gt_q;
-  logic             silence_high_eq_q;
-  logic             silence_low_gt_q;
-  logic [  HalfW:0] silence_low_sum;
-  logic [  HalfW:0] silence_high_sum;
+  logic [     64:0] silence_sum;
   logic             silence_start;
   logic [PortW-1:0] dying_port;
   logic             dying;
 
   assign silence_start = (state_q[silence_port_q] == PORT_LIVE)
-                       && !head_valid_i[silence_port_q] && !down_pending[silence_port_q];
-  assign silence_low_sum = {1'b0, silence_mark_q[1][HalfW-1:0]}
-                         + {1'b0, silence_bound_q[HalfW-1:0]};
-  assign silence_high_sum = {1'b0, silence_mark_q[2][63:HalfW]}
-                          + {1'b0, silence_bound_high_q}
-                          + {{HalfW{1'b0}}, silence_carry_q};
+                       && !head_valid_i[silence_port_q] && !down_pending[silence_port_q]
+                       && (silence_bound_i != '0);
+  assign silence_sum = {1'b0, watermark_i[silence_port_q]} + {1'b0, silence_bound_i};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       silence_port_q  <= '0;
       silence_valid_q <= '0;
-      silence_set_q   <= '0;
+      silence_past_q  <= '0;
     end else begin
-      silence_port_q  <= silence_port_q + PortW'(1);
-      silence_valid_q <= {silence_valid_q[3:1], silence_start};
-      silence_set_q   <= {silence_set_q[3:1], silence_bound_i != '0};
+      silence_port_q      <= silence_port_q + PortW'(1);
+      silence_valid_q     <= silence_start;
+      silence_past_q[2]   <= silence_valid_q && !silence_overflow_q
+                           && (silence_time_q > silence_limit_q);
+      silence_past_q[4:3] <= silence_past_q[3:2];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    silence_at_q[1]   <= silence_port_q;
-    silence_time_q[1] <= time_i;
-    silence_mark_q[1] <= watermark_i[silence_port_q];
-    silence_bound_q   <= silence_bound_i;
+    silence_at_q[1] <= silence_port_q;
     for (int s = 2; s <= 4; s++) begin
       silence_at_q[s] <= silence_at_q[s-1];
     end
-    silence_time_q[2]                    <= silence_time_q[1];
-    silence_time_q[3]                    <= silence_time_q[2];
-    silence_mark_q[2]                    <= silence_mark_q[1];
-    silence_bound_high_q                 <= silence_bound_q[63:HalfW];
-
-    {silence_carry_q, silence_low_q}     <= silence_low_sum;
-    {silence_overflow_q, silence_high_q} <= silence_high_sum;
-
-    silence_low_late_q                   <= silence_low_q;
-    silence_overflow_late_q              <= silence_overflow_q;
-
-    silence_high_gt_q                    <= silence_time_q[3][63:HalfW] > silence_high_q;
-    silence_high_eq_q                    <= silence_time_q[3][63:HalfW] == silence_high_q;
-    silence_low_gt_q                     <= silence_time_q[3][HalfW-1:0] > silence_low_late_q;
+    silence_time_q                        <= time_i;
+    {silence_overflow_q, silence_limit_q} <= silence_sum;
   end
 
   assign dying_port = silence_at_q[4];
-  assign dying = silence_valid_q[4] && silence_set_q[4] && !silence_overflow_late_q
-               && (silence_high_gt_q || (silence_high_eq_q && silence_low_gt_q))
+  assign dying = silence_past_q[4]
                && (state_q[dying_port] == PORT_LIVE) && !head_valid_i[dying_port]
                && !down_pending[dying_port];
 
