@@ -286,45 +286,11 @@ module ame_sequencer
     end
   end
 
-  // Snapshot of the keys
-  ts_t       key_ts      [NumSrc];
-  src_mask_t key_real;
-  src_mask_t key_inf;
-  ts_t       key_ts_q    [NumSrc];
-  src_mask_t key_real_q;
-  src_mask_t key_inf_q;
-  logic      key_valid_q;
-
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      key_real[p] = live_like(state_q[p]) && head_valid_i[p];
-      key_inf[p]  = !live_like(state_q[p]) || ((state_q[p] == PORT_LEAVING) && !head_valid_i[p]);
-      key_ts[p]   = head_valid_i[p] ? head_i[p].timestamp : watermark_i[p];
-    end
-    key_real[EventSrc] = event_valid;
-    key_inf[EventSrc]  = 1'b0;
-    key_ts[EventSrc]   = event_valid ? event_head.timestamp : time_mark;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      key_valid_q <= 1'b0;
-    end else begin
-      key_valid_q <= !act;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    key_ts_q   <= key_ts;
-    key_real_q <= key_real;
-    key_inf_q  <= key_inf;
-  end
-
   // Merge tree. A port key is {infinite, stamp, rank}, so one compare orders
-  // two ports, and infinite keys sort last. Ranks need no snapshot because
-  // only a release changes them, and a release voids both stages. The first
-  // stage takes the ports down to two candidates, and the second picks
-  // between them and then meets the event source.
+  // two ports, and infinite keys sort last. The ports are taken down to two
+  // candidates as the keys are snapshot, the next stage picks one of them,
+  // and the last meets the event source with it. Ranks are read live, because
+  // only a release changes them and a release voids every stage behind it.
   typedef struct packed {
     logic             infinite;
     ts_t              stamp;
@@ -338,20 +304,22 @@ module ame_sequencer
          ? first : second;
   endfunction
 
-  merge_key_t leaf      [NumPorts];
-  merge_key_t pair_min  [NumPorts/2];
-  merge_key_t half_min  [2];
-  merge_key_t half_q    [2];
+  merge_key_t leaf     [NumPorts];
+  merge_key_t pair_min [NumPorts/2];
+  merge_key_t half_min [2];
+  merge_key_t half_q   [2];
+  ts_t        event_ts;
   ts_t        event_ts_q;
   logic       event_real_q;
-  logic       cmp_valid_q;
+  logic       key_valid_q;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      leaf[p].infinite = key_inf_q[p];
-      leaf[p].stamp    = key_ts_q[p];
+      leaf[p].infinite = !live_like(state_q[p])
+                       || ((state_q[p] == PORT_LEAVING) && !head_valid_i[p]);
+      leaf[p].stamp    = head_valid_i[p] ? head_i[p].timestamp : watermark_i[p];
       leaf[p].rank     = rank_q[p];
-      leaf[p].head     = key_real_q[p];
+      leaf[p].head     = live_like(state_q[p]) && head_valid_i[p];
       leaf[p].port     = PortW'(p);
     end
     for (int p = 0; p < NumPorts / 2; p++) begin
@@ -362,6 +330,28 @@ module ame_sequencer
     end
   end
 
+  assign event_ts = event_valid ? event_head.timestamp : time_mark;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_valid_q <= 1'b0;
+    end else begin
+      key_valid_q <= !act;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    half_q       <= half_min;
+    event_ts_q   <= event_ts;
+    event_real_q <= event_valid;
+  end
+
+  // Port pick
+  merge_key_t port_min_q;
+  ts_t        pick_event_ts_q;
+  logic       pick_event_real_q;
+  logic       cmp_valid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmp_valid_q <= 1'b0;
@@ -371,27 +361,24 @@ module ame_sequencer
   end
 
   always_ff @(posedge clk_i) begin
-    half_q       <= half_min;
-    event_ts_q   <= key_ts_q[EventSrc];
-    event_real_q <= key_real_q[EventSrc];
+    port_min_q        <= earlier(half_q[0], half_q[1]);
+    pick_event_ts_q   <= event_ts_q;
+    pick_event_real_q <= event_real_q;
   end
 
-  // Winner
-  merge_key_t port_min;
-  logic       event_first;
-  src_mask_t  winner;
-  logic       win_valid_q;
+  // Winner. The event source offers rank 0 and wins an exact tie.
+  logic      event_first;
+  src_mask_t winner;
+  logic      win_valid_q;
 
-  // The event source offers rank 0 and wins an exact tie
-  assign port_min = earlier(half_q[0], half_q[1]);
-  assign event_first = !({port_min.infinite, port_min.stamp, port_min.rank}
-                         < {1'b0, event_ts_q, rank_t'(0)});
+  assign event_first = !({port_min_q.infinite, port_min_q.stamp, port_min_q.rank}
+                         < {1'b0, pick_event_ts_q, rank_t'(0)});
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      winner[p] = !event_first && port_min.head && (port_min.port == PortW'(p));
+      winner[p] = !event_first && port_min_q.head && (port_min_q.port == PortW'(p));
     end
-    winner[EventSrc] = event_first && event_real_q;
+    winner[EventSrc] = event_first && pick_event_real_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
