@@ -50,12 +50,17 @@ module ame_seq_event_queue
   localparam int unsigned QueueDepth = 16;
   localparam int unsigned HalfW = 32;
 
+  // Every code is below 0x20 and every session below NumPorts, because the
+  // register file refuses any other command, so the queue keeps only those
+  // bits.
+  localparam int unsigned CodeW = 5;
+
   typedef struct packed {
-    ts_t         timestamp;
-    event_code_e code;
-    logic [7:0]  session;
-    logic [7:0]  instrument;
-    logic [63:0] arg;
+    ts_t              timestamp;
+    logic [CodeW-1:0] code;
+    logic [PortW-1:0] session;
+    logic [7:0]       instrument;
+    logic [63:0]      arg;
   } queued_event_t;
 
   localparam int unsigned QueuedW = $bits(queued_event_t);
@@ -141,28 +146,28 @@ module ame_seq_event_queue
     taken           = '0;
     taken.timestamp = time_i;
     if (take_slow) begin
-      taken.code    = EV_SLOW_CONSUMER;
-      taken.session = 8'(slow_port);
+      taken.code    = CodeW'(EV_SLOW_CONSUMER);
+      taken.session = slow_port;
       clear_slow[slow_port] = 1'b1;
     end else if (take_dead) begin
-      taken.code    = EV_PORT_DEAD;
-      taken.session = 8'(dead_port);
+      taken.code    = CodeW'(EV_PORT_DEAD);
+      taken.session = dead_port;
       clear_dead[dead_port] = 1'b1;
     end else if (take_port) begin
-      taken.session = 8'(port_port);
+      taken.session = port_port;
       if (up_q[port_port]) begin
-        taken.code          = EV_PORT_UP;
+        taken.code          = CodeW'(EV_PORT_UP);
         taken.arg[31:0]     = session_cfg_i[port_port];
         clear_up[port_port] = 1'b1;
       end else begin
-        taken.code = EV_PORT_DOWN;
+        taken.code = CodeW'(EV_PORT_DOWN);
         clear_down[port_port] = 1'b1;
       end
     end else if (take_stall) begin
-      taken.code = EV_JOURNAL_STALL;
+      taken.code = CodeW'(EV_JOURNAL_STALL);
     end else begin
-      taken.code       = cmd_i.code;
-      taken.session    = cmd_i.session;
+      taken.code       = cmd_i.code[CodeW-1:0];
+      taken.session    = cmd_i.session[PortW-1:0];
       taken.instrument = cmd_i.instrument;
       taken.arg        = cmd_i.arg;
     end
@@ -204,10 +209,10 @@ module ame_seq_event_queue
   // Pending port requests include the one being stamped
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      up_pending_o[p] = up_q[p] || (stage_valid_q && (stage_q.code == EV_PORT_UP)
-                                    && (stage_q.session == 8'(p)));
-      down_pending_o[p] = down_q[p] || (stage_valid_q && (stage_q.code == EV_PORT_DOWN)
-                                        && (stage_q.session == 8'(p)));
+      up_pending_o[p] = up_q[p] || (stage_valid_q && (stage_q.code == CodeW'(EV_PORT_UP))
+                                    && (stage_q.session == PortW'(p)));
+      down_pending_o[p] = down_q[p] || (stage_valid_q && (stage_q.code == CodeW'(EV_PORT_DOWN))
+                                        && (stage_q.session == PortW'(p)));
     end
   end
 
@@ -279,7 +284,7 @@ module ame_seq_event_queue
   always_comb begin
     tick_event           = '0;
     tick_event.timestamp = tick_stamp_i;
-    tick_event.code      = EV_TICK;
+    tick_event.code      = CodeW'(EV_TICK);
     tick_event.arg[7:0]  = snapshot_depth_i;
   end
 
@@ -304,16 +309,16 @@ module ame_seq_event_queue
   always_comb begin
     head_o            = '0;
     head_o.timestamp  = slot_q.timestamp;
-    head_o.code       = slot_q.code;
-    head_o.session    = slot_q.session;
+    head_o.code       = event_code_e'(8'(slot_q.code));
+    head_o.session    = 8'(slot_q.session);
     head_o.instrument = slot_q.instrument;
     head_o.arg        = slot_q.arg;
   end
 
   assign head_valid_o      = slot_valid_q;
   assign entered_valid_o   = stage_valid_q;
-  assign entered_code_o    = stage_q.code;
-  assign entered_session_o = stage_q.session;
+  assign entered_code_o    = event_code_e'(8'(stage_q.code));
+  assign entered_session_o = 8'(stage_q.session);
   assign entered_stamp_o   = stage_q.timestamp;
 
   // Time mark: the lowest of the tick bound, the queue head and time_i, with
@@ -420,7 +425,10 @@ module ame_seq_event_queue
   `AME_ASSERT(PushHasRoom, stage_valid_q |-> push_ready, clk_i, rst_ni)
   `AME_ASSERT(PopHasHead, pop_i |-> slot_valid_q, clk_i, rst_ni)
   `AME_ASSERT(QueueLevelBound, queue_level <= QueueLevelW'(QueueDepth), clk_i, rst_ni)
-  `AME_ASSERT(CommandCode, cmd_valid_i |-> (cmd_i.code >= CMD_INSTR_STATE), clk_i, rst_ni)
+  `AME_ASSERT(CommandCode,
+              cmd_valid_i |-> ((cmd_i.code >= CMD_INSTR_STATE) && (cmd_i.code <= CMD_RESUME_ALL)),
+              clk_i, rst_ni)
+  `AME_ASSERT(CommandSession, cmd_valid_i |-> (cmd_i.session < 8'(NumPorts)), clk_i, rst_ni)
   `AME_ASSERT(TickAtBound, tick_valid_i |-> (tick_bound_valid_i && (tick_bound_i == tick_stamp_i)),
               clk_i, rst_ni)
   `AME_ASSERT(QueueBeforeTick,
