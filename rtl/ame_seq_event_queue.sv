@@ -327,33 +327,28 @@ module ame_seq_event_queue
   // before, so the older time covers both. The mark is ready three cycles
   // after the sample, which is no later than an event taken in the sample
   // cycle can reach the slot.
-  ts_t  time_late_q          [2];
+  ts_t  time_late_q       [2];
   ts_t  mark_time_q;
   ts_t  mark_bound_q;
   ts_t  mark_head_q;
   logic mark_bound_valid_q;
   logic mark_head_valid_q;
-  ts_t  pick_time_q;
-  ts_t  pick_bound_q;
-  ts_t  pick_head_q;
-  logic pick_bound_valid_q;
-  logic pick_head_valid_q;
-  logic bound_time_high_lt_q;
-  logic bound_time_high_eq_q;
-  logic bound_time_low_lt_q;
-  logic head_time_high_lt_q;
-  logic head_time_high_eq_q;
-  logic head_time_low_lt_q;
-  logic head_bound_high_lt_q;
-  logic head_bound_high_eq_q;
-  logic head_bound_low_lt_q;
   logic bound_below_time;
   logic head_below_time;
   logic head_below_bound;
   logic use_bound;
   logic use_head;
+  ts_t  pick_mark_q;
   ts_t  time_mark_q;
 
+  assign bound_below_time = mark_bound_q < mark_time_q;
+  assign head_below_time = mark_head_q < mark_time_q;
+  assign head_below_bound = mark_head_q < mark_bound_q;
+  assign use_head = mark_head_valid_q && head_below_time && (!mark_bound_valid_q || head_below_bound);
+  assign use_bound = mark_bound_valid_q && bound_below_time;
+
+  // The lowest is picked in the cycle after the sample and held one more
+  // cycle, which keeps the mark three cycles behind the sample.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       time_late_q[0]     <= '0;
@@ -363,11 +358,7 @@ module ame_seq_event_queue
       mark_head_q        <= '0;
       mark_bound_valid_q <= 1'b0;
       mark_head_valid_q  <= 1'b0;
-      pick_time_q        <= '0;
-      pick_bound_q       <= '0;
-      pick_head_q        <= '0;
-      pick_bound_valid_q <= 1'b0;
-      pick_head_valid_q  <= 1'b0;
+      pick_mark_q        <= '0;
       time_mark_q        <= '0;
     end else begin
       time_late_q[0]     <= time_i;
@@ -380,41 +371,18 @@ module ame_seq_event_queue
       mark_bound_valid_q <= tick_bound_valid_i;
       mark_head_valid_q  <= queue_valid;
 
-      // Compare
-      pick_time_q        <= mark_time_q;
-      pick_bound_q       <= mark_bound_q;
-      pick_head_q        <= mark_head_q;
-      pick_bound_valid_q <= mark_bound_valid_q;
-      pick_head_valid_q  <= mark_head_valid_q;
-
       // Pick
       if (use_head) begin
-        time_mark_q <= pick_head_q;
+        pick_mark_q <= mark_head_q;
       end else if (use_bound) begin
-        time_mark_q <= pick_bound_q;
+        pick_mark_q <= mark_bound_q;
       end else begin
-        time_mark_q <= pick_time_q;
+        pick_mark_q <= mark_time_q;
       end
+
+      time_mark_q <= pick_mark_q;
     end
   end
-
-  always_ff @(posedge clk_i) begin
-    bound_time_high_lt_q <= mark_bound_q[63:HalfW] < mark_time_q[63:HalfW];
-    bound_time_high_eq_q <= mark_bound_q[63:HalfW] == mark_time_q[63:HalfW];
-    bound_time_low_lt_q  <= mark_bound_q[HalfW-1:0] < mark_time_q[HalfW-1:0];
-    head_time_high_lt_q  <= mark_head_q[63:HalfW] < mark_time_q[63:HalfW];
-    head_time_high_eq_q  <= mark_head_q[63:HalfW] == mark_time_q[63:HalfW];
-    head_time_low_lt_q   <= mark_head_q[HalfW-1:0] < mark_time_q[HalfW-1:0];
-    head_bound_high_lt_q <= mark_head_q[63:HalfW] < mark_bound_q[63:HalfW];
-    head_bound_high_eq_q <= mark_head_q[63:HalfW] == mark_bound_q[63:HalfW];
-    head_bound_low_lt_q  <= mark_head_q[HalfW-1:0] < mark_bound_q[HalfW-1:0];
-  end
-
-  assign bound_below_time = bound_time_high_lt_q || (bound_time_high_eq_q && bound_time_low_lt_q);
-  assign head_below_time = head_time_high_lt_q || (head_time_high_eq_q && head_time_low_lt_q);
-  assign head_below_bound = head_bound_high_lt_q || (head_bound_high_eq_q && head_bound_low_lt_q);
-  assign use_head = pick_head_valid_q && head_below_time && (!pick_bound_valid_q || head_below_bound);
-  assign use_bound = pick_bound_valid_q && bound_below_time;
 
   assign time_mark_o = time_mark_q;
 
