@@ -140,17 +140,18 @@ module ame_sequencer
   // cycle, and the verdict then waits two more cycles, which places a death 5
   // to 13 cycles after the bound has passed. Each stage holds a different
   // port.
-  logic [PortW-1:0] silence_port_q;
-  logic             silence_valid_q;
-  logic [      4:2] silence_past_q;
-  logic [PortW-1:0] silence_at_q      [4:1];
-  ts_t              silence_time_q;
-  ts_t              silence_limit_q;
-  logic             silence_overflow_q;
-  logic [     64:0] silence_sum;
-  logic             silence_start;
-  logic [PortW-1:0] dying_port;
-  logic             dying;
+  logic [   PortW-1:0] silence_port_q;
+  logic                silence_valid_q;
+  logic [         4:2] silence_past_q;
+  logic [   PortW-1:0] silence_at_q [4:1];
+  ts_t                 silence_time_q;
+  ts_t                 silence_limit_q;
+  logic                silence_overflow_q;
+  logic [        64:0] silence_sum;
+  logic                silence_start;
+  logic [   PortW-1:0] dying_port;
+  logic [NumPorts-1:0] dies;
+  logic                dying;
 
   assign silence_start = (state_q[silence_port_q] == PORT_LIVE)
                        && !head_valid_i[silence_port_q] && !down_pending[silence_port_q]
@@ -180,10 +181,19 @@ module ame_sequencer
     {silence_overflow_q, silence_limit_q} <= silence_sum;
   end
 
+  // The death is worked out per port, so that a head arriving in this cycle
+  // reaches the enabled view through one gate rather than through a port
+  // mux. That path runs from an input to an output of the unit.
   assign dying_port = silence_at_q[4];
-  assign dying = silence_past_q[4]
-               && (state_q[dying_port] == PORT_LIVE) && !head_valid_i[dying_port]
-               && !down_pending[dying_port];
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      dies[p] = silence_past_q[4] && (dying_port == PortW'(p)) && (state_q[p] == PORT_LIVE)
+              && !down_pending[p] && !head_valid_i[p];
+    end
+  end
+
+  assign dying = dies != '0;
 
   // Port enable writes. A port changes state only when its event enters the
   // queue, so a write also counts the requests still waiting and a death in
@@ -191,13 +201,11 @@ module ame_sequencer
   // at once, before the event has been taken.
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      logic dies;
       logic enabled_like;
       logic disabled_like;
-      dies = dying && (dying_port == PortW'(p));
-      enabled_like = ((((state_q[p] == PORT_JOINING) || (state_q[p] == PORT_LIVE)) && !dies)
+      enabled_like = ((((state_q[p] == PORT_JOINING) || (state_q[p] == PORT_LIVE)) && !dies[p])
                       || up_pending[p]) && !down_pending[p];
-      disabled_like = ((state_q[p] == PORT_DOWN) || (state_q[p] == PORT_DEAD) || dies)
+      disabled_like = ((state_q[p] == PORT_DOWN) || (state_q[p] == PORT_DEAD) || dies[p])
                     && !up_pending[p];
       up_request[p] = port_enable_write_i && port_enable_data_i[p] && disabled_like;
       down_request[p] = port_enable_write_i && !port_enable_data_i[p] && enabled_like;
@@ -245,7 +253,7 @@ module ame_sequencer
           end
         end
 
-        if (dying && (dying_port == PortW'(p))) begin
+        if (dies[p]) begin
           state_q[p] <= PORT_DEAD;
           flush_q[p] <= 1'b1;
         end
@@ -255,7 +263,7 @@ module ame_sequencer
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      dead_request[p] = dying && (dying_port == PortW'(p));
+      dead_request[p] = dies[p];
     end
   end
 
