@@ -112,10 +112,12 @@ module ame_sequencer_formal
     end
   end
 
-  // Only the first ports are ever enabled, and commands carry command codes
+  // Only the first ports are ever enabled, and commands carry a command code
+  // and a session as the register file lets through
   always @(*) begin
     assume (port_enable_data_i[NumPorts-1:ActivePorts] == '0);
-    assume (cmd_i.code >= CMD_INSTR_STATE);
+    assume ((cmd_i.code >= CMD_INSTR_STATE) && (cmd_i.code <= CMD_RESUME_ALL));
+    assume (cmd_i.session < 8'(NumPorts));
   end
 
   // Ingress behaviour of each port: the watermark only rises (it restarts at
