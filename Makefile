@@ -15,7 +15,7 @@ MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
 
 export TMPDIR := /tmp
 
-.PHONY: venv lint test coverage elab mutants synth pnr pnr-report netlist-reset netlist-test formal clean
+.PHONY: venv lint test coverage elab mutants synth synth-unit pnr pnr-report netlist-reset netlist-test formal clean
 
 venv: $(VENV)/.installed
 
@@ -108,6 +108,21 @@ $(SYNTH_TARGETS): synth-%:
 	  > $(BUILD)/synth/$*-units.txt
 	$(PYTHON) syn/cell_report.py --markdown $(SYNTH_REPORTS)/$(call synth_variant,$*)/synth_stat.txt \
 	  > $(BUILD)/synth/$*-units.md
+
+# One layout unit through the flow's synthesis step, in the variant that make
+# pnr continues from, with its cells and its setup timing at the unit's ports
+synth-unit:
+	@test -n "$(AME_UNIT)" || { echo "synth-unit: name the unit with AME_UNIT="; exit 1; }
+	$(MAKE) -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(CURDIR)/$(BUILD)/orfs FLOW_VARIANT=$(AME_UNIT) AME_UNIT=$(AME_UNIT) synth
+	@mkdir -p $(BUILD)/synth
+	$(PYTHON) syn/cell_report.py --top $(AME_UNIT) $(SYNTH_REPORTS)/$(AME_UNIT)/synth_stat.txt \
+	  > $(BUILD)/synth/unit-$(AME_UNIT)-cells.txt
+	ODB=$(SYNTH_RESULTS)/$(AME_UNIT)/1_synth.odb SDC=$(CURDIR)/syn/constraint.sdc \
+	  REPORT=$(CURDIR)/$(BUILD)/synth/unit-$(AME_UNIT)-timing.rpt FLOW_HOME=$(FLOW_HOME) \
+	  openroad -exit -no_init syn/synth_timing.tcl
+	@cat $(BUILD)/synth/unit-$(AME_UNIT)-cells.txt
+	@sed -n 1,2p $(BUILD)/synth/unit-$(AME_UNIT)-timing.rpt
 
 # Layout runs unit by unit, each unit in its own flow variant named after it.
 # AME_UNIT picks one unit, otherwise every unit listed in syn/config.mk runs
