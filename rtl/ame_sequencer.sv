@@ -296,9 +296,9 @@ module ame_sequencer
 
   // Merge tree. A port key is {infinite, stamp, rank}, so one compare orders
   // two ports, and infinite keys sort last. The ports are taken down to two
-  // candidates as the keys are snapshot, the next stage picks one of them,
-  // and the last meets the event source with it. Ranks are read live, because
-  // only a release changes them and a release voids every stage behind it.
+  // candidates as the keys are snapshot, and the next stage picks one of them
+  // and meets the event source with it. Ranks are read live, because only a
+  // release changes them and a release voids every stage behind it.
   typedef struct packed {
     logic             infinite;
     ts_t              stamp;
@@ -354,48 +354,38 @@ module ame_sequencer
     event_real_q <= event_valid;
   end
 
-  // Port pick
-  merge_key_t port_min_q;
-  ts_t        pick_event_ts_q;
-  logic       pick_event_real_q;
+  // Winner. The event source offers rank 0 and wins an exact tie. The winner
+  // waits one more stage before it is used, which keeps a release four cycles
+  // after the one before.
+  merge_key_t port_min;
+  logic       event_first;
+  src_mask_t  winner;
+  src_mask_t  winner_q;
   logic       cmp_valid_q;
+  logic       win_valid_q;
+
+  assign port_min = earlier(half_q[0], half_q[1]);
+  assign event_first = !({port_min.infinite, port_min.stamp, port_min.rank}
+                         < {1'b0, event_ts_q, rank_t'(0)});
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      winner[p] = !event_first && port_min.head && (port_min.port == PortW'(p));
+    end
+    winner[EventSrc] = event_first && event_real_q;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmp_valid_q <= 1'b0;
-    end else begin
-      cmp_valid_q <= key_valid_q && !act;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    port_min_q        <= earlier(half_q[0], half_q[1]);
-    pick_event_ts_q   <= event_ts_q;
-    pick_event_real_q <= event_real_q;
-  end
-
-  // Winner. The event source offers rank 0 and wins an exact tie.
-  logic      event_first;
-  src_mask_t winner;
-  logic      win_valid_q;
-
-  assign event_first = !({port_min_q.infinite, port_min_q.stamp, port_min_q.rank}
-                         < {1'b0, pick_event_ts_q, rank_t'(0)});
-
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      winner[p] = !event_first && port_min_q.head && (port_min_q.port == PortW'(p));
-    end
-    winner[EventSrc] = event_first && pick_event_real_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+      winner_q    <= '0;
       win_valid_q <= 1'b0;
       win_q       <= '0;
     end else begin
-      win_valid_q <= cmp_valid_q && !act && (winner != '0);
-      win_q       <= winner;
+      cmp_valid_q <= key_valid_q && !act;
+      winner_q    <= winner;
+      win_valid_q <= cmp_valid_q && !act && (winner_q != '0);
+      win_q       <= winner_q;
     end
   end
 
