@@ -15,7 +15,7 @@ MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
 
 export TMPDIR := /tmp
 
-.PHONY: venv lint test coverage elab mutants synth synth-unit pnr pnr-report netlist-reset netlist-test formal clean
+.PHONY: venv lint test coverage elab mutants synth synth-unit synth-glue pnr pnr-report netlist-reset netlist-test formal clean
 
 venv: $(VENV)/.installed
 
@@ -123,6 +123,19 @@ synth-unit:
 	  openroad -exit -no_init syn/synth_timing.tcl
 	@cat $(BUILD)/synth/unit-$(AME_UNIT)-cells.txt
 	@sed -n 1,2p $(BUILD)/synth/unit-$(AME_UNIT)-timing.rpt
+
+# The logic placed directly in a unit that is laid out as its parts, with
+# those parts as black boxes (AME_PARTS_<unit> in syn/config.mk). Only the
+# netlist is made, because the flow's database step cannot read it.
+synth-glue:
+	@test -n "$(AME_UNIT)" || { echo "synth-glue: name the unit with AME_UNIT="; exit 1; }
+	$(MAKE) -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(CURDIR)/$(BUILD)/orfs FLOW_VARIANT=$(AME_UNIT)_glue AME_UNIT=$(AME_UNIT) \
+	  AME_GLUE=1 $(SYNTH_RESULTS)/$(AME_UNIT)_glue/1_2_yosys.v
+	@mkdir -p $(BUILD)/synth
+	$(PYTHON) syn/cell_report.py --top $(AME_UNIT) $(SYNTH_REPORTS)/$(AME_UNIT)_glue/synth_stat.txt \
+	  > $(BUILD)/synth/glue-$(AME_UNIT)-cells.txt
+	@cat $(BUILD)/synth/glue-$(AME_UNIT)-cells.txt
 
 # Layout runs unit by unit, each unit in its own flow variant named after it.
 # AME_UNIT picks one unit, otherwise every unit listed in syn/config.mk runs

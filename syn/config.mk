@@ -11,14 +11,29 @@ export DESIGN_NICKNAME ?= arberth_me
 # Layout units
 # The synthesized top is too large to lay out whole, so make pnr lays out one
 # unit at a time, named by AME_UNIT, in its own flow variant. Every unit must
-# stay under 40,000 cells in make synth's count, which is why ame_level_index
-# and ame_match appear only as their parts. The parts of ame_trading_ctrl,
-# ame_journal and the glue of ame_level_index and ame_match are not listed yet.
+# stay under 40,000 cells in the count of make synth-unit, which is why
+# ame_level_index and ame_match appear only as their parts.
 AME_PNR_UNITS = ame_regs ame_ingress ame_sequencer ame_session ame_order_map \
-  ame_order_store ame_egress ame_report ame_level_dir ame_level_pool ame_level_stream \
+  ame_order_store ame_egress ame_report ame_journal ame_trading_ctrl \
+  ame_level_dir ame_level_pool ame_level_stream ame_level_summary ame_level_best \
+  ame_level_leaf \
   ame_match_front ame_match_sweep ame_match_unlink ame_match_uncross ame_match_cmd \
   ame_match_order ame_match_replace ame_match_rest ame_match_ctrl ame_match_snapshot \
   ame_auction
+
+# Parts of the units that are laid out as their parts. The logic placed
+# directly in ame_level_index and ame_match, around these parts, is not laid
+# out. make synth-glue counts it with the parts as black boxes, but the
+# flow's database step cannot read a netlist with parameterised black boxes,
+# and a layout of it would need a LEF and Liberty view of every part.
+AME_PARTS_ame_level_index = ame_level_dir ame_level_pool ame_level_stream ame_level_summary \
+  ame_level_best ame_level_leaf
+AME_PARTS_ame_match = ame_match_front ame_match_sweep ame_match_unlink ame_match_uncross \
+  ame_match_cmd ame_match_order ame_match_replace ame_match_rest ame_match_ctrl \
+  ame_match_snapshot ame_auction
+ifneq ($(AME_GLUE),)
+export SYNTH_BLACKBOXES = $(AME_PARTS_$(AME_UNIT))
+endif
 AME_UNIT ?=
 
 ifeq ($(AME_UNIT),)
