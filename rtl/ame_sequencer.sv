@@ -150,6 +150,7 @@ module ame_sequencer
   logic [        64:0] silence_sum;
   logic                silence_start;
   logic [   PortW-1:0] dying_port;
+  logic [NumPorts-1:0] dying_ready;
   logic [NumPorts-1:0] dies;
   logic                dying;
 
@@ -181,15 +182,13 @@ module ame_sequencer
     {silence_overflow_q, silence_limit_q} <= silence_sum;
   end
 
-  // The death is worked out per port, so that a head arriving in this cycle
-  // reaches the enabled view through one gate rather than through a port
-  // mux. That path runs from an input to an output of the unit.
   assign dying_port = silence_at_q[4];
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      dies[p] = silence_past_q[4] && (dying_port == PortW'(p)) && (state_q[p] == PORT_LIVE)
-              && !down_pending[p] && !head_valid_i[p];
+      dying_ready[p] = silence_past_q[4] && (dying_port == PortW'(p))
+                     && (state_q[p] == PORT_LIVE) && !down_pending[p];
+      dies[p] = dying_ready[p] && !head_valid_i[p];
     end
   end
 
@@ -199,17 +198,42 @@ module ame_sequencer
   // queue, so a write also counts the requests still waiting and a death in
   // the same cycle. The enabled view given to the registers follows a write
   // at once, before the event has been taken.
+  typedef struct packed {
+    logic up;
+    logic down;
+    logic enabled;
+  } enable_view_t;
+
+  function automatic enable_view_t enable_view(port_state_e state, logic death, logic up_waits,
+                                               logic down_waits, logic write, logic value);
+    enable_view_t view;
+    logic         enabled_like;
+    logic         disabled_like;
+    enabled_like = ((((state == PORT_JOINING) || (state == PORT_LIVE)) && !death) || up_waits)
+                 && !down_waits;
+    disabled_like = ((state == PORT_DOWN) || (state == PORT_DEAD) || death) && !up_waits;
+    view.up = write && value && disabled_like;
+    view.down = write && !value && enabled_like;
+    view.enabled = (enabled_like || view.up) && !view.down;
+    return view;
+  endfunction
+
+  // The view and the requests are worked out for a port with a head and for
+  // one without, and head_valid_i picks between them last, because here that
+  // input reaches an output of the unit. The keep attribute holds the two
+  // apart, so that synthesis does not fold the head back into earlier gates.
+  (* keep *) enable_view_t [NumPorts-1:0] view_with_head;
+  (* keep *) enable_view_t [NumPorts-1:0] view_without_head;
+
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      logic enabled_like;
-      logic disabled_like;
-      enabled_like = ((((state_q[p] == PORT_JOINING) || (state_q[p] == PORT_LIVE)) && !dies[p])
-                      || up_pending[p]) && !down_pending[p];
-      disabled_like = ((state_q[p] == PORT_DOWN) || (state_q[p] == PORT_DEAD) || dies[p])
-                    && !up_pending[p];
-      up_request[p] = port_enable_write_i && port_enable_data_i[p] && disabled_like;
-      down_request[p] = port_enable_write_i && !port_enable_data_i[p] && enabled_like;
-      port_enabled_o[p] = (enabled_like || up_request[p]) && !down_request[p];
+      view_with_head[p] = enable_view(state_q[p], 1'b0, up_pending[p], down_pending[p],
+                                      port_enable_write_i, port_enable_data_i[p]);
+      view_without_head[p] = enable_view(state_q[p], dying_ready[p], up_pending[p],
+                                         down_pending[p], port_enable_write_i,
+                                         port_enable_data_i[p]);
+      {up_request[p], down_request[p], port_enabled_o[p]} = head_valid_i[p] ? view_with_head[p]
+                                                                            : view_without_head[p];
     end
   end
 
