@@ -101,6 +101,8 @@ make lint elab test formal coverage mutants
 | `coverage` | the same suite with line, branch and cover-point coverage, gated at 90 % (`dv/coverage_report.py`, waivers with reasons in `dv/coverage_waivers.txt`) |
 | `mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its test |
 | `synth` | synthesis of both builds in the OpenROAD flow on ASAP7 (`syn/config.mk`), their cells and storage, the cells of each unit, and setup timing of the default netlist |
+| `synth-unit` | the flow's synthesis step on one layout unit (`AME_UNIT=`), in the variant that `make pnr` continues from, its cells and its setup timing at the unit's ports, outside CI |
+| `synth-glue` | the synthesis of the logic placed directly in `ame_level_index` or `ame_match` (`AME_UNIT=`), with their laid-out parts as black boxes, and its cells, outside CI |
 | `pnr` | the stock OpenROAD flow to layout, unit by unit (`AME_UNIT=` one unit), outside CI |
 | `pnr-report` | one table of every laid-out unit from the flow's reports (`syn/pnr_report.py`), failing on a missing report or unit |
 | `netlist-reset` | the synthesized default netlist in Icarus from unknown values, checking that every control output is known after reset, outside CI |
@@ -206,7 +208,8 @@ with the stock OpenROAD flow on ASAP7. `make pnr AME_UNIT=ame_regs` lays out
 one unit and `make pnr` every unit in `AME_PNR_UNITS` of `syn/config.mk`, one
 after the other, each synthesized flat from the same sources and defines as
 the top with the parameters the default build gives it. `ame_level_index` and
-`ame_match` are laid out as their parts. Unit ports are timed in
+`ame_match` are laid out as their parts, and the logic placed directly in
+them is not laid out (see the known issues). Unit ports are timed in
 `syn/constraint.sdc` against the 2,500 ps clock, with 40 % of the period left
 to the neighbouring unit and the wire as the maximum delay and the
 neighbour's clock-to-output as the minimum, both taken from the clock pin of
@@ -215,6 +218,30 @@ one of the unit's flops so that they follow the clock tree at each corner.
 setup and hold slack at the slow and fast corners, router DRC count and
 unrouted nets) and fails on a unit that did not finish. No unit has finished
 yet (see the known issues).
+
+The cells of the units below were measured on this release's RTL with
+`make synth-unit` (the glue rows with `make synth-glue`, where each black box
+counts as one cell). Setup slack is that of the synthesized netlist against
+the unit's port budget, with no wires and no clock tree. The other units of
+`AME_PNR_UNITS` were not synthesized alone on this RTL.
+
+| Unit | Cells | Flip-flops | Macros | Worst setup slack |
+|---|---:|---:|---:|---:|
+| ame_sequencer | 34,989 | 5,116 | 0 | +185.7 ps |
+| ame_trading_ctrl | 27,531 | 4,220 | 1 | +485.3 ps |
+| ame_level_summary | 27,711 | 4,032 | 0 | +99.3 ps |
+| ame_journal | 11,127 | 2,088 | 1 | +986.8 ps |
+| ame_level_leaf | 1,356 | 79 | 8 | +934.6 ps |
+| ame_level_best | 946 | 92 | 0 | +178.6 ps |
+| glue of ame_level_index, 6 black boxes | 22,189 | 1,175 | 0 | not timed |
+| glue of ame_match, 11 black boxes | 17,217 | 1,465 | 0 | not timed |
+
+In the `make synth` run above the sequencer had 40,783 cells. It now takes
+the eight ports down to two candidates through a tree of compares while it
+samples the keys, where it used to compare all 36 pairs of sources. It also
+adds the silence bound to the watermark as it samples it, keeps 5 code bits
+and 3 session bits per event in its event queue and picks the time mark in
+one compare stage. The release order and its cycles are unchanged.
 
 ### Register arrays of 256 bits or more
 
@@ -227,8 +254,8 @@ flip-flops by the wrapper anyway, so moving them saves no area.
 | ame_trading_ctrl | last trade price, 64 x 32 | 2,048 | written by trades while commands use the RAM port |
 | ame_trading_ctrl | interruption marks, 64 x 9 | 576 | every counted tick compares all of them |
 | ame_trading_ctrl | interruption lengths, 64 x 8 | 512 | read at a band breach in the cycle the state is written |
-| ame_sequencer | merge keys, 8 x 72, and join stamps, 8 x 64 | 576 and 512 | read in parallel by the merge tree |
-| ame_seq_event_queue | event FIFO, 16 x 152 | 2,432 | its head is compared every cycle |
+| ame_sequencer | join stamps, 8 x 64 | 512 | each ingress port compares its own with every message |
+| ame_seq_event_queue | event FIFO, 16 x 144 | 2,304 | its head is compared every cycle |
 | ame_session | windows, configuration and expected numbers, 8 x 64 and 3 of 8 x 32 | 1,280 | read at two stages in one cycle |
 | ame_regs | session configuration and counters, 3 of 8 x 32, command FIFO 8 x 88 | 768 and 704 | read by every port at once, counters move in parallel |
 | ame_order_store | ownership summary, 8 x 256 | 2,048 | a whole word is searched in one cycle |
@@ -340,9 +367,10 @@ them run in CI as expected failures.
 - Synthesis (`make synth`) was last run on the RTL before the merge of this
   release's report, journal, sweep, uncross, level index and bulk cancel
   changes, so the cells, storage and setup slack of the final RTL are not
-  known. In that run `ame_sequencer` had 40,783 cells, over the 40,000 cells
-  of a layout unit, and `ame_level_index`, `ame_match` and `ame_journal` are
-  laid out in parts.
+  known. The layout units measured alone on this release's RTL
+  (`make synth-unit`) are all under the 40,000 cells of a layout unit, with
+  `ame_sequencer` at 34,989. The other units were not measured alone on
+  this RTL.
 - No unit has a finished layout yet. `make pnr` was brought up on
   `ame_regs` and `ame_ingress`, whose second attempts, after the SDC was
   changed to time unit ports from the clock pin of one of the unit's flops
@@ -351,9 +379,23 @@ them run in CI as expected failures.
   gate-level checks (`make netlist-reset`, `make netlist-test`) have not been
   run on the top netlist, and a Verilator build of the whole top netlist is
   estimated at 18.5 GB from the `ame_regs` netlist, so `netlist-test` refuses
-  to start when that much memory is not free. The logic placed directly in
-  `ame_level_index` and `ame_match`, outside their parts, has no layout unit
-  yet.
+  to start when that much memory is not free.
+- The logic placed directly in `ame_level_index` and `ame_match`, around the
+  parts that are laid out, is not laid out (22,189 and 17,217 cells with
+  `make synth-glue`). The level index's remove queue and the book engine's
+  request channels stay in it, because a unit is built on its own defaults
+  and theirs are not the values the level index and book engine give them.
+  The flow synthesizes the glue with the parts as black boxes, but its
+  database step stops on the parameterised black boxes (STA-0171), and a
+  layout of the glue would also need a LEF and Liberty view of every part.
+  Moving that logic into submodules of its own would let it be laid out.
+- The sequencer's `port_enabled_o` is a combinational path from
+  `head_valid_i`, because a port's death and a `PORT_ENABLE` write in the
+  same cycle must show in the view at once. With 40 % of the period on each
+  side of the unit it has +185.7 ps of setup slack, and only because a
+  `keep` attribute makes `head_valid_i` pick the view in the last gate.
+  Without it synthesis folded the head into earlier gates, and the path
+  missed by up to 77 ps.
 - A silent port is declared dead 5 to 13 cycles after its silence bound has
   passed, because the sequencer checks one port per cycle.
 - `EGRESS_DROP` can lag a flush by up to 256 cycles, because drop pulses are
