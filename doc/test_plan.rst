@@ -101,7 +101,9 @@ Formal
 
 ``make formal`` runs three bounded proofs in SymbiYosys. ``formal/sequencer.sby``
 checks the release rule, the rank permutation and release after
-initialisation with two active ports and 8-bit timestamps to depth 16. Its
+initialisation with two active ports and 8-bit timestamps to depth 16, with
+commands limited to the codes and sessions that the register file accepts,
+because the event queue keeps only the bits those need. Its
 cover task reaches repeated port releases within 24 cycles, so the proof is
 not vacuous. ``formal/free_list.sby`` checks the order store against a shadow
 of live handles with 8 handles to depth 44, so no handle is handed out twice

@@ -232,8 +232,9 @@ the unit's port budget, with no wires and no clock tree. The other units of
 | ame_level_summary | 27,711 | 4,032 | 0 | +99.3 ps |
 | ame_journal | 11,127 | 2,088 | 1 | +986.8 ps |
 | ame_level_leaf | 1,356 | 79 | 8 | +934.6 ps |
+| ame_level_remove_queue | 2,477 | 477 | 0 | +1,152.7 ps |
 | ame_level_best | 946 | 92 | 0 | +178.6 ps |
-| glue of ame_level_index, 6 black boxes | 22,189 | 1,175 | 0 | not timed |
+| glue of ame_level_index, 7 black boxes | 19,560 | 698 | 0 | not timed |
 | glue of ame_match, 11 black boxes | 17,217 | 1,465 | 0 | not timed |
 
 In the `make synth` run above the sequencer had 40,783 cells. It now takes
@@ -381,11 +382,11 @@ them run in CI as expected failures.
   estimated at 18.5 GB from the `ame_regs` netlist, so `netlist-test` refuses
   to start when that much memory is not free.
 - The logic placed directly in `ame_level_index` and `ame_match`, around the
-  parts that are laid out, is not laid out (22,189 and 17,217 cells with
-  `make synth-glue`). The level index's remove queue and the book engine's
-  request channels stay in it, because a unit is built on its own defaults
-  and theirs are not the values the level index and book engine give them.
-  The flow synthesizes the glue with the parts as black boxes, but its
+  parts that are laid out, is not laid out (19,560 and 17,217 cells with
+  `make synth-glue`). The book engine's three request channels stay in its
+  glue, because they take their request and response types as parameters,
+  which a unit built alone cannot be given. The flow synthesizes the glue
+  with the parts as black boxes, but its
   database step stops on the parameterised black boxes (STA-0171), and a
   layout of the glue would also need a LEF and Liberty view of every part.
   Moving that logic into submodules of its own would let it be laid out.
