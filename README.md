@@ -386,10 +386,10 @@ them run in CI as expected failures.
   `make synth-glue`). The book engine's three request channels stay in its
   glue, because they take their request and response types as parameters,
   which a unit built alone cannot be given. The flow synthesizes the glue
-  with the parts as black boxes, but its
-  database step stops on the parameterised black boxes (STA-0171), and a
-  layout of the glue would also need a LEF and Liberty view of every part.
-  Moving that logic into submodules of its own would let it be laid out.
+  with the parts as black boxes, but its database step stops on the
+  parameterised black boxes (STA-0171), and a layout of the glue would also
+  need a LEF and Liberty view of every part. Moving that logic into
+  submodules of its own would let it be laid out.
 - The sequencer's `port_enabled_o` is a combinational path from
   `head_valid_i`, because a port's death and a `PORT_ENABLE` write in the
   same cycle must show in the view at once. With 40 % of the period on each
