@@ -53,12 +53,17 @@ module ame_seq_event_queue
   localparam int unsigned QueueDepth = 16;
   localparam int unsigned HalfW = 32;
 
+  // Every code is below 0x20 and every session below NumPorts, because the
+  // register file refuses any other command, so the queue keeps only those
+  // bits.
+  localparam int unsigned CodeW = 5;
+
   typedef struct packed {
-    ts_t         timestamp;
-    event_code_e code;
-    logic [7:0]  session;
-    logic [7:0]  instrument;
-    logic [63:0] arg;
+    ts_t              timestamp;
+    logic [CodeW-1:0] code;
+    logic [PortW-1:0] session;
+    logic [7:0]       instrument;
+    logic [63:0]      arg;
   } queued_event_t;
 
   localparam int unsigned QueuedW = $bits(queued_event_t);
@@ -163,28 +168,28 @@ module ame_seq_event_queue
     taken           = '0;
     taken.timestamp = time_i;
     if (take_slow) begin
-      taken.code    = EV_SLOW_CONSUMER;
-      taken.session = 8'(slow_port);
+      taken.code    = CodeW'(EV_SLOW_CONSUMER);
+      taken.session = slow_port;
       clear_slow[slow_port] = 1'b1;
     end else if (take_dead) begin
-      taken.code    = EV_PORT_DEAD;
-      taken.session = 8'(dead_port);
+      taken.code    = CodeW'(EV_PORT_DEAD);
+      taken.session = dead_port;
       clear_dead[dead_port] = 1'b1;
     end else if (take_port) begin
-      taken.session = 8'(port_port);
+      taken.session = port_port;
       if (up_q[port_port]) begin
-        taken.code          = EV_PORT_UP;
+        taken.code          = CodeW'(EV_PORT_UP);
         taken.arg[31:0]     = session_cfg_i[port_port];
         clear_up[port_port] = 1'b1;
       end else begin
-        taken.code = EV_PORT_DOWN;
+        taken.code = CodeW'(EV_PORT_DOWN);
         clear_down[port_port] = 1'b1;
       end
     end else if (take_stall) begin
-      taken.code = EV_JOURNAL_STALL;
+      taken.code = CodeW'(EV_JOURNAL_STALL);
     end else begin
-      taken.code       = cmd_i.code;
-      taken.session    = cmd_i.session;
+      taken.code       = cmd_i.code[CodeW-1:0];
+      taken.session    = cmd_i.session[PortW-1:0];
       taken.instrument = cmd_i.instrument;
       taken.arg        = cmd_i.arg;
     end
@@ -226,10 +231,10 @@ module ame_seq_event_queue
   // Pending port requests include the one being stamped
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      up_pending_o[p] = up_q[p] || (stage_valid_q && (stage_q.code == EV_PORT_UP)
-                                    && (stage_q.session == 8'(p)));
-      down_pending_o[p] = down_q[p] || (stage_valid_q && (stage_q.code == EV_PORT_DOWN)
-                                        && (stage_q.session == 8'(p)));
+      up_pending_o[p] = up_q[p] || (stage_valid_q && (stage_q.code == CodeW'(EV_PORT_UP))
+                                    && (stage_q.session == PortW'(p)));
+      down_pending_o[p] = down_q[p] || (stage_valid_q && (stage_q.code == CodeW'(EV_PORT_DOWN))
+                                        && (stage_q.session == PortW'(p)));
     end
   end
 
@@ -301,7 +306,7 @@ module ame_seq_event_queue
   always_comb begin
     tick_event           = '0;
     tick_event.timestamp = tick_stamp_i;
-    tick_event.code      = EV_TICK;
+    tick_event.code      = CodeW'(EV_TICK);
     tick_event.arg[7:0]  = snapshot_depth_i;
   end
 
@@ -326,16 +331,16 @@ module ame_seq_event_queue
   always_comb begin
     head_o            = '0;
     head_o.timestamp  = slot_q.timestamp;
-    head_o.code       = slot_q.code;
-    head_o.session    = slot_q.session;
+    head_o.code       = event_code_e'(8'(slot_q.code));
+    head_o.session    = 8'(slot_q.session);
     head_o.instrument = slot_q.instrument;
     head_o.arg        = slot_q.arg;
   end
 
   assign head_valid_o      = slot_valid_q;
   assign entered_valid_o   = stage_valid_q;
-  assign entered_code_o    = stage_q.code;
-  assign entered_session_o = stage_q.session;
+  assign entered_code_o    = event_code_e'(8'(stage_q.code));
+  assign entered_session_o = 8'(stage_q.session);
   assign entered_stamp_o   = stage_q.timestamp;
 
   // Time mark: the lowest of the tick bound, the queue head and time_i, with
@@ -344,33 +349,28 @@ module ame_seq_event_queue
   // before, so the older time covers both. The mark is ready three cycles
   // after the sample, which is no later than an event taken in the sample
   // cycle can reach the slot.
-  ts_t  time_late_q          [2];
+  ts_t  time_late_q       [2];
   ts_t  mark_time_q;
   ts_t  mark_bound_q;
   ts_t  mark_head_q;
   logic mark_bound_valid_q;
   logic mark_head_valid_q;
-  ts_t  pick_time_q;
-  ts_t  pick_bound_q;
-  ts_t  pick_head_q;
-  logic pick_bound_valid_q;
-  logic pick_head_valid_q;
-  logic bound_time_high_lt_q;
-  logic bound_time_high_eq_q;
-  logic bound_time_low_lt_q;
-  logic head_time_high_lt_q;
-  logic head_time_high_eq_q;
-  logic head_time_low_lt_q;
-  logic head_bound_high_lt_q;
-  logic head_bound_high_eq_q;
-  logic head_bound_low_lt_q;
   logic bound_below_time;
   logic head_below_time;
   logic head_below_bound;
   logic use_bound;
   logic use_head;
+  ts_t  pick_mark_q;
   ts_t  time_mark_q;
 
+  assign bound_below_time = mark_bound_q < mark_time_q;
+  assign head_below_time = mark_head_q < mark_time_q;
+  assign head_below_bound = mark_head_q < mark_bound_q;
+  assign use_head = mark_head_valid_q && head_below_time && (!mark_bound_valid_q || head_below_bound);
+  assign use_bound = mark_bound_valid_q && bound_below_time;
+
+  // The lowest is picked in the cycle after the sample and held one more
+  // cycle, which keeps the mark three cycles behind the sample.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       time_late_q[0]     <= '0;
@@ -380,11 +380,7 @@ module ame_seq_event_queue
       mark_head_q        <= '0;
       mark_bound_valid_q <= 1'b0;
       mark_head_valid_q  <= 1'b0;
-      pick_time_q        <= '0;
-      pick_bound_q       <= '0;
-      pick_head_q        <= '0;
-      pick_bound_valid_q <= 1'b0;
-      pick_head_valid_q  <= 1'b0;
+      pick_mark_q        <= '0;
       time_mark_q        <= '0;
     end else begin
       time_late_q[0]     <= time_i;
@@ -397,41 +393,18 @@ module ame_seq_event_queue
       mark_bound_valid_q <= tick_bound_valid_i;
       mark_head_valid_q  <= queue_valid;
 
-      // Compare
-      pick_time_q        <= mark_time_q;
-      pick_bound_q       <= mark_bound_q;
-      pick_head_q        <= mark_head_q;
-      pick_bound_valid_q <= mark_bound_valid_q;
-      pick_head_valid_q  <= mark_head_valid_q;
-
       // Pick
       if (use_head) begin
-        time_mark_q <= pick_head_q;
+        pick_mark_q <= mark_head_q;
       end else if (use_bound) begin
-        time_mark_q <= pick_bound_q;
+        pick_mark_q <= mark_bound_q;
       end else begin
-        time_mark_q <= pick_time_q;
+        pick_mark_q <= mark_time_q;
       end
+
+      time_mark_q <= pick_mark_q;
     end
   end
-
-  always_ff @(posedge clk_i) begin
-    bound_time_high_lt_q <= mark_bound_q[63:HalfW] < mark_time_q[63:HalfW];
-    bound_time_high_eq_q <= mark_bound_q[63:HalfW] == mark_time_q[63:HalfW];
-    bound_time_low_lt_q  <= mark_bound_q[HalfW-1:0] < mark_time_q[HalfW-1:0];
-    head_time_high_lt_q  <= mark_head_q[63:HalfW] < mark_time_q[63:HalfW];
-    head_time_high_eq_q  <= mark_head_q[63:HalfW] == mark_time_q[63:HalfW];
-    head_time_low_lt_q   <= mark_head_q[HalfW-1:0] < mark_time_q[HalfW-1:0];
-    head_bound_high_lt_q <= mark_head_q[63:HalfW] < mark_bound_q[63:HalfW];
-    head_bound_high_eq_q <= mark_head_q[63:HalfW] == mark_bound_q[63:HalfW];
-    head_bound_low_lt_q  <= mark_head_q[HalfW-1:0] < mark_bound_q[HalfW-1:0];
-  end
-
-  assign bound_below_time = bound_time_high_lt_q || (bound_time_high_eq_q && bound_time_low_lt_q);
-  assign head_below_time = head_time_high_lt_q || (head_time_high_eq_q && head_time_low_lt_q);
-  assign head_below_bound = head_bound_high_lt_q || (head_bound_high_eq_q && head_bound_low_lt_q);
-  assign use_head = pick_head_valid_q && head_below_time && (!pick_bound_valid_q || head_below_bound);
-  assign use_bound = pick_bound_valid_q && bound_below_time;
 
   assign time_mark_o = time_mark_q;
 
@@ -442,7 +415,10 @@ module ame_seq_event_queue
   `AME_ASSERT(PushHasRoom, stage_valid_q |-> push_ready, clk_i, rst_ni)
   `AME_ASSERT(PopHasHead, pop_i |-> slot_valid_q, clk_i, rst_ni)
   `AME_ASSERT(QueueLevelBound, queue_level <= QueueLevelW'(QueueDepth), clk_i, rst_ni)
-  `AME_ASSERT(CommandCode, cmd_valid_i |-> (cmd_i.code >= CMD_INSTR_STATE), clk_i, rst_ni)
+  `AME_ASSERT(CommandCode,
+              cmd_valid_i |-> ((cmd_i.code >= CMD_INSTR_STATE) && (cmd_i.code <= CMD_RESUME_ALL)),
+              clk_i, rst_ni)
+  `AME_ASSERT(CommandSession, cmd_valid_i |-> (cmd_i.session < 8'(NumPorts)), clk_i, rst_ni)
   `AME_ASSERT(TickAtBound, tick_valid_i |-> (tick_bound_valid_i && (tick_bound_i == tick_stamp_i)),
               clk_i, rst_ni)
   `AME_ASSERT(QueueBeforeTick,

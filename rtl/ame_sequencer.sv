@@ -4,9 +4,9 @@
 // offers a key (timestamp, class, rank): a port with a head offers the head,
 // a live port without one offers its watermark, and an empty event queue
 // offers its time mark. The smallest key is released when it belongs to a real
-// head. We snapshot the keys, compare all pairs in 32-bit halves and pick the
-// winner in three registered stages, and a release voids the stages behind it,
-// so each decision is made on data taken after the previous release landed.
+// head. We snapshot the keys and pick the winner through a tree of compares in
+// three registered stages, and a release voids the stages behind it, so each
+// decision is made on data taken after the previous release landed.
 module ame_sequencer
   import ame_pkg::*;
 (
@@ -50,15 +50,10 @@ module ame_sequencer
 
   localparam int unsigned NumSrc = NumPorts + 1;
   localparam int unsigned EventSrc = NumPorts;
-  localparam int unsigned NumPairs = NumSrc * (NumSrc - 1) / 2;
   localparam int unsigned HalfW = 32;
 
   typedef logic [PortW-1:0] rank_t;
   typedef logic [NumSrc-1:0] src_mask_t;
-
-  function automatic int unsigned pair_index(int unsigned first, int unsigned second);
-    return first * NumSrc - (first * (first + 1)) / 2 + (second - first - 1);
-  endfunction
 
   function automatic logic live_like(port_state_e state);
     return (state == PORT_LIVE) || (state == PORT_LEAVING);
@@ -142,102 +137,105 @@ module ame_sequencer
 
   assign act_event = act && win_q[EventSrc];
 
-  // Silence check, one port per cycle: add the bound in two halves, then
-  // compare with the sampled time. Each stage holds a different port, so the
-  // low sum and the overflow flag are carried along until they are used.
-  // The bound is sampled with the watermark and travels with it, because a
-  // bound written while a port is in flight would otherwise meet a sum taken
-  // with the old one (watermark plus zero) and kill a healthy port.
-  logic [PortW-1:0] silence_port_q;
-  logic [      4:1] silence_valid_q;
-  logic [      4:1] silence_set_q;
-  ts_t              silence_bound_q;
-  logic [HalfW-1:0] silence_bound_high_q;
-  logic [PortW-1:0] silence_at_q            [4:1];
-  ts_t              silence_time_q          [3:1];
-  ts_t              silence_mark_q          [2:1];
-  logic [HalfW-1:0] silence_low_q;
-  logic             silence_carry_q;
-  logic [HalfW-1:0] silence_high_q;
-  logic             silence_overflow_q;
-  logic [HalfW-1:0] silence_low_late_q;
-  logic             silence_overflow_late_q;
-  logic             silence_high_gt_q;
-  logic             silence_high_eq_q;
-  logic             silence_low_gt_q;
-  logic [  HalfW:0] silence_low_sum;
-  logic [  HalfW:0] silence_high_sum;
-  logic             silence_start;
-  logic [PortW-1:0] dying_port;
-  logic             dying;
+  // Silence check, one port per cycle. The bound is added to the watermark as
+  // it is sampled, the sum is compared with the time sampled in the same
+  // cycle, and the verdict then waits two more cycles, which places a death 5
+  // to 13 cycles after the bound has passed. Each stage holds a different
+  // port.
+  logic [   PortW-1:0] silence_port_q;
+  logic                silence_valid_q;
+  logic [         4:2] silence_past_q;
+  logic [   PortW-1:0] silence_at_q [4:1];
+  ts_t                 silence_time_q;
+  ts_t                 silence_limit_q;
+  logic                silence_overflow_q;
+  logic [        64:0] silence_sum;
+  logic                silence_start;
+  logic [   PortW-1:0] dying_port;
+  logic [NumPorts-1:0] dying_ready;
+  logic [NumPorts-1:0] dies;
+  logic                dying;
 
   assign silence_start = (state_q[silence_port_q] == PORT_LIVE)
-                       && !head_valid_i[silence_port_q] && !down_pending[silence_port_q];
-  assign silence_low_sum = {1'b0, silence_mark_q[1][HalfW-1:0]}
-                         + {1'b0, silence_bound_q[HalfW-1:0]};
-  assign silence_high_sum = {1'b0, silence_mark_q[2][63:HalfW]}
-                          + {1'b0, silence_bound_high_q}
-                          + {{HalfW{1'b0}}, silence_carry_q};
+                       && !head_valid_i[silence_port_q] && !down_pending[silence_port_q]
+                       && (silence_bound_i != '0);
+  assign silence_sum = {1'b0, watermark_i[silence_port_q]} + {1'b0, silence_bound_i};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       silence_port_q  <= '0;
       silence_valid_q <= '0;
-      silence_set_q   <= '0;
+      silence_past_q  <= '0;
     end else begin
-      silence_port_q  <= silence_port_q + PortW'(1);
-      silence_valid_q <= {silence_valid_q[3:1], silence_start};
-      silence_set_q   <= {silence_set_q[3:1], silence_bound_i != '0};
+      silence_port_q      <= silence_port_q + PortW'(1);
+      silence_valid_q     <= silence_start;
+      silence_past_q[2]   <= silence_valid_q && !silence_overflow_q
+                           && (silence_time_q > silence_limit_q);
+      silence_past_q[4:3] <= silence_past_q[3:2];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    silence_at_q[1]   <= silence_port_q;
-    silence_time_q[1] <= time_i;
-    silence_mark_q[1] <= watermark_i[silence_port_q];
-    silence_bound_q   <= silence_bound_i;
+    silence_at_q[1] <= silence_port_q;
     for (int s = 2; s <= 4; s++) begin
       silence_at_q[s] <= silence_at_q[s-1];
     end
-    silence_time_q[2]                    <= silence_time_q[1];
-    silence_time_q[3]                    <= silence_time_q[2];
-    silence_mark_q[2]                    <= silence_mark_q[1];
-    silence_bound_high_q                 <= silence_bound_q[63:HalfW];
-
-    {silence_carry_q, silence_low_q}     <= silence_low_sum;
-    {silence_overflow_q, silence_high_q} <= silence_high_sum;
-
-    silence_low_late_q                   <= silence_low_q;
-    silence_overflow_late_q              <= silence_overflow_q;
-
-    silence_high_gt_q                    <= silence_time_q[3][63:HalfW] > silence_high_q;
-    silence_high_eq_q                    <= silence_time_q[3][63:HalfW] == silence_high_q;
-    silence_low_gt_q                     <= silence_time_q[3][HalfW-1:0] > silence_low_late_q;
+    silence_time_q                        <= time_i;
+    {silence_overflow_q, silence_limit_q} <= silence_sum;
   end
 
   assign dying_port = silence_at_q[4];
-  assign dying = silence_valid_q[4] && silence_set_q[4] && !silence_overflow_late_q
-               && (silence_high_gt_q || (silence_high_eq_q && silence_low_gt_q))
-               && (state_q[dying_port] == PORT_LIVE) && !head_valid_i[dying_port]
-               && !down_pending[dying_port];
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      dying_ready[p] = silence_past_q[4] && (dying_port == PortW'(p))
+                     && (state_q[p] == PORT_LIVE) && !down_pending[p];
+      dies[p] = dying_ready[p] && !head_valid_i[p];
+    end
+  end
+
+  assign dying = dies != '0;
 
   // Port enable writes. A port changes state only when its event enters the
   // queue, so a write also counts the requests still waiting and a death in
   // the same cycle. The enabled view given to the registers follows a write
   // at once, before the event has been taken.
+  typedef struct packed {
+    logic up;
+    logic down;
+    logic enabled;
+  } enable_view_t;
+
+  function automatic enable_view_t enable_view(port_state_e state, logic death, logic up_waits,
+                                               logic down_waits, logic write, logic value);
+    enable_view_t view;
+    logic         enabled_like;
+    logic         disabled_like;
+    enabled_like = ((((state == PORT_JOINING) || (state == PORT_LIVE)) && !death) || up_waits)
+                 && !down_waits;
+    disabled_like = ((state == PORT_DOWN) || (state == PORT_DEAD) || death) && !up_waits;
+    view.up = write && value && disabled_like;
+    view.down = write && !value && enabled_like;
+    view.enabled = (enabled_like || view.up) && !view.down;
+    return view;
+  endfunction
+
+  // The view and the requests are worked out for a port with a head and for
+  // one without, and head_valid_i picks between them last, because here that
+  // input reaches an output of the unit. The keep attribute holds the two
+  // apart, so that synthesis does not fold the head back into earlier gates.
+  (* keep *) enable_view_t [NumPorts-1:0] view_with_head;
+  (* keep *) enable_view_t [NumPorts-1:0] view_without_head;
+
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      logic dies;
-      logic enabled_like;
-      logic disabled_like;
-      dies = dying && (dying_port == PortW'(p));
-      enabled_like = ((((state_q[p] == PORT_JOINING) || (state_q[p] == PORT_LIVE)) && !dies)
-                      || up_pending[p]) && !down_pending[p];
-      disabled_like = ((state_q[p] == PORT_DOWN) || (state_q[p] == PORT_DEAD) || dies)
-                    && !up_pending[p];
-      up_request[p] = port_enable_write_i && port_enable_data_i[p] && disabled_like;
-      down_request[p] = port_enable_write_i && !port_enable_data_i[p] && enabled_like;
-      port_enabled_o[p] = (enabled_like || up_request[p]) && !down_request[p];
+      view_with_head[p] = enable_view(state_q[p], 1'b0, up_pending[p], down_pending[p],
+                                      port_enable_write_i, port_enable_data_i[p]);
+      view_without_head[p] = enable_view(state_q[p], dying_ready[p], up_pending[p],
+                                         down_pending[p], port_enable_write_i,
+                                         port_enable_data_i[p]);
+      {up_request[p], down_request[p], port_enabled_o[p]} = head_valid_i[p] ? view_with_head[p]
+                                                                            : view_without_head[p];
     end
   end
 
@@ -281,7 +279,7 @@ module ame_sequencer
           end
         end
 
-        if (dying && (dying_port == PortW'(p))) begin
+        if (dies[p]) begin
           state_q[p] <= PORT_DEAD;
           flush_q[p] <= 1'b1;
         end
@@ -291,7 +289,7 @@ module ame_sequencer
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      dead_request[p] = dying && (dying_port == PortW'(p));
+      dead_request[p] = dies[p];
     end
   end
 
@@ -322,25 +320,51 @@ module ame_sequencer
     end
   end
 
-  // Snapshot of the keys
-  ts_t       key_ts      [NumSrc];
-  src_mask_t key_real;
-  src_mask_t key_inf;
-  ts_t       key_ts_q    [NumSrc];
-  src_mask_t key_real_q;
-  src_mask_t key_inf_q;
-  logic      key_valid_q;
+  // Merge tree. A port key is {infinite, stamp, rank}, so one compare orders
+  // two ports, and infinite keys sort last. The ports are taken down to two
+  // candidates as the keys are snapshot, and the next stage picks one of them
+  // and meets the event source with it. Ranks are read live, because only a
+  // release changes them and a release voids every stage behind it.
+  typedef struct packed {
+    logic             infinite;
+    ts_t              stamp;
+    rank_t            rank;
+    logic             head;
+    logic [PortW-1:0] port;
+  } merge_key_t;
+
+  function automatic merge_key_t earlier(merge_key_t first, merge_key_t second);
+    return ({first.infinite, first.stamp, first.rank} < {second.infinite, second.stamp, second.rank})
+         ? first : second;
+  endfunction
+
+  merge_key_t leaf     [NumPorts];
+  merge_key_t pair_min [NumPorts/2];
+  merge_key_t half_min [2];
+  merge_key_t half_q   [2];
+  ts_t        event_ts;
+  ts_t        event_ts_q;
+  logic       event_real_q;
+  logic       key_valid_q;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      key_real[p] = live_like(state_q[p]) && head_valid_i[p];
-      key_inf[p]  = !live_like(state_q[p]) || ((state_q[p] == PORT_LEAVING) && !head_valid_i[p]);
-      key_ts[p]   = head_valid_i[p] ? head_i[p].timestamp : watermark_i[p];
+      leaf[p].infinite = !live_like(state_q[p])
+                       || ((state_q[p] == PORT_LEAVING) && !head_valid_i[p]);
+      leaf[p].stamp    = head_valid_i[p] ? head_i[p].timestamp : watermark_i[p];
+      leaf[p].rank     = rank_q[p];
+      leaf[p].head     = live_like(state_q[p]) && head_valid_i[p];
+      leaf[p].port     = PortW'(p);
     end
-    key_real[EventSrc] = event_valid;
-    key_inf[EventSrc]  = 1'b0;
-    key_ts[EventSrc]   = event_valid ? event_head.timestamp : time_mark;
+    for (int p = 0; p < NumPorts / 2; p++) begin
+      pair_min[p] = earlier(leaf[2*p], leaf[2*p+1]);
+    end
+    for (int h = 0; h < 2; h++) begin
+      half_min[h] = earlier(pair_min[2*h], pair_min[2*h+1]);
+    end
   end
+
+  assign event_ts = event_valid ? event_head.timestamp : time_mark;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -351,87 +375,43 @@ module ame_sequencer
   end
 
   always_ff @(posedge clk_i) begin
-    key_ts_q   <= key_ts;
-    key_real_q <= key_real;
-    key_inf_q  <= key_inf;
+    half_q       <= half_min;
+    event_ts_q   <= event_ts;
+    event_real_q <= event_valid;
   end
 
-  // Pairwise compares in 32-bit halves. Ranks need no snapshot because only
-  // a release changes them, and a release voids this stage.
-  logic      [NumPairs-1:0] high_lt_q;
-  logic      [NumPairs-1:0] high_eq_q;
-  logic      [NumPairs-1:0] low_lt_q;
-  logic      [NumPairs-1:0] low_eq_q;
-  logic      [NumPairs-1:0] first_wins_tie_q;
-  src_mask_t                cmp_real_q;
-  src_mask_t                cmp_inf_q;
-  logic                     cmp_valid_q;
+  // Winner. The event source offers rank 0 and wins an exact tie. The winner
+  // waits one more stage before it is used, which keeps a release four cycles
+  // after the one before.
+  merge_key_t port_min;
+  logic       event_first;
+  src_mask_t  winner;
+  src_mask_t  winner_q;
+  logic       cmp_valid_q;
+  logic       win_valid_q;
 
-  for (genvar i = 0; i < NumSrc; i++) begin : g_row
-    for (genvar j = i + 1; j < NumSrc; j++) begin : g_col
-      localparam int unsigned Pair = pair_index(i, j);
-      always_ff @(posedge clk_i) begin
-        high_lt_q[Pair] <= key_ts_q[i][63:HalfW] < key_ts_q[j][63:HalfW];
-        high_eq_q[Pair] <= key_ts_q[i][63:HalfW] == key_ts_q[j][63:HalfW];
-        low_lt_q[Pair]  <= key_ts_q[i][HalfW-1:0] < key_ts_q[j][HalfW-1:0];
-        low_eq_q[Pair]  <= key_ts_q[i][HalfW-1:0] == key_ts_q[j][HalfW-1:0];
-      end
-      if (j == EventSrc) begin : g_event
-        always_ff @(posedge clk_i) begin
-          first_wins_tie_q[Pair] <= 1'b0;
-        end
-      end else begin : g_port
-        always_ff @(posedge clk_i) begin
-          first_wins_tie_q[Pair] <= rank_q[i] < rank_q[j];
-        end
-      end
+  assign port_min = earlier(half_q[0], half_q[1]);
+  assign event_first = !({port_min.infinite, port_min.stamp, port_min.rank}
+                         < {1'b0, event_ts_q, rank_t'(0)});
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      winner[p] = !event_first && port_min.head && (port_min.port == PortW'(p));
     end
+    winner[EventSrc] = event_first && event_real_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmp_valid_q <= 1'b0;
-    end else begin
-      cmp_valid_q <= key_valid_q && !act;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    cmp_real_q <= key_real_q;
-    cmp_inf_q  <= key_inf_q;
-  end
-
-  // Winner: the finite key below every other finite key
-  src_mask_t beats_all;
-  src_mask_t winner;
-  logic      win_valid_q;
-
-  always_comb begin
-    logic                        first_beats;
-    logic [$clog2(NumPairs)-1:0] pair;
-    first_beats = 1'b0;
-    pair = '0;
-    for (int i = 0; i < NumSrc; i++) begin
-      beats_all[i] = !cmp_inf_q[i];
-      for (int j = 0; j < NumSrc; j++) begin
-        if (j != i) begin
-          pair = $clog2(NumPairs)'((i < j) ? pair_index(i, j) : pair_index(j, i));
-          first_beats = high_lt_q[pair] || (high_eq_q[pair] && low_lt_q[pair])
-                      || (high_eq_q[pair] && low_eq_q[pair] && first_wins_tie_q[pair]);
-          beats_all[i] = beats_all[i] && (cmp_inf_q[j] || ((i < j) ? first_beats : !first_beats));
-        end
-      end
-    end
-    winner = beats_all & cmp_real_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+      winner_q    <= '0;
       win_valid_q <= 1'b0;
       win_q       <= '0;
     end else begin
-      win_valid_q <= cmp_valid_q && !act && (winner != '0);
-      win_q       <= winner;
+      cmp_valid_q <= key_valid_q && !act;
+      winner_q    <= winner;
+      win_valid_q <= cmp_valid_q && !act && (winner_q != '0);
+      win_q       <= winner_q;
     end
   end
 
