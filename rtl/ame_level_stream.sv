@@ -176,6 +176,21 @@ module ame_level_stream
     return inclusive ? ~(one - 1'b1) : ~((one - 1'b1) | one);
   endfunction
 
+  typedef struct packed {
+    word_t      cursor;
+    leaf_word_t limit;
+  } scan_start_t;
+
+  function automatic scan_start_t scan_start(logic all, logic inclusive, logic descending, word_t base,
+                                             slot_t from);
+    slot_t offset;
+    offset = offset_of(from, base);
+    if (all) begin
+      return '{cursor: descending ? word_t'(WindowWords - 1) : '0, limit: '1};
+    end
+    return '{cursor: offset[SlotW-1:BitW], limit: beyond_mask(descending, offset[BitW-1:0], inclusive)};
+  endfunction
+
   // Per-walk requests
   logic     [NumWalks-1:0] pop;
   logic     [NumWalks-1:0] restart;
@@ -353,8 +368,9 @@ module ame_level_stream
     walk_level_t landed;
     walk_level_t ending;
     logic        start_descending;
-    word_t       start_base;
-    slot_t       start_offset;
+    scan_start_t start_new;
+    scan_start_t start_popped;
+    scan_start_t start_kept;
     word_t       start_cursor;
     leaf_word_t  start_limit;
     slot_t       resume_from;
@@ -400,17 +416,21 @@ module ame_level_stream
       end
 
       // Cursor and bit limit of a (re)start
+      // The consumer's pop arrives late in the cycle, so the start point is
+      // worked out for each resume choice and the pop only selects one.
       start_descending = walk_start_i[w] ? (walk_req_i[w].side == SIDE_BUY) ^
           start_reverse[w] : descending_q[w];
-      start_base = walk_start_i[w] ? walk_req_i[w].base[SlotW-1:BitW]
-                                   : req_q[w].base[SlotW-1:BitW];
-      start_offset = offset_of(resume_from, start_base);
-      if (resume_all) begin
-        start_cursor = start_descending ? word_t'(WindowWords - 1) : '0;
-        start_limit  = '1;
+      start_new = scan_start(!walk_req_i[w].from_valid, 1'b1, start_descending,
+                             walk_req_i[w].base[SlotW-1:BitW], walk_req_i[w].from_slot);
+      start_popped = scan_start(1'b0, 1'b0, descending_q[w], req_q[w].base[SlotW-1:BitW], walk_o[w].slot);
+      start_kept = scan_start(resume_all_q[w], resume_inclusive_q[w], descending_q[w],
+                              req_q[w].base[SlotW-1:BitW], resume_slot_q[w]);
+      if (walk_start_i[w]) begin
+        {start_cursor, start_limit} = start_new;
+      end else if (pop[w] && !walk_o[w].last) begin
+        {start_cursor, start_limit} = start_popped;
       end else begin
-        start_cursor = start_offset[SlotW-1:BitW];
-        start_limit  = beyond_mask(start_descending, start_offset[BitW-1:0], resume_inclusive);
+        {start_cursor, start_limit} = start_kept;
       end
     end
 
