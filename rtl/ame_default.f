@@ -40,6 +40,7 @@ rtl/ame_match_uncross.sv
 rtl/ame_match_track.sv
 rtl/ame_match_bulk_source.sv
 rtl/ame_match_bulk_log.sv
+rtl/ame_match_bulk_cancel.sv
 rtl/ame_match_bulk.sv
 rtl/ame_match_unlink.sv
 rtl/ame_match_rest.sv

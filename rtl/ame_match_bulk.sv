@@ -5,9 +5,8 @@
 // owned handle of a word back to back, the level record following each order record, and drops
 // orders of other instruments or sides as their levels come back. A kill is handed the
 // instrument's levels by the command engine and follows each level's links from its head. The
-// orders wait in a few slots, and the oldest is cancelled at a paced rate: its level written back
-// or removed, its neighbours relinked and its handles freed. Reads that went out before a later
-// cancel wrote the same handle or level are corrected from a log of the last few cancels.
+// orders wait in a few slots, and the oldest is handed to the cancel step, which cancels it at a
+// paced rate and corrects its records for the cancels before it.
 
 `include "ame_assert.svh"
 
@@ -73,7 +72,8 @@ module ame_match_bulk
 );
 
   localparam int unsigned SlotIndexW = $clog2(Slots);
-  localparam int unsigned Logs = Slots;
+  localparam int unsigned Pending = 3;
+  localparam int unsigned Logs = Slots + Pending - 1;
   localparam int unsigned WordW = 64;
   localparam int unsigned CountW = SlotIndexW + 1;
 
@@ -92,23 +92,11 @@ module ame_match_bulk
     slot_index_t slot;
   } store_tag_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     BK_IDLE,
     BK_RUN,
-    BK_CALC,
-    BK_EMIT,
     BK_DONE
   } bulk_state_e;
-
-  // Price of a slot in a window, without a carry chain behind the subtract
-  function automatic price_t level_price(price_t base, slot_t slot);
-    logic [31-SlotW:0] upper;
-    upper = base[31:SlotW];
-    if (slot < base[SlotW-1:0]) begin
-      upper = upper + 1'b1;
-    end
-    return price_t'({upper, slot});
-  endfunction
 
   bulk_state_e state_q, state_d;
 
@@ -139,28 +127,6 @@ module ame_match_bulk
   session_t slot_session_q[Slots];
   level_id_t slot_level_q[Slots];
   level_rec_t slot_rec_q[Slots];
-
-  // Order being cancelled
-  level_rec_t calc_rec_q;
-  handle_t calc_prev_q;
-  handle_t calc_after_q;
-  handle_t calc_last_q;
-  logic calc_gone_q;
-  logic calc_middle_q;
-  price_t calc_price_q;
-  qty_t calc_open_q;
-  logic [1:0] pace_q;
-
-  // Store writes left over from the last cancel
-  logic op_free_q;
-  logic op_next_q;
-  logic op_prev_q;
-  logic op_ext_q;
-  handle_t op_handle_q;
-  session_t op_session_q;
-  handle_t op_before_q;
-  handle_t op_after_q;
-  handle_t op_ext_handle_q;
 
   // Responses
   logic store_mine;
@@ -233,10 +199,8 @@ module ame_match_bulk
   logic pop;
   logic alloc;
   logic ext_arrival_push;
-  logic emit_ready;
-  logic op_clear;
 
-  assign running = state_q inside {BK_RUN, BK_CALC, BK_EMIT};
+  assign running = state_q == BK_RUN;
 
   // A kill's chain moves on when the order's last record is back
   assign chain_back = kill_q && ((store_main_back && !store_iceberg) || store_ext_back);
@@ -294,50 +258,24 @@ module ame_match_bulk
     end
   end
 
-  // Head slot with the log applied
+  // Head slot
   slot_index_t head;
   logic head_ready;
   handle_t head_last;
-  level_rec_t head_rec;
-  handle_t head_prev;
-  handle_t head_after;
-  logic head_known;
   logic head_skip;
   logic head_arriving;
   instr_t head_instr;
   side_e head_side;
   instr_t filter_instr;
+  logic take;
+  logic start;
 
   assign head = head_q;
   assign filter_instr = instr_t'(msg_i.instrument);
   assign head_ready = used_q != '0 && main_back_q[head] && (!ext_need_q[head] || ext_back_q[head])
       && lx_back_q[head];
   assign head_last = ext_need_q[head] ? slot_next_q[head] : slot_handle_q[head];
-
-  ame_match_bulk_log #(
-      .Depth(Logs)
-  ) u_log (
-      .clk_i,
-      .rst_ni,
-      .clear_i      (state_q == BK_IDLE && (mass_i || kill_i)),
-      .push_i       (state_q == BK_EMIT && emit_ready),
-      .push_level_i (slot_level_q[head]),
-      .push_rec_i   (calc_rec_q),
-      .push_relink_i(calc_middle_q),
-      .push_prev_i  (calc_prev_q),
-      .push_after_i (calc_after_q),
-      .handle_i     (slot_handle_q[head]),
-      .last_i       (head_last),
-      .level_i      (slot_level_q[head]),
-      .rec_valid_i  (own_rec_q[head]),
-      .rec_i        (slot_rec_q[head]),
-      .prev_i       (slot_prev_q[head]),
-      .after_i      (slot_after_q[head]),
-      .rec_valid_o  (head_known),
-      .rec_o        (head_rec),
-      .prev_o       (head_prev),
-      .after_o      (head_after)
-  );
+  assign start = state_q == BK_IDLE && (mass_i || kill_i);
 
   // A skip is decided on the level read as it arrives, a cancel a cycle later from the slot
   assign head_arriving = used_q != '0 && main_back_q[head] &&
@@ -348,14 +286,69 @@ module ame_match_bulk
   assign head_skip = mass_q && !is_event_i && ((msg_i.mc_instr_filter &&
       head_instr != filter_instr) || (msg_i.mc_side_filter && head_side != msg_i.side));
 
-  // Cancel steps
-  // $countones rather than $onehot, which the synthesis frontend does not take in design logic
-  assign op_clear = !(op_free_q || op_next_q || op_prev_q || op_ext_q) || ($countones(
-      {op_free_q, op_next_q, op_prev_q, op_ext_q}
-  ) == 1 && store_ready_i);
-  assign emit_ready = pace_q == '0 && out_free_i && map_ready_i && lx_ready_i && op_clear;
-  assign skip_pop = state_q == BK_RUN && (head_ready || head_arriving) && head_skip;
-  assign pop = skip_pop || (state_q == BK_EMIT && emit_ready);
+  // Cancel step
+  logic cancel_busy;
+  logic cancel_pop;
+  logic cancel_emit;
+  outcome_t cancel_oc;
+  logic head_known;
+  logic rec_logged;
+  logic link_logged;
+  logic store_write;
+  store_req_t store_write_req;
+  logic lx_write;
+  lx_req_t lx_write_req;
+  logic drained;
+
+  assign take = state_q == BK_RUN && !cancel_busy && head_ready && !head_skip;
+
+  ame_match_bulk_cancel #(
+      .Logs   (Logs),
+      .Pending(Pending)
+  ) u_cancel (
+      .clk_i,
+      .rst_ni,
+      .start_i          (start),
+      .reason_i         (kill_q ? RSN_INSTR_KILL : reason_q),
+      .take_i           (take),
+      .busy_o           (cancel_busy),
+      .pop_o            (cancel_pop),
+      .handle_i         (slot_handle_q[head]),
+      .session_i        (slot_session_q[head]),
+      .level_i          (slot_level_q[head]),
+      .display_i        (slot_display_q[head]),
+      .hidden_i         (slot_hidden_q[head]),
+      .ext_i            (ext_need_q[head]),
+      .ext_handle_i     (slot_next_q[head]),
+      .last_i           (head_last),
+      .rec_valid_i      (own_rec_q[head]),
+      .rec_i            (slot_rec_q[head]),
+      .prev_i           (slot_prev_q[head]),
+      .after_i          (slot_after_q[head]),
+      .rec_known_o      (head_known),
+      .rec_logged_o     (rec_logged),
+      .link_logged_o    (link_logged),
+      .tc_read_valid_o,
+      .tc_read_instr_o,
+      .tc_base_i,
+      .out_free_i,
+      .map_ready_i,
+      .emit_o           (cancel_emit),
+      .emit_oc_o        (cancel_oc),
+      .map_push_o,
+      .map_req_o,
+      .store_ready_i,
+      .store_write_o    (store_write),
+      .store_write_req_o(store_write_req),
+      .lx_ready_i,
+      .lx_read_i        (lx_pick_valid || (mass_q && store_main_back)),
+      .lx_write_o       (lx_write),
+      .lx_write_req_o   (lx_write_req),
+      .drained_o        (drained)
+  );
+
+  assign skip_pop = state_q == BK_RUN && !cancel_busy && (head_ready || head_arriving) && head_skip;
+  assign pop = skip_pop || cancel_pop;
 
   // Store requests: leftover writes, then extension reads, then the next word, then order reads.
   // An order read ahead of a cancel that has not yet written misses that cancel's writes, and a
@@ -368,29 +361,11 @@ module ame_match_bulk
     store_push_tag   = '{kind: RD_MAIN, slot: tail_q};
     alloc            = 1'b0;
     ext_arrival_push = 1'b0;
-    if (store_ready_i) begin
-      if (op_free_q) begin
-        store_push_o        = 1'b1;
-        store_req_o.op      = STORE_FREE;
-        store_req_o.handle  = op_handle_q;
-        store_req_o.session = op_session_q;
-      end else if (op_next_q) begin
-        store_push_o        = 1'b1;
-        store_req_o.op      = STORE_WRITE;
-        store_req_o.handle  = op_before_q;
-        store_req_o.we_next = 1'b1;
-        store_req_o.next    = op_after_q;
-      end else if (op_prev_q) begin
-        store_push_o        = 1'b1;
-        store_req_o.op      = STORE_WRITE;
-        store_req_o.handle  = op_after_q;
-        store_req_o.we_prev = 1'b1;
-        store_req_o.prev    = op_before_q;
-      end else if (op_ext_q) begin
-        store_push_o       = 1'b1;
-        store_req_o.op     = STORE_FREE_EXT;
-        store_req_o.handle = op_ext_handle_q;
-      end else if (ext_pick_valid) begin
+    if (store_write) begin
+      store_push_o = 1'b1;
+      store_req_o  = store_write_req;
+    end else if (store_ready_i) begin
+      if (ext_pick_valid) begin
         store_push_o       = 1'b1;
         store_req_o.op     = STORE_READ;
         store_req_o.handle = slot_next_q[ext_pick];
@@ -420,8 +395,7 @@ module ame_match_bulk
     end
   end
 
-  // Level requests: the cancel's write, then reads of levels whose orders are back
-  logic lx_commit;
+  // Level requests: the cancels' writes, then reads of levels whose orders are back
   logic lx_arrival_push;
 
   always_comb begin
@@ -429,19 +403,10 @@ module ame_match_bulk
     lx_req_o        = '0;
     lx_read_push    = 1'b0;
     lx_push_tag     = lx_pick;
-    lx_commit       = state_q == BK_EMIT && emit_ready;
     lx_arrival_push = 1'b0;
-    if (lx_commit) begin
+    if (lx_write) begin
       lx_push_o = 1'b1;
-      if (calc_gone_q) begin
-        lx_req_o.op    = LX_REMOVE;
-        lx_req_o.key   = calc_rec_q.key;
-        lx_req_o.level = slot_level_q[head];
-      end else begin
-        lx_req_o.op    = LX_WRITE;
-        lx_req_o.level = slot_level_q[head];
-        lx_req_o.rec   = calc_rec_q;
-      end
+      lx_req_o  = lx_write_req;
     end else if (lx_ready_i && lx_pick_valid) begin
       lx_push_o      = 1'b1;
       lx_req_o.op    = LX_READ;
@@ -457,17 +422,13 @@ module ame_match_bulk
     end
   end
 
-  // Reports and the other requests of a cancel
+  // Item control and the done report
   always_comb begin
-    state_d         = state_q;
-    done_o          = 1'b0;
-    done_session_o  = 1'b0;
-    emit_o          = 1'b0;
-    emit_oc_o       = '0;
-    tc_read_valid_o = 1'b0;
-    tc_read_instr_o = head_rec.key.instrument;
-    map_push_o      = 1'b0;
-    map_req_o       = '{op: MAP_DELETE_HANDLE, key: '0, handle: slot_handle_q[head]};
+    state_d        = state_q;
+    done_o         = 1'b0;
+    done_session_o = 1'b0;
+    emit_o         = cancel_emit;
+    emit_oc_o      = cancel_oc;
 
     unique case (state_q)
       BK_IDLE: begin
@@ -477,41 +438,16 @@ module ame_match_bulk
       end
 
       BK_RUN: begin
-        if (head_ready && !head_skip) begin
-          tc_read_valid_o = 1'b1;
-          state_d         = BK_CALC;
-        end else if (used_q == '0 && !alloc && mass_q && !words_left) begin
+        if (used_q == '0 && !alloc && mass_q && !words_left) begin
           state_d = BK_DONE;
         end else if (used_q == '0 && !alloc && kill_q && kill_end_i && !chain_active) begin
           state_d = BK_DONE;
         end
       end
 
-      BK_CALC: state_d = BK_EMIT;
-
-      BK_EMIT: begin
-        emit_oc_o.kind         = OC_CANCELLED;
-        emit_oc_o.reason       = kill_q ? RSN_INSTR_KILL : reason_q;
-        emit_oc_o.session      = slot_session_q[head];
-        emit_oc_o.instrument   = calc_rec_q.key.instrument;
-        emit_oc_o.side         = calc_rec_q.key.side;
-        emit_oc_o.handle_valid = 1'b1;
-        emit_oc_o.handle       = slot_handle_q[head];
-        emit_oc_o.price        = calc_price_q;
-        emit_oc_o.quantity     = calc_open_q;
-        emit_oc_o.md_valid     = 1'b1;
-        emit_oc_o.md_side      = calc_rec_q.key.side;
-        emit_oc_o.md_price     = calc_price_q;
-        emit_oc_o.md_qty       = calc_gone_q ? '0 : calc_rec_q.display_qty;
-        if (emit_ready) begin
-          emit_o     = 1'b1;
-          map_push_o = 1'b1;
-          state_d    = BK_RUN;
-        end
-      end
-
       // The leftover writes go out before we let the next item have the channels
       BK_DONE: begin
+        emit_oc_o          = '0;
         emit_oc_o.kind     = OC_MASS_DONE;
         emit_oc_o.reason   = reason_q;
         emit_oc_o.session  = session_q;
@@ -522,7 +458,7 @@ module ame_match_bulk
           emit_oc_o.instrument = filter_instr;
           emit_oc_o.side       = msg_i.side;
         end
-        if (op_clear && (kill_q || out_free_i)) begin
+        if (drained && (kill_q || out_free_i)) begin
           emit_o         = mass_q;
           done_o         = 1'b1;
           done_session_o = mass_q && is_event_i;
@@ -550,19 +486,13 @@ module ame_match_bulk
       lx_ask_q    <= '0;
       lx_back_q   <= '0;
       own_rec_q   <= '0;
-      pace_q      <= '0;
-      op_free_q   <= 1'b0;
-      op_next_q   <= 1'b0;
-      op_prev_q   <= 1'b0;
-      op_ext_q    <= 1'b0;
     end else begin
       state_q <= state_d;
 
       // Start
-      if (state_q == BK_IDLE && (mass_i || kill_i)) begin
+      if (start) begin
         mass_q <= mass_i;
         kill_q <= kill_i;
-        pace_q <= '0;
       end else if (state_q == BK_DONE && state_d == BK_IDLE) begin
         mass_q <= 1'b0;
         kill_q <= 1'b0;
@@ -605,42 +535,16 @@ module ame_match_bulk
         lx_back_q[tail_q]   <= kill_q;
         own_rec_q[tail_q]   <= kill_q && chain_first;
       end
-
-      // Pace
-      if (state_q == BK_EMIT && emit_ready) begin
-        pace_q <= 2'd3;
-      end else if (pace_q != '0) begin
-        pace_q <= pace_q - 1'b1;
-      end
-
-      // Leftover writes, pushed one a cycle ahead of everything else
-      if (store_ready_i) begin
-        if (op_free_q) begin
-          op_free_q <= 1'b0;
-        end else if (op_next_q) begin
-          op_next_q <= 1'b0;
-        end else if (op_prev_q) begin
-          op_prev_q <= 1'b0;
-        end else begin
-          op_ext_q <= 1'b0;
-        end
-      end
-      if (state_q == BK_EMIT && emit_ready) begin
-        op_free_q <= 1'b1;
-        op_next_q <= calc_middle_q;
-        op_prev_q <= calc_middle_q;
-        op_ext_q  <= ext_need_q[head];
-      end
     end
   end
 
   // Data
   always_ff @(posedge clk_i) begin
-    if (state_q == BK_IDLE && (mass_i || kill_i)) begin
+    if (start) begin
       session_q <= mass_session_i;
       reason_q  <= mass_reason_i;
       count_q   <= '0;
-    end else if (state_q == BK_EMIT && emit_ready) begin
+    end else if (cancel_pop) begin
       count_q <= count_q + 1'b1;
     end
 
@@ -668,37 +572,6 @@ module ame_match_bulk
     if (lx_mine) begin
       slot_rec_q[lx_rsp_tag] <= lx_rsp_i.rec;
     end
-
-    // The head's record and links as the earlier cancels left them
-    if (state_q == BK_RUN) begin
-      calc_rec_q   <= head_rec;
-      calc_prev_q  <= head_prev;
-      calc_after_q <= head_after;
-      calc_last_q  <= head_last;
-      calc_open_q  <= slot_display_q[head] + slot_hidden_q[head];
-    end
-
-    if (state_q == BK_CALC) begin
-      calc_gone_q <= slot_handle_q[head] == calc_rec_q.head && calc_last_q == calc_rec_q.tail;
-      calc_middle_q <= slot_handle_q[head] != calc_rec_q.head && calc_last_q != calc_rec_q.tail;
-      calc_price_q <= level_price(tc_base_i, calc_rec_q.key.slot);
-      calc_rec_q.display_qty <= calc_rec_q.display_qty - slot_display_q[head];
-      calc_rec_q.total_qty <= calc_rec_q.total_qty - calc_open_q;
-      if (slot_handle_q[head] == calc_rec_q.head) begin
-        calc_rec_q.head <= calc_after_q;
-      end
-      if (calc_last_q == calc_rec_q.tail) begin
-        calc_rec_q.tail <= calc_prev_q;
-      end
-    end
-
-    if (state_q == BK_EMIT && emit_ready) begin
-      op_handle_q <= slot_handle_q[head];
-      op_session_q <= slot_session_q[head];
-      op_before_q <= calc_prev_q;
-      op_after_q <= calc_after_q;
-      op_ext_handle_q <= slot_next_q[head];
-    end
   end
 
   assign busy_o = state_q != BK_IDLE;
@@ -713,24 +586,17 @@ module ame_match_bulk
   `AME_ASSERT(OneStart_A, !(mass_i && kill_i), clk_i, rst_ni)
   `AME_ASSERT(IdleEmpty_A, state_q == BK_IDLE |-> used_q == '0, clk_i, rst_ni)
   `AME_ASSERT(SlotBound_A, used_q <= slot_count_t'(Slots), clk_i, rst_ni)
-  `AME_ASSERT(HeadRecordKnown_A, (state_q == BK_RUN && head_ready && !head_skip) |-> head_known,
-              clk_i, rst_ni)
+  `AME_ASSERT(HeadRecordKnown_A, take |-> head_known, clk_i, rst_ni)
   `AME_ASSERT(ReadOwnSession_A,
               (mass_q && store_main_back) |-> store_rsp_i.body.session == session_q, clk_i, rst_ni)
   `AME_ASSERT(MainRecordRead_A,
               store_main_back |-> store_rsp_i.body.kind inside {KIND_PLAIN, KIND_ICEBERG_MAIN},
               clk_i, rst_ni)
-  `AME_ASSERT(PacedCancels_A, (state_q == BK_EMIT && emit_o) |-> pace_q == '0, clk_i, rst_ni)
-  `AME_ASSERT(LevelKeepsQuantity_A, (lx_commit && !calc_gone_q) |-> calc_rec_q.total_qty != '0,
-              clk_i, rst_ni)
+  `AME_ASSERT(WritesWhenReady_A, store_write |-> store_ready_i, clk_i, rst_ni)
+  `AME_ASSERT(SkipOutsideCancel_A, skip_pop |-> !cancel_pop, clk_i, rst_ni)
 
   `AME_COVER(SkipAndRead_C, pop && alloc && state_q == BK_RUN, clk_i, rst_ni)
-  `AME_COVER(
-      LevelFromLog_C,
-      state_q == BK_RUN && head_ready && !head_skip && own_rec_q[head] && head_rec != slot_rec_q[head],
-      clk_i, rst_ni)
-  `AME_COVER(LinkFromLog_C,
-             state_q == BK_RUN && head_ready && !head_skip && head_after != slot_after_q[head],
-             clk_i, rst_ni)
+  `AME_COVER(LevelFromLog_C, take && rec_logged, clk_i, rst_ni)
+  `AME_COVER(LinkFromLog_C, take && link_logged, clk_i, rst_ni)
 
 endmodule

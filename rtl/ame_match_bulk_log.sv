@@ -1,9 +1,10 @@
 // Writes of the last few bulk cancels, and the head order's records with them applied.
 //
-// Each entry holds the level record a cancel wrote and, when the order sat in the middle of its
-// level, the two neighbour links it rewrote. The youngest entry that names the head's level or one
-// of its links wins over what the head read, whether the read went out before or after that write,
-// because a later write to the same place would be younger still.
+// Each entry holds the level record a cancel wrote, or whether it removed the level, and, when the
+// order sat in the middle of its level, the two neighbour links it rewrote. The youngest entry
+// that names the head's level or one of its links wins over what the head read, whether the read
+// went out before or after that write, because a later write to the same place would be younger
+// still. The level writes that the level index has not yet taken are read out of the log too.
 
 `include "ame_assert.svh"
 
@@ -19,6 +20,7 @@ module ame_match_bulk_log
     input logic       push_i,
     input level_id_t  push_level_i,
     input level_rec_t push_rec_i,
+    input logic       push_gone_i,
     input logic       push_relink_i,
     input handle_t    push_prev_i,
     input handle_t    push_after_i,
@@ -33,13 +35,19 @@ module ame_match_bulk_log
     output logic       rec_valid_o,
     output level_rec_t rec_o,
     output handle_t    prev_o,
-    output handle_t    after_o
+    output handle_t    after_o,
+
+    input  logic [$clog2(Depth)-1:0] pend_index_i,
+    output level_id_t                pend_level_o,
+    output level_rec_t               pend_rec_o,
+    output logic                     pend_gone_o
 );
 
   // A middle order's cancel points prev's next link at after and after's prev link at prev
   typedef struct packed {
     level_id_t  level;
     level_rec_t rec;
+    logic       gone;
     logic       relink;
     handle_t    prev;
     handle_t    after;
@@ -67,6 +75,10 @@ module ame_match_bulk_log
     end
   end
 
+  assign pend_level_o = log_q[pend_index_i].level;
+  assign pend_rec_o   = log_q[pend_index_i].rec;
+  assign pend_gone_o  = log_q[pend_index_i].gone;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
@@ -85,6 +97,7 @@ module ame_match_bulk_log
       log_q[0] <= '{
           level: push_level_i,
           rec: push_rec_i,
+          gone: push_gone_i,
           relink: push_relink_i,
           prev: push_prev_i,
           after: push_after_i
