@@ -19,6 +19,9 @@ OWNED_WORD = 2
 
 SESSION = 1
 OTHERS = (2, 3)
+# A session with one order in each ownership word, among the orders of another
+THIN = 4
+FILLER = 5
 INSTRUMENTS = tuple(range(40, 48))
 # The session has only a few orders on this one
 SPARSE = 47
@@ -151,6 +154,20 @@ async def test_bulk_pace(dut):
     total, match, ice = counts(env, OTHERS[0])
     await pace.timed("mass cancel, no filter", s.mass(OTHERS[0]), 0, match, ice,
                      owned=words(env, OTHERS[0]))
+
+    # One order of the thin session in every 64 handles
+    reqs = []
+    for index in range(100):
+        instrument = INSTRUMENTS[index % (len(INSTRUMENTS) - 1)]
+        reqs.append(s.new(THIN, instrument, BUY, 100 + index % 12, 5))
+        reqs += [s.new(FILLER, instrument, BUY, 100 + index % 12, 3) for _ in range(63)]
+    await env.run(reqs)
+    total, match, ice = counts(env, THIN, instrument=EMPTY)
+    await pace.timed("mass cancel, one order a word", s.mass(THIN, instrument=EMPTY), total - match,
+                     match, ice, owned=words(env, THIN))
+    total, match, ice = counts(env, THIN)
+    await pace.timed("mass cancel, one order a word, no filter", s.mass(THIN), 0, match, ice,
+                     owned=words(env, THIN))
 
     # What is left is cancelled order by order against the model, which checks the book
     left = [o for o in env.model.orders.values()]
