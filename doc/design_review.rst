@@ -306,7 +306,8 @@ what was built for them.
      - A bulk engine reads the owned handles back to back from the ownership
        words, filters them as they return and keeps the cancels flowing at
        one every 4 cycles, with a log of recent writes that corrects reads
-       already in flight.
+       already in flight. The level writes of the cancels wait in that log
+       while the level index is busy with a remove.
      - ``unit/book::test_bulk``, ``top::BulkCancelRateTest``,
        ``top::KillPaceTest``
 

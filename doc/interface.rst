@@ -755,7 +755,16 @@ by its level. A filtered mass cancel therefore visits all of the session's
 orders, also those it skips. It never walks the instrument's levels instead,
 even when they hold far fewer of the session's orders, because the levels
 give the orders by price and time and the cancels must come out in handle
-order.
+order, and because the engine keeps no count of resting orders per
+instrument that could choose the cheaper walk.
+
+The reads run ahead of the cancels. The engine asks for the next two
+ownership words while the handles of the current one are still being read,
+reads the owned handles back to back and drops the skipped orders as their
+levels return. The cancelled orders wait in four slots and leave one every
+four cycles. The level write or remove of a cancel can wait behind up to two
+later cancels, so a remove that keeps the level index busy does not hold up
+the outcomes.
 
 Mass cancels, session mass cancels and instrument kills are bulk cancels, and
 each takes at most the sum of the costs below, counted from the cycle in
@@ -769,8 +778,6 @@ leaves the engine, while the engine's output is always ready.
      - Cycles
    * - start and end, once per item
      - 24
-   * - each ownership word holding an order of the session (mass cancels)
-     - 2
    * - each order a filter skips
      - 2
    * - each order cancelled
@@ -779,12 +786,22 @@ leaves the engine, while the engine's output is always ready.
      - 2
    * - each level of an instrument kill, in addition
      - 2
+   * - each ownership word holding an order of the session, where the order
+       store sets the rate (mass cancels, see below)
+     - 2
 
 For example, a mass cancel filtered by instrument of a session with 1,170
 orders on other instruments and 30 plain orders on the named one, held in 32
-ownership words, takes at most 24 + 2 x 32 + 2 x 1,170 + 4 x 30 = 2,548
-cycles. A word costs a store request of its own, so a session whose orders are
-spread thinly over the handles pays up to 2 more cycles per order.
+ownership words, takes at most 24 + 2 x 1,170 + 4 x 30 = 2,484 cycles.
+
+The word term covers the two cases in which the order store, not the pace,
+sets the rate. A cancel in the middle of its level takes four store requests
+(the free, two link writes and the read of a later order), so a run of such
+cancels fills the store and the find of the next word costs a cancel two more
+cycles. A session spread thinly over the handles, with a few orders in a word,
+needs a find for every few orders, and a find answers three cycles after it
+is asked. Elsewhere the finds go out in spare store cycles and the word term
+is not spent.
 
 Cancel-replace
 ~~~~~~~~~~~~~~

@@ -72,6 +72,7 @@ module ame_match_bulk
 );
 
   localparam int unsigned SlotIndexW = $clog2(Slots);
+  // Level writes that may wait in the log, and the log depth that covers them
   localparam int unsigned Pending = 3;
   localparam int unsigned Logs = Slots + Pending - 1;
   localparam int unsigned WordW = 64;
@@ -352,8 +353,8 @@ module ame_match_bulk
 
   // Store requests: leftover writes, then extension reads, then the next word, then order reads.
   // An order read ahead of a cancel that has not yet written misses that cancel's writes, and a
-  // slot is refilled in the cycle it empties, so the log holds as many cancels as there are
-  // slots.
+  // slot is refilled in the cycle it empties. A level read can also pass up to Pending - 1 queued
+  // level writes, so the log holds Slots + Pending - 1 cancels.
   always_comb begin
     store_push_o     = 1'b0;
     store_req_o      = '0;

@@ -53,8 +53,8 @@ ALTERNATING_LEVEL = ("a level that alternates plain orders and refreshing iceber
                      "per pair, so its fills come up to 5 cycles apart on the first pass, and more on a long level")
 UNCROSS_PACE = ("uncross fills that empty a level on each side come more than 4 cycles apart, because the level index "
                 "drains its remove queue one remove every 3 cycles")
-BULK_PACE = ("a bulk cancel also spends 2 cycles on every ownership word of the session, so its mean is 4.01 to 4.04 "
-             "cycles a cancelled order")
+BULK_PACE = ("a cancel in the middle of its level takes four order store requests, so the find of the next ownership "
+             "word delays a cancel, and a mass cancel or session kill of interleaved orders averages 4.01 to 4.03 cycles")
 KNOWN_FAILING = {
     ("default", "IcebergLevelRateTest"): ALTERNATING_LEVEL,
     ("default", "LongIcebergLevelRateTest"): ALTERNATING_LEVEL,

@@ -89,7 +89,8 @@ class Pace:
                  + KILL_LEVEL * levels + OWNED_WORD * owned)
         spaced = gaps(outs)
         line = (f"{name}: {skipped} skipped, {cancelled} cancelled ({icebergs} icebergs, "
-                f"{levels} levels, {owned} words) in {total} cycles, bound {bound}")
+                f"{levels} levels, {owned} words) in {total} cycles, bound {bound}, "
+                f"{bound - OWNED_WORD * owned} without the word term")
         if skipped and not cancelled:
             line += f", {(total - START_END) / skipped:.2f} cycles per skipped order"
         if cancelled and not skipped:

@@ -134,8 +134,8 @@ fakeram macros as black boxes) and the storage report that it runs.
 | Cycles from sequencer release to the first report beat, one level crossed | at most 48 | 28 | yes | `make test` (`PerfTest`) |
 | Cycles between uncross fills in the engine, by book shape (below) | at most 4 | 3 to 9 | no | `make test` (`dv/unit/book` `test_uncross_fill_rate`, known failing) |
 | Uncross of a book crossed on all 512 ticks on both sides, command to first fill | at most 1,724 (the specification's bound) | 1,716 | yes | `make test` (`dv/unit/book` `whole_window`) |
-| Bulk cancels, cycles per cancelled order (mass cancel, filtered mass cancel, session kill, instrument kill) | at most 4 | 4.00 to 4.04 | no (by the ownership-word term) | `make test` (`BulkCancelRateTest`, known failing) |
-| Bulk cancels, cycles per order skipped by a filtered mass cancel | at most 2 | 1.75 | yes | `make test` (`BulkCancelRateTest`) |
+| Bulk cancels, cycles per cancelled order (mass cancel, filtered mass cancel, session kill, instrument kill) | at most 4 | 4.00 (filtered mass cancel, instrument kill), 4.01 (session kill), 4.03 (mass cancel) | no (cancels in the middle of their levels fill the order store) | `make test` (`BulkCancelRateTest`, known failing) |
+| Bulk cancels, cycles per order skipped by a filtered mass cancel | at most 2 | 1.75, and 2.40 with one order in each ownership word | yes, no with one order a word | `make test` (`BulkCancelRateTest`, and `dv/unit/book` `test_bulk` for one order a word) |
 | Storage of the state that sizes a partition | at most 3 Mbit | 3,074,171 bits (2.932 Mbit) | yes | `make synth` |
 | Message buffers (ingress, egress, output FIFOs) | | 578,354 bits (0.552 Mbit) | | `make synth` |
 | All memory bits | | 3,649,672 bits (3.481 Mbit) | | `make synth` |
@@ -158,17 +158,25 @@ The uncross figures come from the logs of `dv/unit/book/test_uncross.py`
 
 The bulk cancel figures of the book engine alone come from
 `dv/unit/book/test_bulk.py` (`build/sim/bulk_units`), against the bound that
-the specification states for a bulk cancel (24 cycles per item, 2 per
-ownership word of the session, 2 per skipped order, 4 per cancelled order, 2
-more per iceberg and per level of a kill).
+the specification states for a bulk cancel (24 cycles per item, 2 per skipped
+order, 4 per cancelled order, 2 more per iceberg and per level of a kill, and
+2 per ownership word of the session where the order store sets the rate). The
+last column leaves the word term out.
 
-| Case | Orders | Cycles | Bound |
-|---|---|---:|---:|
-| Mass cancel filtered by an instrument the session has no orders on | 1,200 skipped | 2,153 | 2,494 |
-| Filtered by instrument | 1,024 skipped, 170 cancelled | 2,716 | 2,860 |
-| Session kill | 854 cancelled | 3,565 | 3,700 |
-| Mass cancel without a filter | 387 cancelled | 1,565 | 1,632 |
-| Instrument kill | 298 cancelled over 24 levels | 1,251 | 1,300 |
+| Case | Orders | Cycles | Bound | Bound without words |
+|---|---|---:|---:|---:|
+| Mass cancel filtered by an instrument the session has no orders on | 1,200 skipped in 35 words | 2,152 | 2,494 | 2,424 |
+| Filtered by instrument and side | 1,194 skipped, 6 cancelled | 2,172 | 2,506 | 2,436 |
+| Filtered by instrument | 1,024 skipped, 170 cancelled (19 icebergs) | 2,713 | 2,860 | 2,790 |
+| Instrument kill | 298 cancelled (18 icebergs) over 24 levels | 1,253 | 1,300 | 1,300 |
+| Session kill | 854 cancelled (96 icebergs) | 3,559 | 3,702 | 3,632 |
+| Mass cancel without a filter | 387 cancelled, 4 cycles apart | 1,563 | 1,632 | 1,572 |
+| Filtered, one order in each ownership word | 85 skipped in 85 words | 228 | 364 | 194 |
+| Without a filter, one order in each ownership word | 85 cancelled in 85 words | 447 | 534 | 364 |
+
+Every case but the last two meets the bound without the word term. A session
+with one order in a word needs a find for every order, and the finds set the
+rate there.
 
 The synthesis rows come from `make synth-ame_default` and the timing step of
 `make synth` on the RTL with the instrument table in RAM and the front stage
@@ -273,13 +281,22 @@ them run in CI as expected failures.
   which was 1,064 cycles. The requirements set no search time, and the
   512-entry total RAM that the faster search would need costs area, which is
   the block's first goal.
-- A bulk cancel spends 2 cycles on every ownership word of the session on top
-  of the per-order bound, so a mass cancel or kill averages 4.01 to 4.04
-  cycles a cancelled order (`BulkCancelRateTest`), and a session whose orders
-  are spread thinly over the handles pays up to 4 cycles per skipped order.
-  A filtered mass cancel reads every order of the session, because the
-  specification orders its cancels by handle, so the cheaper walk over the
-  instrument's own levels is not used. An iceberg in a kill costs 6 cycles.
+- The bound of a bulk cancel keeps 2 cycles per ownership word for the two
+  cases in which the order store sets the rate. A cancel in the middle of its
+  level takes four store requests (free, two link writes, the next read), so
+  the find of the next word delays a cancel by 2 cycles, and a mass cancel or
+  session kill of orders that sit between other sessions' orders averages
+  4.01 to 4.03 cycles a cancelled order (`BulkCancelRateTest`). Writing the
+  prev link of the next order as part of the free, in the order store, would
+  leave a spare store cycle per cancel. A session with one order in each
+  ownership word takes 2.40 cycles per skipped order and 5 per cancelled
+  order (`dv/unit/book` `test_bulk`). An iceberg in a kill costs 6 cycles.
+- A filtered mass cancel reads every order of the session and never walks the
+  instrument's own levels, even when they hold far fewer orders. The engine
+  keeps no count of resting orders per instrument to choose the walk with.
+  Such a count needs 64 counters and the instrument of every order that ends
+  in the sweep, uncross, cancel, replace and bulk engines, which the order
+  store's free does not carry, so it is not built.
 - A session disabled and enabled again while the journal is held can be
   disconnected, and its new orders cancelled, for reports of its old
   connection that are released after the hold, because the slow-consumer
@@ -312,7 +329,7 @@ them run in CI as expected failures.
   interruption still takes cancels only and ends on a tick.
 - `ame_match.sv` (past 1,100 lines, mostly wiring) and `ame_match_sweep.sv`
   (825 lines, about 420 of logic outside declarations and port connections)
-  are past the split guideline of about 600, and `ame_match_bulk.sv` is at it.
+  are past the split guideline of about 600.
   The free of a main record and its extension is still written out in the
   sweep, unlink, bulk, replace and uncross engines rather than in one module.
 - The level-list proofs are bounded. `formal/level_list.sby` drives the real
