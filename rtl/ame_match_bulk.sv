@@ -1,7 +1,7 @@
 // Bulk cancels: the mass cancel of a session and the instrument kill, with the reads of later
 // orders running while earlier ones are cancelled.
 //
-// A mass cancel asks the store for the session's ownership words one at a time and reads every
+// A mass cancel asks the store for the session's ownership words two ahead and reads every
 // owned handle of a word back to back, the level record following each order record, and drops
 // orders of other instruments or sides as their levels come back. A kill is handed the
 // instrument's levels by the command engine and follows each level's links from its head. The

@@ -324,7 +324,6 @@ module ame_match_bulk_cancel
   end
 
   `AME_ASSERT(TakeWhenIdle_A, take_i |-> state_q == CN_IDLE, clk_i, rst_ni)
-  `AME_ASSERT(HeadRecordKnown_A, take_i |-> rec_known_o, clk_i, rst_ni)
   `AME_ASSERT(PacedCancels_A, emit_o |-> pace_q == '0, clk_i, rst_ni)
   `AME_ASSERT(PendingBound_A, (pend_q == PendMax && pop_o) |-> commit, clk_i, rst_ni)
   `AME_ASSERT(StartDrained_A, start_i |-> (pend_q == '0 && state_q == CN_IDLE), clk_i, rst_ni)

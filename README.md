@@ -290,7 +290,8 @@ them run in CI as expected failures.
   prev link of the next order as part of the free, in the order store, would
   leave a spare store cycle per cancel. A session with one order in each
   ownership word takes 2.40 cycles per skipped order and 5 per cancelled
-  order (`dv/unit/book` `test_bulk`). An iceberg in a kill costs 6 cycles.
+  order (`dv/unit/book` `test_bulk`), where its orders sit between others and
+  every cancel also needs a find. An iceberg in a kill costs 6 cycles.
 - A filtered mass cancel reads every order of the session and never walks the
   instrument's own levels, even when they hold far fewer orders. The engine
   keeps no count of resting orders per instrument to choose the walk with.
