@@ -761,8 +761,8 @@ instrument that could choose the cheaper walk.
 The reads run ahead of the cancels. The engine asks for the next two
 ownership words while the handles of the current one are still being read,
 reads the owned handles back to back and drops the skipped orders as their
-levels return. The cancelled orders wait in four slots and leave one every
-four cycles. The level write or remove of a cancel can wait behind up to two
+levels return. The orders read wait in four slots, and those to be cancelled
+leave one every four cycles. The level write or remove of a cancel can wait behind up to two
 later cancels, so a remove that keeps the level index busy does not hold up
 the outcomes.
 
