@@ -24,6 +24,7 @@ rtl/ame_level_leaf.sv
 rtl/ame_level_index.sv
 rtl/ame_trading_ctrl.sv
 rtl/ame_match_chan.sv
+rtl/ame_match_free.sv
 rtl/ame_match_entry.sv
 rtl/ame_match_front.sv
 rtl/ame_match_fok.sv

@@ -106,8 +106,7 @@ module ame_match_replace
     R_FIND,
     R_FOUND,
     R_RUN,
-    R_FREE,
-    R_FREE_EXT
+    R_FREE
   } replace_state_e;
 
   // Capture slot of the own level
@@ -131,6 +130,12 @@ module ame_match_replace
   // verilator lint_on UNUSEDSIGNAL
 
   logic peak_fail_q;
+
+  // Handles given back
+  logic free_start;
+  logic free_last;
+  logic free_push;
+  store_req_t free_req;
 
   map_key_t orig_key;
   map_key_t order_key;
@@ -218,6 +223,7 @@ module ame_match_replace
     finish_o         = 1'b0;
     run_o            = 1'b0;
     released_o       = 1'b0;
+    free_start       = 1'b0;
 
     map_push_o       = 1'b0;
     map_capture_o    = 1'b0;
@@ -245,7 +251,8 @@ module ame_match_replace
           unlink_replace_o = 1'b1;
           state_d          = R_CHECK1;
         end else if (release_i) begin
-          state_d = R_FREE;
+          free_start = 1'b1;
+          state_d    = R_FREE;
         end
       end
 
@@ -419,23 +426,11 @@ module ame_match_replace
 
       // An order that ran again and did not rest gives its handles back, main first
       R_FREE: begin
-        if (store_ready_i) begin
-          store_push_o        = 1'b1;
-          store_req_o.op      = STORE_FREE;
-          store_req_o.handle  = handle_q;
-          store_req_o.session = session_i;
-          released_o          = !iceberg_q;
-          state_d             = iceberg_q ? R_FREE_EXT : R_IDLE;
-        end
-      end
-
-      R_FREE_EXT: begin
-        if (store_ready_i) begin
-          store_push_o       = 1'b1;
-          store_req_o.op     = STORE_FREE_EXT;
-          store_req_o.handle = extension_q;
-          released_o         = 1'b1;
-          state_d            = R_IDLE;
+        store_push_o = free_push;
+        store_req_o  = free_req;
+        released_o   = free_last;
+        if (free_last) begin
+          state_d = R_IDLE;
         end
       end
 
@@ -446,6 +441,30 @@ module ame_match_replace
       state_d = R_IDLE;
     end
   end
+
+  // The map entry went with the replace's own delete
+  /* verilator lint_off PINCONNECTEMPTY */
+  ame_match_free #(
+      .FeatIceberg(FeatIceberg)
+  ) u_free (
+      .clk_i,
+      .rst_ni,
+      .start_i     (free_start),
+      .go_i        (state_q == R_FREE && store_ready_i),
+      .keep_i      (1'b0),
+      .map_i       (1'b0),
+      .handle_i    (handle_q),
+      .session_i   (session_i),
+      .iceberg_i   (iceberg_q),
+      .extension_i (extension_q),
+      .busy_o      (),
+      .last_o      (free_last),
+      .store_push_o(free_push),
+      .store_req_o (free_req),
+      .map_push_o  (),
+      .map_req_o   ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

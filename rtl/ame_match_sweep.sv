@@ -178,16 +178,22 @@ module ame_match_sweep
   logic              back_take;
   logic              back_push;
   store_req_t        back_req;
-  logic              back_map_push;
+  logic              back_free;
   logic              back_keep;
 
   // Fill or cancel record
   outcome_t          record_oc;
+  logic              record_free;
   logic              record_store_push;
   store_req_t        record_store_req;
-  logic              record_map_push;
   logic              record_lx_push;
   lx_req_t           record_lx_req;
+
+  // Free of the passive order
+  logic              free_start;
+  logic              free_push;
+  store_req_t        free_req;
+  logic              fill_push;
 
   store_rsp_t        order_in;
   logic              store_free;
@@ -285,7 +291,7 @@ module ame_match_sweep
       .active_i        (!(state_q inside {SW_IDLE, SW_FOK}) && !done_o),
       .clear_i         (done_o),
       .move_fire_i     (move_fire),
-      .fill_push_i     (fill_store_push),
+      .fill_push_i     (fill_push),
       .first_i         (!filled_q),
       .remaining_i     (remaining_q),
       .tail_i          (level_rec_q.tail),
@@ -323,8 +329,6 @@ module ame_match_sweep
   );
 
   ame_match_sweep_emit u_emit (
-      .clk_i,
-      .rst_ni,
       .cancel_i      (state_q == SW_STP_EMIT),
       .fill_oc_i     (fill_oc_i),
       .side_i        (req_q.side),
@@ -343,9 +347,9 @@ module ame_match_sweep
       .level_i       (level_q),
       .level_rec_i   (level_rec_q),
       .oc_o          (record_oc),
+      .free_o        (record_free),
       .store_push_o  (record_store_push),
       .store_req_o   (record_store_req),
-      .map_push_o    (record_map_push),
       .lx_push_o     (record_lx_push),
       .lx_req_o      (record_lx_req)
   );
@@ -387,11 +391,35 @@ module ame_match_sweep
       .slice_take_o  (back_take),
       .store_push_o  (back_push),
       .store_req_o   (back_req),
-      .map_push_o    (back_map_push),
+      .free_o        (back_free),
       .keep_o        (back_keep),
       .keep_main_o   (keep_main),
       .keep_ext_o    (keep_ext)
   );
+
+  // Main record with its map entry, and an iceberg's extension with the record after it
+  /* verilator lint_off PINCONNECTEMPTY */
+  ame_match_free #(
+      .FeatIceberg(FeatIceberg)
+  ) u_free (
+      .clk_i,
+      .rst_ni,
+      .start_i     (free_start),
+      .go_i        (free_start || emit_o),
+      .keep_i      (1'b0),
+      .map_i       (1'b1),
+      .handle_i    (order_q),
+      .session_i   (order_rsp_q.body.session),
+      .iceberg_i   (iceberg_q),
+      .extension_i (order_rsp_q.next),
+      .busy_o      (),
+      .last_o      (),
+      .store_push_o(free_push),
+      .store_req_o (free_req),
+      .map_push_o  (map_push_o),
+      .map_req_o   (map_req_o)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_comb begin
     state_d         = state_q;
@@ -426,8 +454,7 @@ module ame_match_sweep
     end_cause       = SWEEP_FILLED;
     emit_o          = 1'b0;
     emit_oc_o       = record_oc;
-    map_push_o      = 1'b0;
-    map_req_o       = '{op: MAP_DELETE_HANDLE, key: '0, handle: order_q};
+    free_start      = 1'b0;
     fill_store_push = 1'b0;
     fill_capture    = '0;
     fill_req        = '0;
@@ -512,7 +539,7 @@ module ame_match_sweep
           volume_d        = volume_q + 46'(fill_q);
           fill_store_push = record_store_push;
           fill_req        = record_store_req;
-          map_push_o      = record_map_push;
+          free_start      = record_free;
           lx_push_o       = record_lx_push;
 
           if (remaining_q == '0) begin
@@ -548,7 +575,7 @@ module ame_match_sweep
         slice_take      = back_take;
         fill_store_push = back_push;
         fill_req        = back_req;
-        map_push_o      = back_map_push;
+        free_start      = back_free;
         keep_push       = back_keep;
         if (back_advance && state_q == SW_ICE_SIZE) begin
           state_d = SW_ICE_LEVEL;
@@ -635,10 +662,12 @@ module ame_match_sweep
   // Forwarded link and kept icebergs belong to one level
   assign keep_clear = move_fire || done_o || (state_q == SW_IDLE && start_i);
 
-  // Reads of the lookahead and of the FOK pass, and our writes
+  // Reads of the lookahead and of the FOK pass, and our writes and frees
+  assign fill_push = fill_store_push || free_push;
+
   always_comb begin
     store_capture_o = fill_capture;
-    store_req_o     = fill_req;
+    store_req_o     = free_push ? free_req : fill_req;
     if (ahead_push) begin
       store_capture_o    = ahead_capture;
       store_req_o        = '0;
@@ -647,7 +676,7 @@ module ame_match_sweep
     end
   end
 
-  assign store_push_o = fill_store_push || ahead_push;
+  assign store_push_o = fill_push || ahead_push;
 
   assign rsp_o = '{
           end_cause: end_cause,
@@ -805,7 +834,7 @@ module ame_match_sweep
   end
 
   `AME_ASSERT(StartWhenIdle_A, start_i |-> state_q == SW_IDLE, clk_i, rst_ni)
-  `AME_ASSERT(OneStorePush_A, !(fill_store_push && ahead_push), clk_i, rst_ni)
+  `AME_ASSERT(OneStorePush_A, $onehot0({fill_store_push, free_push, ahead_push}), clk_i, rst_ni)
   `AME_ASSERT(PopOnValid_A, walk_pop |-> walk_valid_i[0], clk_i, rst_ni)
   `AME_ASSERT(NextLevelWorse_A,
               next_ready && state_q inside {SW_ORDER, SW_EMIT} |-> (req_q.side == SIDE_BUY ? $signed

@@ -1,15 +1,10 @@
-// Fill and STP cancel records of a sweep, with the store, map and level index requests that go
-// out with them. The sweep decides when a record is sent, and we build it from the sweep's
-// registers.
-
-`include "ame_assert.svh"
+// Fill and STP cancel records of a sweep, with the store and level index requests that go out
+// with them. The sweep decides when a record is sent, and we build it from the sweep's registers.
+// The frees that go with a record are sent by the sweep's free unit.
 
 module ame_match_sweep_emit
   import ame_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
-
     input logic       cancel_i,
     input outcome_t   fill_oc_i,
     input side_e      side_i,
@@ -32,9 +27,9 @@ module ame_match_sweep_emit
     input level_rec_t level_rec_i,
 
     output outcome_t   oc_o,
+    output logic       free_o,
     output logic       store_push_o,
     output store_req_t store_req_o,
-    output logic       map_push_o,
     output logic       lx_push_o,
     output lx_req_t    lx_req_o
 );
@@ -77,26 +72,19 @@ module ame_match_sweep_emit
   end
 
   // Passive order
-  // An iceberg's main record is freed before the record goes out, so only its extension is left.
+  // A plain order filled whole is freed with its record. An iceberg's main record is freed before
+  // the record goes out, and its extension then goes with the record.
+  assign free_o       = !cancel_i && passive_done_i && !iceberg_i;
+  assign store_push_o = !cancel_i && !passive_done_i;
+
   always_comb begin
-    store_push_o = !cancel_i || iceberg_i;
-    map_push_o   = !cancel_i && passive_done_i && !iceberg_i;
-    store_req_o  = '0;
-    if (cancel_i || (iceberg_i && passive_done_i)) begin
-      store_req_o.op     = STORE_FREE_EXT;
-      store_req_o.handle = order_i.next;
-    end else if (passive_done_i) begin
-      store_req_o.op      = STORE_FREE;
-      store_req_o.handle  = handle_i;
-      store_req_o.session = order_i.body.session;
-    end else begin
-      store_req_o.op      = STORE_WRITE;
-      store_req_o.handle  = handle_i;
-      store_req_o.we_body = 1'b1;
-      store_req_o.body    = order_i.body;
-      store_req_o.we_prev = iceberg_i && to_tail_i;
-      store_req_o.prev    = old_tail_i;
-    end
+    store_req_o         = '0;
+    store_req_o.op      = STORE_WRITE;
+    store_req_o.handle  = handle_i;
+    store_req_o.we_body = 1'b1;
+    store_req_o.body    = order_i.body;
+    store_req_o.we_prev = iceberg_i && to_tail_i;
+    store_req_o.prev    = old_tail_i;
   end
 
   // Level
@@ -116,8 +104,5 @@ module ame_match_sweep_emit
       lx_req_o.rec   = level_rec_i;
     end
   end
-
-  `AME_ASSERT(OneStoreOp_A, map_push_o |-> store_push_o && store_req_o.op == STORE_FREE, clk_i,
-              rst_ni)
 
 endmodule

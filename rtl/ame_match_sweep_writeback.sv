@@ -6,6 +6,7 @@
 // iceberg filled whole is freed, and a refresh to the tail moves the working tail, forwards the
 // link and keeps the iceberg for the lookahead. An STP cancel frees the main record in the third.
 // The sweep owns the registers and its state, and takes our values while it is in these states.
+// A free is started on the sweep's free unit, which sends the requests.
 
 module ame_match_sweep_writeback
   import ame_pkg::*;
@@ -49,7 +50,7 @@ module ame_match_sweep_writeback
 
     output logic       store_push_o,
     output store_req_t store_req_o,
-    output logic       map_push_o,
+    output logic       free_o,
 
     output logic       keep_o,
     output store_rsp_t keep_main_o,
@@ -76,7 +77,7 @@ module ame_match_sweep_writeback
     slice_take_o      = 1'b0;
     store_push_o      = 1'b0;
     store_req_o       = '0;
-    map_push_o        = 1'b0;
+    free_o            = 1'b0;
     keep_o            = 1'b0;
     keep_main_o       = order_rsp_i;
     keep_main_o.prev  = old_tail_i;
@@ -126,13 +127,9 @@ module ame_match_sweep_writeback
       level_rec_o.total_qty = level_rec_i.total_qty - passive_left_i;
     end else if (level_i && passive_done_i) begin
       if (store_free_i && map_ready_i) begin
-        advance_o           = 1'b1;
-        passive_left_o      = '0;
-        map_push_o          = 1'b1;
-        store_push_o        = 1'b1;
-        store_req_o.op      = STORE_FREE;
-        store_req_o.handle  = order_i;
-        store_req_o.session = order_rsp_i.body.session;
+        advance_o      = 1'b1;
+        passive_left_o = '0;
+        free_o         = 1'b1;
       end
     end else if (level_i && (!refresh_i || store_free_i)) begin
       advance_o      = 1'b1;
@@ -153,12 +150,8 @@ module ame_match_sweep_writeback
 
     // Main record of an STP cancel first, the extension goes with the cancel record
     if (free_i && store_free_i && map_ready_i) begin
-      advance_o           = 1'b1;
-      map_push_o          = 1'b1;
-      store_push_o        = 1'b1;
-      store_req_o.op      = STORE_FREE;
-      store_req_o.handle  = order_i;
-      store_req_o.session = order_rsp_i.body.session;
+      advance_o = 1'b1;
+      free_o    = 1'b1;
     end
   end
 

@@ -104,7 +104,7 @@ module ame_match_unlink
     UL_REDUCE_EMIT,
     UL_EXT,
     UL_REDUCE_EXT,
-    UL_FREE_EXT,
+    UL_FREE,
     UL_FULL
   } unlink_state_e;
 
@@ -143,6 +143,12 @@ module ame_match_unlink
   assign ext_body = iceberg_ext_t'(store_rsp_i.body);
 
   outcome_t   replaced_oc;
+
+  // Handles of the order taken out
+  logic       free_start;
+  logic       free_last;
+  logic       free_push;
+  store_req_t free_req;
 
   // Single cancel and replace, and the bulk engine
   logic       single_busy;
@@ -240,6 +246,7 @@ module ame_match_unlink
     single_lx_push       = 1'b0;
     lx_capture_o         = 1'b0;
     single_lx_req        = '0;
+    free_start           = 1'b0;
 
     unique case (state_q)
       UL_IDLE: begin
@@ -436,21 +443,17 @@ module ame_match_unlink
             single_lx_req.level = level_q;
             single_lx_req.rec   = level_rec_q;
           end
-          single_store_push = 1'b1;
           if (middle_q) begin
+            single_store_push        = 1'b1;
             single_store_req.op      = STORE_WRITE;
             single_store_req.handle  = order_rsp_q.prev;
             single_store_req.we_next = 1'b1;
             single_store_req.next    = after_q;
             state_d                  = UL_UNLINK_B;
           end else begin
-            // A replaced order keeps its handle
-            single_store_push        = !replace_q;
-            single_store_req.op      = STORE_FREE;
-            single_store_req.handle  = order_q;
-            single_store_req.session = order_rsp_q.body.session;
-            state_d                  = iceberg_q ? UL_FREE_EXT : UL_IDLE;
-            single_done              = !iceberg_q;
+            free_start  = 1'b1;
+            state_d     = free_last ? UL_IDLE : UL_FREE;
+            single_done = free_last;
           end
         end
       end
@@ -468,23 +471,17 @@ module ame_match_unlink
 
       UL_UNLINK_C: begin
         if (store_ready_i) begin
-          single_store_push        = !replace_q;
-          single_store_req.op      = STORE_FREE;
-          single_store_req.handle  = order_q;
-          single_store_req.session = order_rsp_q.body.session;
-          state_d                  = iceberg_q ? UL_FREE_EXT : UL_IDLE;
-          single_done              = !iceberg_q;
+          free_start  = 1'b1;
+          state_d     = free_last ? UL_IDLE : UL_FREE;
+          single_done = free_last;
         end
       end
 
       // An iceberg frees its extension right after its main record
-      UL_FREE_EXT: begin
-        if (store_ready_i) begin
-          single_store_push       = !replace_q;
-          single_store_req.op     = STORE_FREE_EXT;
-          single_store_req.handle = last_q;
-          state_d                 = UL_IDLE;
-          single_done             = 1'b1;
+      UL_FREE: begin
+        if (free_last) begin
+          state_d     = UL_IDLE;
+          single_done = 1'b1;
         end
       end
 
@@ -502,6 +499,30 @@ module ame_match_unlink
       default: state_d = UL_IDLE;
     endcase
   end
+
+  // A replaced order keeps its handles, so its free takes the same steps and sends nothing
+  /* verilator lint_off PINCONNECTEMPTY */
+  ame_match_free #(
+      .FeatIceberg(FeatIceberg)
+  ) u_free (
+      .clk_i,
+      .rst_ni,
+      .start_i     (free_start),
+      .go_i        (free_start || (state_q == UL_FREE && store_ready_i)),
+      .keep_i      (replace_q),
+      .map_i       (1'b0),
+      .handle_i    (order_q),
+      .session_i   (order_rsp_q.body.session),
+      .iceberg_i   (iceberg_q),
+      .extension_i (last_q),
+      .busy_o      (),
+      .last_o      (free_last),
+      .store_push_o(free_push),
+      .store_req_o (free_req),
+      .map_push_o  (),
+      .map_req_o   ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -548,7 +569,7 @@ module ame_match_unlink
     assign last_q    = order_q;
 
     `AME_ASSERT(NoIceberg_A, !iceberg_d, clk_i, rst_ni)
-    `AME_ASSERT(NoExtension_A, !(state_q inside {UL_EXT, UL_REDUCE_EXT, UL_FREE_EXT}), clk_i,
+    `AME_ASSERT(NoExtension_A, !(state_q inside {UL_EXT, UL_REDUCE_EXT, UL_FREE}), clk_i,
                 rst_ni)
   end
 
@@ -601,8 +622,8 @@ module ame_match_unlink
   assign emit_oc_o       = bulk_emit ? bulk_oc : single_oc;
   assign tc_read_valid_o = single_tc_read_valid || bulk_tc_read_valid;
   assign tc_read_instr_o = bulk_tc_read_valid ? bulk_tc_read_instr : lx_rec_i.key.instrument;
-  assign store_push_o    = single_store_push || bulk_store_push;
-  assign store_req_o     = bulk_store_push ? bulk_store_req : single_store_req;
+  assign store_push_o    = single_store_push || free_push || bulk_store_push;
+  assign store_req_o     = bulk_store_push ? bulk_store_req : free_push ? free_req : single_store_req;
   assign lx_push_o       = single_lx_push || bulk_lx_push;
   assign lx_req_o        = bulk_lx_push ? bulk_lx_req : single_lx_req;
 
