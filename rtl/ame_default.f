@@ -50,6 +50,9 @@ rtl/ame_match_order.sv
 rtl/ame_match_snapshot.sv
 rtl/ame_match_ctrl.sv
 rtl/ame_auction.sv
+rtl/ame_match_orders.sv
+rtl/ame_match_command.sv
+rtl/ame_match_share.sv
 rtl/ame_match.sv
 rtl/ame_book.sv
 rtl/ame_report.sv

@@ -417,6 +417,15 @@ package ame_pkg;
   localparam int unsigned StoreChanDepth = 8;
   localparam int unsigned LxChanDepth = 32;
 
+  // Engines of the book engine's order path, as they index its channel and
+  // output requests. Among themselves they win the shared ports in this order.
+  localparam int unsigned PathSweep = 0;
+  localparam int unsigned PathUnlink = 1;
+  localparam int unsigned PathRest = 2;
+  localparam int unsigned PathOrder = 3;
+  localparam int unsigned PathReplace = 4;
+  localparam int unsigned PathEngines = 5;
+
   // Level stream: two walks, each giving the levels of one (instrument, side)
   // in price order, best first unless reversed
   localparam int unsigned NumWalks = 2;
