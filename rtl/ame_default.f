@@ -21,6 +21,7 @@ rtl/ame_level_best.sv
 rtl/ame_level_remove_queue.sv
 rtl/ame_level_summary.sv
 rtl/ame_level_leaf.sv
+rtl/ame_level_entry.sv
 rtl/ame_level_index.sv
 rtl/ame_trading_ctrl.sv
 rtl/ame_match_chan.sv
@@ -34,14 +35,17 @@ rtl/ame_match_sweep_emit.sv
 rtl/ame_match_sweep_slice.sv
 rtl/ame_match_sweep_keep.sv
 rtl/ame_match_sweep_writeback.sv
+rtl/ame_match_sweep_passive.sv
 rtl/ame_match_sweep.sv
 rtl/ame_match_uncross_head.sv
 rtl/ame_match_uncross_issue.sv
+rtl/ame_match_uncross_heads.sv
 rtl/ame_match_uncross.sv
 rtl/ame_match_track.sv
 rtl/ame_match_bulk_source.sv
 rtl/ame_match_bulk_log.sv
 rtl/ame_match_bulk.sv
+rtl/ame_match_unlink_single.sv
 rtl/ame_match_unlink.sv
 rtl/ame_match_rest.sv
 rtl/ame_match_cmd.sv

@@ -134,7 +134,6 @@ module ame_level_index
   logic                         stream_find_grant;
   logic                         stream_pool_read;
   level_id_t                    stream_pool_level;
-  logic                         stream_take;
   logic                         known;
   logic                         known_found;
   slot_t                        known_slot;
@@ -152,12 +151,6 @@ module ame_level_index
   instr_t                       best_instrument;
   side_e                        best_side;
 
-  logic                         queue_push;
-  logic                         queue_pop;
-  logic                         queue_valid;
-  logic                         queue_full;
-  level_key_t                   queue_key;
-  level_id_t                    queue_level;
   logic       [RemoveDepth-1:0] queue_entry_valid;
   level_key_t                   queue_entry_key   [RemoveDepth];
 
@@ -197,76 +190,15 @@ module ame_level_index
   );
 
 
-  // Remove queue
-  // A remove goes straight into the pipeline when the queue is empty and the pipeline can take it
-  // now, and into the queue otherwise. Other requests wait until the queue has drained, so the
-  // pipeline still sees every request in the order it was taken.
-  ame_level_remove_queue #(
-      .Depth(RemoveDepth)
-  ) u_remove_queue (
-      .clk_i,
-      .rst_ni,
-      .push_i       (queue_push),
-      .push_key_i   (req_i.key),
-      .push_level_i (req_i.level),
-      .head_valid_o (queue_valid),
-      .head_key_o   (queue_key),
-      .head_level_o (queue_level),
-      .pop_i        (queue_pop),
-      .full_o       (queue_full),
-      .entry_valid_o(queue_entry_valid),
-      .entry_key_o  (queue_entry_key)
-  );
+
 
   // Pipeline entry
-  // The stream goes ahead of the pipeline. It only asks while a walk's queue has room, and a
-  // request waits only for the RAMs that it uses in its entry cycle.
   logic    accept;
-  logic    issue_valid;
-  lx_req_t issue_req;
-  logic    issue_ok;
   logic    issue;
-  logic    modify_pending;
-  logic    block;
-  logic    stream_conflict;
+  lx_req_t issue_req;
+  logic    queue_valid;
 
-  function automatic logic modifies(lx_op_e op);
-    return op == LX_CREATE || op == LX_REMOVE || op == LX_RECENTER;
-  endfunction
-
-  always_comb begin
-    issue_req   = req_i;
-    issue_valid = req_valid_i;
-    if (queue_valid) begin
-      issue_req       = '0;
-      issue_req.op    = LX_REMOVE;
-      issue_req.key   = queue_key;
-      issue_req.level = queue_level;
-      issue_valid     = 1'b1;
-    end
-  end
-
-  assign modify_pending = (s1_valid_q && modifies(
-      s1_req_q.op
-  )) || (s2_valid_q && modifies(
-      s2_req_q.op
-  ));
-  assign block = modify_pending || best_busy || dir_busy;
   assign init_done_o = dir_init_done && !leaf_init_busy;
-  assign issue_ok = init_done_o && !block && !stream_conflict;
-  assign issue = issue_valid && issue_ok;
-
-  always_comb begin
-    if (req_i.op == LX_REMOVE) begin
-      req_ready_o = init_done_o && !queue_full;
-    end else begin
-      req_ready_o = init_done_o && !queue_valid && issue_ok;
-    end
-  end
-
-  assign accept     = req_valid_i && req_ready_o;
-  assign queue_push = accept && req_i.op == LX_REMOVE && (queue_valid || !issue_ok);
-  assign queue_pop  = queue_valid && issue;
 
   // Stage 1: RAM data
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -402,24 +334,6 @@ module ame_level_index
       .level_o       (best_level)
   );
 
-  // Stream grants
-  // The search owns the directory until its answer is back, so the stream waits it out.
-  assign stream_leaf_grant = init_done_o && !best_busy && !(create_done || s2_remove);
-  assign stream_find_grant = init_done_o && !best_busy && !dir_find_busy;
-  assign stream_take = (stream_leaf_req && stream_leaf_grant) ||
-      (stream_find_req && stream_find_grant) || stream_pool_read;
-
-  always_comb begin
-    unique case (issue_req.op)
-      LX_FIND: stream_conflict = stream_find_req && stream_find_grant;
-      LX_CREATE: stream_conflict = stream_take;
-      LX_REMOVE:
-      stream_conflict = (stream_find_req && stream_find_grant) ||
-          (stream_leaf_req && stream_leaf_grant);
-      LX_READ, LX_WRITE: stream_conflict = stream_pool_read;
-      default: stream_conflict = stream_take;
-    endcase
-  end
 
   always_comb begin
     for (int w = 0; w < NumWalks; w++) begin
@@ -523,46 +437,55 @@ module ame_level_index
   assign tob_slot_o  = tob_slot[{tob_instr_i, tob_side_i}];
   assign tob_level_o = tob_level[{tob_instr_i, tob_side_i}];
 
-  // Directory commands
-  always_comb begin
-    dir_cmd_valid = 1'b0;
-    dir_cmd_op = issue_req.op;
-    dir_cmd_key = issue_req.key;
-    if (best_find) begin
-      dir_cmd_valid = 1'b1;
-      dir_cmd_op = LX_FIND;
-      dir_cmd_key = best_find_key;
-    end else if (stream_find_req && stream_find_grant) begin
-      dir_cmd_valid = 1'b1;
-      dir_cmd_op = LX_FIND;
-      dir_cmd_key = stream_find_key;
-    end else if (issue) begin
-      unique case (issue_req.op)
-        LX_FIND, LX_REMOVE: dir_cmd_valid = 1'b1;
-        LX_CREATE:          dir_cmd_valid = pool_avail;
-        default:            dir_cmd_valid = 1'b0;
-      endcase
-    end
-  end
 
-  // Level pool
-  // The stream reads the record in the cycle the directory answers, from the registered bucket
-  // words through the tag compare.
-  always_comb begin
-    pool_read = (issue && issue_req.op == LX_READ) || stream_pool_read;
-    pool_write = issue && issue_req.op == LX_WRITE;
-    pool_link_read = issue && issue_req.op == LX_CREATE;
-    pool_alloc = create_done;
-    pool_free = s2_remove;
-    pool_level = issue_req.level;
-    pool_wrec = issue_req.rec;
-    if (pool_alloc || pool_free) begin
-      pool_level = s2_req_q.level;
-      pool_wrec  = create_rec;
-    end else if (stream_pool_read) begin
-      pool_level = stream_pool_level;
-    end
-  end
+  // Pipeline entry and the sharing of the RAMs
+  ame_level_entry #(
+      .RemoveDepth(RemoveDepth)
+  ) u_entry (
+      .clk_i,
+      .rst_ni,
+      .init_done_i        (init_done_o),
+      .req_valid_i,
+      .req_ready_o,
+      .req_i,
+      .accept_o           (accept),
+      .issue_o            (issue),
+      .issue_req_o        (issue_req),
+      .queue_valid_o      (queue_valid),
+      .queue_entry_valid_o(queue_entry_valid),
+      .queue_entry_key_o  (queue_entry_key),
+      .s1_valid_i         (s1_valid_q),
+      .s1_op_i            (s1_req_q.op),
+      .s2_valid_i         (s2_valid_q),
+      .s2_op_i            (s2_req_q.op),
+      .s2_level_i         (s2_req_q.level),
+      .create_done_i      (create_done),
+      .s2_remove_i        (s2_remove),
+      .create_rec_i       (create_rec),
+      .best_busy_i        (best_busy),
+      .best_find_i        (best_find),
+      .best_find_key_i    (best_find_key),
+      .stream_leaf_req_i  (stream_leaf_req),
+      .stream_leaf_grant_o(stream_leaf_grant),
+      .stream_find_req_i  (stream_find_req),
+      .stream_find_key_i  (stream_find_key),
+      .stream_find_grant_o(stream_find_grant),
+      .stream_pool_read_i (stream_pool_read),
+      .stream_pool_level_i(stream_pool_level),
+      .dir_busy_i         (dir_busy),
+      .dir_find_busy_i    (dir_find_busy),
+      .dir_cmd_valid_o    (dir_cmd_valid),
+      .dir_cmd_op_o       (dir_cmd_op),
+      .dir_cmd_key_o      (dir_cmd_key),
+      .pool_avail_i       (pool_avail),
+      .pool_read_o        (pool_read),
+      .pool_write_o       (pool_write),
+      .pool_link_read_o   (pool_link_read),
+      .pool_alloc_o       (pool_alloc),
+      .pool_free_o        (pool_free),
+      .pool_level_o       (pool_level),
+      .pool_wrec_o        (pool_wrec)
+  );
 
   // Leaf RAM
   ame_level_leaf u_leaf (
@@ -648,7 +571,6 @@ module ame_level_index
   `AME_ASSERT(RspHasReq_A, rsp_valid_q |-> outstanding_q != '0, clk_i, rst_ni)
   `AME_ASSERT(OutstandingBound_A, outstanding_q <= OutstandingW'(RemoveDepth + 3), clk_i, rst_ni)
   `AME_ASSERT(OneRspSource_A, !(pipe_answer && best_done), clk_i, rst_ni)
-  `AME_ASSERT(StreamApart_A, !(issue && stream_conflict), clk_i, rst_ni)
   `AME_ASSERT(QueueFirst_A, issue && queue_valid |-> issue_req.op == LX_REMOVE, clk_i, rst_ni)
   `AME_ASSERT(OthersBehindQueue_A, accept && req_i.op != LX_REMOVE |-> !queue_valid, clk_i, rst_ni)
   `AME_ASSERT(SearchAlone_A, search_start |-> !best_busy && !s1_valid_q, clk_i, rst_ni)

@@ -717,112 +717,54 @@ module ame_match_sweep
     end
   end
 
-  // Iceberg state
-  if (FeatIceberg) begin : g_iceberg
-    ame_match_sweep_slice u_slice (
-        .clk_i,
-        .rst_ni,
-        .load_i     (ice_sizing),
-        .again_i    (state_q == SW_ICE_AGAIN),
-        .cancel_i   (slice_cancel),
-        .clear_i    (slice_clear),
-        .take_i     (slice_take),
-        .ext_i      (head_ext),
-        .display_i  (main_display),
-        .remaining_i(remaining_q),
-        .low_o      (slice_low),
-        .high_o     (slice_high),
-        .hidden_o   (slice_hidden),
-        .shown_o    (slice_shown),
-        .fill_o     (slice_fill),
-        .done_o     (slice_done),
-        .refresh_o  (slice_refresh)
-    );
-
-    ame_match_sweep_keep u_keep (
-        .clk_i,
-        .rst_ni,
-        .clear_i         (keep_clear),
-        .push_i          (keep_push),
-        .push_main_i     (keep_main),
-        .push_ext_i      (keep_ext),
-        .take_i          (keep_take),
-        .old_tail_i      (old_tail_q),
-        .forward_valid_o (forward_valid),
-        .forward_handle_o(forward_handle),
-        .forward_next_o  (forward_next),
-        .valid_o         (keep_valid),
-        .main_o          (kept_main),
-        .ext_o           (kept_ext)
-    );
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        iceberg_q <= 1'b0;
-      end else begin
-        iceberg_q <= iceberg_d;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      refresh_q  <= refresh_d;
-      to_tail_q  <= to_tail_d;
-      old_tail_q <= old_tail_d;
-    end
-  end else begin : g_no_iceberg
-    logic unused_iceberg;
-
-    assign slice_low = '0;
-    assign slice_high = '0;
-    assign slice_hidden = '0;
-    assign slice_shown = '0;
-    assign slice_fill = '0;
-    assign slice_done = 1'b0;
-    assign slice_refresh = 1'b0;
-
-    assign iceberg_q = 1'b0;
-    assign forward_valid = 1'b0;
-    assign keep_valid = 1'b0;
-    assign refresh_q = 1'b0;
-    assign to_tail_q = 1'b0;
-    assign old_tail_q = '0;
-    assign forward_handle = '0;
-    assign forward_next = '0;
-    assign kept_main = '0;
-    assign kept_ext = '0;
-    assign unused_iceberg = ^{iceberg_d, refresh_d, to_tail_d, old_tail_d, keep_push, keep_main, keep_ext,
-                              keep_clear, keep_take, ice_sizing, slice_cancel, slice_clear,
-                              slice_take, head_ext, main_display};
-  end
-
-  // Link and size of a passive order taken off whole, for icebergs and STP cancels
-  if (FeatIceberg || FeatStp) begin : g_passive
-    always_ff @(posedge clk_i) begin
-      ext_next_q     <= ext_next_d;
-      passive_left_q <= passive_left_d;
-    end
-  end else begin : g_no_passive
-    logic unused_passive;
-
-    assign ext_next_q     = '0;
-    assign passive_left_q = '0;
-    assign unused_passive = ^{ext_next_d, passive_left_d};
-  end
-
-  if (FeatStp) begin : g_stp
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        stp_cancel_q <= 1'b0;
-      end else begin
-        stp_cancel_q <= stp_cancel_d;
-      end
-    end
-  end else begin : g_no_stp
-    logic unused_stp;
-
-    assign stp_cancel_q = 1'b0;
-    assign unused_stp   = stp_cancel_d;
-  end
+  // Iceberg and STP state of the passive order
+  ame_match_sweep_passive #(
+      .FeatIceberg(FeatIceberg),
+      .FeatStp    (FeatStp)
+  ) u_passive (
+      .clk_i,
+      .rst_ni,
+      .iceberg_i       (iceberg_d),
+      .refresh_i       (refresh_d),
+      .to_tail_i       (to_tail_d),
+      .old_tail_i      (old_tail_d),
+      .ext_next_i      (ext_next_d),
+      .passive_left_i  (passive_left_d),
+      .stp_cancel_i    (stp_cancel_d),
+      .iceberg_o       (iceberg_q),
+      .refresh_o       (refresh_q),
+      .to_tail_o       (to_tail_q),
+      .old_tail_o      (old_tail_q),
+      .ext_next_o      (ext_next_q),
+      .passive_left_o  (passive_left_q),
+      .stp_cancel_o    (stp_cancel_q),
+      .slice_load_i    (ice_sizing),
+      .slice_again_i   (state_q == SW_ICE_AGAIN),
+      .slice_cancel_i  (slice_cancel),
+      .slice_clear_i   (slice_clear),
+      .slice_take_i    (slice_take),
+      .head_ext_i      (head_ext),
+      .display_i       (main_display),
+      .remaining_i     (remaining_q),
+      .slice_low_o     (slice_low),
+      .slice_high_o    (slice_high),
+      .slice_hidden_o  (slice_hidden),
+      .slice_shown_o   (slice_shown),
+      .slice_fill_o    (slice_fill),
+      .slice_done_o    (slice_done),
+      .slice_refresh_o (slice_refresh),
+      .keep_clear_i    (keep_clear),
+      .keep_push_i     (keep_push),
+      .keep_main_i     (keep_main),
+      .keep_ext_i      (keep_ext),
+      .keep_take_i     (keep_take),
+      .forward_valid_o (forward_valid),
+      .forward_handle_o(forward_handle),
+      .forward_next_o  (forward_next),
+      .kept_valid_o    (keep_valid),
+      .kept_main_o     (kept_main),
+      .kept_ext_o      (kept_ext)
+  );
 
   // Executed volume, which only an uncross reads
   if (FeatAuction) begin : g_auction

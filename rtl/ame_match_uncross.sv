@@ -117,14 +117,11 @@ module ame_match_uncross
   qty_t head_shown[NumSides];
   qty_t head_open[NumSides];
   logic [ExtDisplayLowW-1:0] head_ext_low[NumSides];
-  logic read_want[NumSides];
-  handle_t read_handle[NumSides];
-  logic read_push[NumSides];
   logic head_pop[NumSides];
   logic head_move[NumSides];
   logic head_to_tail[NumSides];
   logic head_update[NumSides];
-  handle_t working_tail[NumSides];
+  logic head_level_valid[NumSides];
 
   // Issue unit
   logic remove_load;
@@ -138,6 +135,7 @@ module ame_match_uncross
   logic issue_drained;
   logic [NumSides-1:0] link_issued;
   logic read_pushed;
+  logic issue_store_want;
   logic issue_store_push;
   store_req_t issue_store_req;
   logic issue_lx_push;
@@ -183,51 +181,58 @@ module ame_match_uncross
   assign entry_cross[Bid] = $signed(walk_i[Bid].price) >= $signed(price_q);
   assign entry_cross[Ask] = $signed(walk_i[Ask].price) <= $signed(price_q);
 
-  // Head units, bids on capture slot 0 and asks on slot 1
-  for (genvar s = 0; s < NumSides; s++) begin : g_head
-    assign working_tail[s] = post_q && to_tail_q[s] ? hd_q[s].next : lv_rec_q[s].tail;
-
-    ame_match_uncross_head #(
-        .FeatIceberg(FeatIceberg)
-    ) u_head (
-        .clk_i,
-        .rst_ni,
-        .clear_i      (state_q == UX_IDLE),
-        .level_valid_i(lv_valid_q[s] && !lv_gone_q[s]),
-        .level_head_i (lv_rec_q[s].head),
-        .level_tail_i (working_tail[s]),
-        .next_valid_i (nl_valid_q[s]),
-        .next_ok_i    (nl_ok_q[s]),
-        .next_head_i  (nl_rec_q[s].head),
-        .next_tail_i  (nl_rec_q[s].tail),
-        .after_valid_i(running && walk_valid_i[s]),
-        .after_ok_i   (!walk_i[s].last && entry_cross[s]),
-        .after_head_i (walk_i[s].rec.head),
-        .read_want_o  (read_want[s]),
-        .read_handle_o(read_handle[s]),
-        .read_push_i  (read_push[s]),
-        .got_i        (store_got_i[s]),
-        .rsp_i        (store_rsp_i[s]),
-        .ready_o      (head_ready[s]),
-        .next_known_o (next_known[s]),
-        .next_handle_o(next_handle[s]),
-        .head_o       (head[s]),
-        .hidden_o     (head_hidden[s]),
-        .shown_o      (head_shown[s]),
-        .open_o       (head_open[s]),
-        .ext_low_o    (head_ext_low[s]),
-        .pop_i        (head_pop[s]),
-        .move_level_i (head_move[s]),
-        .to_tail_i    (head_to_tail[s]),
-        .old_tail_i   (lv_rec_q[s].tail),
-        .refreshed_i  (head[s].handle),
-        .update_i     (head_update[s]),
-        .body_i       (new_body[s]),
-        .hidden_i     (new_hidden[s]),
-        .open_i       (leaves[s]),
-        .writes_done_i(link_issued[s])
-    );
+  // Head units and the store port
+  always_comb begin
+    for (int s = 0; s < NumSides; s++) begin
+      head_level_valid[s] = lv_valid_q[s] && !lv_gone_q[s];
+    end
   end
+
+  ame_match_uncross_heads #(
+      .FeatIceberg(FeatIceberg)
+  ) u_heads (
+      .clk_i,
+      .rst_ni,
+      .idle_i          (state_q == UX_IDLE),
+      .running_i       (running),
+      .post_i          (post_q),
+      .level_valid_i   (head_level_valid),
+      .level_rec_i     (lv_rec_q),
+      .next_valid_i    (nl_valid_q),
+      .next_ok_i       (nl_ok_q),
+      .next_rec_i      (nl_rec_q),
+      .walk_valid_i,
+      .walk_i,
+      .walk_cross_i    (entry_cross),
+      .posted_to_tail_i(to_tail_q),
+      .posted_head_i   (hd_q),
+      .pop_i           (head_pop),
+      .move_level_i    (head_move),
+      .to_tail_i       (head_to_tail),
+      .update_i        (head_update),
+      .body_i          (new_body),
+      .hidden_i        (new_hidden),
+      .open_i          (leaves),
+      .writes_done_i   (link_issued),
+      .ready_o         (head_ready),
+      .next_known_o    (next_known),
+      .next_handle_o   (next_handle),
+      .head_o          (head),
+      .hidden_o        (head_hidden),
+      .shown_o         (head_shown),
+      .open_o          (head_open),
+      .ext_low_o       (head_ext_low),
+      .store_ready_i,
+      .store_got_i,
+      .store_rsp_i,
+      .issue_want_i    (issue_store_want),
+      .issue_push_i    (issue_store_push),
+      .issue_req_i     (issue_store_req),
+      .read_pushed_o   (read_pushed),
+      .store_push_o,
+      .store_capture_o,
+      .store_req_o
+  );
 
   // Fill size: the smallest of the two displayed quantities and the volume left
   always_comb begin
@@ -454,42 +459,6 @@ module ame_match_uncross
           nl_valid_d[s] = 1'b1;
         end
       end
-    end
-  end
-
-  // Store port: head reads first, bids before asks, then the issue unit
-  // Head reads and the issue unit take turns when both want the port, which also keeps two frees
-  // apart, because the store takes a free only every other cycle.
-  logic issue_store_want;
-  logic read_turn_q;
-  logic read_go;
-
-  assign read_go = store_ready_i && state_q != UX_IDLE && (read_want[Bid] || read_want[Ask]) &&
-      (!issue_store_want || read_turn_q);
-  assign read_push[Bid] = read_go && read_want[Bid];
-  assign read_push[Ask] = read_go && read_want[Ask] && !read_want[Bid];
-  assign read_pushed = read_go;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_turn_q <= 1'b1;
-    end else if (read_pushed) begin
-      read_turn_q <= 1'b0;
-    end else if (issue_store_push) begin
-      read_turn_q <= 1'b1;
-    end
-  end
-
-  always_comb begin
-    store_push_o    = issue_store_push;
-    store_capture_o = '0;
-    store_req_o     = issue_store_req;
-    if (read_pushed) begin
-      store_push_o       = 1'b1;
-      store_capture_o    = read_push[Bid] ? 2'b01 : 2'b10;
-      store_req_o        = '0;
-      store_req_o.op     = STORE_READ;
-      store_req_o.handle = read_push[Bid] ? read_handle[Bid] : read_handle[Ask];
     end
   end
 

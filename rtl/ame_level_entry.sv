@@ -1,0 +1,198 @@
+// Entry of the level index's request pipeline, with its remove queue, and the sharing of the leaf
+// RAM, the directory and the level pool.
+//
+// A remove goes straight into the pipeline when the queue is empty and the pipeline can take it
+// now, and into the queue otherwise. Other requests wait until the queue has drained, so the
+// pipeline still sees every request in the order it was taken. A request enters only when nothing
+// modifies the book ahead of it and the RAMs it uses in its entry cycle are free. The best-level
+// search owns the directory until its answer is back, and the level stream takes the RAMs in
+// cycles where the entering request does not need them. It only asks while a walk's queue has
+// room.
+
+`include "ame_assert.svh"
+
+module ame_level_entry
+  import ame_pkg::*;
+#(
+    parameter int unsigned RemoveDepth = 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic    init_done_i,
+    input  logic    req_valid_i,
+    output logic    req_ready_o,
+    input  lx_req_t req_i,
+    output logic    accept_o,
+    output logic    issue_o,
+    output lx_req_t issue_req_o,
+
+    // Remove queue
+    output logic                         queue_valid_o,
+    output logic       [RemoveDepth-1:0] queue_entry_valid_o,
+    output level_key_t                   queue_entry_key_o  [RemoveDepth],
+
+    // Pipeline stages and the best-level search
+    input logic       s1_valid_i,
+    input lx_op_e     s1_op_i,
+    input logic       s2_valid_i,
+    input lx_op_e     s2_op_i,
+    input level_id_t  s2_level_i,
+    input logic       create_done_i,
+    input logic       s2_remove_i,
+    input level_rec_t create_rec_i,
+    input logic       best_busy_i,
+    input logic       best_find_i,
+    input level_key_t best_find_key_i,
+
+    // Level stream
+    input  logic       stream_leaf_req_i,
+    output logic       stream_leaf_grant_o,
+    input  logic       stream_find_req_i,
+    input  level_key_t stream_find_key_i,
+    output logic       stream_find_grant_o,
+    input  logic       stream_pool_read_i,
+    input  level_id_t  stream_pool_level_i,
+
+    // Directory and level pool
+    input  logic       dir_busy_i,
+    input  logic       dir_find_busy_i,
+    output logic       dir_cmd_valid_o,
+    output lx_op_e     dir_cmd_op_o,
+    output level_key_t dir_cmd_key_o,
+    input  logic       pool_avail_i,
+    output logic       pool_read_o,
+    output logic       pool_write_o,
+    output logic       pool_link_read_o,
+    output logic       pool_alloc_o,
+    output logic       pool_free_o,
+    output level_id_t  pool_level_o,
+    output level_rec_t pool_wrec_o
+);
+
+  logic       queue_push;
+  logic       queue_pop;
+  logic       queue_full;
+  level_key_t queue_key;
+  level_id_t  queue_level;
+
+  ame_level_remove_queue #(
+      .Depth(RemoveDepth)
+  ) u_remove_queue (
+      .clk_i,
+      .rst_ni,
+      .push_i       (queue_push),
+      .push_key_i   (req_i.key),
+      .push_level_i (req_i.level),
+      .head_valid_o (queue_valid_o),
+      .head_key_o   (queue_key),
+      .head_level_o (queue_level),
+      .pop_i        (queue_pop),
+      .full_o       (queue_full),
+      .entry_valid_o(queue_entry_valid_o),
+      .entry_key_o  (queue_entry_key_o)
+  );
+
+  // Pipeline entry
+  logic issue_valid;
+  logic issue_ok;
+  logic modify_pending;
+  logic block;
+  logic stream_conflict;
+  logic stream_take;
+
+  function automatic logic modifies(lx_op_e op);
+    return op == LX_CREATE || op == LX_REMOVE || op == LX_RECENTER;
+  endfunction
+
+  always_comb begin
+    issue_req_o = req_i;
+    issue_valid = req_valid_i;
+    if (queue_valid_o) begin
+      issue_req_o       = '0;
+      issue_req_o.op    = LX_REMOVE;
+      issue_req_o.key   = queue_key;
+      issue_req_o.level = queue_level;
+      issue_valid       = 1'b1;
+    end
+  end
+
+  assign modify_pending = (s1_valid_i && modifies(s1_op_i)) || (s2_valid_i && modifies(s2_op_i));
+  assign block = modify_pending || best_busy_i || dir_busy_i;
+  assign issue_ok = init_done_i && !block && !stream_conflict;
+  assign issue_o = issue_valid && issue_ok;
+
+  always_comb begin
+    if (req_i.op == LX_REMOVE) begin
+      req_ready_o = init_done_i && !queue_full;
+    end else begin
+      req_ready_o = init_done_i && !queue_valid_o && issue_ok;
+    end
+  end
+
+  assign accept_o     = req_valid_i && req_ready_o;
+  assign queue_push = accept_o && req_i.op == LX_REMOVE && (queue_valid_o || !issue_ok);
+  assign queue_pop  = queue_valid_o && issue_o;
+
+  // Stream grants
+  assign stream_leaf_grant_o = init_done_i && !best_busy_i && !(create_done_i || s2_remove_i);
+  assign stream_find_grant_o = init_done_i && !best_busy_i && !dir_find_busy_i;
+  assign stream_take = (stream_leaf_req_i && stream_leaf_grant_o) ||
+      (stream_find_req_i && stream_find_grant_o) || stream_pool_read_i;
+
+  always_comb begin
+    unique case (issue_req_o.op)
+      LX_FIND: stream_conflict = stream_find_req_i && stream_find_grant_o;
+      LX_CREATE: stream_conflict = stream_take;
+      LX_REMOVE:
+      stream_conflict = (stream_find_req_i && stream_find_grant_o) ||
+          (stream_leaf_req_i && stream_leaf_grant_o);
+      LX_READ, LX_WRITE: stream_conflict = stream_pool_read_i;
+      default: stream_conflict = stream_take;
+    endcase
+  end
+
+  // Directory commands
+  always_comb begin
+    dir_cmd_valid_o = 1'b0;
+    dir_cmd_op_o = issue_req_o.op;
+    dir_cmd_key_o = issue_req_o.key;
+    if (best_find_i) begin
+      dir_cmd_valid_o = 1'b1;
+      dir_cmd_op_o = LX_FIND;
+      dir_cmd_key_o = best_find_key_i;
+    end else if (stream_find_req_i && stream_find_grant_o) begin
+      dir_cmd_valid_o = 1'b1;
+      dir_cmd_op_o = LX_FIND;
+      dir_cmd_key_o = stream_find_key_i;
+    end else if (issue_o) begin
+      unique case (issue_req_o.op)
+        LX_FIND, LX_REMOVE: dir_cmd_valid_o = 1'b1;
+        LX_CREATE:          dir_cmd_valid_o = pool_avail_i;
+        default:            dir_cmd_valid_o = 1'b0;
+      endcase
+    end
+  end
+
+  // Level pool
+  // The stream reads the record in the cycle the directory answers, from the registered bucket
+  // words through the tag compare.
+  always_comb begin
+    pool_read_o = (issue_o && issue_req_o.op == LX_READ) || stream_pool_read_i;
+    pool_write_o = issue_o && issue_req_o.op == LX_WRITE;
+    pool_link_read_o = issue_o && issue_req_o.op == LX_CREATE;
+    pool_alloc_o = create_done_i;
+    pool_free_o = s2_remove_i;
+    pool_level_o = issue_req_o.level;
+    pool_wrec_o = issue_req_o.rec;
+    if (pool_alloc_o || pool_free_o) begin
+      pool_level_o = s2_level_i;
+      pool_wrec_o  = create_rec_i;
+    end else if (stream_pool_read_i) begin
+      pool_level_o = stream_pool_level_i;
+    end
+  end
+
+  `AME_ASSERT(StreamApart_A, !(issue_o && stream_conflict), clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,146 @@
+// Head units of both sides of the uncross, bids on capture slot 0 and asks on slot 1, and the
+// store port that their reads share with the issue unit.
+//
+// Head reads go first, bids before asks, and the issue unit next. When both want the port they
+// take turns, which also keeps two frees apart, because the store takes a free only every other
+// cycle.
+
+module ame_match_uncross_heads
+  import ame_pkg::*;
+#(
+    parameter bit FeatIceberg = DefFeatIceberg,
+    localparam int unsigned NumSides = 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic idle_i,
+    input logic running_i,
+    input logic post_i,
+
+    // Levels of each side, the current one, the next one and the one the walk offers
+    input logic                       level_valid_i[NumSides],
+    input level_rec_t                 level_rec_i  [NumSides],
+    input logic                       next_valid_i [NumSides],
+    input logic                       next_ok_i    [NumSides],
+    input level_rec_t                 next_rec_i   [NumSides],
+    input logic        [NumWalks-1:0] walk_valid_i,
+    input walk_level_t                walk_i       [NumWalks],
+    input logic                       walk_cross_i [NumSides],
+
+    // The fill being posted
+    input logic        posted_to_tail_i[NumSides],
+    input store_rsp_t  posted_head_i   [NumSides],
+    input logic        pop_i           [NumSides],
+    input logic        move_level_i    [NumSides],
+    input logic        to_tail_i       [NumSides],
+    input logic        update_i        [NumSides],
+    input order_body_t body_i          [NumSides],
+    input qty_t        hidden_i        [NumSides],
+    input qty_t        open_i          [NumSides],
+    input logic        [NumSides-1:0] writes_done_i,
+
+    output logic                            ready_o      [NumSides],
+    output logic                            next_known_o [NumSides],
+    output handle_t                         next_handle_o[NumSides],
+    output store_rsp_t                      head_o       [NumSides],
+    output qty_t                            hidden_o     [NumSides],
+    output qty_t                            shown_o      [NumSides],
+    output qty_t                            open_o       [NumSides],
+    output logic       [ExtDisplayLowW-1:0] ext_low_o    [NumSides],
+
+    input  logic             store_ready_i,
+    input  logic       [1:0] store_got_i,
+    input  store_rsp_t       store_rsp_i        [2],
+    input  logic             issue_want_i,
+    input  logic             issue_push_i,
+    input  store_req_t       issue_req_i,
+    output logic             read_pushed_o,
+    output logic             store_push_o,
+    output logic       [1:0] store_capture_o,
+    output store_req_t       store_req_o
+);
+
+  localparam int unsigned Bid = 0;
+  localparam int unsigned Ask = 1;
+
+  logic    read_want  [NumSides];
+  handle_t read_handle[NumSides];
+  logic    read_push  [NumSides];
+  logic    read_turn_q;
+  logic    read_go;
+
+  for (genvar s = 0; s < NumSides; s++) begin : g_head
+    ame_match_uncross_head #(
+        .FeatIceberg(FeatIceberg)
+    ) u_head (
+        .clk_i,
+        .rst_ni,
+        .clear_i      (idle_i),
+        .level_valid_i(level_valid_i[s]),
+        .level_head_i (level_rec_i[s].head),
+        .level_tail_i (post_i && posted_to_tail_i[s] ? posted_head_i[s].next : level_rec_i[s].tail),
+        .next_valid_i (next_valid_i[s]),
+        .next_ok_i    (next_ok_i[s]),
+        .next_head_i  (next_rec_i[s].head),
+        .next_tail_i  (next_rec_i[s].tail),
+        .after_valid_i(running_i && walk_valid_i[s]),
+        .after_ok_i   (!walk_i[s].last && walk_cross_i[s]),
+        .after_head_i (walk_i[s].rec.head),
+        .read_want_o  (read_want[s]),
+        .read_handle_o(read_handle[s]),
+        .read_push_i  (read_push[s]),
+        .got_i        (store_got_i[s]),
+        .rsp_i        (store_rsp_i[s]),
+        .ready_o      (ready_o[s]),
+        .next_known_o (next_known_o[s]),
+        .next_handle_o(next_handle_o[s]),
+        .head_o       (head_o[s]),
+        .hidden_o     (hidden_o[s]),
+        .shown_o      (shown_o[s]),
+        .open_o       (open_o[s]),
+        .ext_low_o    (ext_low_o[s]),
+        .pop_i        (pop_i[s]),
+        .move_level_i (move_level_i[s]),
+        .to_tail_i    (to_tail_i[s]),
+        .old_tail_i   (level_rec_i[s].tail),
+        .refreshed_i  (head_o[s].handle),
+        .update_i     (update_i[s]),
+        .body_i       (body_i[s]),
+        .hidden_i     (hidden_i[s]),
+        .open_i       (open_i[s]),
+        .writes_done_i(writes_done_i[s])
+    );
+  end
+
+  // Store port
+  assign read_go = store_ready_i && !idle_i && (read_want[Bid] || read_want[Ask]) &&
+      (!issue_want_i || read_turn_q);
+  assign read_push[Bid] = read_go && read_want[Bid];
+  assign read_push[Ask] = read_go && read_want[Ask] && !read_want[Bid];
+  assign read_pushed_o = read_go;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_turn_q <= 1'b1;
+    end else if (read_pushed_o) begin
+      read_turn_q <= 1'b0;
+    end else if (issue_push_i) begin
+      read_turn_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    store_push_o    = issue_push_i;
+    store_capture_o = '0;
+    store_req_o     = issue_req_i;
+    if (read_pushed_o) begin
+      store_push_o       = 1'b1;
+      store_capture_o    = read_push[Bid] ? 2'b01 : 2'b10;
+      store_req_o        = '0;
+      store_req_o.op     = STORE_READ;
+      store_req_o.handle = read_push[Bid] ? read_handle[Bid] : read_handle[Ask];
+    end
+  end
+
+endmodule
