@@ -2267,3 +2267,89 @@ new level, and its input record follows the buy's outcomes at once. Had the
 buy instead rested as a new bid at 119, a sell at 119 behind it would have
 read the cache while the create was still in flight, and it reads the cache
 again once the create is answered, so it sweeps the buy.
+
+Order free
+~~~~~~~~~~
+
+An order that leaves the book gives back its main record and, for an
+iceberg, its extension. The free unit (``ame_match_free``) sends these frees
+for the sweep, the unlink engine and the replace engine. The engine names the
+order and says in which cycles a step may go out, and it holds the order's
+fields until the last step. The unit only remembers which step comes next.
+
+.. list-table:: Ports of the free unit
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``start_i``
+     - in
+     - the order ends, its main record is the next step
+   * - ``go_i``
+     - in
+     - a step may go out in this cycle, because the store (and the map,
+       when it is asked for) takes a request
+   * - ``keep_i``
+     - in
+     - the handles stay in use, so the steps take their cycles and send
+       nothing
+   * - ``map_i``
+     - in
+     - the main record's free also deletes the handle from the map
+   * - ``handle_i``, ``session_i``
+     - in
+     - the main record and its owner, for the ownership bitmap
+   * - ``iceberg_i``, ``extension_i``
+     - in
+     - the order has an extension, and its handle
+   * - ``busy_o``
+     - out
+     - a step is still to go
+   * - ``last_o``
+     - out
+     - the step that goes out in this cycle is the order's last
+   * - ``store_push_o``, ``store_req_o``
+     - out
+     - ``STORE_FREE`` with the session, then ``STORE_FREE_EXT``
+   * - ``map_push_o``, ``map_req_o``
+     - out
+     - ``MAP_DELETE_HANDLE`` of the main record's handle
+
+The main record may go out in the cycle of ``start_i`` when ``go_i`` is
+high, and the extension goes out in a later cycle with ``go_i``. An engine
+may send its own requests between the two steps, as long as its ``go_i`` is
+low in those cycles.
+
+.. list-table:: Free steps of the engines
+   :header-rows: 1
+
+   * - Engine
+     - Main record
+     - Extension
+   * - sweep, plain order filled whole
+     - with the fill record, with the map delete
+     - none
+   * - sweep, iceberg filled whole
+     - in the second write-back cycle, with the map delete
+     - with the fill record
+   * - sweep, STP cancel
+     - in the third write-back cycle, with the map delete
+     - with the cancel record
+   * - unlink engine, cancel
+     - with the cancel record, or after both neighbour links for a middle
+       order
+     - in the next cycle in which the store takes a request
+   * - unlink engine, replace that moves
+     - the same steps with ``keep_i``, so nothing is sent
+     - the same step with ``keep_i``
+   * - replace engine, an order that ran again and did not rest
+     - in the first cycle after the release in which the store takes a
+       request
+     - in the next such cycle
+
+The unlink and replace engines delete the map entry by key before the free,
+so they leave ``map_i`` low. The bulk engine and the uncross issue unit still
+form their own free requests. Either can take the unit over as above, the
+bulk engine with its relink writes between the two steps and the uncross with
+its link write after them.

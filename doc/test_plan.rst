@@ -945,15 +945,15 @@ last column gives the tests that hit it in the coverage run.
      - ``LevelMove_C``
      - a sweep empties a level and moves on to the next crossing level
      - ``unit/book::test_sweep``, ``top::RandomTest``
-   * - ``ame_match_unlink``
+   * - ``ame_match_unlink_single``
      - ``UnlinkHead_C``
      - a cancel takes the head of a level with more orders
      - ``unit/book::test_cancel_positions``, ``top::RandomTest``
-   * - ``ame_match_unlink``
+   * - ``ame_match_unlink_single``
      - ``UnlinkMiddle_C``
      - a cancel takes an order from the middle of a level
      - ``unit/book::test_cancel_positions``, ``top::RandomTest``
-   * - ``ame_match_unlink``
+   * - ``ame_match_unlink_single``
      - ``UnlinkTail_C``
      - a cancel takes the tail of a level with more orders
      - ``unit/book::test_cancel_positions``, ``top::RandomTest``

@@ -331,7 +331,7 @@ class Harness:
             if int(dut.issue.value):
                 self.accept_cycles.append(self.cycle)
                 self.issues += 1
-            if taken and int(dut.queue_push.value):
+            if taken and int(dut.u_entry.queue_push.value):
                 self.queued += 1
             if taken and op_of(driven) == OP_REMOVE:
                 self.remove_accepts.append(self.cycle)
