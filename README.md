@@ -310,11 +310,15 @@ them run in CI as expected failures.
   requests rather than by a generate block. The interruption marks of the
   trading controller stay in the build without the auction, because there an
   interruption still takes cancels only and ends on a tick.
-- `ame_match.sv` (past 1,100 lines, mostly wiring) and `ame_match_sweep.sv`
-  (825 lines, about 420 of logic outside declarations and port connections)
-  are past the split guideline of about 600, and `ame_match_bulk.sv` is at it.
-  The free of a main record and its extension is still written out in the
-  sweep, unlink, bulk, replace and uncross engines rather than in one module.
+- Seven RTL files are past the split guideline of about 600 lines:
+  `ame_match_sweep.sv` (798), `ame_match_bulk.sv` (736), `ame_report.sv`
+  (717), `ame_level_stream.sv` (629), `ame_order_map.sv` (619), `ame_match.sv`
+  (617, mostly port connections) and `ame_match_uncross.sv` (615). The sweep's
+  state machine reads the registers of every unit it drives, so a cut through
+  it needs ports for most of them. The sweep, unlink
+  and replace engines free an order through one unit (`ame_match_free`), but
+  the bulk engine and the uncross issue unit still form their own free
+  requests.
 - The level-list proofs are bounded. `formal/level_list.sby` drives the real
   order store and level pool with the engines' request sequences (8 handles
   and 2 lists to depth 23, 4 handles with icebergs to depth 28).
@@ -351,9 +355,10 @@ them run in CI as expected failures.
   gate-level checks (`make netlist-reset`, `make netlist-test`) have not been
   run on the top netlist, and a Verilator build of the whole top netlist is
   estimated at 18.5 GB from the `ame_regs` netlist, so `netlist-test` refuses
-  to start when that much memory is not free. The logic placed directly in
-  `ame_level_index` and `ame_match`, outside their parts, has no layout unit
-  yet.
+  to start when that much memory is not free. The logic of `ame_level_index` and
+  `ame_match` outside their laid-out parts (`ame_level_entry`, the shared
+  ports in `ame_match_share` and the order path and command side wrappers)
+  has no layout unit yet.
 - A silent port is declared dead 5 to 13 cycles after its silence bound has
   passed, because the sequencer checks one port per cycle.
 - `EGRESS_DROP` can lag a flush by up to 256 cycles, because drop pulses are
