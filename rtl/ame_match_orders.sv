@@ -507,7 +507,7 @@ module ame_match_orders
       .lx_req_o     (path_lx_req_o[PathRest])
   );
 
-  // Requests that an engine never makes
+  // Requests that an engine never makes, and captures on slot 0 only
   assign path_map_capture_o[PathSweep]    = 1'b0;
   assign path_map_capture_o[PathUnlink]   = 1'b0;
   assign path_store_push_o[PathOrder]     = 1'b0;
