@@ -21,9 +21,11 @@ rtl/ame_level_best.sv
 rtl/ame_level_remove_queue.sv
 rtl/ame_level_summary.sv
 rtl/ame_level_leaf.sv
+rtl/ame_level_entry.sv
 rtl/ame_level_index.sv
 rtl/ame_trading_ctrl.sv
 rtl/ame_match_chan.sv
+rtl/ame_match_free.sv
 rtl/ame_match_entry.sv
 rtl/ame_match_front.sv
 rtl/ame_match_fok.sv
@@ -33,15 +35,18 @@ rtl/ame_match_sweep_emit.sv
 rtl/ame_match_sweep_slice.sv
 rtl/ame_match_sweep_keep.sv
 rtl/ame_match_sweep_writeback.sv
+rtl/ame_match_sweep_passive.sv
 rtl/ame_match_sweep.sv
 rtl/ame_match_uncross_head.sv
 rtl/ame_match_uncross_issue.sv
+rtl/ame_match_uncross_heads.sv
 rtl/ame_match_uncross.sv
 rtl/ame_match_track.sv
 rtl/ame_match_bulk_source.sv
 rtl/ame_match_bulk_log.sv
 rtl/ame_match_bulk_cancel.sv
 rtl/ame_match_bulk.sv
+rtl/ame_match_unlink_single.sv
 rtl/ame_match_unlink.sv
 rtl/ame_match_rest.sv
 rtl/ame_match_cmd.sv
@@ -50,6 +55,9 @@ rtl/ame_match_order.sv
 rtl/ame_match_snapshot.sv
 rtl/ame_match_ctrl.sv
 rtl/ame_auction.sv
+rtl/ame_match_orders.sv
+rtl/ame_match_command.sv
+rtl/ame_match_share.sv
 rtl/ame_match.sv
 rtl/ame_book.sv
 rtl/ame_report.sv

@@ -372,11 +372,15 @@ them run in CI as expected failures.
   requests rather than by a generate block. The interruption marks of the
   trading controller stay in the build without the auction, because there an
   interruption still takes cancels only and ends on a tick.
-- `ame_match.sv` (past 1,100 lines, mostly wiring) and `ame_match_sweep.sv`
-  (825 lines, about 420 of logic outside declarations and port connections)
-  are past the split guideline of about 600.
-  The free of a main record and its extension is still written out in the
-  sweep, unlink, bulk, replace and uncross engines rather than in one module.
+- Six RTL files are past the split guideline of about 600 lines:
+  `ame_match_sweep.sv` (798), `ame_report.sv` (717), `ame_level_stream.sv`
+  (649), `ame_order_map.sv` (619), `ame_match.sv` (617, mostly port
+  connections) and `ame_match_uncross.sv` (615), and `ame_match_bulk.sv` is at
+  it (603). The sweep's state machine reads the registers of every unit it
+  drives, so a cut through it needs ports for most of them. The sweep, unlink
+  and replace engines free an order through one unit (`ame_match_free`), but
+  the bulk engine and the uncross issue unit still form their own free
+  requests.
 - The level-list proofs are bounded. `formal/level_list.sby` drives the real
   order store and level pool with the engines' request sequences (8 handles
   and 2 lists to depth 23, 4 handles with icebergs to depth 28).
