@@ -377,10 +377,11 @@ Features and rules
    * - Slow consumer at the high-water mark
      - ``unit/egress::high_water_burst``, ``unit/egress::mark_zero``,
        ``unit/egress::notice_waits_for_event``, ``top::SlowConsumerTest``,
-       ``top::SlowNoticeHeldJournalTest``
+       ``top::SlowNoticeHeldJournalTest``, ``top::SlowConsumerResetTest``
    * - Slow-consumer request of an old connection
      - ``unit/sequencer::stale_slow_consumer``,
-       ``unit/egress::notice_waits_for_event``, ``top::ReconnectInHoldTest``
+       ``unit/egress::notice_waits_for_event``, ``top::ReconnectInHoldTest``,
+       ``top::ReconnectHeldJournalTest``
    * - Market data
      - ``unit/report::random_streams``, every ``top`` test
    * - Journal records and output backpressure
@@ -407,7 +408,9 @@ Features and rules
        ``top::PerfTest``, ``top::OneLevelRateTest``, ``top::IocRateTest``,
        ``top::MessageRateTest``, ``top::IcebergLevelRateTest``,
        ``top::LongIcebergLevelRateTest``, ``top::BulkCancelRateTest``,
-       ``top::UncrossEmptyLevelsRateTest``
+       ``top::FullSessionBulkRateTest``, ``top::UncrossEmptyLevelsRateTest``
+   * - Storage of the state that sizes a partition
+     - ``top/test_storage.py::test_partition_storage`` on both builds
 
 Corner cases
 ------------
@@ -832,8 +835,22 @@ eight ports send back to back.
        of the cancel records on the journal port must be at most 4 cycles.
        The cycles per skipped order are the difference of the two mass
        cancels that cancel nothing over the 150 orders between them, so the
-       fixed cost drops out, and must be at most 2. That bound is being added
-       to the specification and is checked here already
+       fixed cost drops out, and must be at most 2
+   * - ``FullSessionBulkRateTest``
+     - the same bulk cancels on four sessions of 1,101 to 1,400 orders, each
+       session's orders on consecutive handles, with the same targets
+   * - ``ReconnectHeldJournalTest``
+     - with ``HIGH_WATER`` at 8 and the report port of session 1 held, the
+       journal port is held while six more reports queue, then the port is
+       disabled and enabled again and two orders rest. After both ports are
+       released the new connection must still be enabled, its orders resting
+       and a probe order accepted
+   * - ``SlowConsumerResetTest``
+     - a session shut at the high-water mark while the journal port is held
+       inside the slow-consumer record, with resets at the disconnect
+       notice's first and last beats, 8 cycles later, right after the record
+       is taken and during the hold. No report beat may leave before the
+       journal port has taken its outcome's record
 
 Three scenario files in ``dv/tests/cases`` hold the uncross example of the
 specification, an FOK over two levels and a replace that keeps priority, and
