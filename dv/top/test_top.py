@@ -56,8 +56,8 @@ UNCROSS_PACE = ("uncross fills that empty a level on each side come more than 4 
                 "drains its remove queue one remove every 3 cycles")
 BULK_PACE = ("a cancel in the middle of its level takes four order store requests, so the find of the next ownership "
              "word delays a cancel, and a mass cancel or session kill of interleaved orders averages 4.01 to 4.03 cycles")
-FULL_SESSION_BULK_PACE = ("on sessions of more than 1,000 orders the filtered mass cancel and the session kill "
-                          "average 4.01 and 4.02 cycles a cancelled order, with gaps of 8")
+FULL_SESSION_BULK_PACE = ("on sessions of more than 1,000 orders the session kill averages 4.02 cycles a cancelled "
+                          "order, with a worst gap of 12")
 KNOWN_FAILING = {
     ("default", "IcebergLevelRateTest"): ALTERNATING_LEVEL,
     ("default", "LongIcebergLevelRateTest"): ALTERNATING_LEVEL,

@@ -339,9 +339,9 @@ them run in CI as expected failures.
   order (`dv/unit/book` `test_bulk`), where its orders sit between others and
   every cancel also needs a find. An iceberg in a kill costs 6 cycles.
   On sessions of more than 1,000 orders in a dense run of handles
-  (`FullSessionBulkRateTest`) the filtered mass cancel and the session kill
-  average 4.01 and 4.02 cycles a cancelled order with gaps of 8, while the
-  unfiltered mass cancel and the instrument kill hold 4.00.
+  (`FullSessionBulkRateTest`) the session kill averages 4.02 cycles a
+  cancelled order with a worst gap of 12, while both mass cancels and the
+  instrument kill hold 4.00.
 - A filtered mass cancel reads every order of the session and never walks the
   instrument's own levels, even when they hold far fewer orders. The engine
   keeps no count of resting orders per instrument to choose the walk with.
