@@ -133,6 +133,7 @@ NETLIST ?= $(SYNTH_RESULTS)/base/1_2_yosys.v
 CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 NETLIST_MESSAGES ?= 20
+NETLIST_SIM ?= icarus
 
 netlist-reset:
 	@test -f $(NETLIST) || { echo "netlist-reset: no netlist at $(NETLIST), run make synth"; exit 1; }
@@ -146,7 +147,7 @@ netlist-reset:
 netlist-test: venv
 	@test -f $(NETLIST) || { echo "netlist-test: no netlist at $(NETLIST), run make synth"; exit 1; }
 	AME_BUILD=$(abspath $(BUILD)) FLOW_HOME=$(FLOW_HOME) $(VENV)/bin/python dv/netlist/run_netlist.py \
-	  --messages $(NETLIST_MESSAGES) $(NETLIST)
+	  --simulator $(NETLIST_SIM) --messages $(NETLIST_MESSAGES) $(NETLIST)
 
 # Bounded proofs at small sizes; the depths are in the .sby files
 FORMAL_JOBS := $(basename $(notdir $(wildcard formal/*.sby)))
