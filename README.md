@@ -103,8 +103,8 @@ make lint elab test formal coverage mutants
 | `synth` | synthesis of both builds in the OpenROAD flow on ASAP7 (`syn/config.mk`), their cells and storage, the cells of each unit, and setup timing of the default netlist |
 | `pnr` | the stock OpenROAD flow to layout, unit by unit (`AME_UNIT=` one unit), outside CI |
 | `pnr-report` | one table of every laid-out unit from the flow's reports (`syn/pnr_report.py`), failing on a missing report or unit |
-| `netlist-reset` | the synthesized default netlist in Icarus from unknown values, checking that every control output is known after reset, outside CI |
-| `netlist-test` | a short `RandomTest` on the synthesized default netlist in Verilator with the cell models, outside CI |
+| `netlist-reset` | the synthesized default netlist in Icarus from unknown values, checking that every control output is known through reset and the initialisation pass, outside CI |
+| `netlist-test` | a short `RandomTest` on the synthesized default netlist with the cell models, in Icarus (`NETLIST_SIM=verilator` for Verilator), outside CI |
 
 The test plan is in `doc/test_plan.rst`.
 
@@ -215,6 +215,27 @@ one of the unit's flops so that they follow the clock tree at each corner.
 setup and hold slack at the slow and fast corners, router DRC count and
 unrouted nets) and fails on a unit that did not finish. No unit has finished
 yet (see the known issues).
+
+### Gate-level checks
+
+Both checks were run on the netlist that `make synth-ame_default` wrote for
+the RTL of this release as merged (414,074 cells with 112 macros and 65,472
+flip-flops), with the ASAP7 RVT cell models of the platform and the fakeram
+models in `rtl/fakeram`. Every flip-flop and RAM word starts unknown. Icarus
+ignores the cells' path delays, so both runs are zero-delay.
+
+| Check | What was run | Result | Measured by |
+|---|---|---|---|
+| Reset | Inputs held at zero, reset for 8 cycles, then `STATUS` read over APB every 64 cycles until `init_done` is set and 200 cycles more. Every cycle from the second cycle of reset checks `in*_tready_o`, every `tvalid` and `tlast`, `apb_pready_o` and `apb_pslverr_o` for unknown values, and reset and the first cycle after it also check that `tready`, `tvalid` and `tlast` are low. | pass, `init_done` seen by the poll 2,147 cycles after reset | `make netlist-reset` |
+| Random traffic | `RandomTest` with seed 20240611 and 20 messages per port, against the model | fail at 6,030 ns (cycle 2,412 of the run, just after the initialisation pass) on an unknown `tvalid` of an output port (see the known issues) | `make netlist-test` |
+
+Iverilog took 4.5 GiB to compile the top and vvp 1.7 GiB to run it. The reset
+check took 27 minutes and the random test 21 minutes, each with its build, on
+a machine shared with layout runs. Verilator needed 396 MiB for the 10,832 cells of the
+`ame_regs` netlist and 1,138 MiB for the 40,837 cells of `ame_sequencer`
+(1,949 MiB at `-O0`), which puts the whole top at about 10 GiB, so
+`netlist-test` runs in Icarus by default. The script refuses to start either
+build when its estimate is more than the free memory.
 
 ### Register arrays of 256 bits or more
 
@@ -348,12 +369,26 @@ them run in CI as expected failures.
   changed to time unit ports from the clock pin of one of the unit's flops
   for input hold, reached detailed routing and were stopped there, so
   `make pnr-report` has no rows and the release has not passed layout. The
-  gate-level checks (`make netlist-reset`, `make netlist-test`) have not been
-  run on the top netlist, and a Verilator build of the whole top netlist is
-  estimated at 18.5 GB from the `ame_regs` netlist, so `netlist-test` refuses
-  to start when that much memory is not free. The logic placed directly in
-  `ame_level_index` and `ame_match`, outside their parts, has no layout unit
-  yet.
+  logic placed directly in `ame_level_index` and `ame_match`, outside their
+  parts, has no layout unit yet.
+- `make netlist-test` fails on the gate-level netlist at cycle 2,412. After a
+  map lookup the match reads the record of the third order of the run, which
+  rests alone on its level, and the store returns its `next` and `prev` links
+  unknown, because the links of an order that opens a level are never written.
+  In the RTL the unlink steps (`ame_match_unlink`, `UL_ORDER` to
+  `UL_UNLINK_A`) carry those links only as data that the level's head and tail
+  comparisons discard, and the RTL tests start every RAM from random values.
+  In the netlist the unknown reaches the match's control two cycles after the
+  store response (`tc_read_valid_o` and `tc_last_valid_o` of `ame_match`), and
+  six cycles later `jnl_tvalid_o` and `md_tvalid_o`, where the run stops. We
+  found this from a dump of the unit boundaries in a second run of the same
+  test. The cells that merge the links into the control were not traced, so we
+  take this for the pessimism of the cell models but have not shown it.
+  Neither writing null links on allocation nor starting the RAM models from
+  random values in this run was tried, so the netlist has not yet been
+  compared with the model under traffic. The reset check covers only a reset
+  from power-up with idle inputs, and leaves `tdata`, `tkeep` and `prdata`
+  unchecked.
 - A silent port is declared dead 5 to 13 cycles after its silence bound has
   passed, because the sequencer checks one port per cycle.
 - `EGRESS_DROP` can lag a flush by up to 256 cycles, because drop pulses are
