@@ -105,8 +105,8 @@ make lint elab test formal coverage mutants
 | `synth-glue` | the synthesis of the logic placed directly in `ame_level_index` or `ame_match` (`AME_UNIT=`), with their laid-out parts as black boxes, and its cells, outside CI |
 | `pnr` | the stock OpenROAD flow to layout, unit by unit (`AME_UNIT=` one unit), outside CI |
 | `pnr-report` | one table of every laid-out unit from the flow's reports (`syn/pnr_report.py`), failing on a missing report or unit |
-| `netlist-reset` | the synthesized default netlist in Icarus from unknown values, checking that every control output is known after reset, outside CI |
-| `netlist-test` | a short `RandomTest` on the synthesized default netlist in Verilator with the cell models, outside CI |
+| `netlist-reset` | the synthesized default netlist in Icarus from unknown values, checking that every control output is known through reset and the initialisation pass, outside CI |
+| `netlist-test` | a short `RandomTest` on the synthesized default netlist with the cell models, in Icarus (`NETLIST_SIM=verilator` for Verilator), outside CI |
 
 The test plan is in `doc/test_plan.rst`.
 
@@ -270,6 +270,27 @@ adds the silence bound to the watermark as it samples it, keeps 5 code bits
 and 3 session bits per event in its event queue and picks the time mark in
 one compare stage. The release order and its cycles are unchanged.
 
+### Gate-level checks
+
+Both checks were run on the netlist that `make synth-ame_default` wrote for
+the RTL of this release as merged (414,074 cells with 112 macros and 65,472
+flip-flops), with the ASAP7 RVT cell models of the platform and the fakeram
+models in `rtl/fakeram`. Every flip-flop and RAM word starts unknown. Icarus
+ignores the cells' path delays, so both runs are zero-delay.
+
+| Check | What was run | Result | Measured by |
+|---|---|---|---|
+| Reset | Inputs held at zero, reset for 8 cycles, then `STATUS` read over APB every 64 cycles until `init_done` is set and 200 cycles more. Every cycle from the second cycle of reset checks `in*_tready_o`, every `tvalid` and `tlast`, `apb_pready_o` and `apb_pslverr_o` for unknown values, and reset and the first cycle after it also check that `tready`, `tvalid` and `tlast` are low. | pass, `init_done` seen by the poll 2,147 cycles after reset | `make netlist-reset` |
+| Random traffic | `RandomTest` with seed 20240611 and 20 messages per port, against the model | fail at 6,030 ns (cycle 2,412 of the run, just after the initialisation pass) on an unknown `tvalid` of an output port (see the known issues) | `make netlist-test` |
+
+Iverilog took 4.5 GiB to compile the top and vvp 1.7 GiB to run it. The reset
+check took 27 minutes and the random test 21 minutes, each with its build, on
+a machine shared with layout runs. Verilator needed 396 MiB for the 10,832 cells of the
+`ame_regs` netlist and 1,138 MiB for the 40,837 cells of `ame_sequencer`
+(1,949 MiB at `-O0`), which puts the whole top at about 10 GiB, so
+`netlist-test` runs in Icarus by default. The script refuses to start either
+build when its estimate is more than the free memory.
+
 ### Register arrays of 256 bits or more
 
 Every array of 256 bits or more that stays in flip-flops, with its reason.
@@ -415,10 +436,7 @@ them run in CI as expected failures.
   changed to time unit ports from the clock pin of one of the unit's flops
   for input hold, reached detailed routing and were stopped there, so
   `make pnr-report` has no rows and the release has not passed layout. The
-  gate-level checks (`make netlist-reset`, `make netlist-test`) have not been
-  run on the top netlist, and a Verilator build of the whole top netlist is
-  estimated at 18.5 GB from the `ame_regs` netlist, so `netlist-test` refuses
-  to start when that much memory is not free.
+  remaining units have not been laid out.
 - The logic placed directly in `ame_level_index` and `ame_match`, around the
   parts that are laid out, is not laid out (19,560 and 17,217 cells with
   `make synth-glue`). The book engine's three request channels stay in its
@@ -446,6 +464,24 @@ them run in CI as expected failures.
   synth-unit AME_UNIT=ame_match_uncross`), on the path from a head read's
   response through the choice of the next head read to the store request,
   which leaves nothing for wires.
+- `make netlist-test` fails on the gate-level netlist at cycle 2,412. After a
+  map lookup the match reads the record of the third order of the run, which
+  rests alone on its level, and the store returns its `next` and `prev` links
+  unknown, because the links of an order that opens a level are never written.
+  In the RTL the unlink steps (`ame_match_unlink`, `UL_ORDER` to
+  `UL_UNLINK_A`) carry those links only as data that the level's head and tail
+  comparisons discard, and the RTL tests start every RAM from random values.
+  In the netlist the unknown reaches the match's control two cycles after the
+  store response (`tc_read_valid_o` and `tc_last_valid_o` of `ame_match`), and
+  six cycles later `jnl_tvalid_o` and `md_tvalid_o`, where the run stops. We
+  found this from a dump of the unit boundaries in a second run of the same
+  test. The cells that merge the links into the control were not traced, so we
+  take this for the pessimism of the cell models but have not shown it.
+  Neither writing null links on allocation nor starting the RAM models from
+  random values in this run was tried, so the netlist has not yet been
+  compared with the model under traffic. The reset check covers only a reset
+  from power-up with idle inputs, and leaves `tdata`, `tkeep` and `prdata`
+  unchecked.
 - A silent port is declared dead 5 to 13 cycles after its silence bound has
   passed, because the sequencer checks one port per cycle.
 - `EGRESS_DROP` can lag a flush by up to 256 cycles, because drop pulses are
