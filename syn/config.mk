@@ -16,21 +16,24 @@ export DESIGN_NICKNAME ?= arberth_me
 AME_PNR_UNITS = ame_regs ame_ingress ame_sequencer ame_session ame_order_map \
   ame_order_store ame_egress ame_report ame_journal ame_trading_ctrl \
   ame_level_dir ame_level_pool ame_level_stream ame_level_summary ame_level_best \
-  ame_level_leaf ame_level_remove_queue \
+  ame_level_leaf ame_level_entry \
   ame_match_front ame_match_sweep ame_match_unlink ame_match_uncross ame_match_cmd \
   ame_match_order ame_match_replace ame_match_rest ame_match_ctrl ame_match_snapshot \
-  ame_auction
+  ame_auction ame_match_share
 
-# Parts of the units that are laid out as their parts. The logic placed
-# directly in ame_level_index and ame_match, around these parts, is not laid
-# out. make synth-glue counts it with the parts as black boxes, but the
-# flow's database step cannot read a netlist with parameterised black boxes,
-# and a layout of it would need a LEF and Liberty view of every part.
+# Parts of the units that are laid out as their parts. The remove queue is
+# laid out inside ame_level_entry. ame_match_orders and ame_match_command are
+# not parts themselves, because their parts are listed, so their own logic
+# counts with the glue. The logic placed directly in ame_level_index and
+# ame_match, around these parts, is not laid out. make synth-glue counts it
+# with the parts as black boxes, but the flow's database step cannot read a
+# netlist with parameterised black boxes, and a layout of it would need a LEF
+# and Liberty view of every part.
 AME_PARTS_ame_level_index = ame_level_dir ame_level_pool ame_level_stream ame_level_summary \
-  ame_level_best ame_level_leaf ame_level_remove_queue
+  ame_level_best ame_level_leaf ame_level_entry
 AME_PARTS_ame_match = ame_match_front ame_match_sweep ame_match_unlink ame_match_uncross \
   ame_match_cmd ame_match_order ame_match_replace ame_match_rest ame_match_ctrl \
-  ame_match_snapshot ame_auction
+  ame_match_snapshot ame_auction ame_match_share
 ifneq ($(AME_GLUE),)
 export SYNTH_BLACKBOXES = $(AME_PARTS_$(AME_UNIT))
 endif
@@ -75,7 +78,6 @@ endif
 # are the values ame_top passes it in the default build, because the feature
 # parameters default to the build list's own options. A unit that differs
 # names its values in AME_PARAMS_<unit> as name value pairs.
-AME_PARAMS_ame_level_remove_queue = Depth 16
 export VERILOG_TOP_PARAMS = $(AME_PARAMS_$(AME_UNIT))
 
 # Corners
