@@ -63,7 +63,8 @@ def build(simulator, sources, build_dir):
         runner = Icarus()
         build_args = []
     runner.build(sources=sources, build_args=build_args, hdl_toplevel="ame_top", build_dir=build_dir,
-                 always=True, timescale=TIMESCALE, log_file=build_dir / "build.log")
+                 defines={"AME_RAM_RANDOM_INIT": 1}, always=True, timescale=TIMESCALE,
+                 log_file=build_dir / "build.log")
     return runner
 
 

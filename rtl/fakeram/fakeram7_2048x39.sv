@@ -11,6 +11,17 @@ module fakeram7_2048x39 (
 
   logic [38:0] mem_q[2048];
 
+`ifdef AME_RAM_RANDOM_INIT
+  // The design may read a word it has not written and discard the value, so
+  // gate-level runs start from random contents, as a powered-up SRAM does,
+  // rather than from unknowns that the cell models would spread
+  initial begin
+    for (int i = 0; i < 2048; i++) begin
+      mem_q[i] = 39'({$urandom, $urandom});
+    end
+  end
+`endif
+
   always_ff @(posedge clk) begin
     if (ce_in && we_in) begin
       mem_q[addr_in] <= wd_in;
