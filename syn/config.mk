@@ -86,6 +86,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Hold is repaired with 30 ps to spare, because the repair works on estimated
+# wires and the routed ame_ingress missed hold at the fast corner by 10.4 ps
+# without a margin.
+export HOLD_SLACK_MARGIN = 30
+
 # Macros
 export ADDITIONAL_LEFS = $(foreach macro,$(AME_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(AME_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
