@@ -20,8 +20,8 @@ vcd off
 smtbmc --nopresat bitwuzla
 
 [script]
-reset: read_slang -DFORMAL -DSYNTHESIS -I. ame_pkg.sv ame_ram_sp.sv ame_init_counter.sv ame_fifo.sv ame_order_store.sv ame_level_pool.sv ame_match_chan.sv ame_match_free.sv ame_match_fok.sv ame_match_sweep_chase.sv ame_match_lookahead.sv ame_match_sweep_emit.sv ame_match_sweep_slice.sv ame_match_sweep_keep.sv ame_match_sweep_writeback.sv ame_match_sweep_passive.sv ame_match_sweep.sv ame_match_track.sv ame_match_bulk_source.sv ame_match_bulk_log.sv ame_match_bulk_cancel.sv ame_match_bulk.sv ame_match_unlink_single.sv ame_match_unlink.sv ame_match_rest.sv ame_book_list_formal.sv ame_book_list_props.sv --top ame_book_list_formal -G NumHandles=8 -G NumIds=2
-preloaded: read_slang -DFORMAL -DSYNTHESIS -I. ame_pkg.sv ame_ram_sp.sv ame_init_counter.sv ame_fifo.sv ame_order_store.sv ame_level_pool.sv ame_match_chan.sv ame_match_free.sv ame_match_fok.sv ame_match_sweep_chase.sv ame_match_lookahead.sv ame_match_sweep_emit.sv ame_match_sweep_slice.sv ame_match_sweep_keep.sv ame_match_sweep_writeback.sv ame_match_sweep_passive.sv ame_match_sweep.sv ame_match_track.sv ame_match_bulk_source.sv ame_match_bulk_log.sv ame_match_bulk_cancel.sv ame_match_bulk.sv ame_match_unlink_single.sv ame_match_unlink.sv ame_match_rest.sv ame_book_list_formal.sv ame_book_list_props.sv --top ame_book_list_formal -G NumHandles=8 -G NumIds=2 -G Preload=1 -G MaxOps=1
+reset: read_slang -DFORMAL -DSYNTHESIS -I. ame_pkg.sv ame_ram_sp.sv ame_init_counter.sv ame_fifo.sv ame_order_store.sv ame_level_pool.sv ame_match_chan.sv ame_match_free.sv ame_match_fok.sv ame_match_sweep_chase.sv ame_match_lookahead.sv ame_match_sweep_emit.sv ame_match_sweep_slice.sv ame_match_sweep_keep.sv ame_match_sweep_writeback.sv ame_match_sweep_passive.sv ame_match_sweep_fill.sv ame_match_sweep.sv ame_match_track.sv ame_match_bulk_source.sv ame_match_bulk_log.sv ame_match_bulk_cancel.sv ame_match_bulk.sv ame_match_unlink_single.sv ame_match_unlink.sv ame_match_rest.sv ame_book_list_formal.sv ame_book_list_props.sv --top ame_book_list_formal -G NumHandles=8 -G NumIds=2
+preloaded: read_slang -DFORMAL -DSYNTHESIS -I. ame_pkg.sv ame_ram_sp.sv ame_init_counter.sv ame_fifo.sv ame_order_store.sv ame_level_pool.sv ame_match_chan.sv ame_match_free.sv ame_match_fok.sv ame_match_sweep_chase.sv ame_match_lookahead.sv ame_match_sweep_emit.sv ame_match_sweep_slice.sv ame_match_sweep_keep.sv ame_match_sweep_writeback.sv ame_match_sweep_passive.sv ame_match_sweep_fill.sv ame_match_sweep.sv ame_match_track.sv ame_match_bulk_source.sv ame_match_bulk_log.sv ame_match_bulk_cancel.sv ame_match_bulk.sv ame_match_unlink_single.sv ame_match_unlink.sv ame_match_rest.sv ame_book_list_formal.sv ame_book_list_props.sv --top ame_book_list_formal -G NumHandles=8 -G NumIds=2 -G Preload=1 -G MaxOps=1
 prep -top ame_book_list_formal
 memory_map
 
@@ -43,6 +43,7 @@ memory_map
 ../rtl/ame_match_sweep_keep.sv
 ../rtl/ame_match_sweep_writeback.sv
 ../rtl/ame_match_sweep_passive.sv
+../rtl/ame_match_sweep_fill.sv
 ../rtl/ame_match_sweep.sv
 ../rtl/ame_match_track.sv
 ../rtl/ame_match_bulk_source.sv

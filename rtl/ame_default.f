@@ -36,6 +36,7 @@ rtl/ame_match_sweep_slice.sv
 rtl/ame_match_sweep_keep.sv
 rtl/ame_match_sweep_writeback.sv
 rtl/ame_match_sweep_passive.sv
+rtl/ame_match_sweep_fill.sv
 rtl/ame_match_sweep.sv
 rtl/ame_match_uncross_head.sv
 rtl/ame_match_uncross_issue.sv

@@ -9,7 +9,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
 import ame_sim  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
-ENGINE = ["ame_pkg", "ame_match_chan", "ame_match_free", "ame_match_entry", "ame_match_front", "ame_match_fok", "ame_match_lookahead", "ame_match_sweep",
+ENGINE = ["ame_pkg", "ame_match_chan", "ame_match_free", "ame_match_entry", "ame_match_front", "ame_match_fok", "ame_match_lookahead", "ame_match_sweep_fill", "ame_match_sweep",
           "ame_match_track", "ame_match_bulk_source", "ame_match_bulk_log", "ame_match_bulk_cancel", "ame_match_bulk", "ame_match_unlink_single", "ame_match_unlink",
           "ame_match_rest", "ame_match_cmd", "ame_match_replace", "ame_match_order", "ame_match_ctrl",
           "ame_match_orders", "ame_match_command", "ame_match_share",
