@@ -1,7 +1,7 @@
 // State of the passive order that only icebergs and STP cancels need: the iceberg's slice, the
 // refresh and the icebergs kept for the lookahead, and the link and size of an order taken off
-// whole. The sweep computes every next value, and each block is left out of a build without its
-// option.
+// whole. The sweep's datapath computes every next value, and each block is left out of a build
+// without its option.
 
 module ame_match_sweep_passive
   import ame_pkg::*;

@@ -372,12 +372,14 @@ them run in CI as expected failures.
   requests rather than by a generate block. The interruption marks of the
   trading controller stay in the build without the auction, because there an
   interruption still takes cancels only and ends on a tick.
-- Six RTL files are past the split guideline of about 600 lines:
-  `ame_match_sweep.sv` (798), `ame_report.sv` (717), `ame_level_stream.sv`
-  (649), `ame_order_map.sv` (619), `ame_match.sv` (617, mostly port
-  connections) and `ame_match_uncross.sv` (615), and `ame_match_bulk.sv` is at
-  it (603). The sweep's state machine reads the registers of every unit it
-  drives, so a cut through it needs ports for most of them. The sweep, unlink
+- Five RTL files are past the split guideline of about 600 lines:
+  `ame_report.sv` (717), `ame_level_stream.sv` (649), `ame_order_map.sv`
+  (619), `ame_match.sv` (617, mostly port connections) and
+  `ame_match_uncross.sv` (615). `ame_match_bulk.sv` (603) and
+  `ame_match_sweep.sv` (596) are at it. The sweep is cut into its state
+  machine and its datapath (`ame_match_sweep_fill.sv`, 450), and because the
+  state machine reads most of the working registers, the instance of the
+  datapath takes about 70 lines of `ame_match_sweep.sv`. The sweep, unlink
   and replace engines free an order through one unit (`ame_match_free`), but
   the bulk engine and the uncross issue unit still form their own free
   requests.
