@@ -72,7 +72,6 @@ module ame_match_sweep
     SW_ICE_AGAIN
   } sweep_state_e;
 
-
   // Aggressor
   sweep_state_e state_q, state_d;
   // The band fields are read from the request at the start

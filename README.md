@@ -376,7 +376,7 @@ them run in CI as expected failures.
   `ame_report.sv` (717), `ame_level_stream.sv` (649), `ame_order_map.sv`
   (619), `ame_match.sv` (617, mostly port connections) and
   `ame_match_uncross.sv` (615). `ame_match_bulk.sv` (603) and
-  `ame_match_sweep.sv` (596) are at it. The sweep is cut into its state
+  `ame_match_sweep.sv` (595) are at it. The sweep is cut into its state
   machine and its datapath (`ame_match_sweep_fill.sv`, 450), and because the
   state machine reads most of the working registers, the instance of the
   datapath takes about 70 lines of `ame_match_sweep.sv`. The sweep, unlink
