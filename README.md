@@ -398,6 +398,11 @@ them run in CI as expected failures.
   index, the order-ID map and the level stream are stand-ins, every operation
   starts with the channels idle, quantities are below 256, and cancel-replace
   and the uncross are not driven.
+- Planted fault S3 of `formal/faults.tsv` (the sweep's working level head set
+  to the filled order instead of the one behind it) is stopped in
+  `IcebergRefreshStressTest` by the sweep's own `OrderIsHead_A` at 6.5 us,
+  before any level-list assertion fires. `formal/faults.sh` counts only the
+  level-list assertions, so it reports no verdict for S3.
 - The engines leave a level's head previous link and tail next link stale, so
   the earlier proof task that asked for null end links was removed. Every
   14-bit value names a handle, and a list is bounded by its level record's
