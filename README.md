@@ -143,7 +143,7 @@ fakeram macros as black boxes) and the storage report that it runs.
 | All memory bits | | 3,649,672 bits (3.481 Mbit) | | `make synth` |
 | Flip-flops, cells, macros and area, default build | | 64,948 flip-flops, 405,599 cells with 114 macros, 313,315 um2 | | `make synth` |
 | Worst setup slack of the synthesized default netlist, slow corner | 0 or more | +323.4 ps | yes, on the RTL named below | `make synth` |
-| Line and branch coverage, cover points | at least 90 % | 99.6 % of lines, 97.7 % of branches, 47 of 47 cover points (on the RTL before the IOC change of the level index and sweep) | yes | `make coverage` |
+| Line and branch coverage, cover points | at least 90 % | 99.5 % of lines, 97.6 % of branches, 51 of 51 cover points (on the RTL before the sweep was split into its state machine and datapath) | yes | `make coverage` |
 
 The uncross figures come from the logs of `dv/unit/book/test_uncross.py`
 (`build/sim/uncross_units`), in cycles between two fills in the engine.
