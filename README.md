@@ -138,11 +138,11 @@ fakeram macros as black boxes) and the storage report that it runs.
 | Uncross of a book crossed on all 512 ticks on both sides, command to first fill | at most 1,724 (the specification's bound) | 1,716 | yes | `make test` (`dv/unit/book` `whole_window`) |
 | Bulk cancels, cycles per cancelled order (mass cancel, filtered mass cancel, session kill, instrument kill) | at most 4 | 4.00 (filtered mass cancel, instrument kill), 4.01 (session kill), 4.03 (mass cancel) | no (cancels in the middle of their levels fill the order store) | `make test` (`BulkCancelRateTest`, known failing) |
 | Bulk cancels, cycles per order skipped by a filtered mass cancel | at most 2 | 1.75, and 2.40 with one order in each ownership word | yes, no with one order a word | `make test` (`BulkCancelRateTest`, and `dv/unit/book` `test_bulk` for one order a word) |
-| Storage of the state that sizes a partition | at most 3 Mbit | 3,074,171 bits (2.932 Mbit) | yes | `make synth` |
-| Message buffers (ingress, egress, output FIFOs) | | 578,354 bits (0.552 Mbit) | | `make synth` |
-| All memory bits | | 3,649,672 bits (3.481 Mbit) | | `make synth` |
-| Flip-flops, cells, macros and area, default build | | 64,948 flip-flops, 405,599 cells with 114 macros, 313,315 um2 | | `make synth` |
-| Worst setup slack of the synthesized default netlist, slow corner | 0 or more | +323.4 ps | yes, on the RTL named below | `make synth` |
+| Storage of the state that sizes a partition | at most 3 Mbit | 3,075,067 bits (2.933 Mbit) | yes | `make synth` |
+| Message buffers (ingress, egress, output FIFOs) | | 573,670 bits (0.547 Mbit) | | `make synth` |
+| All memory bits | | 3,648,834 bits (3.480 Mbit) | | `make synth` |
+| Flip-flops, cells, macros and area, default build | | 64,911 flip-flops, 414,502 cells with 112 macros, 311,067 um2 | | `make synth` |
+| Worst setup slack of the synthesized default netlist, slow corner | 0 or more | +194.3 ps | yes, on the RTL named below | `make synth` |
 | Line and branch coverage, cover points | at least 90 % | 99.5 % of lines, 97.6 % of branches, 51 of 51 cover points (on the RTL before the sweep was split into its state machine and datapath) | yes | `make coverage` |
 
 The uncross figures come from the logs of `dv/unit/book/test_uncross.py`
@@ -181,33 +181,37 @@ with one order in a word needs a find for every order, and the finds set the
 rate there.
 
 The synthesis rows come from `make synth-ame_default` and the timing step of
-`make synth` on the RTL with the instrument table in RAM and the front stage
-change, before the report and journal, sweep, uncross, level index and bulk
-cancel changes of this release were merged. The synthesis of the merged RTL
-has not been run, so its cells, storage and slack are not shown, and the
-reduced build was not synthesized again. The per-unit table below is from the
+`make synth` on the merged RTL of this release, before the sweep was split
+into its state machine and datapath files. That split moves logic between
+files of one layout unit and was not synthesized again. The reduced build was
+synthesized only on the RTL this release started from (369,152 cells,
+3,074,965 bits of partition state). The per-unit table below is from the
 same run (`build/synth/ame_default-units.md`).
 
 | Unit | Cells | Flip-flops | Macros |
 |---|---:|---:|---:|
-| ame_level_index | 70,494 | 8,058 | 42 |
-| ame_match | 62,241 | 9,439 | 0 |
-| ame_ingress (8) | 52,510 | 10,792 | 8 |
-| ame_journal | 47,092 | 8,862 | 4 |
-| ame_sequencer | 40,783 | 6,254 | 0 |
-| ame_egress (8) | 30,807 | 6,056 | 8 |
-| ame_trading_ctrl | 27,872 | 4,220 | 1 |
-| ame_order_store | 19,885 | 2,505 | 34 |
-| ame_report | 14,562 | 2,376 | 0 |
-| ame_session | 14,528 | 2,906 | 0 |
-| ame_order_map | 14,368 | 1,520 | 17 |
-| ame_regs | 10,451 | 1,958 | 0 |
+| ame_match | 93,296 | 14,450 | 0 |
+| ame_level_index | 80,357 | 9,326 | 42 |
+| ame_ingress (8) | 53,168 | 10,792 | 8 |
+| ame_sequencer | 35,137 | 5,164 | 0 |
+| ame_egress (8) | 32,010 | 6,112 | 8 |
+| ame_trading_ctrl | 27,801 | 4,220 | 1 |
+| ame_report | 22,231 | 3,868 | 1 |
+| ame_order_store | 19,941 | 2,505 | 34 |
+| ame_session | 14,553 | 2,906 | 0 |
+| ame_order_map | 14,217 | 1,520 | 17 |
+| ame_journal | 11,176 | 2,088 | 1 |
+| ame_regs | 10,609 | 1,958 | 0 |
 
-The ten worst setup paths of that run all start at the level stream's request
-register and end at its walk limit (`limit_q`), with 323.4 to 347.1 ps of
-slack. The run has no wires, no clock tree, and paths from the synchronized
-reset are left out until the reset tree exists. Hold and the fast corner are
-checked only by layout.
+`ame_match` and `ame_level_index` are laid out as their parts (see the
+layout units below). The ten worst setup paths all start at the level
+stream's request register, run through the sweep's pop of the walk output
+and end at the stream's walk limit (`limit_q`), with 194.3 to 225.5 ps of
+slack. Before the stream worked out its restart point for each resume choice
+and let the late pop only select one, the same paths had 37.5 ps. The run has
+no wires, no clock tree, and paths from the synchronized reset are left out
+until the reset tree exists. Hold and the fast corner are checked only by
+layout.
 
 ### Unit timing after synthesis
 
@@ -432,13 +436,10 @@ them run in CI as expected failures.
 - The proofs of the sequencer (depth 16, two ports, 8-bit stamps) and the free
   list (depth 40, 8 handles) are bounded, and the sequencer's cover task takes
   more than five minutes.
-- Synthesis (`make synth`) was last run on the RTL before the merge of this
-  release's report, journal, sweep, uncross, level index and bulk cancel
-  changes, so the cells, storage and setup slack of the final RTL are not
-  known. The layout units measured alone on this release's RTL
-  (`make synth-unit`) are all under the 40,000 cells of a layout unit, with
-  `ame_sequencer` at 34,989. The other units were not measured alone on
-  this RTL.
+- The path from the level stream's request register through the level
+  index, the sweep's pop of the walk output and back into the stream's walk
+  limit crosses three layout units, so no unit layout times it whole. It
+  has 194.3 ps of setup slack after synthesis without wires (`make synth`).
 - No unit has a finished layout yet. `make pnr` was brought up on
   `ame_regs` and `ame_ingress`, whose second attempts, after the SDC was
   changed to time unit ports from the clock pin of one of the unit's flops
