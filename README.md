@@ -278,15 +278,18 @@ one compare stage. The release order and its cycles are unchanged.
 ### Gate-level checks
 
 Both checks were run on the netlist that `make synth-ame_default` wrote for
-the RTL of this release as merged (414,074 cells with 112 macros and 65,472
-flip-flops), with the ASAP7 RVT cell models of the platform and the fakeram
-models in `rtl/fakeram`. Every flip-flop and RAM word starts unknown. Icarus
-ignores the cells' path delays, so both runs are zero-delay.
+the merged RTL of this release (414,502 cells with 112 macros and 64,911
+flip-flops, the run of the synthesis rows above), with the ASAP7 RVT cell
+models of the platform and the fakeram models in `rtl/fakeram`. Every
+flip-flop starts unknown. In the reset check every RAM word starts unknown
+too, and in the random test the macro models start from random contents
+(`AME_RAM_RANDOM_INIT`), as the RTL tests do. Icarus ignores the cells' path
+delays, so both runs are zero-delay.
 
 | Check | What was run | Result | Measured by |
 |---|---|---|---|
 | Reset | Inputs held at zero, reset for 8 cycles, then `STATUS` read over APB every 64 cycles until `init_done` is set and 200 cycles more. Every cycle from the second cycle of reset checks `in*_tready_o`, every `tvalid` and `tlast`, `apb_pready_o` and `apb_pslverr_o` for unknown values, and reset and the first cycle after it also check that `tready`, `tvalid` and `tlast` are low. | pass, `init_done` seen by the poll 2,147 cycles after reset | `make netlist-reset` |
-| Random traffic | `RandomTest` with seed 20240611 and 20 messages per port, against the model | fail at 6,030 ns (cycle 2,412 of the run, just after the initialisation pass) on an unknown `tvalid` of an output port (see the known issues) | `make netlist-test` |
+| Random traffic | `RandomTest` with seed 20240611 and 20 messages per port, against the model | fail at 6,030 ns (cycle 2,412 of the run, just after the initialisation pass) on an unknown `tvalid` of an output port, with the RAM models from unknown and from random contents alike (see the known issues) | `make netlist-test` |
 
 Iverilog took 4.5 GiB to compile the top and vvp 1.7 GiB to run it. The reset
 check took 27 minutes and the random test 21 minutes, each with its build, on
@@ -484,23 +487,25 @@ them run in CI as expected failures.
   synth-unit AME_UNIT=ame_match_uncross`), on the path from a head read's
   response through the choice of the next head read to the store request,
   which leaves nothing for wires.
-- `make netlist-test` fails on the gate-level netlist at cycle 2,412. After a
-  map lookup the match reads the record of the third order of the run, which
-  rests alone on its level, and the store returns its `next` and `prev` links
-  unknown, because the links of an order that opens a level are never written.
-  In the RTL the unlink steps (`ame_match_unlink`, `UL_ORDER` to
-  `UL_UNLINK_A`) carry those links only as data that the level's head and tail
-  comparisons discard, and the RTL tests start every RAM from random values.
-  In the netlist the unknown reaches the match's control two cycles after the
-  store response (`tc_read_valid_o` and `tc_last_valid_o` of `ame_match`), and
-  six cycles later `jnl_tvalid_o` and `md_tvalid_o`, where the run stops. We
-  found this from a dump of the unit boundaries in a second run of the same
-  test. The cells that merge the links into the control were not traced, so we
-  take this for the pessimism of the cell models but have not shown it.
-  Neither writing null links on allocation nor starting the RAM models from
-  random values in this run was tried, so the netlist has not yet been
-  compared with the model under traffic. The reset check covers only a reset
-  from power-up with idle inputs, and leaves `tdata`, `tkeep` and `prdata`
+- `make netlist-test` fails on the gate-level netlist at cycle 2,412, so the
+  netlist has not been compared with the model under traffic. On the netlist
+  of the RTL this release started from, a dump of the unit boundaries showed
+  the match reading the record of the third order of the run, which rests
+  alone on its level, with its `next` and `prev` links unknown, because the
+  links of an order that opens a level are never written. Two cycles later
+  `tc_read_valid_o` and `tc_last_valid_o` of `ame_match` were unknown, and six
+  cycles after that `jnl_tvalid_o` and `md_tvalid_o`, where the run stops. In
+  the RTL the unlink steps carry those links only as data that the level's
+  head and tail comparisons discard. A run on the netlist of the merged RTL
+  with the RAM models started from random contents stopped at the same time
+  on the same output, so the unknown does not come from the RAM contents
+  alone. Flip-flops that are not reset (data registers and the request
+  channels' capture slots) start unknown in Icarus and random in the RTL
+  tests, and the gates that carry the unknown into the control were not
+  traced, so whether this is pessimism of the cell models or a real
+  dependence on an unwritten value is not known. Writing null links when a
+  level is opened was not tried. The reset check covers only a reset from
+  power-up with idle inputs, and leaves `tdata`, `tkeep` and `prdata`
   unchecked.
 - A silent port is declared dead 5 to 13 cycles after its silence bound has
   passed, because the sequencer checks one port per cycle.
