@@ -246,8 +246,20 @@ neighbour's clock-to-output as the minimum, both taken from the clock pin of
 one of the unit's flops so that they follow the clock tree at each corner.
 `make pnr-report` prints one row per unit (cells, area, utilisation, worst
 setup and hold slack at the slow and fast corners, router DRC count and
-unrouted nets) and fails on a unit that did not finish. No unit has finished
-yet (see the known issues).
+unrouted nets) and fails on a unit that did not finish. Hold is repaired with
+a margin of 30 ps (`HOLD_SLACK_MARGIN`), which was added after the first
+layouts of `ame_ingress` and `ame_egress` missed hold at the fast corner.
+
+Three units have finished a layout so far, each on the RTL named with it
+(`make pnr-report AME_UNIT="ame_regs ame_ingress ame_egress"`, slack in ps).
+Every other unit of `AME_PNR_UNITS` has not been laid out (see the known
+issues).
+
+| Unit | Cells | Area (um2) | Util. | WC setup | WC hold | BC setup | BC hold | Router DRC | Unrouted nets | Status |
+|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
+| ame_regs | 12,206 | 1,669 | 44 % | +529.2 | +30.5 | +999.3 | +22.7 | 0 | 0 | ok |
+| ame_ingress, without the hold margin | 6,975 | 2,631 | 42 % | +552.5 | +11.1 | +1035.7 | -10.4 | 0 | 0 | fails BC hold |
+| ame_egress, without the hold margin | 4,179 | 3,422 | 41 % | +522.3 | +25.5 | +1015.3 | -2.1 | 0 | 0 | fails BC hold |
 
 The cells of the units below were measured on this release's RTL with
 `make synth-unit` (the glue rows with `make synth-glue`, where each black box
@@ -443,12 +455,20 @@ them run in CI as expected failures.
   index, the sweep's pop of the walk output and back into the stream's walk
   limit crosses three layout units, so no unit layout times it whole. It
   has 194.3 ps of setup slack after synthesis without wires (`make synth`).
-- No unit has a finished layout yet. `make pnr` was brought up on
-  `ame_regs` and `ame_ingress`, whose second attempts, after the SDC was
-  changed to time unit ports from the clock pin of one of the unit's flops
-  for input hold, reached detailed routing and were stopped there, so
-  `make pnr-report` has no rows and the release has not passed layout. The
-  remaining units have not been laid out.
+- The release has not passed layout. Of the units of `AME_PNR_UNITS` only
+  `ame_regs` has a layout that meets every check. The first layouts of
+  `ame_ingress` and `ame_egress` route cleanly and meet setup at both
+  corners but miss hold at the fast corner by 10.4 and 2.1 ps, and their
+  second layouts, with the 30 ps hold margin, had not finished. The layouts
+  of `ame_order_map` and `ame_session` were still routing, and every other
+  unit has not been laid out. The units were laid out from the RTL at the
+  start of this release (`ame_regs`, `ame_ingress`) and after the
+  slow-consumer change (`ame_egress`), and none of their RTL changed later.
+  The SDC first took the unit's reference clock pin from whichever register
+  came first, which in `ame_order_map` was a macro at the end of a long clock
+  branch, and charged its 1,048 ps of insertion delay to every port. It now
+  takes a standard-cell flop, and the first `ame_order_map` and
+  `ame_ingress` layouts were restarted for it.
 - The logic placed directly in `ame_level_index` and `ame_match`, around the
   parts that are laid out, is not laid out (18,976 and 731 cells with
   `make synth-glue`, black boxes included). In the level index this is the
