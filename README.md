@@ -250,15 +250,16 @@ unrouted nets) and fails on a unit that did not finish. Hold is repaired with
 a margin of 30 ps (`HOLD_SLACK_MARGIN`), which was added after the first
 layouts of `ame_ingress` and `ame_egress` missed hold at the fast corner.
 
-Three units have finished a layout so far, each on the RTL named with it
-(`make pnr-report AME_UNIT="ame_regs ame_ingress ame_egress"`, slack in ps).
+Two units have passed layout so far, and one more has finished a layout that
+misses hold (`make pnr-report AME_UNIT="ame_regs ame_ingress ame_egress"`,
+slack in ps).
 Every other unit of `AME_PNR_UNITS` has not been laid out (see the known
 issues).
 
 | Unit | Cells | Area (um2) | Util. | WC setup | WC hold | BC setup | BC hold | Router DRC | Unrouted nets | Status |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
 | ame_regs | 12,206 | 1,669 | 44 % | +529.2 | +30.5 | +999.3 | +22.7 | 0 | 0 | ok |
-| ame_ingress, without the hold margin | 6,975 | 2,631 | 42 % | +552.5 | +11.1 | +1035.7 | -10.4 | 0 | 0 | fails BC hold |
+| ame_ingress | 7,533 | 2,672 | 42 % | +567.9 | +53.2 | +1047.0 | +15.7 | 0 | 0 | ok |
 | ame_egress, without the hold margin | 4,179 | 3,422 | 41 % | +522.3 | +25.5 | +1015.3 | -2.1 | 0 | 0 | fails BC hold |
 
 The cells of the units below were measured on this release's RTL with
@@ -456,14 +457,15 @@ them run in CI as expected failures.
   limit crosses three layout units, so no unit layout times it whole. It
   has 194.3 ps of setup slack after synthesis without wires (`make synth`).
 - The release has not passed layout. Of the units of `AME_PNR_UNITS` only
-  `ame_regs` has a layout that meets every check. The first layouts of
-  `ame_ingress` and `ame_egress` route cleanly and meet setup at both
-  corners but miss hold at the fast corner by 10.4 and 2.1 ps, and their
-  second layouts, with the 30 ps hold margin, had not finished. The layouts
-  of `ame_order_map` and `ame_session` were still routing, and every other
-  unit has not been laid out. The units were laid out from the RTL at the
-  start of this release (`ame_regs`, `ame_ingress`) and after the
-  slow-consumer change (`ame_egress`), and none of their RTL changed later.
+  `ame_regs` and `ame_ingress` have layouts that meet every check. The
+  first layout of `ame_ingress`, without a hold margin, missed hold at the
+  fast corner by 10.4 ps, and its second, with the 30 ps margin, passes. The
+  first layout of `ame_egress` also misses fast-corner hold, by 2.1 ps, and
+  was not laid out again with the margin. The layouts of `ame_order_map` and
+  `ame_session` were still routing, and every other unit has not been laid
+  out. The units were laid out from the RTL at the start of this release
+  (`ame_regs`, `ame_ingress`) and after the slow-consumer change
+  (`ame_egress`), and none of their RTL changed later.
   The SDC first took the unit's reference clock pin from whichever register
   came first, which in `ame_order_map` was a macro at the end of a long clock
   branch, and charged its 1,048 ps of insertion delay to every port. It now
