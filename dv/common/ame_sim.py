@@ -84,6 +84,13 @@ def _build(runner, build_dir, sources, toplevel, defines, parameters):
         log_file=build_dir / "build.log",
     )
 
+    # The model runs from its executable alone. The precompiled headers and
+    # objects are about 200 MB a build, and a full run makes over a hundred
+    # builds, so they go once the executable is linked.
+    for pattern in ("*.gch", "*.o", "*.a", "*.d"):
+        for path in build_dir.glob(pattern):
+            path.unlink()
+
 
 def run(test_module, toplevel, sources, *, parameters=None, defines=None,
         name=None, max_cycles=MAX_CYCLES, seed=SEED, testcase=None,

@@ -59,6 +59,7 @@ run_baseline() {
   result=$(run_test "$work" "$test")
   printf '%s\t%s\n' "$result" "$((SECONDS - start))" > "$work/result"
   printf '%-6s %-20s %s (%ss)\n' base "$result" "$test" "$((SECONDS - start))"
+  rm -rf "$work/build"
 }
 
 export apply_script='
@@ -93,6 +94,10 @@ run_row() {
   fi
   printf '%s\t%s\n' "$result" "$((SECONDS - start))" > "$work/result"
   printf '%-6s %-20s %s:%s (%ss)\n' "$id" "$result" "$file" "$line" "$((SECONDS - start))"
+
+  # The verdict and pytest.log stay; the model builds of a row are over a
+  # gigabyte and are never used again
+  rm -rf "$work/build"
 }
 export -f run_test run_baseline run_row
 
