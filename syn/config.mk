@@ -108,6 +108,21 @@ export POST_FLOORPLAN_TCL = $(AME_ROOT)/syn/reset_paths.tcl
 export POST_FINAL_REPORT_TCL = $(AME_ROOT)/syn/pnr_corners.tcl
 endif
 
+# Pin placement
+# A unit cut out of the block has far more port bits for its area than a
+# chip has pins, and ame_match_snapshot's 1,128 do not fit at two tracks
+# apart on M4 and M5 around the die of its 141 um2. Units with over 1,000
+# port bits place a pin on every track of M4 to M7.
+AME_DENSE_PIN_UNITS = ame_sequencer ame_report ame_level_stream ame_level_summary \
+  ame_level_entry ame_match_front ame_match_sweep ame_match_unlink ame_match_uncross \
+  ame_match_cmd ame_match_order ame_match_rest ame_match_ctrl ame_match_snapshot \
+  ame_match_share
+ifneq ($(filter $(AME_UNIT),$(AME_DENSE_PIN_UNITS)),)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # Floorplan
 export CORE_UTILIZATION ?= $(or $(AME_UTILIZATION_$(AME_UNIT)),40)
 export PLACE_DENSITY ?= $(or $(AME_DENSITY_$(AME_UNIT)),0.60)
