@@ -24,10 +24,11 @@ Unit testbenches
 A unit testbench drives the unit at its own ports and compares every response
 with a Python model of that unit, written from the specification. The random tests run long streams against random backpressure, and
 the directed tests aim at edges such as a full buffer, a counter wrap or a
-reset in the middle of a frame. The book engine runs twice.
-Behavioural stand-ins with small capacities for the map, the store and the
-level index reach the full paths quickly, and a second build with the real
-units checks the same tests at full size.
+reset in the middle of a frame. The book engine testbench runs four times.
+Behavioural stand-ins for the map, the store and the level index run it in
+three builds, two with small capacities that reach the full paths quickly and
+one at full size, and a fourth build with the real units checks the same
+tests at full size.
 
 Reference model and top-level suite
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -89,26 +90,23 @@ answer. The uncross tests compute the auction price with an independent
 search over the candidate prices.
 
 The default build runs the whole suite. The reduced build runs the smoke,
-random, register, iceberg, call-phase, instrument-rule, build-option,
-removed-option and the random feature tests, with the model configured for
-the reduced build. In
-this release the default build also leaves the auction out, and the tests
-that need the uncross or the replace of an iceberg are listed as expected
-failures in ``dv/top/test_top.py``. The model's own tests cover those rules
-in full.
+random, register, iceberg build, call-phase, instrument-rule, build-option,
+removed-option, random feature and random snapshot tests, the two-instrument
+stress test and the reduced-state and random state tests, with the model
+configured for the reduced build.
 
 Formal
 ~~~~~~
 
-``make formal`` runs three bounded proofs in SymbiYosys. ``formal/sequencer.sby``
+``make formal`` runs four bounded proofs in SymbiYosys. ``formal/sequencer.sby``
 checks the release rule, the rank permutation and release after
 initialisation with two active ports and 8-bit timestamps to depth 16, with
 commands limited to the codes and sessions that the register file accepts,
 because the event queue keeps only the bits those need. Its
 cover task reaches repeated port releases within 24 cycles, so the proof is
 not vacuous. ``formal/free_list.sby`` checks the order store against a shadow
-of live handles with 8 handles to depth 44, so no handle is handed out twice
-and none is lost.
+of live handles with 8 handles to depth 40, so no handle is handed out twice
+and none is lost. The other two, on the level lists, follow.
 
 Level lists
 ^^^^^^^^^^^
@@ -128,8 +126,8 @@ assumption. Each operation sends the store the requests that the engines send:
 * insert of an iceberg, unlink of an iceberg with its extension, and refresh,
   which moves the main record and its extension to the tail.
 
-No engine sends the iceberg sequences yet, so the harness writes them from the
-rules in the specification (Icebergs): the main record's next link names the
+The harness writes the iceberg sequences itself from the rules in the
+specification (Icebergs), not from the engines: the main record's next link names the
 extension, the extension's previous link and body hold random display bits,
 and an unlink or refresh of an iceberg takes the previous link of the main
 record and the next link of the extension. The refresh is allowed from any
@@ -185,23 +183,18 @@ unlink or refresh from the middle). The tasks are:
    * - ``bmc``
      - 8
      - 2
-     - 26
+     - 23
      - pass
    * - ``iceberg``
      - 4
      - 1
-     - 32
+     - 28
      - pass
    * - ``cover``
      - 4
      - 1
      - 32
      - all 9 cover points reached by step 30
-   * - ``ends``
-     - 8
-     - 2
-     - 16
-     - fails at step 12, not run by ``make formal``
 
 With two lists and 8 handles, the ``bmc`` task reaches plain unlinks in
 every position and an iceberg unlink at the head. The
@@ -214,19 +207,19 @@ step 22 and from the middle in step 30, a refresh from the head in step 25
 and from the middle in step 30, and an insert on a handle that is allocated
 for the second time in step 27.
 
-The three default tasks run in parallel and take about two minutes on the
+The three tasks run in parallel and take about two minutes on the
 shared 8-core machine, and several minutes more when it is heavily loaded.
 
-The ``ends`` task adds the rule that the head's previous link and the tail's
-next link are null. It fails, because the engines leave both links stale and
-no handle value is spare for a null at full size (14 bits name all 16,384
-handles). The engines never follow either link: the unlink engine compares
+No rule asks for the head's previous link or the tail's next link to be
+null. The engines leave both links stale, and no handle value is spare for a
+null at full size (14 bits name all 16,384 handles), so a task that checked
+null end links failed and was dropped. The engines never follow either link: the unlink engine compares
 the order with the level's head and tail first, and the sweep reads ahead only
 when the order is not the tail.
 
-Outside the proof are the engines themselves (the rest and unlink engines
-issue these requests, but their own control is not under proof), requests of
-two operations interleaved, the level index and the allocation of level ids,
+Outside this proof are the engines themselves (the rest and unlink engines
+issue these requests, but their own control is not under proof here),
+requests of two operations interleaved, the level index and the allocation of level ids,
 and the ownership bitmaps. An iceberg's extension is allocated
 and freed like any handle here, so it also takes an ownership bit, which the
 specification does not give it.
@@ -237,6 +230,22 @@ binds them into the harness, which cocotb drives with random operations for
 60,000 cycles with 8 handles and 2 lists and with 16 handles and 3 lists. The
 test asks for every operation and position above at least five times after
 every handle has been handed out once.
+
+``formal/book_list.sby`` puts the engines themselves under proof. Its harness
+(``formal/ame_book_list_formal.sv``) runs the rest engine, the unlink engine
+with the bulk engine behind it and the sweep on the real order store (8
+handles) and level pool (2 level ids) for one instrument, with stand-ins for
+the order-ID map, the level index and the level stream. Every operation
+starts with the channels idle, quantities stay below 256, and no
+cancel-replace or uncross is driven. The properties
+(``formal/ame_book_list_props.sv``) walk each level from the pool's record
+through the store's links. The ``reset`` task is a bounded proof from an
+empty book to depth 21, which covers one plain rest and the start of the
+next operation. The ``cover`` task, to depth 16, starts from a preloaded book
+that the properties accept and shows that the harness reaches every unlink
+position, both refreshes and a whole instrument kill. The same level checks
+run in simulation, where ``formal/ame_book_list_check.sv`` is bound into the
+book engine of every top-level build.
 
 Coverage
 ~~~~~~~~
@@ -535,8 +544,8 @@ and ``unit/book::test_sweep_units[alternating_stp]`` (a level alternating
 plain orders and refreshing icebergs), ``unit/book::test_uncross_fill_rate``,
 ``top::UncrossEmptyLevelsRateTest`` and ``top::WindowUncrossTest`` (the uncross
 fill spacing, with the whole-window search checked against the
-specification's bound of ``9 * NA / 4 + NB + 60`` cycles), ``top::IocRateTest``
-(IOC orders that empty their level) and ``top::BulkCancelRateTest`` (the mean
+specification's bound of ``9 * NA / 4 + NB + 60`` cycles), and
+``top::BulkCancelRateTest`` and ``top::FullSessionBulkRateTest`` (the mean
 pace of bulk cancels). The outcomes of the same cases are checked against the
 model by the same tests and by tests that pass.
 
@@ -748,8 +757,8 @@ Reset and rate tests
 The reset tests sit in ``dv/top/tb_top.py`` with the other whole-block tests.
 The logic leaves reset at the second edge after ``rst_ni`` rises, so the
 first cycle out of reset is the one that ends on the third edge. A watch in
-both tests samples every port at each edge in reset and at that first edge.
-There, every ingress ``tready``, every output ``tvalid`` and ``pready`` must
+``ResetPortTest`` and ``ResetHeldJournalTest`` samples every port at each
+edge in reset and at that first edge. There, every ingress ``tready``, every output ``tvalid`` and ``pready`` must
 be low (``pready`` is allowed high at the first edge, where an access may
 complete).
 
