@@ -308,7 +308,7 @@ what was built for them.
        one every 4 cycles, with a log of recent writes that corrects reads
        already in flight. The level writes of the cancels wait in that log
        while the level index is busy with a remove.
-     - ``unit/book::test_bulk``, ``top::BulkCancelRateTest``,
+     - ``unit/book::test_bulk_pace``, ``top::BulkCancelRateTest``,
        ``top::KillPaceTest``
 
 Review of the journal order, the journal fold, the uncross output and the lookahead
