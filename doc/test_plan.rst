@@ -196,31 +196,31 @@ unlink or refresh from the middle). The tasks are:
      - 32
      - all 9 cover points reached by step 30
 
-With two lists and 8 handles, the ``bmc`` task reaches plain unlinks in
-every position and an iceberg unlink at the head. The
-``iceberg`` task is cheaper with one list and 4 handles, so it also reaches
-the iceberg cases from the middle and handles allocated a second time. The
-``cover`` task is built like the ``iceberg`` task and shows in which step each
-case is first reached: an unlink of the only order in step 15, of the head or
-tail in step 18, of the middle in step 23, an iceberg unlink at the head in
-step 22 and from the middle in step 30, a refresh from the head in step 25
-and from the middle in step 30, and an insert on a handle that is allocated
-for the second time in step 27.
+The ``bmc`` task checks two lists and 8 handles. The ``iceberg`` task is
+cheaper with one list and 4 handles, so it runs deeper. The ``cover`` task is
+built like the ``iceberg`` task and shows in which step each case is first
+reached: an unlink of the only order in step 15, of the head or tail in step
+18, of the middle in step 23, an iceberg unlink at the head in step 22 and
+from the middle in step 30, a refresh from the head in step 25 and from the
+middle in step 30, and an insert on a handle that is allocated for the second
+time in step 27. The iceberg unlink and the refresh from the middle therefore
+lie past the ``iceberg`` task's depth of 28, and only the ``cover`` task and
+the simulation below reach them.
 
-The three tasks run in parallel and take about two minutes on the
-shared 8-core machine, and several minutes more when it is heavily loaded.
+The depths were cut so that the three tasks, which run in parallel, take
+about four minutes on a loaded machine.
 
 No rule asks for the head's previous link or the tail's next link to be
 null. The engines leave both links stale, and no handle value is spare for a
 null at full size (14 bits name all 16,384 handles), so a task that checked
-null end links failed and was dropped. The engines never follow either link: the unlink engine compares
-the order with the level's head and tail first, and the sweep reads ahead only
-when the order is not the tail.
+null end links failed and was dropped. The engines never follow either link:
+the unlink engine compares the order with the level's head and tail first,
+and the sweep reads ahead only when the order is not the tail.
 
 Outside this proof are the engines themselves (the rest and unlink engines
 issue these requests, but their own control is not under proof here),
-requests of two operations interleaved, the level index and the allocation of level ids,
-and the ownership bitmaps. An iceberg's extension is allocated
+requests of two operations interleaved, the level index and the allocation
+of level ids, and the ownership bitmaps. An iceberg's extension is allocated
 and freed like any handle here, so it also takes an ownership bit, which the
 specification does not give it.
 
