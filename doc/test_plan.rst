@@ -660,7 +660,7 @@ Top-level book tests
    * - ``SnapshotLimitTest``
      - snapshots over limit orders, cancels and mass cancels only, with
        halts and resumes and no call phase, so that the snapshot path is
-       checked on its own (in both builds)
+       checked on its own
    * - ``BuildOptionTest``
      - the behaviour of each build option in the build under test
    * - ``RemovedOptionTest``
@@ -750,6 +750,10 @@ Trading states have their own testbench (``dv/top/tb_top_states.py``).
      - eight ports at full rate on six instruments with every order type,
        icebergs, state commands, kills, limit changes, band breaches, ticks
        and journal stalls (in both builds)
+   * - ``RecordWriteTest``
+     - commands released right after initialisation, instrument commands
+       followed at once by an order on that instrument, and interruptions
+       that end on a tick next to ones that start right after it
 
 Reset and rate tests
 --------------------
@@ -811,6 +815,10 @@ eight ports send back to back.
    * - ``OneLevelRateTest``
      - plain limit orders with at most one fill, every port on one instrument
        and price
+   * - ``RefreshFillTest``
+     - a sweep over three levels in which icebergs refresh to the tail of
+       their levels, behind and in front of plain orders and then alone, at
+       most 4 cycles between fills at the book output and on the journal port
    * - ``IocRateTest``
      - limit IOC orders with exactly one fill, at most 16 cycles a message.
        Over eight instruments, one a port, each port first rests one lot at
