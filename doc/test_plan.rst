@@ -127,13 +127,13 @@ assumption. Each operation sends the store the requests that the engines send:
   which moves the main record and its extension to the tail.
 
 The harness writes the iceberg sequences itself from the rules in the
-specification (Icebergs), not from the engines: the main record's next link names the
-extension, the extension's previous link and body hold random display bits,
-and an unlink or refresh of an iceberg takes the previous link of the main
-record and the next link of the extension. The refresh is allowed from any
-position, not only the head. The level record is read from the pool when an
-operation starts, must read back as last written, and is written when the
-operation ends.
+specification (Icebergs), not from the engines: the main record's next link
+names the extension, the extension's previous link and body hold random
+display bits, and an unlink or refresh of an iceberg takes the previous link
+of the main record and the next link of the extension. The refresh is allowed
+from any position, not only the head. The level record is read from the pool
+when an operation starts, must read back as last written, and is written when
+the operation ends.
 
 The harness keeps each list's head, tail and length and each handle's kind as
 a shadow, and the properties (``formal/ame_level_list_props.sv``) read the
@@ -759,12 +759,12 @@ Reset and rate tests
 --------------------
 
 The reset tests sit in ``dv/top/tb_top.py`` with the other whole-block tests.
-The logic leaves reset at the second edge after ``rst_ni`` rises, so the
-first cycle out of reset is the one that ends on the third edge. A watch in
-``ResetPortTest`` and ``ResetHeldJournalTest`` samples every port at each
-edge in reset and at that first edge. There, every ingress ``tready``, every output ``tvalid`` and ``pready`` must
-be low (``pready`` is allowed high at the first edge, where an access may
-complete).
+The logic leaves reset at the second edge after ``rst_ni`` rises, so the first
+cycle out of reset is the one that ends on the third edge. A watch in
+``ResetPortTest`` and ``ResetHeldJournalTest`` samples every port at each edge
+in reset and at that first edge. There, every ingress ``tready``, every output
+``tvalid`` and ``pready`` must be low (``pready`` is allowed high at the first
+edge, where an access may complete).
 
 .. list-table::
    :header-rows: 1
