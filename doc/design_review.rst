@@ -114,9 +114,10 @@ Plan review
      - ``unit/ingress::future_bound_edges``
    * - A filtered mass cancel reads every order of the session.
      - minor
-     - It walks the ownership bitmap with a lower bound, so skipped orders
-       cost one find each.
-     - ``unit/book::test_mass_cancel``
+     - First it walked the ownership bitmap with a lower bound, so skipped
+       orders cost one find each. The bulk engine of the code review below
+       replaced this walk.
+     - ``unit/book::test_mass_cancel``, ``unit/book::test_bulk_pace``
    * - Bid volume at or above a price is not known in one ascending pass.
      - minor
      - Two passes: the asks are totalled first, then a descending merge.
