@@ -114,9 +114,10 @@ Plan review
      - ``unit/ingress::future_bound_edges``
    * - A filtered mass cancel reads every order of the session.
      - minor
-     - It walks the ownership bitmap with a lower bound, so skipped orders
-       cost one find each.
-     - ``unit/book::test_mass_cancel``
+     - First it walked the ownership bitmap with a lower bound, so skipped
+       orders cost one find each. The bulk engine of the code review below
+       replaced this walk.
+     - ``unit/book::test_mass_cancel``, ``unit/book::test_bulk_pace``
    * - Bid volume at or above a price is not known in one ascending pass.
      - minor
      - Two passes: the asks are totalled first, then a descending merge.
@@ -308,7 +309,7 @@ what was built for them.
        one every 4 cycles, with a log of recent writes that corrects reads
        already in flight. The level writes of the cancels wait in that log
        while the level index is busy with a remove.
-     - ``unit/book::test_bulk``, ``top::BulkCancelRateTest``,
+     - ``unit/book::test_bulk_pace``, ``top::BulkCancelRateTest``,
        ``top::KillPaceTest``
 
 Review of the journal order, the journal fold, the uncross output and the lookahead
