@@ -77,7 +77,8 @@ are in `doc/design_review.rst`. Software sees the block through
 - APB4 register file with counters and a sequenced command queue.
 - Build options for the auction, icebergs, self-trade prevention and
   snapshots, each removing its hardware by generate blocks. The build with
-  all four removed rejects every message and command that needs them.
+  all four removed answers every message, command and setting that needs
+  them by the rules of the interface specification (Build options).
 
 Every message type and command of the specification is built, and no message
 is rejected with `NOT_SUPPORTED`.
@@ -114,8 +115,9 @@ The test plan is in `doc/test_plan.rst`.
 
 Every figure below names the target that measured it. The cycle figures come
 from the rate tests in `dv/top` (`PerfTest`, `OneLevelRateTest`,
-`RefreshFillTest`, `IcebergLevelRateTest`, `IocRateTest`, `MessageRateTest`,
-`BulkCancelRateTest`), which `make test` runs and which write them to
+`RefreshFillTest`, `IcebergLevelRateTest`, `LongIcebergLevelRateTest`,
+`IocRateTest`, `MessageRateTest`, `BulkCancelRateTest`,
+`FullSessionBulkRateTest`), which `make test` runs and which write them to
 `build/PerfTest/perf.txt`, with every output port always ready. Synthesis
 figures are from `make synth` (the flow's synthesis step on ASAP7 with the
 fakeram macros as black boxes) and the storage report that it runs.
@@ -137,7 +139,7 @@ fakeram macros as black boxes) and the storage report that it runs.
 | Cycles between uncross fills in the engine, by book shape (below) | at most 4 | 3 to 9 | no | `make test` (`dv/unit/book` `test_uncross_fill_rate`, known failing) |
 | Uncross of a book crossed on all 512 ticks on both sides, command to first fill | at most 1,724 (the specification's bound) | 1,716 | yes | `make test` (`dv/unit/book` `whole_window`) |
 | Bulk cancels, cycles per cancelled order (mass cancel, filtered mass cancel, session kill, instrument kill) | at most 4 | 4.00 (filtered mass cancel, instrument kill), 4.01 (session kill), 4.03 (mass cancel) | no (cancels in the middle of their levels fill the order store) | `make test` (`BulkCancelRateTest`, known failing) |
-| Bulk cancels, cycles per order skipped by a filtered mass cancel | at most 2 | 1.75, and 2.40 with one order in each ownership word | yes, no with one order a word | `make test` (`BulkCancelRateTest`, and `dv/unit/book` `test_bulk` for one order a word) |
+| Bulk cancels, cycles per order skipped by a filtered mass cancel | at most 2 | 1.75, and 2.40 with one order in each ownership word | yes, no with one order a word | `make test` (`BulkCancelRateTest`, and `dv/unit/book` `test_bulk_pace` for one order a word) |
 | Storage of the state that sizes a partition | at most 3 Mbit | 3,075,067 bits (2.933 Mbit) | yes | `make synth` |
 | Message buffers (ingress, egress, output FIFOs) | | 573,670 bits (0.547 Mbit) | | `make synth` |
 | All memory bits | | 3,648,834 bits (3.480 Mbit) | | `make synth` |
@@ -378,7 +380,7 @@ them run in CI as expected failures.
   prev link of the next order as part of the free, in the order store, would
   leave a spare store cycle per cancel. A session with one order in each
   ownership word takes 2.40 cycles per skipped order and 5 per cancelled
-  order (`dv/unit/book` `test_bulk`), where its orders sit between others and
+  order (`dv/unit/book` `test_bulk_pace`), where its orders sit between others and
   every cancel also needs a find. An iceberg in a kill costs 6 cycles.
   On sessions of more than 1,000 orders in a dense run of handles
   (`FullSessionBulkRateTest`) the session kill averages 4.02 cycles a
