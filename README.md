@@ -117,8 +117,8 @@ Every figure below names the target that measured it. The cycle figures come
 from the rate tests in `dv/top` (`PerfTest`, `OneLevelRateTest`,
 `RefreshFillTest`, `IcebergLevelRateTest`, `LongIcebergLevelRateTest`,
 `IocRateTest`, `MessageRateTest`, `BulkCancelRateTest`,
-`FullSessionBulkRateTest`), which `make test` runs and which write them to
-`build/PerfTest/perf.txt`, with every output port always ready. Synthesis
+`FullSessionBulkRateTest`), which `make test` runs with every output port
+always ready. `PerfTest` also writes its figures to `build/PerfTest/perf.txt`. Synthesis
 figures are from `make synth` (the flow's synthesis step on ASAP7 with the
 fakeram macros as black boxes) and the storage report that it runs.
 
