@@ -283,7 +283,7 @@ Features and rules
        ``unit/sequencer::silence_bound_written_while_live``,
        ``unit/sequencer::enable_view_follows_writes``,
        ``unit/sequencer::enable_write_in_death_cycle``, ``top::DeathTest``,
-       ``top::RejoinTest``
+       ``top::RejoinTest``, ``top::LeavingPortTest``
    * - Release rule, ranks and equal timestamps
      - ``unit/sequencer::random_order_two_timings``,
        ``unit/sequencer::equal_stamps_rotate``, ``top::EqualStampTest``,
@@ -344,7 +344,8 @@ Features and rules
      - ``top::KillTest``, ``top::FeatureRandomTest``
    * - Depth snapshots
      - ``top::SnapshotRandomTest``, ``top::SnapshotLimitTest``,
-       ``top::SnapshotHoldTest``, ``top::BuildOptionTest``
+       ``top::SnapshotHoldTest``, ``top::SnapshotTimeTest``,
+       ``top::BuildOptionTest``
    * - Cancels, including a cancel after the fill that ended the order
      - ``unit/book::test_cancel_positions``, ``top::CancelFilledTest``
    * - Mass cancel with filters and on session events
@@ -390,7 +391,8 @@ Features and rules
    * - Journal stall and global halt
      - ``unit/journal::stall_bound``, ``unit/journal::bound_zero_never``,
        ``unit/journal::hold_until_drained``, ``top::GlobalHaltTest``,
-       ``top::UncrossStallTest``, ``top::ResumeStallRaceTest``
+       ``top::UncrossStallTest``, ``top::ResumeStallRaceTest``,
+       ``top::MarketDataStallTest``
    * - Registers and the command queue
      - ``unit/regs::reset_values``, ``unit/regs::read_write``,
        ``unit/regs::bus_errors``, ``unit/regs::command_queue``,
@@ -408,7 +410,8 @@ Features and rules
        ``top::PerfTest``, ``top::OneLevelRateTest``, ``top::IocRateTest``,
        ``top::MessageRateTest``, ``top::IcebergLevelRateTest``,
        ``top::LongIcebergLevelRateTest``, ``top::BulkCancelRateTest``,
-       ``top::FullSessionBulkRateTest``, ``top::UncrossEmptyLevelsRateTest``
+       ``top::FullSessionBulkRateTest``, ``top::UncrossEmptyLevelsRateTest``,
+       ``top::FokPassTimeTest``, ``top::SnapshotTimeTest``
    * - Storage of the state that sizes a partition
      - ``top/test_storage.py::test_partition_storage`` on both builds
 
@@ -851,6 +854,48 @@ eight ports send back to back.
        notice's first and last beats, 8 cycles later, right after the record
        is taken and during the hold. No report beat may leave before the
        journal port has taken its outcome's record
+
+Specification bounds and holds have their own testbench
+(``dv/top/tb_top_spec.py``). Its hold figures are taken on the journal port,
+from the first beat of an item's input record to the first beat of the next
+input record, and count only when the next item was stamped before the first
+record left, so it was waiting. Every output is ready unless the test holds
+it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it drives and checks
+   * - ``FokPassTimeTest``
+     - killed FOK orders over 40 ask levels of one lot 8 ticks apart, which
+       span six leaf words, from a session without an STP group, and over one
+       level of 24 orders, 6 of them icebergs, from a session with a group,
+       three times each, every one followed by a resting order. A limit IOC that does not cross is the baseline. The
+       longest FOK hold may pass the shortest IOC hold by at most 16 cycles
+       plus 4 a level, or with the group 16 plus 4 an order and 2 an iceberg
+   * - ``SnapshotTimeTest``
+     - snapshots of depth 32 on a 1,024 ns tick, with instrument 0 holding 40
+       levels a side and the instruments after it empty, while a stream of
+       rejects keeps a message waiting behind every tick. The deep snapshot
+       must send 64 levels within ``8 d + 24`` cycles of the market data
+       port, and its hold may pass the shortest hold of an empty snapshot by
+       at most ``8 d``
+   * - ``MarketDataStallTest``
+     - ``STALL_BOUND`` at 40 and one level message held on the market data
+       port while a port sends orders outside the window, which need no
+       market data. After ``STATUS.journal_stall`` is seen, ``RELEASED`` is
+       read, and no port message may be released in the next 400 cycles
+       although the stream still waits. One stall event, ``WINDOW`` rejects
+       before it and ``INSTR_STATE`` after it, and an order accepted after
+       resume-all
+   * - ``LeavingPortTest``
+     - a quiet live port holds back five orders of a second port, which then
+       takes a message stamped 20 us ahead and is disabled. Once the quiet
+       port speaks, the five orders must be released in order ahead of the
+       port-down event and accepted, and the later message must be dropped
+       from the buffer and counted in ``DROP_COUNT``
 
 Three scenario files in ``dv/tests/cases`` hold the uncross example of the
 specification, an FOK over two levels and a replace that keeps priority, and

@@ -46,6 +46,7 @@ SUITES = {
                                    "UncrossPriceKeptTest", "ReducedStateTest", "StateRandomTest", "RecordWriteTest"],
     ("tb_top_states", "reduced"): ["ReducedStateTest", "StateRandomTest"],
     ("tb_top_sessions", "default"): ["ReconnectHeldJournalTest", "SlowConsumerResetTest", "FullSessionBulkRateTest"],
+    ("tb_top_spec", "default"): ["FokPassTimeTest", "SnapshotTimeTest", "MarketDataStallTest", "LeavingPortTest"],
 }
 
 # Tests that fail today. Each is a known issue of the README, and stays in the
