@@ -47,6 +47,12 @@ run_test() {
   fi
 }
 
+# Everything of a finished run's builds but its logs and results
+prune_build() {
+  [ -d "$1" ] && find "$1" -type f ! -name '*.log' ! -name '*.xml' -delete
+  return 0
+}
+
 # The unmutated copy must pass under the same limits, or a failure of the
 # mutant says nothing about the mutant
 run_baseline() {
@@ -59,7 +65,7 @@ run_baseline() {
   result=$(run_test "$work" "$test")
   printf '%s\t%s\n' "$result" "$((SECONDS - start))" > "$work/result"
   printf '%-6s %-20s %s (%ss)\n' base "$result" "$test" "$((SECONDS - start))"
-  rm -rf "$work/build"
+  prune_build "$work/build"
 }
 
 export apply_script='
@@ -95,11 +101,11 @@ run_row() {
   printf '%s\t%s\n' "$result" "$((SECONDS - start))" > "$work/result"
   printf '%-6s %-20s %s:%s (%ss)\n' "$id" "$result" "$file" "$line" "$((SECONDS - start))"
 
-  # The verdict and pytest.log stay; the model builds of a row are over a
+  # The verdict and the logs stay; the model builds of a row are over a
   # gigabyte and are never used again
-  rm -rf "$work/build"
+  prune_build "$work/build"
 }
-export -f run_test run_baseline run_row
+export -f run_test prune_build run_baseline run_row
 
 # Rows asked for, or every row
 mapfile -t ids < <(awk -F'\t' 'NR > 1 { print $1 }' "$table")
@@ -120,6 +126,7 @@ for test in "${tests[@]}"; do rm -f "$out/baseline/$(basename "$test")/result"; 
 
 stop_rows() {
   trap - INT TERM
+  [ -n "${launcher:-}" ] && kill "$launcher" 2> /dev/null
   for file in "$out"/*/timeout.pid "$out"/baseline/*/timeout.pid; do
     [ -f "$file" ] && kill -- "-$(cat "$file")" 2> /dev/null
   done
@@ -133,7 +140,8 @@ trap stop_rows INT TERM
   for test in "${tests[@]}"; do echo "run_baseline $test"; done
   for id in "${ids[@]}"; do echo "run_row $id"; done
 } | xargs -P "$jobs" -L 1 bash -c '"$@"' _ &
-wait $! || true
+launcher=$!
+wait "$launcher" || true
 
 # Verdicts in table order
 summary=$out/results.tsv
