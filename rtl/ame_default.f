@@ -22,6 +22,7 @@ rtl/ame_level_remove_queue.sv
 rtl/ame_level_summary.sv
 rtl/ame_level_leaf.sv
 rtl/ame_level_entry.sv
+rtl/ame_level_pipeline.sv
 rtl/ame_level_index.sv
 rtl/ame_trading_ctrl.sv
 rtl/ame_match_chan.sv

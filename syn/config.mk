@@ -16,7 +16,7 @@ export DESIGN_NICKNAME ?= arberth_me
 AME_PNR_UNITS = ame_regs ame_ingress ame_sequencer ame_session ame_order_map \
   ame_order_store ame_egress ame_report ame_journal ame_trading_ctrl \
   ame_level_dir ame_level_pool ame_level_stream ame_level_summary ame_level_best \
-  ame_level_leaf ame_level_entry \
+  ame_level_leaf ame_level_entry ame_level_pipeline \
   ame_match_front ame_match_sweep ame_match_unlink ame_match_uncross ame_match_cmd \
   ame_match_order ame_match_replace ame_match_rest ame_match_ctrl ame_match_snapshot \
   ame_auction ame_match_share
@@ -30,7 +30,7 @@ AME_PNR_UNITS = ame_regs ame_ingress ame_sequencer ame_session ame_order_map \
 # netlist with parameterised black boxes, and a layout of it would need a LEF
 # and Liberty view of every part.
 AME_PARTS_ame_level_index = ame_level_dir ame_level_pool ame_level_stream ame_level_summary \
-  ame_level_best ame_level_leaf ame_level_entry
+  ame_level_best ame_level_leaf ame_level_entry ame_level_pipeline
 AME_PARTS_ame_match = ame_match_front ame_match_sweep ame_match_unlink ame_match_uncross \
   ame_match_cmd ame_match_order ame_match_replace ame_match_rest ame_match_ctrl \
   ame_match_snapshot ame_auction ame_match_share
@@ -114,9 +114,9 @@ endif
 # apart on M4 and M5 around the die of its 141 um2. Units with over 1,000
 # port bits place a pin on every track of M4 to M7.
 AME_DENSE_PIN_UNITS = ame_sequencer ame_report ame_level_stream ame_level_summary \
-  ame_level_entry ame_match_front ame_match_sweep ame_match_unlink ame_match_uncross \
-  ame_match_cmd ame_match_order ame_match_rest ame_match_ctrl ame_match_snapshot \
-  ame_match_share
+  ame_level_entry ame_level_pipeline ame_match_front ame_match_sweep ame_match_unlink \
+  ame_match_uncross ame_match_cmd ame_match_order ame_match_rest ame_match_ctrl \
+  ame_match_snapshot ame_match_share
 ifneq ($(filter $(AME_UNIT),$(AME_DENSE_PIN_UNITS)),)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7

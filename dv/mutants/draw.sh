@@ -59,7 +59,8 @@ TEST_FOLDER = {
     "match": "book", "match_chan": "book", "match_entry": "book", "match_sweep": "book",
     "match_unlink": "book", "trading_ctrl": "trading", "level_dir": "level_index",
     "match_snapshot": "snapshot", "level_stream": "level_index",
-    "level_pool": "level_index", "level_entry": "level_index", "seq_event_queue": "sequencer",
+    "level_pool": "level_index", "level_entry": "level_index", "level_pipeline": "level_index",
+    "seq_event_queue": "sequencer",
     "seq_tick": "sequencer",
     "ram_sp": "ram", "reset_sync": "top",
 }

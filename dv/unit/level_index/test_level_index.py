@@ -13,7 +13,7 @@ def test_level_index():
         "ame_level_index",
         ame_sim.rtl("ame_pkg", "ame_ram_sp", "ame_init_counter", "ame_level_pool", "ame_level_dir",
                     "ame_level_stream", "ame_level_best", "ame_level_remove_queue",
-                    "ame_level_summary", "ame_level_leaf", "ame_level_entry",
+                    "ame_level_summary", "ame_level_leaf", "ame_level_entry", "ame_level_pipeline",
                     "ame_level_index"),
         parameters={"FeatAuction": 1},
         max_cycles=400_000,
