@@ -278,7 +278,8 @@ the unit's port budget, with no wires and no clock tree. The other units of
 | ame_match_share | 17,977 | 1,587 | 0 | +254.6 ps |
 | ame_level_entry | 3,130 | 477 | 0 | +212.7 ps |
 | ame_level_best | 946 | 92 | 0 | +178.6 ps |
-| glue of ame_level_index, 7 black boxes | 18,976 | 698 | 0 | not timed |
+| ame_level_pipeline | 19,283 | 698 | 0 | +37.0 ps |
+| glue of ame_level_index, 8 black boxes | 9 | 0 | 0 | not timed |
 | glue of ame_match, 12 black boxes | 731 | 1 | 0 | not timed |
 
 In the `make synth` run above the sequencer had 40,783 cells. It now takes
@@ -472,25 +473,24 @@ them run in CI as expected failures.
   takes a standard-cell flop, and the first `ame_order_map` and
   `ame_ingress` layouts were restarted for it.
 - The logic placed directly in `ame_level_index` and `ame_match`, around the
-  parts that are laid out, is not laid out (18,976 and 731 cells with
-  `make synth-glue`, black boxes included). In the level index this is the
-  request pipeline after its entry, that is the stage registers, the decide
-  stage, the best-level search, the list of pending requests and the
-  responses, together with the reads of one pair's summary, top of book and
-  window start out of the summary unit's per-pair arrays. In the book engine
-  it is the muxes of `ame_match`, `ame_match_orders` and `ame_match_command`
-  that combine their parts' outputs, and the early start of a new order's
-  walk in `ame_match_orders` with its one flip-flop. The flow
-  synthesizes the glue with the parts as black boxes, but its database step
-  stops on the parameterised black boxes (STA-0171), and a layout of the
-  glue would also need a LEF and Liberty view of every part. Moving the
-  level index's pipeline into a submodule of its own would let it be laid
-  out.
-- `ame_level_entry` and `ame_match_share` are layout units but have not been
-  laid out yet. Their worst setup paths after synthesis run from port to port
-  (`best_busy_i` to `dir_cmd_key_o` and `cmd_walks_i` to `walk_req_o`), so
-  their slack holds only if the neighbouring units keep to their own 40 % of
-  the period on both sides.
+  parts that are laid out, is not laid out (9 and 731 cells with
+  `make synth-glue`, black boxes included). In the level index this is one
+  AND gate, which grants the level stream its leaf read. The request
+  pipeline after the entry, with the reads out of the summary unit's
+  per-pair arrays, is its own layout unit, `ame_level_pipeline`. In the book
+  engine the glue is the muxes of `ame_match`, `ame_match_orders` and
+  `ame_match_command` that combine their parts' outputs, and the early start
+  of a new order's walk in `ame_match_orders` with its one flip-flop. The
+  flow synthesizes the glue with the parts as black boxes, but its database
+  step stops on the parameterised black boxes (STA-0171), and a layout of
+  the glue would also need a LEF and Liberty view of every part.
+- `ame_level_entry`, `ame_level_pipeline` and `ame_match_share` are layout
+  units but have not been laid out yet. Their worst setup paths after
+  synthesis run from port to port (`best_busy_i` to `dir_cmd_key_o`,
+  `tob_side_i` to `tob_slot_o` and `cmd_walks_i` to `walk_req_o`), so their
+  slack holds only if the neighbouring units keep to their own 40 % of the
+  period on both sides. In `ame_level_pipeline` this path is the top-of-book
+  read over the 128 instrument sides, with 37.0 ps of slack.
 - The sequencer's `port_enabled_o` is a combinational path from
   `head_valid_i`, because a port's death and a `PORT_ENABLE` write in the
   same cycle must show in the view at once. With 40 % of the period on each
