@@ -106,7 +106,13 @@ ifneq ($(AME_UNIT),)
 export PRE_FLOORPLAN_TCL = $(AME_ROOT)/syn/reset_paths.tcl
 export POST_FLOORPLAN_TCL = $(AME_ROOT)/syn/reset_paths.tcl
 export POST_FINAL_REPORT_TCL = $(AME_ROOT)/syn/pnr_corners.tcl
+export PRE_CTS_TCL = $(AME_ROOT)/syn/repair_limits.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(AME_ROOT)/syn/repair_limits.tcl
+export AME_MAX_BUFFER_PERCENT = $(or $(AME_BUFFER_PERCENT_$(AME_UNIT)),20)
 endif
+
+# Hold buffers of the macro-bound units, as a share of their instances
+AME_BUFFER_PERCENT_ame_level_leaf = 60
 
 # Pin placement
 # A unit cut out of the block has far more port bits for its area than a
