@@ -76,24 +76,37 @@ class Trace:
 
 
 class TimeCore:
-    """Drives time_i in nanoseconds. It alternates steps of 2 and 3 ns, so it keeps 2.5 ns a cycle on average."""
+    """Drives time_i in nanoseconds. It alternates steps of 2 and 3 ns, so it keeps 2.5 ns a cycle on average, and
+    a test can add a step of its own."""
 
     def __init__(self, dut, start=T0):
         self.dut = dut
         self.start = start
         self.edge = 0
+        self.steps = []  # (first edge that samples the step, ns)
         dut.time_i.value = self.at(0)
 
     def at(self, edge):
         """time_i as sampled at rising edge number edge."""
-        return self.start + 5 * (edge // 2) + 2 * (edge % 2)
+        stepped = sum(amount for first, amount in self.steps if first <= edge)
+        return self.start + 5 * (edge // 2) + 2 * (edge % 2) + stepped
 
     def edge_of_time(self, stamp):
         """First rising edge that samples time_i at or above stamp."""
-        edge = max(0, (stamp - self.start) * 2 // 5 - 2)
-        while self.at(edge) < stamp:
-            edge += 1
-        return edge
+        low, high = 0, max(0, (stamp - self.start) * 2 // 5 + 4)
+        while low < high:
+            middle = (low + high) // 2
+            if self.at(middle) < stamp:
+                low = middle + 1
+            else:
+                high = middle
+        return low
+
+    def step(self, amount):
+        """Adds amount ns to time_i from the edge after the next one, and returns that edge."""
+        first = self.edge + 1
+        self.steps.append((first, amount))
+        return first
 
     @property
     def now(self):
@@ -495,14 +508,16 @@ class Scoreboard:
                 errors.append(f"gseq {item.gseq}: slow consumer on port {event.session}, which always reads")
             if event.code == Ev.JOURNAL_STALL and not segment.stall_allowed:
                 errors.append(f"gseq {item.gseq}: journal stall raised with STALL_BOUND off")
-            if event.code == Ev.TICK and env.tick_interval and event.timestamp % env.tick_interval:
+            if event.code == Ev.TICK and env.tick_interval and not env.ticks_checked_by_test \
+                    and event.timestamp % env.tick_interval:
                 errors.append(f"gseq {item.gseq}: tick stamped {event.timestamp}, not a multiple of the interval")
             if event.code == Ev.PORT_DEAD:
                 wm = env.watermark_before(event.session, event.timestamp)
                 if not event.timestamp > wm + env.silence_bound:
                     errors.append(f"gseq {item.gseq}: port {event.session} declared dead at {event.timestamp}, "
                                   f"watermark {wm} + bound {env.silence_bound}")
-        ticks = [e.timestamp for _, e in events if e.code == Ev.TICK]
+        # A test that steps time_i or changes the interval checks its ticks itself
+        ticks = [e.timestamp for _, e in events if e.code == Ev.TICK] if not env.ticks_checked_by_test else []
         for before, after in zip(ticks, ticks[1:]):
             if after - before != env.tick_interval:
                 errors.append(f"ticks at {before} then {after}, interval {env.tick_interval}")
@@ -674,6 +689,7 @@ class Env:
         self.scoreboard = Scoreboard(self, features, self.log)
         self.silence_bound = 0
         self.tick_interval = 0
+        self.ticks_checked_by_test = False
         self.future_bound = 0
         self.snapshot_depth = 0
         self.reopened = False
@@ -704,6 +720,7 @@ class Env:
             port.clear()
         self.silence_bound = 0
         self.tick_interval = 0
+        self.ticks_checked_by_test = False
         self.future_bound = 0
         self.snapshot_depth = 0
         self.reopened = False
