@@ -276,7 +276,8 @@ Features and rules
      - Tests
    * - Framing and drop checks at ingress
      - ``unit/ingress::mixed_traffic``, ``unit/ingress::future_bound_edges``,
-       ``unit/ingress::heartbeat_only``, ``top::IngressErrorTest``
+       ``unit/ingress::heartbeat_only``, ``top::IngressErrorTest``,
+       ``top::StaleHeartbeatTest``
    * - Ingress credit, 64 messages a port, no bubble inside a message
      - ``unit/ingress::credit_and_backpressure``,
        ``unit/ingress::refill_at_full_rate``
@@ -300,7 +301,7 @@ Features and rules
    * - Internal events, their order and timer ticks
      - ``unit/sequencer::timer_ticks``,
        ``unit/sequencer::ticks_interleave_with_ports``,
-       ``unit/sequencer::commands_and_requests``
+       ``unit/sequencer::commands_and_requests``, ``top::TimerRulesTest``
    * - Global sequence numbers
      - the journal invariants in every ``top`` test,
        ``unit/sequencer::random_order_two_timings``
@@ -311,7 +312,8 @@ Features and rules
        ``top::SessionRulesTest``
    * - Session events, kill, cancel on disconnect
      - ``unit/session::session_events``, ``unit/book::test_mass_cancel``,
-       ``top::SessionRulesTest``, ``top::SlowConsumerTest``
+       ``top::SessionRulesTest``, ``top::SlowConsumerTest``,
+       ``top::KillReconnectTest``
    * - Instrument states and commands
      - ``unit/book::test_states_and_rejects``, ``top::InstrumentRulesTest``,
        ``top::CallPhaseTest``
@@ -420,7 +422,8 @@ Features and rules
        ``top::MessageRateTest``, ``top::IcebergLevelRateTest``,
        ``top::LongIcebergLevelRateTest``, ``top::BulkCancelRateTest``,
        ``top::FullSessionBulkRateTest``, ``top::UncrossEmptyLevelsRateTest``,
-       ``top::FokPassTimeTest``, ``top::SnapshotTimeTest``
+       ``top::FokPassTimeTest``, ``top::SnapshotTimeTest``,
+       ``top::ReportLatencyTest``
    * - Storage of the state that sizes a partition
      - ``top/test_storage.py::test_partition_storage`` on both builds
 
@@ -872,8 +875,8 @@ eight ports send back to back.
        is taken and during the hold. No report beat may leave before the
        journal port has taken its outcome's record
 
-Specification bounds and holds have their own testbench
-(``dv/top/tb_top_spec.py``). Its hold figures are taken on the journal port,
+Specification bounds and holds have their own testbenches
+(``dv/top/tb_top_spec.py`` and ``dv/top/tb_top_spec2.py``). The hold figures are taken on the journal port,
 from the first beat of an item's input record to the first beat of the next
 input record, and count only when the next item was stamped before the first
 record left, so it was waiting. Every output is ready unless the test holds
@@ -913,6 +916,33 @@ it.
        port speaks, the five orders must be released in order ahead of the
        port-down event and accepted, and the later message must be dropped
        from the buffer and counted in ``DROP_COUNT``
+   * - ``ReportLatencyTest``
+     - four quiet accepts, then four sessions sending IOCs that fill,
+       resting orders, their cancels and window rejects back to back, so the
+       journal port sets the pace. Every report is matched with its journal
+       record. The oldest release entry may leave 6 cycles after its record
+       and each entry behind it one cycle after the one before, and the
+       shortest quiet lag from record to report is added for the egress queue
+       and port. A report behind another of its port may start 5 cycles after
+       that one's bound
+   * - ``StaleHeartbeatTest``
+     - an order sets the watermark, then a heartbeat 300 ns below it, an
+       order at the watermark, a heartbeat 1 ns below it and a later order.
+       Both heartbeats must be dropped and counted in ``DROP_COUNT[0]`` with no
+       report, the three orders accepted, and the last one filled by an order
+       of a second port
+   * - ``KillReconnectTest``
+     - a session kill cancels the session's resting order, and the session's
+       orders are rejected with ``SESSION_KILLED`` before and after a
+       port-down and port-up. After an unkill an order is accepted again and
+       trades with an order that rested meanwhile
+   * - ``TimerRulesTest``
+     - ticks with ``TICK_INTERVAL`` at 100, then at 2,048 changed to 3,000
+       while running, then at 2,048 with steps of ``time_i`` of 10,000,
+       5,000 and 1,024 ns, with orders on two ports throughout. Each write and
+       step is placed at least 150 ns from a multiple. The ticks must be
+       exactly the multiples of 1,024, of each interval between its writes,
+       and across a step only the largest multiple passed
 
 Three scenario files in ``dv/tests/cases`` hold the uncross example of the
 specification, an FOK over two levels and a replace that keeps priority, and

@@ -47,6 +47,7 @@ SUITES = {
     ("tb_top_states", "reduced"): ["ReducedStateTest", "StateRandomTest"],
     ("tb_top_sessions", "default"): ["ReconnectHeldJournalTest", "SlowConsumerResetTest", "FullSessionBulkRateTest"],
     ("tb_top_spec", "default"): ["FokPassTimeTest", "SnapshotTimeTest", "MarketDataStallTest", "LeavingPortTest"],
+    ("tb_top_spec2", "default"): ["ReportLatencyTest", "StaleHeartbeatTest", "KillReconnectTest", "TimerRulesTest"],
 }
 
 # Tests that fail today. Each is a known issue of the README, and stays in the
