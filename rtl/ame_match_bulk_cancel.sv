@@ -4,8 +4,10 @@
 // The head's level record and links come through the log of the last few cancels, which also
 // holds the level writes and removes that the level index has not yet taken. Those go out oldest
 // first while later cancels carry on, so a remove that keeps the level index busy does not hold
-// up the outcomes. The store writes of a cancel (free, two relinks, extension free) go out one a
-// cycle ahead of the engine's reads and must be gone before the next cancel leaves.
+// up the outcomes. The store writes of a cancel go out one a cycle ahead of the engine's reads
+// and must be gone before the next cancel leaves. These are the free, which also writes the prev
+// link of the order behind a middle order, the next link of the order in front, and the
+// extension's free, so a middle cancel leaves the store one cycle in four for the next word.
 
 `include "ame_assert.svh"
 
@@ -105,7 +107,7 @@ module ame_match_bulk_cancel
   // Store writes left over from the last cancel
   logic op_free_q;
   logic op_next_q;
-  logic op_prev_q;
+  logic op_relink_q;
   logic op_ext_q;
   handle_t op_handle_q;
   session_t op_session_q;
@@ -162,8 +164,8 @@ module ame_match_bulk_cancel
 
   // Pace and drain
   // $countones rather than $onehot, which the synthesis frontend does not take in design logic
-  assign op_clear = !(op_free_q || op_next_q || op_prev_q || op_ext_q) || ($countones(
-      {op_free_q, op_next_q, op_prev_q, op_ext_q}
+  assign op_clear = !(op_free_q || op_next_q || op_ext_q) || ($countones(
+      {op_free_q, op_next_q, op_ext_q}
   ) == 1 && store_ready_i);
   assign lx_clear = pend_q != PendMax || lx_ready_i;
   assign emit_ready = pace_q == '0 && out_free_i && map_ready_i && op_clear && lx_clear;
@@ -198,22 +200,20 @@ module ame_match_bulk_cancel
 
   // Store writes in a fixed order
   always_comb begin
-    store_write_o     = store_ready_i && (op_free_q || op_next_q || op_prev_q || op_ext_q);
+    store_write_o     = store_ready_i && (op_free_q || op_next_q || op_ext_q);
     store_write_req_o = '0;
     if (op_free_q) begin
       store_write_req_o.op      = STORE_FREE;
       store_write_req_o.handle  = op_handle_q;
       store_write_req_o.session = op_session_q;
+      store_write_req_o.we_prev = op_relink_q;
+      store_write_req_o.next    = op_after_q;
+      store_write_req_o.prev    = op_before_q;
     end else if (op_next_q) begin
       store_write_req_o.op      = STORE_WRITE;
       store_write_req_o.handle  = op_before_q;
       store_write_req_o.we_next = 1'b1;
       store_write_req_o.next    = op_after_q;
-    end else if (op_prev_q) begin
-      store_write_req_o.op      = STORE_WRITE;
-      store_write_req_o.handle  = op_after_q;
-      store_write_req_o.we_prev = 1'b1;
-      store_write_req_o.prev    = op_before_q;
     end else begin
       store_write_req_o.op     = STORE_FREE_EXT;
       store_write_req_o.handle = op_ext_handle_q;
@@ -238,13 +238,13 @@ module ame_match_bulk_cancel
   // Control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= CN_IDLE;
-      pace_q    <= '0;
-      op_free_q <= 1'b0;
-      op_next_q <= 1'b0;
-      op_prev_q <= 1'b0;
-      op_ext_q  <= 1'b0;
-      pend_q    <= '0;
+      state_q     <= CN_IDLE;
+      pace_q      <= '0;
+      op_free_q   <= 1'b0;
+      op_next_q   <= 1'b0;
+      op_relink_q <= 1'b0;
+      op_ext_q    <= 1'b0;
+      pend_q      <= '0;
     end else begin
       unique case (state_q)
         CN_IDLE: if (take_i) state_q <= CN_CALC;
@@ -266,20 +266,19 @@ module ame_match_bulk_cancel
       // Leftover writes, one a cycle
       if (store_ready_i) begin
         if (op_free_q) begin
-          op_free_q <= 1'b0;
+          op_free_q   <= 1'b0;
+          op_relink_q <= 1'b0;
         end else if (op_next_q) begin
           op_next_q <= 1'b0;
-        end else if (op_prev_q) begin
-          op_prev_q <= 1'b0;
         end else begin
           op_ext_q <= 1'b0;
         end
       end
       if (pop_o) begin
-        op_free_q <= 1'b1;
-        op_next_q <= middle_q;
-        op_prev_q <= middle_q;
-        op_ext_q  <= ext_q;
+        op_free_q   <= 1'b1;
+        op_next_q   <= middle_q;
+        op_relink_q <= middle_q;
+        op_ext_q    <= ext_q;
       end
     end
   end

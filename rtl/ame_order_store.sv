@@ -101,6 +101,8 @@ module ame_order_store
   handle_t                           next_addr;
   handle_t                           next_wdata;
   handle_t                           next_rdata;
+  logic                              prev_req;
+  handle_t                           prev_addr;
   handle_t                           prev_rdata;
   order_body_t                       body_rdata;
   logic                              own_req;
@@ -279,14 +281,19 @@ module ame_order_store
   );
 
   // Prev link and body RAMs
+  // A free leaves the prev RAM idle, so a free with we_prev set writes the prev link of the
+  // handle in req_i.next. The bulk engine relinks the order behind a cancelled one this way.
+  assign prev_req = accept && (is_read || ((is_write || is_free) && req_i.we_prev));
+  assign prev_addr = is_free ? req_i.next : req_i.handle;
+
   ame_ram_sp #(
       .DEPTH(NumHandles),
       .WIDTH(HandleW)
   ) u_prev (
       .clk_i  (clk_i),
-      .req_i  (accept && (is_read || (is_write && req_i.we_prev))),
-      .we_i   (is_write),
-      .addr_i (req_i.handle[$clog2(NumHandles)-1:0]),
+      .req_i  (prev_req),
+      .we_i   (is_write || is_free),
+      .addr_i (prev_addr[$clog2(NumHandles)-1:0]),
       .wdata_i(req_i.prev),
       .rdata_o(prev_rdata)
   );
@@ -529,6 +536,8 @@ module ame_order_store
   `AME_ASSERT(FreeOfLive_A, !(accept && is_free) || live_count_q != '0, clk_i, rst_ni)
   `AME_ASSERT(FreeHandleInRange_A, !(accept && is_free) || 32'(req_i.handle) < NumHandles, clk_i,
               rst_ni)
+  `AME_ASSERT(RelinkOtherHandle_A, !(accept && is_free && req_i.we_prev) ||
+              (req_i.next != req_i.handle && 32'(req_i.next) < NumHandles), clk_i, rst_ni)
   `AME_ASSERT(FreeOwnedBit_A, !(s1_valid_q && s1_op_q == STORE_FREE) || (own_rdata & own_bit(
               s1_handle_q[BitW-1:0])) != '0, clk_i, rst_ni)
   `AME_ASSERT(AllocBitClear_A,
@@ -537,5 +546,6 @@ module ame_order_store
   `AME_ASSERT(RefillPortFree_A, !(refill_read && next_busy), clk_i, rst_ni)
 
   `AME_COVER(FindSecondRead_C, find_retry, clk_i, rst_ni)
+  `AME_COVER(FreeRelink_C, accept && is_free && req_i.we_prev, clk_i, rst_ni)
 
 endmodule
