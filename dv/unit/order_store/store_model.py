@@ -44,10 +44,15 @@ class StoreModel:
         self.next.pop(handle, None)
         return {"found": 1, "handle": handle}
 
-    def free(self, handle, session):
+    def free(self, handle, session, relink=None):
+        """relink is (handle, prev link) of another live order whose prev link the free writes."""
         assert self.owner.get(handle) == session, "free of a handle the session does not own"
         del self.owner[handle]
         self.free_fifo.append(handle)
+        if relink is not None:
+            target, prev_link = relink
+            assert target in self.owner, "relink of a free handle"
+            self.prev[target] = prev_link
         return {"found": 1, "handle": handle}
 
     def write(self, handle, we_next, we_prev, we_body, next_link, prev_link, body):

@@ -79,7 +79,7 @@ class StoreBench:
         if op == STORE_ALLOC:
             return model.alloc(session)
         if op == STORE_FREE:
-            return model.free(handle, session)
+            return model.free(handle, session, (next_link, prev_link) if we[1] else None)
         return model.own_find(session, handle)
 
     def _check_response(self):
@@ -140,6 +140,8 @@ class StoreBench:
                 want = self._apply(current)
                 self.expected.append((current, want))
                 self.counts[OP_NAMES[current[0]]] += 1
+                if current[0] == STORE_FREE and current[3][1]:
+                    self.counts["FREE_RELINK"] += 1
                 current = None
             if exhausted and not self.expected:
                 break
@@ -268,6 +270,14 @@ async def random_mixed(dut):
             return request(STORE_READ, handle=rng.choice(live))
         if roll < 0.6 and live:
             handle = rng.choice(live)
+            # Half of these frees also write the prev link of another live order, then read it
+            others = [h for h in live if h != handle]
+            if others and rng.random() < 0.5:
+                target = rng.choice(others)
+                follow.append(request(STORE_READ, handle=target))
+                return request(STORE_FREE, handle=handle, session=model.owner[handle],
+                               we=(0, 1, 0), next_link=target,
+                               prev_link=rng.getrandbits(HANDLE_BITS))
             return request(STORE_FREE, handle=handle, session=model.owner[handle])
         if roll < 0.85:
             if model.live() > bench.num_handles - 8 and live:
@@ -296,3 +306,4 @@ async def random_mixed(dut):
     bench.report()
     assert bench.counts[("OWN_FIND", 1)] > 1000
     assert bench.counts[("FREE", 1)] > 3000
+    assert bench.counts["FREE_RELINK"] > 1000

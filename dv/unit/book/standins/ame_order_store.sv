@@ -94,6 +94,12 @@ module ame_order_store
           $error("store stand-in: bad free of handle %0d", req.handle);
         owned[req.handle] = 1'b0;
         free_fifo.push_back(req.handle);
+        // A free may also write the prev link of another live order
+        if (req.we_prev) begin
+          if (!owned[req.next] || req.next == req.handle)
+            $error("store stand-in: relink of free handle %0d", req.next);
+          prev_mem[req.next] = req.prev;
+        end
         rsp.found = 1'b1;
       end
       STORE_OWN_FIND: begin
