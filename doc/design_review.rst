@@ -307,7 +307,10 @@ what was built for them.
        words, filters them as they return and keeps the cancels flowing at
        one every 4 cycles, with a log of recent writes that corrects reads
        already in flight. The level writes of the cancels wait in that log
-       while the level index is busy with a remove.
+       while the level index is busy with a remove. The free of a cancel in
+       the middle of its level also writes the prev link of the order
+       behind, so the order store has a cycle in four for the next
+       ownership word.
      - ``unit/book::test_bulk``, ``top::BulkCancelRateTest``,
        ``top::KillPaceTest``
 

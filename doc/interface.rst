@@ -792,14 +792,15 @@ For example, a mass cancel filtered by instrument of a session with 1,170
 orders on other instruments and 30 plain orders on the named one, held in 32
 ownership words, takes at most 24 + 2 x 1,170 + 4 x 30 = 2,484 cycles.
 
-The word term covers the two cases in which the order store, not the pace,
-sets the rate. A cancel in the middle of its level takes four store requests
-(the free, two link writes and the read of a later order), so a run of such
-cancels fills the store and the find of the next word costs a cancel two more
-cycles. A session spread thinly over the handles, with a few orders in a word,
-needs a find for every few orders, and a find answers three cycles after it
-is asked. Elsewhere the finds go out in spare store cycles and the word term
-is not spent.
+The word term covers a session spread thinly over the handles, with a few
+orders in each of its words, where the order store and not the pace sets the
+rate. Such a session needs a find for every few orders, and a find answers
+three cycles after it is asked. Otherwise the finds go out in spare store
+cycles and the word term is not spent. A cancel in the middle of its level
+takes three store requests in its four cycles: the free, which also writes
+the prev link of the order behind (see Order store requests), the next-link
+write of the order in front, and the read of a later order. The fourth cycle
+is left for the find.
 
 Cancel-replace
 ~~~~~~~~~~~~~~
@@ -2409,5 +2410,69 @@ low in those cycles.
 The unlink and replace engines delete the map entry by key before the free,
 so they leave ``map_i`` low. The bulk engine and the uncross issue unit still
 form their own free requests. Either can take the unit over as above, the
-bulk engine with its relink writes between the two steps and the uncross with
-its link write after them.
+bulk engine with its next-link write between the two steps and the uncross
+with its link write after them.
+
+Order store requests
+~~~~~~~~~~~~~~~~~~~~
+
+The order store (``ame_order_store``) keeps a next link, a prev link and a
+body for every handle, each in its own RAM, and an ownership bitmap for every
+session, 64 handles to a word. It takes at most one request a cycle and
+answers each request two cycles after taking it, in the order taken. A find
+whose bound is not at the start of a word holds the store for one more cycle,
+in which it reads a second word when the first holds nothing at or above the
+bound, and then answers a cycle later. An allocation or free of a main record
+writes its ownership word back in the next cycle, so an allocation, free or
+find is not taken in that cycle.
+
+.. list-table:: Order store requests
+   :header-rows: 1
+
+   * - Request
+     - Fields read
+     - Action
+     - Answer
+   * - ``STORE_READ``
+     - ``handle``
+     - reads the next link, prev link and body
+     - the three fields
+   * - ``STORE_WRITE``
+     - ``handle``, ``we_next``, ``we_prev``, ``we_body`` and the fields they
+       enable
+     - writes the enabled fields
+     - none
+   * - ``STORE_ALLOC``
+     - ``session``
+     - takes the next free handle and sets its ownership bit
+     - ``found`` and the handle
+   * - ``STORE_ALLOC_EXT``
+     - none
+     - takes the next free handle for an iceberg extension, which has no
+       ownership bit
+     - ``found`` and the handle
+   * - ``STORE_FREE``
+     - ``handle``, ``session``, and ``we_prev``, ``next`` and ``prev`` for a
+       relink
+     - gives the handle back and clears its ownership bit, and with
+       ``we_prev`` set also writes ``prev`` into the prev link of handle
+       ``next``
+     - none
+   * - ``STORE_FREE_EXT``
+     - ``handle``, and the same relink fields
+     - gives an extension's handle back, with the same relink
+     - none
+   * - ``STORE_OWN_FIND``
+     - ``session``, and ``handle`` as the bound
+     - finds the session's lowest owned handle at or above the bound
+     - ``found``, the handle, and the word's owned bits from the bound up in
+       ``next`` and ``body``
+
+A free uses the next-link RAM for the free list but leaves the prev-link RAM
+idle, so it can carry one prev-link write of another order. We call this the
+relink. The order named by ``next`` must be live and must not be the handle
+freed. The bulk engine relinks when it cancels an order in the middle of its
+level: the free of the cancelled order sets the prev link of the order behind
+it to the order in front, and a ``STORE_WRITE`` sets the next link of the
+order in front. The sweep, unlink, replace and uncross engines send their
+frees with ``we_prev`` low.

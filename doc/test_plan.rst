@@ -980,6 +980,11 @@ last column gives the tests that hit it in the coverage run.
      - ``FindSecondRead_C``
      - an ownership find reads a second word
      - ``unit/order_store::random_mixed``, ``top::RandomTest``
+   * - ``ame_order_store``
+     - ``FreeRelink_C``
+     - a free also writes the prev link of another order
+     - ``unit/order_store::random_mixed``, ``unit/book::test_bulk``,
+       ``top::BulkCancelRateTest``
    * - ``ame_match_sweep``
      - ``LevelMove_C``
      - a sweep empties a level and moves on to the next crossing level
