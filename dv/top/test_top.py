@@ -54,16 +54,13 @@ ALTERNATING_LEVEL = ("a level that alternates plain orders and refreshing iceber
                      "per pair, so its fills come up to 5 cycles apart on the first pass, and more on a long level")
 UNCROSS_PACE = ("uncross fills that empty a level on each side come more than 4 cycles apart, because the level index "
                 "drains its remove queue one remove every 3 cycles")
-BULK_PACE = ("a cancel in the middle of its level takes four order store requests, so the find of the next ownership "
-             "word delays a cancel, and a mass cancel or session kill of interleaved orders averages 4.01 to 4.03 cycles")
 FULL_SESSION_BULK_PACE = ("on sessions of more than 1,000 orders the session kill averages 4.02 cycles a cancelled "
-                          "order, with a worst gap of 12")
+                          "order, with a worst gap of 12, all of it in the cancels that each remove their level")
 KNOWN_FAILING = {
     ("default", "IcebergLevelRateTest"): ALTERNATING_LEVEL,
     ("default", "LongIcebergLevelRateTest"): ALTERNATING_LEVEL,
     ("default", "UncrossEmptyLevelsRateTest"): UNCROSS_PACE,
     ("default", "WindowUncrossTest"): UNCROSS_PACE,
-    ("default", "BulkCancelRateTest"): BULK_PACE,
     ("default", "FullSessionBulkRateTest"): FULL_SESSION_BULK_PACE,
 }
 

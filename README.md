@@ -115,10 +115,11 @@ The test plan is in `doc/test_plan.rst`.
 Every figure below names the target that measured it. The cycle figures come
 from the rate tests in `dv/top` (`PerfTest`, `OneLevelRateTest`,
 `RefreshFillTest`, `IcebergLevelRateTest`, `IocRateTest`, `MessageRateTest`,
-`BulkCancelRateTest`), which `make test` runs and which write them to
-`build/PerfTest/perf.txt`, with every output port always ready. Synthesis
-figures are from `make synth` (the flow's synthesis step on ASAP7 with the
-fakeram macros as black boxes) and the storage report that it runs.
+`BulkCancelRateTest`, `FullSessionBulkRateTest`), which `make test` runs and
+which write them to `build/PerfTest/perf.txt`, with every output port always
+ready. Synthesis figures are from `make synth` (the flow's synthesis step on
+ASAP7 with the fakeram macros as black boxes) and the storage report that it
+runs.
 
 | Figure | Target | Measured | Target met | Measured by |
 |---|---|---|---|---|
@@ -136,7 +137,8 @@ fakeram macros as black boxes) and the storage report that it runs.
 | Cycles from sequencer release to the first report beat, one level crossed | at most 48 | 28 | yes | `make test` (`PerfTest`) |
 | Cycles between uncross fills in the engine, by book shape (below) | at most 4 | 3 to 9 | no | `make test` (`dv/unit/book` `test_uncross_fill_rate`, known failing) |
 | Uncross of a book crossed on all 512 ticks on both sides, command to first fill | at most 1,724 (the specification's bound) | 1,716 | yes | `make test` (`dv/unit/book` `whole_window`) |
-| Bulk cancels, cycles per cancelled order (mass cancel, filtered mass cancel, session kill, instrument kill) | at most 4 | 4.00 (filtered mass cancel, instrument kill), 4.01 (session kill), 4.03 (mass cancel) | no (cancels in the middle of their levels fill the order store) | `make test` (`BulkCancelRateTest`, known failing) |
+| Bulk cancels, cycles per cancelled order (mass cancel, filtered mass cancel, session kill, instrument kill) | at most 4 | 4.00 for each, worst gap 4 | yes | `make test` (`BulkCancelRateTest`) |
+| Bulk cancels on sessions of more than 1,000 orders in a dense run of handles, cycles per cancelled order | at most 4 | 4.00 (both mass cancels, instrument kill), 4.02 with a worst gap of 12 (session kill) | no for the session kill | `make test` (`FullSessionBulkRateTest`, known failing) |
 | Bulk cancels, cycles per order skipped by a filtered mass cancel | at most 2 | 1.75, and 2.40 with one order in each ownership word | yes, no with one order a word | `make test` (`BulkCancelRateTest`, and `dv/unit/book` `test_bulk` for one order a word) |
 | Storage of the state that sizes a partition | at most 3 Mbit | 3,075,067 bits (2.933 Mbit) | yes | `make synth` |
 | Message buffers (ingress, egress, output FIFOs) | | 573,670 bits (0.547 Mbit) | | `make synth` |
@@ -169,16 +171,16 @@ last column leaves the word term out.
 |---|---|---:|---:|---:|
 | Mass cancel filtered by an instrument the session has no orders on | 1,200 skipped in 35 words | 2,152 | 2,494 | 2,424 |
 | Filtered by instrument and side | 1,194 skipped, 6 cancelled | 2,172 | 2,506 | 2,436 |
-| Filtered by instrument | 1,024 skipped, 170 cancelled (19 icebergs) | 2,713 | 2,860 | 2,790 |
+| Filtered by instrument | 1,024 skipped, 170 cancelled (19 icebergs) | 2,589 | 2,860 | 2,790 |
 | Instrument kill | 298 cancelled (18 icebergs) over 24 levels | 1,253 | 1,300 | 1,300 |
-| Session kill | 854 cancelled (96 icebergs) | 3,559 | 3,702 | 3,632 |
+| Session kill | 854 cancelled (96 icebergs) | 3,432 | 3,702 | 3,632 |
 | Mass cancel without a filter | 387 cancelled, 4 cycles apart | 1,563 | 1,632 | 1,572 |
 | Filtered, one order in each ownership word | 85 skipped in 85 words | 228 | 364 | 194 |
-| Without a filter, one order in each ownership word | 85 cancelled in 85 words | 447 | 534 | 364 |
+| Without a filter, one order in each ownership word | 85 cancelled in 85 words | 356 | 534 | 364 |
 
-Every case but the last two meets the bound without the word term. A session
-with one order in a word needs a find for every order, and the finds set the
-rate there.
+Every case but the filtered one with one order in each ownership word meets
+the bound without the word term. A session with one order in a word needs a
+find for every order, and when every order is skipped the finds set the rate.
 
 The synthesis rows come from `make synth-ame_default` and the timing step of
 `make synth` on the merged RTL of this release, before the sweep was split
@@ -369,21 +371,22 @@ them run in CI as expected failures.
   which was 1,064 cycles. The requirements set no search time, and the
   512-entry total RAM that the faster search would need costs area, which is
   the block's first goal.
-- The bound of a bulk cancel keeps 2 cycles per ownership word for the two
-  cases in which the order store sets the rate. A cancel in the middle of its
-  level takes four store requests (free, two link writes, the next read), so
-  the find of the next word delays a cancel by 2 cycles, and a mass cancel or
-  session kill of orders that sit between other sessions' orders averages
-  4.01 to 4.03 cycles a cancelled order (`BulkCancelRateTest`). Writing the
-  prev link of the next order as part of the free, in the order store, would
-  leave a spare store cycle per cancel. A session with one order in each
-  ownership word takes 2.40 cycles per skipped order and 5 per cancelled
-  order (`dv/unit/book` `test_bulk`), where its orders sit between others and
-  every cancel also needs a find. An iceberg in a kill costs 6 cycles.
-  On sessions of more than 1,000 orders in a dense run of handles
+- On sessions of more than 1,000 orders in a dense run of handles
   (`FullSessionBulkRateTest`) the session kill averages 4.02 cycles a
   cancelled order with a worst gap of 12, while both mass cancels and the
-  instrument kill hold 4.00.
+  instrument kill hold 4.00. The killed session is then alone on its 120
+  levels, so each of its last 120 cancels removes a level, and every gap
+  above 4 cycles falls among those cancels. The level index then takes a
+  remove and the level read of a later order for every cancel, and it drains
+  its remove queue one remove every 3 cycles and holds other requests until
+  the queue is empty (see the uncross entry above). The order store is not the
+  limit there, because these cancels take the heads of their levels.
+- The bound of a bulk cancel keeps 2 cycles per ownership word for a session
+  spread thinly over the handles. A session with one order in each ownership
+  word takes 2.40 cycles per skipped order (`dv/unit/book` `test_bulk`),
+  because every order needs a find. Unfiltered, the same session is
+  cancelled at 4.01 cycles an order, within the bound without the word term.
+  An iceberg in a kill costs 6 cycles.
 - A filtered mass cancel reads every order of the session and never walks the
   instrument's own levels, even when they hold far fewer orders. The engine
   keeps no count of resting orders per instrument to choose the walk with.
