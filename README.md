@@ -510,23 +510,49 @@ them run in CI as expected failures.
   response through the choice of the next head read to the store request,
   which leaves nothing for wires.
 - `make netlist-test` fails on the gate-level netlist at cycle 2,412, so the
-  netlist has not been compared with the model under traffic. On the netlist
-  of the RTL this release started from, a dump of the unit boundaries showed
-  the match reading the record of the third order of the run, which rests
-  alone on its level, with its `next` and `prev` links unknown, because the
-  links of an order that opens a level are never written. Two cycles later
-  `tc_read_valid_o` and `tc_last_valid_o` of `ame_match` were unknown, and six
-  cycles after that `jnl_tvalid_o` and `md_tvalid_o`, where the run stops. In
-  the RTL the unlink steps carry those links only as data that the level's
-  head and tail comparisons discard. A run on the netlist of the merged RTL
-  with the RAM models started from random contents stopped at the same time
-  on the same output, so the unknown does not come from the RAM contents
-  alone. Flip-flops that are not reset (data registers and the request
-  channels' capture slots) start unknown in Icarus and random in the RTL
-  tests, and the gates that carry the unknown into the control were not
-  traced, so whether this is pessimism of the cell models or a real
-  dependence on an unwritten value is not known. Writing null links when a
-  level is opened was not tried. The reset check covers only a reset from
+  netlist has not been compared with the model under traffic. We traced the
+  unknown on the netlist of the current RTL with the RAM models started from
+  random contents, checking every flip-flop and RAM output of the book, the
+  report and the journal for unknowns each cycle from cycle 2,120 and dumping
+  the match, the level index and the order store from cycle 2,340. The first
+  control state to go unknown is the sweep's remaining quantity (`remaining_q`
+  of `ame_match_sweep_fill`), which takes seven unknown bits when the first
+  aggressor starts its sweep at cycle 2,394. That register and the fill size
+  (`fill_q`) have no reset and had not been written yet. Each of the seven
+  bits comes out of an `AO21x1` or `AO22x1` whose two product inputs are both
+  unknown and carry the same register bit in opposite senses. Bit 28, for
+  example, comes out of an `AO21x1` with `A1 = !remaining_q[28]`, `A2 =
+  remaining_q[28] | ...` and `B = 0`, which is 0 for either value of the bit
+  while the cell model gives X. We evaluated the cones of all seven bits with
+  random values for their 114 unknown register bits 300 times, and every bit
+  came out 0 every time. This is the usual pessimism of gate-level unknowns
+  over reconvergent logic, not a dependence of the design on an unwritten
+  value. No single cell in the traced cones gives X for inputs that decide its
+  output. The unknown quantity then makes the take's compare unknown, so the
+  working level record and `tc_read_valid_o` and `tc_last_valid_o` of
+  `ame_match` go unknown at cycle 2,405, the sweep, order and control state
+  machines at cycle 2,406, the rest of the match at cycle 2,407, and
+  `jnl_tvalid_o` and `md_tvalid_o` at cycle 2,411, which the testbench samples
+  at cycle 2,412. In this run the record of the resting order came back from
+  the store with known (random) `next` and `prev` links, so the unwritten
+  links of an order that opens a level are not the cause. In the RTL they are
+  read only as data that the level's head and tail comparisons discard, and no
+  RTL change was made. The RTL tests start every flip-flop without a reset
+  from a random value (`+verilator+rand+reset+2`), so the gate-level random
+  test should do the same, with a seeded random value forced onto the output
+  of every flip-flop without an asynchronous reset (45,908 cells) for the
+  first 6 ns of the run and then released. The reset check keeps starting
+  every flip-flop from unknown, so it still shows that the control is reset.
+  We ran `RandomTest` once more on the same netlist with such a force added to
+  the testbench build (outside `make netlist-test`). It ran to its end at
+  11,730 ns without stopping on an unknown, and the model-free checks and the
+  comparison with the model passed, but the check that every report leaves
+  after the journal has taken its record failed. Reports left in the cycle in
+  which the journal took their records (port 0 report 1 at cycle 222 is the
+  first of the 12 listed), where a later cycle is required. Whether this is a
+  race between the monitors on the zero-delay netlist or a real difference of
+  the netlist was not traced. `make netlist-test` itself still starts from
+  unknowns and fails as described. The reset check covers only a reset from
   power-up with idle inputs, and leaves `tdata`, `tkeep` and `prdata`
   unchecked.
 - A silent port is declared dead 5 to 13 cycles after its silence bound has
