@@ -513,8 +513,9 @@ them run in CI as expected failures.
   which leaves nothing for wires.
 - `make netlist-test` fails on the gate-level netlist at cycle 2,412, so the
   netlist has not been compared with the model under traffic. We traced the
-  unknown on the netlist of the current RTL with the RAM models started from
-  random contents, checking every flip-flop and RAM output of the book, the
+  unknown on the netlist of the `make synth` run above, which predates the
+  order store's relinking free and the level index pipeline's own module,
+  with the RAM models started from random contents, checking every flip-flop and RAM output of the book, the
   report and the journal for unknowns each cycle from cycle 2,120 and dumping
   the match, the level index and the order store from cycle 2,340. The first
   control state to go unknown is the sweep's remaining quantity (`remaining_q`
