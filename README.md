@@ -189,8 +189,8 @@ The synthesis rows come from `make synth-ame_default` and the timing step of
 into its state machine and datapath files. That split moves logic between
 files of one layout unit and was not synthesized again. Nor were two later
 changes: the level index's pipeline moved into its own module
-(`ame_level_pipeline`, shown equivalent to the old `ame_level_index` with
-eqy), and the order store's free learned to write the prev link of the order
+(`ame_level_pipeline`, shown equivalent to the old `ame_level_index` by a
+one-off eqy run that is not in the repository), and the order store's free learned to write the prev link of the order
 behind (a 2:1 address mux on one RAM). The reduced build was
 synthesized only on the RTL this release started from (369,152 cells,
 3,074,965 bits of partition state). The per-unit table below is from the
