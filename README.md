@@ -257,18 +257,29 @@ setup and hold slack at the slow and fast corners, router DRC count and
 unrouted nets) and fails on a unit that did not finish. Hold is repaired with
 a margin of 30 ps (`HOLD_SLACK_MARGIN`), which was added after the first
 layouts of `ame_ingress` and `ame_egress` missed hold at the fast corner.
+Units with more than 1,000 port bits place a pin on every track of M4 to M7
+(`AME_DENSE_PIN_UNITS`), because a unit cut out of the block has far more
+ports for its area than a chip has pins, and the hold repair of
+`ame_level_leaf`, whose ports drive the data pins of its eight macros, may
+add buffers up to 60 % of its instances rather than the resizer's 20 %.
 
-Two units have passed layout so far, and one more has finished a layout that
-misses hold (`make pnr-report AME_UNIT="ame_regs ame_ingress ame_egress"`,
-slack in ps).
-Every other unit of `AME_PNR_UNITS` has not been laid out (see the known
-issues).
+Nine of the 30 units in `AME_PNR_UNITS` have passed layout so far, each on
+RTL that has not changed since (`make pnr-report AME_UNIT="ame_regs
+ame_ingress ame_egress ame_session ame_level_best ame_match_snapshot
+ame_auction ame_match_order ame_level_leaf"`, slack in ps). The other units
+have not been laid out (see the known issues).
 
 | Unit | Cells | Area (um2) | Util. | WC setup | WC hold | BC setup | BC hold | Router DRC | Unrouted nets | Status |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
 | ame_regs | 12,206 | 1,669 | 44 % | +529.2 | +30.5 | +999.3 | +22.7 | 0 | 0 | ok |
 | ame_ingress | 7,533 | 2,672 | 42 % | +567.9 | +53.2 | +1047.0 | +15.7 | 0 | 0 | ok |
-| ame_egress, without the hold margin | 4,179 | 3,422 | 41 % | +522.3 | +25.5 | +1015.3 | -2.1 | 0 | 0 | fails BC hold |
+| ame_egress | 4,453 | 3,442 | 41 % | +507.2 | +57.4 | +1006.3 | +23.0 | 0 | 0 | ok |
+| ame_session | 15,991 | 2,339 | 43 % | +481.8 | +48.1 | +1034.4 | +31.5 | 0 | 0 | ok |
+| ame_level_best | 1,134 | 128 | 47 % | +89.3 | +41.7 | +309.4 | +30.5 | 0 | 0 | ok |
+| ame_match_snapshot | 1,642 | 152 | 43 % | +211.3 | +48.6 | +367.3 | +33.4 | 0 | 0 | ok |
+| ame_auction | 7,630 | 1,186 | 43 % | +1012.3 | +32.1 | +1284.9 | +28.2 | 0 | 0 | ok |
+| ame_match_order | 7,083 | 777 | 43 % | +14.1 | +42.5 | +270.1 | +30.3 | 0 | 0 | ok |
+| ame_level_leaf | 2,384 | 3,140 | 42 % | +689.1 | +46.1 | +1082.1 | +29.8 | 0 | 0 | ok |
 
 The cells of the units below were measured on this release's RTL with
 `make synth-unit` (the glue rows with `make synth-glue`, where each black box
@@ -463,21 +474,22 @@ them run in CI as expected failures.
   index, the sweep's pop of the walk output and back into the stream's walk
   limit crosses three layout units, so no unit layout times it whole. It
   has 194.3 ps of setup slack after synthesis without wires (`make synth`).
-- The release has not passed layout. Of the units of `AME_PNR_UNITS` only
-  `ame_regs` and `ame_ingress` have layouts that meet every check. The
-  first layout of `ame_ingress`, without a hold margin, missed hold at the
-  fast corner by 10.4 ps, and its second, with the 30 ps margin, passes. The
-  first layout of `ame_egress` also misses fast-corner hold, by 2.1 ps, and
-  was not laid out again with the margin. The layouts of `ame_order_map` and
-  `ame_session` were still routing, and every other unit has not been laid
-  out. The units were laid out from the RTL at the start of this release
-  (`ame_regs`, `ame_ingress`) and after the slow-consumer change
-  (`ame_egress`), and none of their RTL changed later.
+- The release has not passed layout. Nine of the 30 units of
+  `AME_PNR_UNITS` have layouts that meet every check (see the layout table),
+  and the other 21 have not been laid out, because a unit takes 10 to 60
+  minutes on a shared build machine. The first layouts of `ame_ingress` and
+  `ame_egress`, without a hold margin, missed hold at the fast corner by 10.4
+  and 2.1 ps, and their second layouts, with the 30 ps margin, pass. The
+  first layout of `ame_match_snapshot` stopped in pin placement (1,128 port
+  bits around a die of 141 um2 of cells) and the first of `ame_level_leaf` in
+  hold repair at the resizer's buffer limit; both pass with the pin and
+  buffer settings of the layout section. The layout of `ame_order_map` was
+  stopped by the machine's memory limit at 11 GB during routing while another
+  layout ran beside it, and has not been run again alone.
   The SDC first took the unit's reference clock pin from whichever register
   came first, which in `ame_order_map` was a macro at the end of a long clock
   branch, and charged its 1,048 ps of insertion delay to every port. It now
-  takes a standard-cell flop, and the first `ame_order_map` and
-  `ame_ingress` layouts were restarted for it.
+  takes a standard-cell flop.
 - The logic placed directly in `ame_level_index` and `ame_match`, around the
   parts that are laid out, is not laid out (9 and 731 cells with
   `make synth-glue`, black boxes included). In the level index this is one
