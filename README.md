@@ -146,7 +146,7 @@ fakeram macros as black boxes) and the storage report that it runs.
 | All memory bits | | 3,648,834 bits (3.480 Mbit) | | `make synth` |
 | Flip-flops, cells, macros and area, default build | | 64,911 flip-flops, 414,502 cells with 112 macros, 311,067 um2 | | `make synth` |
 | Worst setup slack of the synthesized default netlist, slow corner | 0 or more | +194.3 ps | yes, on the RTL named below | `make synth` |
-| Line and branch coverage, cover points | at least 90 % | 99.5 % of lines, 97.6 % of branches, 51 of 51 cover points (on the RTL before the sweep was split into its state machine and datapath) | yes | `make coverage` |
+| Line and branch coverage, cover points | at least 90 % | 99.5 % of lines, 97.6 % of branches, 52 of 52 cover points | yes | `make coverage` |
 | Planted mutants of the units rewritten since the previous draw (rows 66 to 78 of `dv/mutants/mutants.tsv`), run alone | every row killed or waived with a reason | 13 of 13 killed, none waived (the other rows were not run on this RTL) | yes | `dv/mutants/run.sh 66 67 68 69 70 71 72 73 74 75 76 77 78` (`MUTANT_JOBS=2`) |
 
 The uncross figures come from the logs of `dv/unit/book/test_uncross.py`
