@@ -116,6 +116,14 @@ if [ "$#" -gt 0 ]; then
   ids=("$@")
 fi
 [ "${#ids[@]}" -gt 0 ] || { echo "mutants: no mutant drawn" >&2; exit 1; }
+
+# A row whose line no longer holds its text gets no verdict, so the run stops
+# before its first build rather than after an hour of the others
+stale=$(for id in "${ids[@]}"; do
+  IFS=$'\t' read -r _ file line old _ < <(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$table")
+  [ "$(sed -n "${line}p" "$file" 2> /dev/null)" = "$old" ] || echo "$id ($file:$line)"
+done)
+[ -z "$stale" ] || { sed 's/^/mutants: stale row /' <<< "$stale" >&2; exit 1; }
 mapfile -t tests < <(for id in "${ids[@]}"; do
   awk -F'\t' -v id="$id" 'NR > 1 && $1 == id { print $6 }' "$table"
 done | sort -u)
