@@ -263,11 +263,12 @@ ports for its area than a chip has pins, and the hold repair of
 `ame_level_leaf`, whose ports drive the data pins of its eight macros, may
 add buffers up to 60 % of its instances rather than the resizer's 20 %.
 
-Nine of the 30 units in `AME_PNR_UNITS` have passed layout so far, each on
-RTL that has not changed since (`make pnr-report AME_UNIT="ame_regs
-ame_ingress ame_egress ame_session ame_level_best ame_match_snapshot
-ame_auction ame_match_order ame_level_leaf"`, slack in ps). The other units
-have not been laid out (see the known issues).
+Thirteen of the 30 units in `AME_PNR_UNITS` have passed layout so far, each
+on RTL that has not changed since (`make pnr-report AME_UNIT="ame_regs
+ame_ingress ame_egress ame_session ame_journal ame_auction ame_level_best
+ame_level_leaf ame_level_entry ame_match_order ame_match_replace
+ame_match_cmd ame_match_snapshot"`, slack in ps). The other units have not
+been laid out (see the known issues).
 
 | Unit | Cells | Area (um2) | Util. | WC setup | WC hold | BC setup | BC hold | Router DRC | Unrouted nets | Status |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
@@ -275,11 +276,15 @@ have not been laid out (see the known issues).
 | ame_ingress | 7,533 | 2,672 | 42 % | +567.9 | +53.2 | +1047.0 | +15.7 | 0 | 0 | ok |
 | ame_egress | 4,453 | 3,442 | 41 % | +507.2 | +57.4 | +1006.3 | +23.0 | 0 | 0 | ok |
 | ame_session | 15,991 | 2,339 | 43 % | +481.8 | +48.1 | +1034.4 | +31.5 | 0 | 0 | ok |
-| ame_level_best | 1,134 | 128 | 47 % | +89.3 | +41.7 | +309.4 | +30.5 | 0 | 0 | ok |
-| ame_match_snapshot | 1,642 | 152 | 43 % | +211.3 | +48.6 | +367.3 | +33.4 | 0 | 0 | ok |
+| ame_journal | 11,095 | 3,201 | 41 % | +795.2 | +31.5 | +1156.2 | +12.4 | 0 | 0 | ok |
 | ame_auction | 7,630 | 1,186 | 43 % | +1012.3 | +32.1 | +1284.9 | +28.2 | 0 | 0 | ok |
-| ame_match_order | 7,083 | 777 | 43 % | +14.1 | +42.5 | +270.1 | +30.3 | 0 | 0 | ok |
+| ame_level_best | 1,134 | 128 | 47 % | +89.3 | +41.7 | +309.4 | +30.5 | 0 | 0 | ok |
 | ame_level_leaf | 2,384 | 3,140 | 42 % | +689.1 | +46.1 | +1082.1 | +29.8 | 0 | 0 | ok |
+| ame_level_entry | 3,922 | 493 | 48 % | +114.3 | +39.5 | +318.2 | +28.7 | 0 | 0 | ok |
+| ame_match_order | 7,083 | 777 | 43 % | +14.1 | +42.5 | +270.1 | +30.3 | 0 | 0 | ok |
+| ame_match_replace | 2,231 | 240 | 48 % | +32.2 | +47.2 | +281.6 | +32.9 | 0 | 0 | ok |
+| ame_match_cmd | 6,810 | 704 | 57 % | +155.7 | +40.8 | +321.2 | +29.9 | 0 | 0 | ok |
+| ame_match_snapshot | 1,642 | 152 | 43 % | +211.3 | +48.6 | +367.3 | +33.4 | 0 | 0 | ok |
 
 The cells of the units below were measured on this release's RTL with
 `make synth-unit` (the glue rows with `make synth-glue`, where each black box
@@ -474,9 +479,9 @@ them run in CI as expected failures.
   index, the sweep's pop of the walk output and back into the stream's walk
   limit crosses three layout units, so no unit layout times it whole. It
   has 194.3 ps of setup slack after synthesis without wires (`make synth`).
-- The release has not passed layout. Nine of the 30 units of
+- The release has not passed layout. Thirteen of the 30 units of
   `AME_PNR_UNITS` have layouts that meet every check (see the layout table),
-  and the other 21 have not been laid out, because a unit takes 10 to 60
+  and the other 17 have not been laid out, because a unit takes 10 to 60
   minutes on a shared build machine. The first layouts of `ame_ingress` and
   `ame_egress`, without a hold margin, missed hold at the fast corner by 10.4
   and 2.1 ps, and their second layouts, with the 30 ps margin, pass. The
