@@ -108,10 +108,13 @@ export POST_FLOORPLAN_TCL = $(AME_ROOT)/syn/reset_paths.tcl
 export POST_FINAL_REPORT_TCL = $(AME_ROOT)/syn/pnr_corners.tcl
 export PRE_CTS_TCL = $(AME_ROOT)/syn/repair_limits.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(AME_ROOT)/syn/repair_limits.tcl
-export AME_MAX_BUFFER_PERCENT = $(or $(AME_BUFFER_PERCENT_$(AME_UNIT)),20)
+export AME_MAX_BUFFER_PERCENT = $(or $(AME_BUFFER_PERCENT_$(AME_UNIT)),50)
 endif
 
-# Hold buffers of the macro-bound units, as a share of their instances
+# Hold buffers as a share of a unit's instances. The resizer stops at 20 %,
+# which ame_match_rest reached while padding hundreds of output ports to the
+# hold margin, and ame_level_leaf drives the data pins of eight macros
+# straight from its ports.
 AME_BUFFER_PERCENT_ame_level_leaf = 60
 
 # Pin placement
