@@ -259,9 +259,11 @@ a margin of 30 ps (`HOLD_SLACK_MARGIN`), which was added after the first
 layouts of `ame_ingress` and `ame_egress` missed hold at the fast corner.
 Units with more than 1,000 port bits place a pin on every track of M4 to M7
 (`AME_DENSE_PIN_UNITS`), because a unit cut out of the block has far more
-ports for its area than a chip has pins, and the hold repair of
-`ame_level_leaf`, whose ports drive the data pins of its eight macros, may
-add buffers up to 60 % of its instances rather than the resizer's 20 %.
+ports for its area than a chip has pins. The hold repair of a unit may add
+buffers up to 50 % of its instances rather than the resizer's 20 %, and
+that of `ame_level_leaf`, whose ports drive the data pins of its eight
+macros, up to 60 %. No unit that passed with the lower limits reached them,
+so their layouts stand.
 
 Thirteen of the 30 units in `AME_PNR_UNITS` have passed layout so far, each
 on RTL that has not changed since (`make pnr-report AME_UNIT="ame_regs
@@ -488,7 +490,9 @@ them run in CI as expected failures.
   first layout of `ame_match_snapshot` stopped in pin placement (1,128 port
   bits around a die of 141 um2 of cells) and the first of `ame_level_leaf` in
   hold repair at the resizer's buffer limit; both pass with the pin and
-  buffer settings of the layout section. The layout of `ame_order_map` was
+  buffer settings of the layout section. The first layout of
+  `ame_match_rest` also stopped at the buffer limit, padding its output
+  ports to the hold margin, and was started again with the 50 % limit. The layout of `ame_order_map` was
   stopped by the machine's memory limit at 11 GB during routing while another
   layout ran beside it, and has not been run again alone.
   The SDC first took the unit's reference clock pin from whichever register
