@@ -147,7 +147,7 @@ fakeram macros as black boxes) and the storage report that it runs.
 | Flip-flops, cells, macros and area, default build | | 64,911 flip-flops, 414,502 cells with 112 macros, 311,067 um2 | | `make synth` |
 | Worst setup slack of the synthesized default netlist, slow corner | 0 or more | +194.3 ps | yes, on the RTL named below | `make synth` |
 | Line and branch coverage, cover points | at least 90 % | 99.5 % of lines, 97.6 % of branches, 52 of 52 cover points | yes | `make coverage` |
-| Planted mutants of the units rewritten since the previous draw (rows 66 to 78 of `dv/mutants/mutants.tsv`), run alone | every row killed or waived with a reason | 13 of 13 killed, none waived (the other rows were not run on this RTL) | yes | `dv/mutants/run.sh 66 67 68 69 70 71 72 73 74 75 76 77 78` (`MUTANT_JOBS=2`) |
+| Planted mutants, every row of `dv/mutants/mutants.tsv` (54, rows 66 to 78 drawn in this release) | every row killed or waived with a reason | 54 of 54 killed, none waived | yes | `make mutants` (51 rows; rows 33, 71 and 72, whose statements moved with the order store's relinking free, by `dv/mutants/run.sh 33 71 72` after their line numbers were corrected) |
 
 The uncross figures come from the logs of `dv/unit/book/test_uncross.py`
 (`build/sim/uncross_units`), in cycles between two fills in the engine.
