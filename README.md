@@ -265,12 +265,12 @@ that of `ame_level_leaf`, whose ports drive the data pins of its eight
 macros, up to 60 %. No unit that passed with the lower limits reached them,
 so their layouts stand.
 
-Thirteen of the 30 units in `AME_PNR_UNITS` have passed layout so far, each
+Fifteen of the 30 units in `AME_PNR_UNITS` have passed layout so far, each
 on RTL that has not changed since (`make pnr-report AME_UNIT="ame_regs
 ame_ingress ame_egress ame_session ame_journal ame_auction ame_level_best
-ame_level_leaf ame_level_entry ame_match_order ame_match_replace
-ame_match_cmd ame_match_snapshot"`, slack in ps). The other units have not
-been laid out (see the known issues).
+ame_level_leaf ame_level_entry ame_match_front ame_match_order
+ame_match_replace ame_match_cmd ame_match_ctrl ame_match_snapshot"`, slack
+in ps). The other units have not been laid out (see the known issues).
 
 | Unit | Cells | Area (um2) | Util. | WC setup | WC hold | BC setup | BC hold | Router DRC | Unrouted nets | Status |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
@@ -283,9 +283,11 @@ been laid out (see the known issues).
 | ame_level_best | 1,134 | 128 | 47 % | +89.3 | +41.7 | +309.4 | +30.5 | 0 | 0 | ok |
 | ame_level_leaf | 2,384 | 3,140 | 42 % | +689.1 | +46.1 | +1082.1 | +29.8 | 0 | 0 | ok |
 | ame_level_entry | 3,922 | 493 | 48 % | +114.3 | +39.5 | +318.2 | +28.7 | 0 | 0 | ok |
+| ame_match_front | 5,152 | 683 | 45 % | +29.9 | +37.5 | +284.7 | +28.9 | 0 | 0 | ok |
 | ame_match_order | 7,083 | 777 | 43 % | +14.1 | +42.5 | +270.1 | +30.3 | 0 | 0 | ok |
 | ame_match_replace | 2,231 | 240 | 48 % | +32.2 | +47.2 | +281.6 | +32.9 | 0 | 0 | ok |
 | ame_match_cmd | 6,810 | 704 | 57 % | +155.7 | +40.8 | +321.2 | +29.9 | 0 | 0 | ok |
+| ame_match_ctrl | 6,423 | 764 | 44 % | +130.0 | +44.2 | +332.5 | +30.1 | 0 | 0 | ok |
 | ame_match_snapshot | 1,642 | 152 | 43 % | +211.3 | +48.6 | +367.3 | +33.4 | 0 | 0 | ok |
 
 The cells of the units below were measured on this release's RTL with
@@ -481,9 +483,9 @@ them run in CI as expected failures.
   index, the sweep's pop of the walk output and back into the stream's walk
   limit crosses three layout units, so no unit layout times it whole. It
   has 194.3 ps of setup slack after synthesis without wires (`make synth`).
-- The release has not passed layout. Thirteen of the 30 units of
+- The release has not passed layout. Fifteen of the 30 units of
   `AME_PNR_UNITS` have layouts that meet every check (see the layout table),
-  and the other 17 have not been laid out, because a unit takes 10 to 60
+  and the other 15 have not been laid out, because a unit takes 10 to 60
   minutes on a shared build machine. The first layouts of `ame_ingress` and
   `ame_egress`, without a hold margin, missed hold at the fast corner by 10.4
   and 2.1 ps, and their second layouts, with the 30 ps margin, pass. The
