@@ -270,7 +270,9 @@ on RTL that has not changed since (`make pnr-report AME_UNIT="ame_regs
 ame_ingress ame_egress ame_session ame_journal ame_auction ame_level_best
 ame_level_leaf ame_level_entry ame_match_front ame_match_order
 ame_match_replace ame_match_cmd ame_match_ctrl ame_match_snapshot"`, slack
-in ps). The other units have not been laid out (see the known issues).
+in ps). Two more units have finished layouts that miss setup at the slow
+corner, on paths that run through the unit from port to port, and the other
+13 units have not been laid out (see the known issues).
 
 | Unit | Cells | Area (um2) | Util. | WC setup | WC hold | BC setup | BC hold | Router DRC | Unrouted nets | Status |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
@@ -289,6 +291,8 @@ in ps). The other units have not been laid out (see the known issues).
 | ame_match_cmd | 6,810 | 704 | 57 % | +155.7 | +40.8 | +321.2 | +29.9 | 0 | 0 | ok |
 | ame_match_ctrl | 6,423 | 764 | 44 % | +130.0 | +44.2 | +332.5 | +30.1 | 0 | 0 | ok |
 | ame_match_snapshot | 1,642 | 152 | 43 % | +211.3 | +48.6 | +367.3 | +33.4 | 0 | 0 | ok |
+| ame_match_rest | 4,048 | 434 | 54 % | -194.4 | +39.1 | +168.4 | +29.9 | 0 | 0 | fails WC setup slack |
+| ame_level_pipeline | 24,030 | 2,350 | 50 % | -40.4 | +55.9 | +224.0 | +32.6 | 0 | 0 | fails WC setup slack |
 
 The cells of the units below were measured on this release's RTL with
 `make synth-unit` (the glue rows with `make synth-glue`, where each black box
@@ -485,8 +489,17 @@ them run in CI as expected failures.
   has 194.3 ps of setup slack after synthesis without wires (`make synth`).
 - The release has not passed layout. Fifteen of the 30 units of
   `AME_PNR_UNITS` have layouts that meet every check (see the layout table),
-  and the other 15 have not been laid out, because a unit takes 10 to 60
-  minutes on a shared build machine. The first layouts of `ame_ingress` and
+  two miss setup, and the other 13 have not been laid out, because a unit
+  takes 10 to 60 minutes on a shared build machine. `ame_match_rest` misses
+  slow-corner setup by 194.4 ps on its second layout, from `remaining_i` to
+  `lx_req_o`, and `ame_level_pipeline` by 40.4 ps on its first, from
+  `tob_side_i` to `tob_slot_o` (the top-of-book read over the 128
+  instrument sides). Both paths run through the unit without a register, so
+  with 40 % of the period at each end the unit has only 500 ps for them.
+  The whole top, synthesized without wires, has no negative path, so these
+  paths fit in context there, but a layout of a unit cannot show that. A
+  register on the rest engine's level request, or port budgets set from the
+  neighbouring units' own delays, would settle them. The first layouts of `ame_ingress` and
   `ame_egress`, without a hold margin, missed hold at the fast corner by 10.4
   and 2.1 ps, and their second layouts, with the 30 ps margin, pass. The
   first layout of `ame_match_snapshot` stopped in pin placement (1,128 port
