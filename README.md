@@ -149,7 +149,8 @@ fakeram macros as black boxes) and the storage report that it runs.
 | Line and branch coverage, cover points | at least 90 % | 99.5 % of lines, 97.6 % of branches, 52 of 52 cover points | yes | `make coverage` |
 | Planted mutants, every row of `dv/mutants/mutants.tsv` (54, rows 66 to 78 drawn in this release) | every row killed or waived with a reason | 54 of 54 killed, none waived | yes | `make mutants` (51 rows; rows 33, 71 and 72, whose statements moved with the order store's relinking free, by `dv/mutants/run.sh 33 71 72` after their line numbers were corrected) |
 
-The uncross figures come from the logs of `dv/unit/book/test_uncross.py`
+The uncross figures were measured by `make test`, which runs
+`dv/unit/book/test_uncross.py`, and are read from its log
 (`build/sim/uncross_units`), in cycles between two fills in the engine.
 
 | Book shape | Worst | Mean | Target met |
@@ -162,12 +163,12 @@ The uncross figures come from the logs of `dv/unit/book/test_uncross.py`
 | Whole window, 256 fills | 9 | 7.81 | no |
 | End of a volatility interruption | 3 | 3.00 | yes |
 
-The bulk cancel figures of the book engine alone come from
-`dv/unit/book/test_bulk.py` (`build/sim/bulk_units`), against the bound that
-the specification states for a bulk cancel (24 cycles per item, 2 per skipped
-order, 4 per cancelled order, 2 more per iceberg and per level of a kill, and
-2 per ownership word of the session where the order store sets the rate). The
-last column leaves the word term out.
+The bulk cancel figures of the book engine alone were measured by `make test`
+in `dv/unit/book/test_bulk.py` (log in `build/sim/bulk_units`), against the
+bound that the specification states for a bulk cancel (24 cycles per item, 2
+per skipped order, 4 per cancelled order, 2 more per iceberg and per level of
+a kill, and 2 per ownership word of the session where the order store sets the
+rate). The last column leaves the word term out.
 
 | Case | Orders | Cycles | Bound | Bound without words |
 |---|---|---:|---:|---:|
@@ -190,11 +191,12 @@ into its state machine and datapath files. That split moves logic between
 files of one layout unit and was not synthesized again. Nor were two later
 changes: the level index's pipeline moved into its own module
 (`ame_level_pipeline`, shown equivalent to the old `ame_level_index` by a
-one-off eqy run that is not in the repository), and the order store's free learned to write the prev link of the order
-behind (a 2:1 address mux on one RAM). The reduced build was
-synthesized only on the RTL this release started from (369,152 cells,
-3,074,965 bits of partition state). The per-unit table below is from the
-same run (`build/synth/ame_default-units.md`).
+one-off eqy run that is not in the repository), and the order store's free
+learned to write the prev link of the order behind (a 2:1 address mux on one
+RAM). The reduced build was synthesized by `make synth` only on the RTL this
+release started from (369,152 cells, 3,074,965 bits of partition state). The
+per-unit table below is from the same run
+(`build/synth/ame_default-units.md`).
 
 | Unit | Cells | Flip-flops | Macros |
 |---|---:|---:|---:|
@@ -386,7 +388,7 @@ them run in CI as expected failures.
   Linking a main record directly to the next order, with the extension's
   handle derived from the main record, would meet it and was not built.
   `IcebergLevelRateTest`, `LongIcebergLevelRateTest` and the `dv/unit/book`
-  cases `alternating_refresh` and `alternating_stp` fail.
+  cases `alternating_refresh` and `alternating_stp` fail in `make test`.
 - The uncross misses 4 cycles between fills in three book shapes (after two
   designs): 9 on the whole window (mean 7.81), 8 to 9 with icebergs
   refreshing and 5 when every fill empties a level on each side. The level
@@ -395,29 +397,31 @@ them run in CI as expected failures.
   cycles, and two removes per fill fill the queue after about 23 fills.
   Requests other than removes wait for the queue to empty. An iceberg's
   extension is read behind its main record. `test_uncross_fill_rate`,
-  `UncrossEmptyLevelsRateTest` and `WindowUncrossTest` fail.
-- The uncross search of a book crossed over the whole window is bounded by
-  the specification at 9 * NA / 4 + NB + 60 cycles (1,724 on the whole
-  window) and measures 1,716. This is a change of the design's own estimate,
-  which was 1,064 cycles. The requirements set no search time, and the
-  512-entry total RAM that the faster search would need costs area, which is
-  the block's first goal.
+  `UncrossEmptyLevelsRateTest` and `WindowUncrossTest` fail in `make test`.
+- The uncross search of a book crossed over the whole window is bounded by the
+  specification at 9 * NA / 4 + NB + 60 cycles (1,724 on the whole window) and
+  measures 1,716 in `make test` (`dv/unit/book` `whole_window`). This is a
+  change of the design's own estimate, which was 1,064 cycles. The
+  requirements set no search time, and the 512-entry total RAM that the faster
+  search would need costs area, which is the block's first goal.
 - On sessions of more than 1,000 orders in a dense run of handles
-  (`FullSessionBulkRateTest`) the session kill averages 4.02 cycles a
-  cancelled order with a worst gap of 12, while both mass cancels and the
-  instrument kill hold 4.00. The killed session is then alone on its 120
-  levels, so each of its last 120 cancels removes a level, and every gap
-  above 4 cycles falls among those cancels. The level index then takes a
-  remove and the level read of a later order for every cancel, and it drains
-  its remove queue one remove every 3 cycles and holds other requests until
-  the queue is empty (see the uncross entry above). The order store is not the
-  limit there, because these cancels take the heads of their levels.
+  (`FullSessionBulkRateTest`, which fails in `make test`) the session kill
+  averages 4.02 cycles a cancelled order with a worst gap of 12, while both
+  mass cancels and the instrument kill hold 4.00. The killed session is then
+  alone on its 120 levels, so each of its last 120 cancels removes a level,
+  and every gap above 4 cycles falls among those cancels. The level index then
+  takes a remove and the level read of a later order for every cancel, and it
+  drains its remove queue one remove every 3 cycles and holds other requests
+  until the queue is empty (see the uncross entry above). The order store is
+  not the limit there, because these cancels take the heads of their levels.
 - The bound of a bulk cancel keeps 2 cycles per ownership word for a session
   spread thinly over the handles. A session with one order in each ownership
-  word takes 2.40 cycles per skipped order (`dv/unit/book` `test_bulk_pace`),
-  because every order needs a find. Unfiltered, the same session is
-  cancelled at 4.01 cycles an order, within the bound without the word term.
-  An iceberg in a kill costs 6 cycles.
+  word takes 2.40 cycles per skipped order, against the target of 2, because
+  every order needs a find. Unfiltered, the same session is cancelled at 4.01
+  cycles an order, within the bound without the word term. An iceberg in a
+  kill costs 6 cycles. These figures are from `dv/unit/book` `test_bulk_pace`
+  in `make test`, which passes, because it checks the specification's bound
+  with the word term. No test fails on the missed target.
 - A filtered mass cancel reads every order of the session and never walks the
   instrument's own levels, even when they hold far fewer orders. The engine
   keeps no count of resting orders per instrument to choose the walk with.
@@ -490,8 +494,9 @@ them run in CI as expected failures.
 - The release has not passed layout. Fifteen of the 30 units of
   `AME_PNR_UNITS` have layouts that meet every check (see the layout table),
   two miss setup, and the other 13 have not been laid out, because a unit
-  takes 10 to 60 minutes on a shared build machine. `ame_match_rest` misses
-  slow-corner setup by 194.4 ps on its second layout, from `remaining_i` to
+  takes 10 to 60 minutes on a shared build machine. In `make pnr-report`,
+  `ame_match_rest` misses slow-corner setup by 194.4 ps on its second layout,
+  from `remaining_i` to
   `lx_req_o`, and `ame_level_pipeline` by 40.4 ps on its first, from
   `tob_side_i` to `tob_slot_o` (the top-of-book read over the 128
   instrument sides). Both paths run through the unit without a register, so
