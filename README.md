@@ -234,12 +234,15 @@ the RTL of this release.
 | Unit | Worst setup slack | Worst path |
 |---|---:|---|
 | ame_match_front | +170.5 ps | a level-index key (`lx_held_key_i`) through the own-level compare to `done_o` |
-| ame_match_uncross | +2.6 ps | a head read's response (`store_got_i`) through the next head read to `store_req_o` |
-| ame_match_uncross_issue | -105.5 ps | the head display quantity less the fill, from port to port (see the known issues) |
+| ame_match_uncross | +65.5 ps | the map channel's ready (`map_ready_i`) to `walk_ready_o`, from port to port |
+| ame_match_uncross_issue | -105.5 ps | the fill (`fill_i`) through the new head quantities to `store_req_o`, from port to port |
 | ame_seq_tick | +835.9 ps | `time_i` through the step subtract to `step_high_q` |
 
-Inside `ame_match_uncross` the issue unit's first store request leaves the
-head and fill registers with 591.4 ps of slack.
+The uncross issue unit is not a layout unit. It forms the new display,
+hidden and open quantities of both heads, and its first store request, from
+the uncross registers in the cycle after the fill's decision, so its ports
+are not unit boundaries and the port budget does not apply to them. Timed
+within `ame_match_uncross`, which has no negative path, these subtracts fit.
 
 ### Layout
 
@@ -531,31 +534,28 @@ them run in CI as expected failures.
   flow synthesizes the glue with the parts as black boxes, but its database
   step stops on the parameterised black boxes (STA-0171), and a layout of
   the glue would also need a LEF and Liberty view of every part.
-- `ame_level_entry`, `ame_level_pipeline` and `ame_match_share` are layout
-  units but have not been laid out yet. Their worst setup paths after
-  synthesis run from port to port (`best_busy_i` to `dir_cmd_key_o`,
-  `tob_side_i` to `tob_slot_o` and `cmd_walks_i` to `walk_req_o`), so their
-  slack holds only if the neighbouring units keep to their own 40 % of the
-  period on both sides. In `ame_level_pipeline` this path is the top-of-book
-  read over the 128 instrument sides, with 37.0 ps of slack.
+- `ame_match_share` and `ame_match_uncross` have not been laid out, and
+  their worst setup paths after synthesis run from port to port
+  (`cmd_walks_i` to `walk_req_o` with +254.6 ps, and `map_ready_i` to
+  `walk_ready_o` with +65.5 ps, both from `make synth-unit`). Such a path has
+  only 500 ps between the two port budgets. `ame_level_pipeline` had
+  +37.0 ps on its path of this kind after synthesis and misses setup by
+  40.4 ps after layout (see the layout entry above), so these two units can
+  miss it too.
 - The sequencer's `port_enabled_o` is a combinational path from
-  `head_valid_i`, because a port's death and a `PORT_ENABLE` write in the
-  same cycle must show in the view at once. With 40 % of the period on each
-  side of the unit it has +185.7 ps of setup slack, and only because a
-  `keep` attribute makes `head_valid_i` pick the view in the last gate.
-  Without it synthesis folded the head into earlier gates, and the path
-  missed by up to 77 ps.
-- The uncross issue unit forms the new display, hidden and open quantities of
-  both heads, and its first store request, from the uncross registers in the
-  cycle after the fill's decision. Its ports are therefore not unit
-  boundaries, and it must stay in the same layout unit as those registers.
-  Timed alone with the port budget (`make synth-unit
-  AME_UNIT=ame_match_uncross_issue`), these port-to-port subtracts miss setup
-  by up to 105.5 ps.
-- `ame_match_uncross` meets setup after synthesis by only 2.6 ps (`make
-  synth-unit AME_UNIT=ame_match_uncross`), on the path from a head read's
-  response through the choice of the next head read to the store request,
-  which leaves nothing for wires.
+  `head_valid_i`, because a port's death and a `PORT_ENABLE` write in the same
+  cycle must show in the view at once. With 40 % of the period on each side of
+  the unit it has +185.7 ps of setup slack (`make synth-unit
+  AME_UNIT=ame_sequencer`), and only because a `keep` attribute makes
+  `head_valid_i` pick the view in the last gate. Without it synthesis folded
+  the head into earlier gates, and the path missed by up to 77 ps.
+- The synthesis figures of the measured results (storage, cells, flip-flops,
+  area and the top-level setup slack) come from a `make synth` run on RTL
+  that predates three changes: the sweep's split into its state machine and
+  datapath, the level index pipeline's own module and the order store's
+  relinking free. `make synth` has not been run on the RTL of this release,
+  and the reduced build was last synthesized on the RTL this release started
+  from.
 - `make netlist-test` fails on the gate-level netlist at cycle 2,412, so the
   netlist has not been compared with the model under traffic. We traced the
   unknown on the netlist of the `make synth` run above, which predates the
