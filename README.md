@@ -118,7 +118,10 @@ from the rate tests in `dv/top` (`PerfTest`, `OneLevelRateTest`,
 `RefreshFillTest`, `IcebergLevelRateTest`, `LongIcebergLevelRateTest`,
 `IocRateTest`, `MessageRateTest`, `BulkCancelRateTest`,
 `FullSessionBulkRateTest`), which `make test` runs with every output port
-always ready. `PerfTest` also writes its figures to `build/PerfTest/perf.txt`. Synthesis
+always ready. `PerfTest` also writes its figures to `build/PerfTest/perf.txt`.
+The FOK, snapshot and report figures are read from the logs of their tests
+(`build/sim/top_default_tb_top_spec` and `build/sim/top_default_tb_top_spec2`),
+which check the bounds of the specification. Synthesis
 figures are from `make synth` (the flow's synthesis step on ASAP7 with the
 fakeram macros as black boxes) and the storage report that it runs.
 
@@ -136,6 +139,10 @@ fakeram macros as black boxes) and the storage report that it runs.
 | Cycles between further fills, an iceberg refreshing in the middle of a sweep | at most 4 | 4 (mean 3.82 at the book) | yes | `make test` (`RefreshFillTest`, `dv/unit/book` `iceberg_refresh`) |
 | Cycles between further fills, a level alternating plain orders and refreshing icebergs | at most 4 | 5 on six pairs (mean 4.43 at the book, 4.39 at the journal), 7 on twenty pairs | no | `make test` (`IcebergLevelRateTest`, `LongIcebergLevelRateTest`, `dv/unit/book` `alternating_refresh`, known failing) |
 | Cycles from sequencer release to the first report beat, one level crossed | at most 48 | 28 | yes | `make test` (`PerfTest`) |
+| Cycles that a killed FOK holds the sequence beyond a limit IOC that does not cross, 40 levels, no STP group | at most 176 (16 and 4 a level) | 54 | yes | `make test` (`FokPassTimeTest`) |
+| The same, one level of 24 orders with 6 icebergs, with an STP group | at most 124 (16, 4 an order and 2 an iceberg) | 90 | yes | `make test` (`FokPassTimeTest`) |
+| Cycles that a snapshot of depth 32 holds the sequence beyond an empty snapshot | at most 256 (8 per level of depth) | 82 | yes | `make test` (`SnapshotTimeTest`) |
+| Cycles from the journal port taking a record to the first beat of its report, 575 reports under load | the release bound (6 cycles for the oldest entry, then 1 for each behind it) | 5 for every report | yes | `make test` (`ReportLatencyTest`) |
 | Cycles between uncross fills in the engine, by book shape (below) | at most 4 | 3 to 9 | no | `make test` (`dv/unit/book` `test_uncross_fill_rate`, known failing) |
 | Uncross of a book crossed on all 512 ticks on both sides, command to first fill | at most 1,724 (the specification's bound) | 1,716 | yes | `make test` (`dv/unit/book` `whole_window`) |
 | Bulk cancels, cycles per cancelled order (mass cancel, filtered mass cancel, session kill, instrument kill) | at most 4 | 4.00 for each, worst gap 4 | yes | `make test` (`BulkCancelRateTest`) |
