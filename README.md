@@ -314,7 +314,7 @@ the unit's port budget, with no wires and no clock tree. The other units of
 
 | Unit | Cells | Flip-flops | Macros | Worst setup slack |
 |---|---:|---:|---:|---:|
-| ame_sequencer | 34,989 | 5,116 | 0 | +185.7 ps |
+| ame_sequencer | 35,423 | 5,164 | 0 | +190.3 ps |
 | ame_trading_ctrl | 27,531 | 4,220 | 1 | +485.3 ps |
 | ame_level_summary | 27,711 | 4,032 | 0 | +99.3 ps |
 | ame_journal | 11,127 | 2,088 | 1 | +986.8 ps |
@@ -552,7 +552,7 @@ them run in CI as expected failures.
 - The sequencer's `port_enabled_o` is a combinational path from
   `head_valid_i`, because a port's death and a `PORT_ENABLE` write in the same
   cycle must show in the view at once. With 40 % of the period on each side of
-  the unit it has +185.7 ps of setup slack (`make synth-unit
+  the unit it has +190.3 ps of setup slack (`make synth-unit
   AME_UNIT=ame_sequencer`), and only because a `keep` attribute makes
   `head_valid_i` pick the view in the last gate. Without it synthesis folded
   the head into earlier gates, and the path missed by up to 77 ps.
