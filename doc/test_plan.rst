@@ -963,7 +963,10 @@ Cover points
 ------------
 
 Every cover point uses ``AME_COVER`` and is checked by ``make coverage``. The
-last column gives the tests that hit it in the coverage run.
+last column gives the tests that hit it in the coverage run. A unit
+testbench that runs all its cases in one simulation, such as the book engine
+with the real structure units, is named by its pytest function
+(``unit/book::test_uncross_units``).
 
 .. list-table::
    :header-rows: 1
@@ -1064,10 +1067,33 @@ last column gives the tests that hit it in the coverage run.
      - ``SelfFill_C``
      - a fill with both sides in one session gives a self-fill report
      - ``unit/report::directed_kinds``, ``top::RandomTest``
+   * - ``ame_report``
+     - ``UncrossSelfFill_C``
+     - an uncross fill with both sides in one session gives a self-fill
+       report
+     - ``unit/report::test_report``
+   * - ``ame_report``
+     - ``SnapshotEnd_C``
+     - the end part of a snapshot leaves the report stage
+     - ``unit/report::test_report``
+   * - ``ame_report``
+     - ``RemainderFold_C``
+     - the remainder cancel that follows a trade is folded into its
+       record
+     - ``unit/report::test_report``
    * - ``ame_level_dir``
      - ``KickIntoStash_C``
      - a kick ends with an entry placed in the stash
      - ``unit/level_index::directory_stress``
+   * - ``ame_level_index``
+     - ``RemovesBackToBack_C``
+     - a level remove is taken in the cycle after another remove
+     - ``unit/book::test_uncross_units``, ``unit/book::test_bulk_pace``,
+       ``unit/book::test_book_units``
+   * - ``ame_level_remove_queue``
+     - ``QueueFull_C``
+     - the remove queue is full
+     - ``unit/book::test_uncross_units``
    * - ``ame_order_store``
      - ``FindSecondRead_C``
      - an ownership find reads a second word
@@ -1075,12 +1101,23 @@ last column gives the tests that hit it in the coverage run.
    * - ``ame_order_store``
      - ``FreeRelink_C``
      - a free also writes the prev link of another order
-     - ``unit/order_store::random_mixed``, ``unit/book::test_bulk``,
+     - ``unit/order_store::random_mixed``, ``unit/book::test_bulk_pace``,
        ``top::BulkCancelRateTest``
    * - ``ame_match_sweep``
      - ``LevelMove_C``
      - a sweep empties a level and moves on to the next crossing level
      - ``unit/book::test_sweep``, ``top::RandomTest``
+   * - ``ame_match_sweep``
+     - ``KeptIcebergTaken_C``
+     - the lookahead takes a refreshed iceberg from the copies the sweep
+       keeps
+     - ``unit/book::iceberg_refresh``, ``unit/book::alternating_refresh``,
+       ``unit/book::test_book_units``
+   * - ``ame_match_sweep_keep``
+     - ``KeepFull_C``
+     - an iceberg is refreshed while four are kept, so the lookahead reads
+       it from the store
+     - ``top::LongIcebergLevelRateTest``
    * - ``ame_match_unlink_single``
      - ``UnlinkHead_C``
      - a cancel takes the head of a level with more orders
@@ -1093,3 +1130,73 @@ last column gives the tests that hit it in the coverage run.
      - ``UnlinkTail_C``
      - a cancel takes the tail of a level with more orders
      - ``unit/book::test_cancel_positions``, ``top::RandomTest``
+   * - ``ame_match_bulk``
+     - ``SkipAndRead_C``
+     - a skipped order leaves the bulk engine's read slots in the cycle
+       in which the next order read takes one
+     - ``unit/book::test_bulk_pace``, ``unit/book::test_book_units``
+   * - ``ame_match_bulk``
+     - ``LevelFromLog_C``
+     - a cancel takes its level record from the log of recent cancels
+     - ``unit/book::test_bulk_pace``, ``unit/book::test_book_units``
+   * - ``ame_match_bulk``
+     - ``LinkFromLog_C``
+     - a cancel takes its links from the log of recent cancels
+     - ``unit/book::test_book_standins`` (all three builds)
+   * - ``ame_match_bulk_cancel``
+     - ``PendingFull_C``
+     - three level writes of earlier cancels wait for the level index,
+       the most the cancel step holds
+     - ``unit/book::test_bulk_pace``
+   * - ``ame_match_fok``
+     - ``GroupEndsPass_C``
+     - an order of the aggressor's STP group ends the FOK pass
+     - ``unit/book::test_book_units``
+   * - ``ame_match_fok``
+     - ``WholeLevel_C``
+     - a pass with an STP group counts a level order by order to its end
+     - ``unit/book::test_book_units``
+   * - ``ame_match_snapshot``
+     - ``DepthReached_C``
+     - a snapshot side stops at the depth with levels left
+     - ``unit/snapshot::test_snapshot``
+   * - ``ame_match_snapshot``
+     - ``SideEnded_C``
+     - a snapshot side ends on its last level
+     - ``unit/snapshot::test_snapshot``
+   * - ``ame_match_snapshot``
+     - ``LevelHeldBack_C``
+     - a snapshot level waits for the output
+     - ``unit/snapshot::test_snapshot``
+   * - ``ame_match_uncross``
+     - ``BothLevelsGone_C``
+     - an uncross fill empties the level on both sides
+     - ``unit/book::test_uncross_units``
+   * - ``ame_match_uncross``
+     - ``BidRefresh_C``
+     - an uncross fill refreshes a bid iceberg
+     - ``unit/book::test_uncross_units``
+   * - ``ame_match_uncross``
+     - ``AskRefresh_C``
+     - an uncross fill refreshes an ask iceberg
+     - ``unit/book::test_uncross_units``
+   * - ``ame_match_uncross``
+     - ``BidToTail_C``
+     - a refreshed bid iceberg moves behind other orders of its level
+     - ``unit/book::test_uncross_units``
+   * - ``ame_match_uncross``
+     - ``SelfFill_C``
+     - an uncross fill with both sides in one session
+     - ``unit/book::test_uncross_units``
+   * - ``ame_match_uncross_issue``
+     - ``RemoveWaits_C``
+     - an uncross level remove waits for the level index
+     - ``unit/book::test_uncross_units``
+   * - ``ame_auction``
+     - ``CrossedFound``
+     - the price search ends on a crossed book
+     - ``unit/auction::test_auction``
+   * - ``ame_auction``
+     - ``NotCrossed``
+     - the price search ends on a book that is not crossed
+     - ``unit/auction::test_auction``, ``unit/book::test_bulk_pace``
