@@ -253,8 +253,8 @@ within `ame_match_uncross`, which has no negative path, these subtracts fit.
 
 ### Layout
 
-The synthesized top has about 400,000 cells, so it is laid out unit by unit
-with the stock OpenROAD flow on ASAP7. `make pnr AME_UNIT=ame_regs` lays out
+The top has about 400,000 cells after `make synth`, so it is laid out unit
+by unit with the stock OpenROAD flow on ASAP7. `make pnr AME_UNIT=ame_regs` lays out
 one unit and `make pnr` every unit in `AME_PNR_UNITS` of `syn/config.mk`, one
 after the other, each synthesized flat from the same sources and defines as
 the top with the parameters the default build gives it. `ame_level_index` and
