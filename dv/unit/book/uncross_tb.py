@@ -11,6 +11,12 @@ from book_model import (BUY, CMD_INSTR_STATE, CMD_SET_BANDS, CMD_SET_LIMITS, CMD
 
 FILL_TARGET = 4
 ICEBERG_SHIFT = 8 << 32
+FIRST_FILL_LAG = 20
+
+
+def search_bound(asks, bids):
+    """Price search bound of the uncross for the levels between the best ask and the best bid."""
+    return 9 * asks // 4 + bids + 60
 
 
 async def setup(dut, salt, instruments):
@@ -41,6 +47,7 @@ async def uncross(env, instrument, resting, fills=None, event=None):
                           len(cycles), max(gaps), sum(gaps) / len(gaps),
                           cycles[0] - accepted[0], auction[0] - cycles[0])
         env.worst_gap = max(getattr(env, "worst_gap", 0), max(gaps))
+    env.first_fill = cycles[0] - accepted[0] if cycles else None
     return cycles, gaps
 
 
@@ -126,6 +133,8 @@ async def whole_window(dut):
     resting = [s.new(p % 8, 6, BUY, p, 1) for p in range(512)]
     resting += [s.new((p + 1) % 8, 6, SELL, p, 1) for p in range(512)]
     await uncross(env, 6, resting, fills=256)
+    bound = search_bound(512, 512) + FIRST_FILL_LAG
+    assert env.first_fill <= bound, f"first fill {env.first_fill} cycles after the command, bound {bound}"
     check_rate(env)
 
 

@@ -144,7 +144,7 @@ fakeram macros as black boxes) and the storage report that it runs.
 | Cycles that a snapshot of depth 32 holds the sequence beyond an empty snapshot | at most 256 (8 per level of depth) | 82 | yes | `make test` (`SnapshotTimeTest`) |
 | Cycles from the journal port taking a record to the first beat of its report, 575 reports under load | the release bound (6 cycles for the oldest entry, then 1 for each behind it) | 5 for every report | yes | `make test` (`ReportLatencyTest`) |
 | Cycles between uncross fills in the engine, by book shape (below) | at most 4 | 3 to 9 | no | `make test` (`dv/unit/book` `test_uncross_fill_rate`, known failing) |
-| Uncross of a book crossed on all 512 ticks on both sides, command to first fill | at most 1,724 (the specification's bound) | 1,718 | yes | `make test` (`dv/unit/book` `whole_window`) |
+| Uncross of a book crossed on all 512 ticks on both sides, command to first fill | at most 1,744 (the specification's search bound of 1,724 and 20 cycles to the first fill) | 1,718 | yes | `make test` (`dv/unit/book` `whole_window`) |
 | Bulk cancels, cycles per cancelled order (mass cancel, filtered mass cancel, session kill, instrument kill) | at most 4 | 4.00 for each, worst gap 4 | yes | `make test` (`BulkCancelRateTest`) |
 | Bulk cancels on sessions of more than 1,000 orders in a dense run of handles, cycles per cancelled order | at most 4 | 4.00 (both mass cancels, instrument kill), 4.02 with a worst gap of 12 (session kill) | no for the session kill | `make test` (`FullSessionBulkRateTest`, known failing) |
 | Bulk cancels, cycles per order skipped by a filtered mass cancel | at most 2 | 1.75, and 2.40 with one order in each ownership word | yes, no with one order a word | `make test` (`BulkCancelRateTest`, and `dv/unit/book` `test_bulk_pace` for one order a word) |
@@ -413,9 +413,9 @@ them run in CI as expected failures.
   measures 1,718 in `make test` (`dv/unit/book` `whole_window`). This is a
   change of the design's own estimate, which was 1,064 cycles. The
   requirements set no search time, and the 512-entry total RAM that the faster
-  search would need costs area, which is the block's first goal. No test
-  checks the bound, because `whole_window` only logs the cycles from the
-  command to the first fill.
+  search would need costs area, which is the block's first goal.
+  `whole_window` checks the cycles from the command to the first fill against
+  the search bound and the first fill's 20 cycles behind the price.
 - On sessions of more than 1,000 orders in a dense run of handles
   (`FullSessionBulkRateTest`, which fails in `make test`) the session kill
   averages 4.02 cycles a cancelled order with a worst gap of 12, while both
