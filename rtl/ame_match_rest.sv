@@ -1,12 +1,12 @@
 // Rest engine: puts the remainder of an accepted order on the book.
 //
 // The map insert goes out with the read or create of the order's own level in the start cycle.
-// When both answer we either take back whichever step succeeded and report a cancel, or
-// allocate the handle, update an existing level and send the request's MAP_KICK. Then we write
-// the order body and, on an existing level, link the old tail to the new order. An iceberg also
-// allocates its extension record, whose handle we only learn from the store, so its level is
-// written once that handle is back and the extension becomes the level's tail. A replaced
-// iceberg brings both of its handles along.
+// The level answer is registered, and once both answers are in we either take back whichever
+// step succeeded and report a cancel, or allocate the handle, update an existing level and send
+// the request's MAP_KICK. Then we write the order body and, on an existing level, link the old
+// tail to the new order. An iceberg also allocates its extension record, whose handle we only
+// learn from the store, so its level is written once that handle is back and the extension
+// becomes the level's tail. A replaced iceberg brings both of its handles along.
 
 `include "ame_assert.svh"
 
@@ -86,10 +86,15 @@ module ame_match_rest
   logic iceberg_q, iceberg_d;
   qty_t shown_q, shown_d;
 
+  // Level answer as registered in the cycle after it lands
+  logic        level_got_q;
+  logic        level_ok_q;
+  logic        level_full_q;
+  logic [32:0] own_total_q;
+
   // Extension record and the level write that waits for it
   qty_t    hidden_q;
   handle_t ext_q;
-  qty_t    own_total_q;
 
   logic [32:0] own_total;
   logic        last_emit;
@@ -150,14 +155,18 @@ module ame_match_rest
           lx_req_o.level           = own_level_i;
           lx_req_o.rec.key         = own_key_i;
           lx_req_o.rec.total_qty   = remaining_i;
-          lx_req_o.rec.display_qty = shown_d;
+          // An iceberg's displayed quantity is written with its extension
+          lx_req_o.rec.display_qty = remaining_i;
           lx_req_o.rec.head        = handle_i;
           lx_req_o.rec.tail        = handle_i;
           state_d                  = RS_MAP;
         end
       end
 
-      // Whichever step failed, the other one is taken back so nothing of the order stays
+      // Whichever step failed, the other one is taken back so nothing of the order stays.
+      // The level answer is judged from its registers a cycle after it lands, and the level
+      // request is formed from registers whether or not it is pushed, so that no input port
+      // reaches lx_req_o through the level total's adder or the decision.
       RS_MAP: begin
         own_rec_d     = lx_rsp_i.rec;
         own_display_d = lx_rsp_i.rec.display_qty + shown_q;
@@ -166,31 +175,30 @@ module ame_match_rest
           level_d       = lx_rsp_i.level;
           own_display_d = shown_q;
         end
-        if (map_got_i && lx_got_i && map_ready_i && lx_ready_i && store_ready_i) begin
+
+        // Found level update, or the removal of a created level
+        lx_req_o.op              = own_found_i ? LX_WRITE : LX_REMOVE;
+        lx_req_o.key             = own_key_i;
+        lx_req_o.level           = level_q;
+        lx_req_o.rec             = own_rec_q;
+        lx_req_o.rec.tail        = handle_i;
+        lx_req_o.rec.total_qty   = own_total_q[31:0];
+        lx_req_o.rec.display_qty = own_display_q;
+
+        if (map_got_i && level_got_q && map_ready_i && lx_ready_i && store_ready_i) begin
           if (map_status_i != MAP_OK) begin
-            lx_push_o      = !own_found_i && lx_rsp_i.ok;
-            lx_req_o.op    = LX_REMOVE;
-            lx_req_o.key   = own_key_i;
-            lx_req_o.level = lx_rsp_i.level;
-            reason_o       = RSN_MAP_FULL;
-          end else if (!own_found_i && (lx_rsp_i.full || !lx_rsp_i.ok)) begin
+            lx_push_o = !own_found_i && level_ok_q;
+            reason_o  = RSN_MAP_FULL;
+          end else if (!own_found_i && (level_full_q || !level_ok_q)) begin
             map_push_o = 1'b1;
             map_req_o  = '{op: MAP_DELETE_KEY, key: order_key_i, handle: '0};
             reason_o   = RSN_LEVEL_FULL;
-          end else if (own_found_i && own_total[32]) begin
+          end else if (own_found_i && own_total_q[32]) begin
             map_push_o = 1'b1;
             map_req_o  = '{op: MAP_DELETE_KEY, key: order_key_i, handle: '0};
             reason_o   = RSN_LEVEL_TOTAL;
           end else begin
-            if (own_found_i && !iceberg_q) begin
-              lx_push_o                = 1'b1;
-              lx_req_o.op              = LX_WRITE;
-              lx_req_o.level           = own_level_i;
-              lx_req_o.rec             = lx_rsp_i.rec;
-              lx_req_o.rec.tail        = handle_i;
-              lx_req_o.rec.total_qty   = own_total[31:0];
-              lx_req_o.rec.display_qty = own_display_d;
-            end
+            lx_push_o           = own_found_i && !iceberg_q;
             // A replaced order already holds its handle
             store_push_o        = !keep_handle_i;
             store_req_o.op      = STORE_ALLOC;
@@ -252,21 +260,22 @@ module ame_match_rest
         end
       end
 
-      // A new level was created with the main record as its tail
+      // A new level was created with the main record as its tail. The request does not wait on
+      // lx_ready_i, which would otherwise select every bit of it.
       RS_LEVEL: begin
+        lx_req_o.op              = LX_WRITE;
+        lx_req_o.level           = level_q;
+        lx_req_o.rec             = own_rec_q;
+        lx_req_o.rec.tail        = ext_q;
+        lx_req_o.rec.total_qty   = own_total_q[31:0];
+        lx_req_o.rec.display_qty = own_display_q;
+        if (!own_found_i) begin
+          lx_req_o.rec.key  = own_key_i;
+          lx_req_o.rec.head = handle_i;
+        end
         if (lx_ready_i) begin
-          lx_push_o                = 1'b1;
-          lx_req_o.op              = LX_WRITE;
-          lx_req_o.level           = level_q;
-          lx_req_o.rec             = own_rec_q;
-          lx_req_o.rec.tail        = ext_q;
-          lx_req_o.rec.total_qty   = own_total_q;
-          lx_req_o.rec.display_qty = own_display_q;
-          if (!own_found_i) begin
-            lx_req_o.rec.key  = own_key_i;
-            lx_req_o.rec.head = handle_i;
-          end
-          state_d = RS_BODY;
+          lx_push_o = 1'b1;
+          state_d   = RS_BODY;
         end
       end
 
@@ -309,9 +318,11 @@ module ame_match_rest
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= RS_IDLE;
+      state_q     <= RS_IDLE;
+      level_got_q <= 1'b0;
     end else begin
-      state_q <= state_d;
+      state_q     <= state_d;
+      level_got_q <= state_q == RS_MAP && lx_got_i;
     end
   end
 
@@ -320,15 +331,17 @@ module ame_match_rest
     own_rec_q     <= own_rec_d;
     own_display_q <= own_display_d;
     shown_q       <= shown_d;
+    if (state_q == RS_MAP) begin
+      level_ok_q   <= lx_rsp_i.ok;
+      level_full_q <= lx_rsp_i.full;
+      own_total_q  <= own_found_i ? own_total : {1'b0, remaining_i};
+    end
   end
 
   if (FeatIceberg) begin : g_iceberg
     always_ff @(posedge clk_i) begin
       iceberg_q <= iceberg_d;
       hidden_q  <= remaining_i - shown_q;
-      if (state_q == RS_MAP) begin
-        own_total_q <= own_found_i ? own_total[31:0] : remaining_i;
-      end
       if (state_q == RS_EXT_WAIT && store_got_i) begin
         ext_q <= store_handle_i;
       end else if (start_i) begin
@@ -339,7 +352,6 @@ module ame_match_rest
     assign iceberg_q   = 1'b0;
     assign hidden_q    = '0;
     assign ext_q       = '0;
-    assign own_total_q = '0;
 
     `AME_ASSERT(NoIceberg_A, !iceberg_d, clk_i, rst_ni)
     `AME_ASSERT(NoExtension_A, !(state_q inside {RS_EXT_ALLOC, RS_EXT_WAIT, RS_LEVEL, RS_EXT_BODY}),
