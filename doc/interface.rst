@@ -2413,6 +2413,61 @@ form their own free requests. Either can take the unit over as above, the
 bulk engine with its next-link write between the two steps and the uncross
 with its link write after them.
 
+Rest engine
+~~~~~~~~~~~
+
+The rest engine (``ame_match_rest``) puts the remainder of an accepted order
+at the tail of its level. In the cycle it starts, it pushes the map insert of
+the order's key and, on the own-level capture slot, a read of the level that
+the front stage found or a create of a new one. A create carries the
+remainder as both total and displayed quantity and the order's handle as head
+and tail. For an iceberg the create's displayed quantity is a placeholder,
+because the level is written again with ``min(display, open)`` and with the
+extension as its tail before the rest is done.
+
+The level answer is registered in the cycle it lands, together with the new
+level total (the old total plus the remainder, with a carry bit), and is
+judged in the next cycle. The decision waits for that register, the map
+answer and room on the three channels, so it costs one cycle when the level
+answers in the same cycle as the map or later, and nothing when the map
+answers last. The level requests of the decision and of an iceberg's level
+write are formed from registers and from inputs held for the whole rest,
+whatever the handshakes, which only decide whether a request is pushed. No
+input port therefore reaches ``lx_req_o`` through the adder or the decision.
+This matters because the engine is laid out as a unit of its own, where a
+path from port to port has only 20 % of the period.
+
+.. list-table:: Decision of the rest engine, in order
+   :header-rows: 1
+
+   * - Case
+     - Requests
+     - Result
+   * - map insert failed
+     - the created level is removed
+     - cancel, ``MAP_FULL``
+   * - new level and the create failed
+     - the key is deleted from the map
+     - cancel, ``LEVEL_FULL``
+   * - found level whose total would pass 32 bits
+     - the key is deleted from the map
+     - cancel, ``LEVEL_TOTAL``
+   * - otherwise
+     - handle allocation (not for a replace, which keeps its handle),
+       the write of a found level for a plain order, and ``MAP_KICK``
+     - the order rests
+
+After the decision the engine writes the order body and, on a found level,
+links the old tail to the new order, with the level message going out in the
+last of these cycles. An iceberg first allocates its extension, waits for its
+handle, writes the level and then the two bodies. For example, a plain buy for
+5 that joins a level holding 20 pushes a read of that level with the map
+insert. When the read lands in cycle ``t`` and the map answer in ``t`` or
+earlier, the engine decides in ``t+1``, writing the level with a total of 25
+and the order as its tail. The body write and the link of the old tail follow
+in the next cycles in which the store takes a request, the link together with
+the level message once the outcome port is free.
+
 Order store requests
 ~~~~~~~~~~~~~~~~~~~~
 

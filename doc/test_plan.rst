@@ -241,7 +241,8 @@ cancel-replace or uncross is driven. The properties
 (``formal/ame_book_list_props.sv``) walk each level from the pool's record
 through the store's links. The ``reset`` task is a bounded proof from an
 empty book to depth 21, which covers one plain rest and the start of the
-next operation. The ``cover`` task, to depth 16, starts from a preloaded book
+next operation. A cover run of the same harness reaches the end of the
+first plain rest at step 16 and the start of the next operation at step 20. The ``cover`` task, to depth 16, starts from a preloaded book
 that the properties accept and shows that the harness reaches every unlink
 position, both refreshes and a whole instrument kill. The same level checks
 run in simulation, where ``formal/ame_book_list_check.sv`` is bound into the
