@@ -124,12 +124,12 @@ fakeram macros as black boxes) and the storage report that it runs.
 
 | Figure | Target | Measured | Target met | Measured by |
 |---|---|---|---|---|
-| Cycles per message at the sequencer output, limit orders with at most one fill, spread over instruments | at most 16 | 12.12 | yes | `make test` (`PerfTest`) |
+| Cycles per message at the sequencer output, limit orders with at most one fill, spread over instruments | at most 16 | 12.18 | yes | `make test` (`PerfTest`) |
 | Cycles per message, limit orders with at most one fill, every port on one instrument and one price | at most 16 | 11.99 | yes | `make test` (`OneLevelRateTest`) |
 | Cycles per message, limit IOC orders with one fill that empties its level and a remainder, spread over instruments | at most 16 | 16.00 | yes | `make test` (`IocRateTest`) |
 | Cycles per message, limit IOC orders filled whole on one level | at most 16 | 14.00 | yes | `make test` (`IocRateTest`) |
 | Cycles per message, post-only orders, spread and on one level | at most 16 | 10.00 and 10.00 | yes | `make test` (`MessageRateTest`) |
-| Cycles per message, cancels and cancel-replaces | none | 15.00 and 37.00 | | `make test` (`MessageRateTest`) |
+| Cycles per message, cancels and cancel-replaces | none | 15.00 and 38.00 | | `make test` (`MessageRateTest`) |
 | Cycles between further fills, one order per level across the whole 512-tick window | at most 4 | 4 (mean 4.00) | yes | `make test` (`PerfTest`) |
 | Cycles between further fills, 16 levels of 4 orders | at most 4 | 4 (mean 3.94 at the book, 4.00 at the journal) | yes | `make test` (`PerfTest`) |
 | Cycles between further fills, levels with gaps in every leaf word | at most 4 | 4 (mean 4.00) | yes | `make test` (`PerfTest`) |
@@ -232,6 +232,7 @@ the RTL of this release.
 | Unit | Worst setup slack | Worst path |
 |---|---:|---|
 | ame_match_front | +170.5 ps | a level-index key (`lx_held_key_i`) through the own-level compare to `done_o` |
+| ame_match_rest | +253.2 ps | the store's ready (`store_ready_i`) through the issue test of the body write to `store_req_o` |
 | ame_match_uncross | +2.6 ps | a head read's response (`store_got_i`) through the next head read to `store_req_o` |
 | ame_match_uncross_issue | -105.5 ps | the head display quantity less the fill, from port to port (see the known issues) |
 | ame_seq_tick | +835.9 ps | `time_i` through the step subtract to `step_high_q` |
@@ -272,7 +273,9 @@ ame_level_leaf ame_level_entry ame_match_front ame_match_order
 ame_match_replace ame_match_cmd ame_match_ctrl ame_match_snapshot"`, slack
 in ps). Two more units have finished layouts that miss setup at the slow
 corner, on paths that run through the unit from port to port, and the other
-13 units have not been laid out (see the known issues).
+13 units have not been laid out (see the known issues). The `ame_match_rest`
+row is the layout of the RTL before its level request was taken off those
+paths.
 
 | Unit | Cells | Area (um2) | Util. | WC setup | WC hold | BC setup | BC hold | Router DRC | Unrouted nets | Status |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
@@ -490,16 +493,29 @@ them run in CI as expected failures.
 - The release has not passed layout. Fifteen of the 30 units of
   `AME_PNR_UNITS` have layouts that meet every check (see the layout table),
   two miss setup, and the other 13 have not been laid out, because a unit
-  takes 10 to 60 minutes on a shared build machine. `ame_match_rest` misses
-  slow-corner setup by 194.4 ps on its second layout, from `remaining_i` to
-  `lx_req_o`, and `ame_level_pipeline` by 40.4 ps on its first, from
+  takes 10 to 60 minutes on a shared build machine. `ame_level_pipeline`
+  misses slow-corner setup by 40.4 ps on its first layout, from
   `tob_side_i` to `tob_slot_o` (the top-of-book read over the 128
-  instrument sides). Both paths run through the unit without a register, so
-  with 40 % of the period at each end the unit has only 500 ps for them.
-  The whole top, synthesized without wires, has no negative path, so these
-  paths fit in context there, but a layout of a unit cannot show that. A
-  register on the rest engine's level request, or port budgets set from the
-  neighbouring units' own delays, would settle them. The first layouts of `ame_ingress` and
+  instrument sides). The path runs through the unit without a register, so
+  with 40 % of the period at each end the unit has only 500 ps for it.
+  The whole top, synthesized without wires, has no negative path, so the
+  path fits in context there, but a layout of a unit cannot show that. Port
+  budgets set from the neighbouring units' own delays would settle it.
+  `ame_match_rest` missed slow-corner setup by 194.4 ps on its second
+  layout, on such a path from `remaining_i` through the level total's adder
+  to `lx_req_o`. The rest engine now registers the level answer and judges
+  it a cycle later, and forms its level requests from registers and held
+  inputs whatever the handshakes, so no port reaches `lx_req_o` through the
+  adder or the decision. `make synth-unit AME_UNIT=ame_match_rest` went
+  from -130.6 ps to +253.2 ps (see the unit timing table), and its worst
+  paths now end at the store request. The decision waits a cycle after the
+  level answer, which costs a cycle on a rest whose level answers no
+  earlier than the map. It moved the `PerfTest` sequencer rate from 12.12
+  to 12.18 cycles per message and the cancel-replaces of `MessageRateTest`
+  from 37.00 to 38.00. The other figures of the rate tests in
+  `dv/top/tb_top.py` did not change. The unit has not been laid out again.
+  From `make synth-unit` to the routed layout `ame_match_front` lost
+  140.6 ps and `ame_level_pipeline` 77.4 ps. The first layouts of `ame_ingress` and
   `ame_egress`, without a hold margin, missed hold at the fast corner by 10.4
   and 2.1 ps, and their second layouts, with the 30 ps margin, pass. The
   first layout of `ame_match_snapshot` stopped in pin placement (1,128 port
