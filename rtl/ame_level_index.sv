@@ -38,7 +38,6 @@ module ame_level_index
     output level_id_t                  tob_level_o
 );
 
-  localparam int unsigned NumPairs = 2 * NumInstr;
   localparam int unsigned PairW = InstrW + 1;
   localparam int unsigned WordW = $clog2(WindowWords);
   localparam int unsigned BitW = SlotW - WordW;
@@ -55,17 +54,15 @@ module ame_level_index
   endfunction
 
   // Summary unit
-  summary_t                     summary           [   NumPairs];
-  logic       [   NumPairs-1:0] tob_valid;
-  slot_t                        tob_slot          [   NumPairs];
-  level_id_t                    tob_level         [   NumPairs];
-  word_t                        start             [   NumInstr];
+  logic                         top;
   logic                         recenter_ok;
 
   // Pipeline
   logic                         s1_valid;
   lx_op_e                       s1_op;
   level_key_t                   s1_key;
+  price_t                       s1_delta;
+  word_t                        s1_old_start;
   logic                         s2_valid;
   lx_op_e                       s2_op;
   level_key_t                   s2_key;
@@ -77,14 +74,10 @@ module ame_level_index
   logic                         create_done;
   logic                         s2_remove;
   logic                         s2_recenter;
-  logic                         create_better;
   level_rec_t                   create_rec;
   level_id_t                    alloc_level;
   logic                         word_left;
-  price_t                       delta;
-  word_t                        old_start;
   word_t                        new_start;
-  summary_t                     both_summaries;
   logic                         remove_known;
   logic                         s2_known_found;
   slot_t                        s2_known_slot;
@@ -259,6 +252,8 @@ module ame_level_index
       .s1_valid_o         (s1_valid),
       .s1_op_o            (s1_op),
       .s1_key_o           (s1_key),
+      .s1_delta_o         (s1_delta),
+      .s1_old_start_o     (s1_old_start),
       .s2_valid_o         (s2_valid),
       .s2_op_o            (s2_op),
       .s2_key_o           (s2_key),
@@ -278,14 +273,10 @@ module ame_level_index
       .create_done_o      (create_done),
       .remove_o           (s2_remove),
       .recenter_o         (s2_recenter),
-      .create_better_o    (create_better),
       .create_rec_o       (create_rec),
       .alloc_level_o      (alloc_level),
       .word_left_o        (word_left),
-      .delta_o            (delta),
-      .old_start_o        (old_start),
       .new_start_o        (new_start),
-      .both_summaries_o   (both_summaries),
       .known_i            (known),
       .known_found_i      (known_found),
       .known_slot_i       (known_slot),
@@ -296,28 +287,13 @@ module ame_level_index
       .known_level_o      (s2_known_level),
       .best_busy_i        (best_busy),
       .best_done_i        (best_done),
-      .best_instrument_i  (best_instrument),
-      .best_side_i        (best_side),
       .search_start_o     (search_start),
-      .window_start_o     (search_window_start),
       .word_o             (search_word),
       .own_worse_o        (own_worse),
-      .best_summary_o     (best_summary),
-      .walk_pair_i        (walk_pair),
-      .walk_summary_o     (walk_summary),
       .pending_valid_o    (pending_valid),
       .pending_key_o      (pending_key),
+      .top_i              (top),
       .recenter_ok_i      (recenter_ok),
-      .summary_i          (summary),
-      .tob_valid_i        (tob_valid),
-      .tob_slot_i         (tob_slot),
-      .tob_level_i        (tob_level),
-      .start_i            (start),
-      .tob_instr_i,
-      .tob_side_i,
-      .tob_valid_o,
-      .tob_slot_o,
-      .tob_level_o,
       .rsp_valid_o,
       .rsp_o
   );
@@ -396,33 +372,40 @@ module ame_level_index
   ame_level_summary u_summary (
       .clk_i,
       .rst_ni,
+      .s1_valid_i       (s1_valid),
+      .s1_key_i         (s1_key),
+      .s1_delta_i       (s1_delta),
+      .s1_old_start_i   (s1_old_start),
       .create_i         (create_done),
-      .better_i         (create_better),
       .remove_i         (s2_remove),
       .key_i            (s2_key),
       .new_level_i      (alloc_level),
       .word_left_i      (word_left),
+      .top_o            (top),
       .known_i          (remove_known),
       .known_found_i    (s2_known_found),
       .known_slot_i     (s2_known_slot),
       .known_level_i    (s2_known_level),
+      .search_start_i   (search_start),
       .best_i           (best_done),
       .best_instrument_i(best_instrument),
       .best_side_i      (best_side),
       .best_found_i     (best_found),
       .best_slot_i      (best_slot),
       .best_level_i     (best_level),
+      .window_start_o   (search_window_start),
+      .best_summary_o   (best_summary),
       .recenter_i       (s2_recenter),
-      .delta_i          (delta),
-      .old_start_i      (old_start),
       .new_start_i      (new_start),
-      .both_summaries_i (both_summaries),
       .recenter_ok_o    (recenter_ok),
-      .summary_o        (summary),
-      .tob_valid_o      (tob_valid),
-      .tob_slot_o       (tob_slot),
-      .tob_level_o      (tob_level),
-      .start_o          (start)
+      .walk_start_i,
+      .walk_req_i,
+      .walk_summary_o   (walk_summary),
+      .tob_instr_i,
+      .tob_side_i,
+      .tob_valid_o,
+      .tob_slot_o,
+      .tob_level_o
   );
 
   // Leaf RAM
@@ -466,6 +449,41 @@ module ame_level_index
   `AME_ASSERT(PoolBound_A, pool_in_use <= (LevelW + 1)'(NumLevels), clk_i, rst_ni)
   `AME_ASSERT(StashBound_A, dir_stash_count <= 4'd8, clk_i, rst_ni)
   `AME_ASSERT(TopBookKnown_A, tob_valid_o |-> !$isunknown({tob_slot_o, tob_level_o}), clk_i, rst_ni)
+  // Summary bits against the leaf words
+  logic       leaf_written_q;
+  leaf_addr_t leaf_written_addr_q;
+  logic       leaf_written_nonzero_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leaf_written_q <= 1'b0;
+    end else begin
+      leaf_written_q <= leaf_write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    leaf_written_addr_q <= leaf_addr_of(s2_key);
+    leaf_written_nonzero_q <= |leaf_write_word;
+  end
+
+  `AME_ASSERT(SummaryOnRead_A,
+              s2_valid && (s2_op == LX_CREATE || s2_op == LX_REMOVE) |->
+              u_summary.summary_q[{s2_key.instrument, s2_key.side}][s2_key.slot[SlotW-1:BitW]] ==
+              |u_pipeline.s2_leaf_q, clk_i, rst_ni)
+  `AME_ASSERT(SummaryOnWrite_A,
+              leaf_written_q |->
+              u_summary.summary_q[leaf_written_addr_q[LeafAddrW-1:WordW]][leaf_written_addr_q[WordW-1:0]] ==
+              leaf_written_nonzero_q, clk_i, rst_ni)
+
+  // The summary unit's copies of the walked pairs
+  for (genvar w = 0; w < NumWalks; w++) begin : g_walk_check
+    `AME_ASSERT(WalkPairCopy_A,
+                walk_valid_o[w] |->
+                u_summary.walk_pair_q[w] == {walk_pair[w].instrument, walk_pair[w].side}, clk_i,
+                rst_ni)
+  end
+
   `AME_COVER(RemovesBackToBack_C, accept && req_i.op == LX_REMOVE && $past
              (accept && req_i.op == LX_REMOVE), clk_i, rst_ni)
 

@@ -3,8 +3,9 @@
 // A request issued by ame_level_entry passes a RAM-data stage and a decide stage and answers in the
 // cycle after the decide. The decide stage sets or clears the level's leaf bit, tells the summary
 // unit about the change and, when a REMOVE takes away the best level, either hands it the walk's
-// answer or starts the best-level search, which then answers in place of the pipeline. We also
-// read the per-pair summary, top of book and window start out of the summary unit's arrays here.
+// answer or starts the best-level search, which then answers in place of the pipeline. The summary
+// unit reads its own arrays for the request in the RAM-data stage and hands the decide stage
+// registered results.
 
 `include "ame_assert.svh"
 
@@ -12,7 +13,6 @@ module ame_level_pipeline
   import ame_pkg::*;
 #(
     parameter int unsigned RemoveDepth = 16,
-    localparam int unsigned NumPairs = 2 * NumInstr,
     localparam int unsigned WordW = $clog2(WindowWords),
     localparam int unsigned BitW = SlotW - WordW,
     localparam int unsigned NumPending = 2 + RemoveDepth
@@ -33,6 +33,8 @@ module ame_level_pipeline
     output logic                         s1_valid_o,
     output lx_op_e                       s1_op_o,
     output level_key_t                   s1_key_o,
+    output price_t                       s1_delta_o,
+    output logic             [WordW-1:0] s1_old_start_o,
     output logic                         s2_valid_o,
     output lx_op_e                       s2_op_o,
     output level_key_t                   s2_key_o,
@@ -56,14 +58,10 @@ module ame_level_pipeline
     output logic                         create_done_o,
     output logic                         remove_o,
     output logic                         recenter_o,
-    output logic                         create_better_o,
     output level_rec_t                   create_rec_o,
     output level_id_t                    alloc_level_o,
     output logic                         word_left_o,
-    output price_t                       delta_o,
-    output logic             [WordW-1:0] old_start_o,
     output logic             [WordW-1:0] new_start_o,
-    output logic       [WindowWords-1:0] both_summaries_o,
 
     // Walk's answer for a removed best level
     input  logic      known_i,
@@ -78,61 +76,25 @@ module ame_level_pipeline
     // Best-level search
     input  logic                     best_busy_i,
     input  logic                     best_done_i,
-    input  instr_t                   best_instrument_i,
-    input  side_e                    best_side_i,
     output logic                     search_start_o,
-    output logic         [WordW-1:0] window_start_o,
     output logic         [WordW-1:0] word_o,
     output logic       [2**BitW-1:0] own_worse_o,
-    output logic   [WindowWords-1:0] best_summary_o,
 
-    // Walks
-    input  level_key_t                   walk_pair_i    [NumWalks],
-    output logic       [WindowWords-1:0] walk_summary_o [NumWalks],
-    output logic        [NumPending-1:0] pending_valid_o,
-    output level_key_t                   pending_key_o  [NumPending],
+    // Requests not yet written, for the walks
+    output logic [NumPending-1:0] pending_valid_o,
+    output level_key_t            pending_key_o  [NumPending],
 
-    // Summary unit's arrays
-    input logic                        recenter_ok_i,
-    input logic      [WindowWords-1:0] summary_i    [NumPairs],
-    input logic         [NumPairs-1:0] tob_valid_i,
-    input slot_t                       tob_slot_i   [NumPairs],
-    input level_id_t                   tob_level_i  [NumPairs],
-    input logic            [WordW-1:0] start_i      [NumInstr],
-
-    // Top of book
-    input  instr_t    tob_instr_i,
-    input  side_e     tob_side_i,
-    output logic      tob_valid_o,
-    output slot_t     tob_slot_o,
-    output level_id_t tob_level_o,
+    // Summary unit's results for the decide stage
+    input logic top_i,
+    input logic recenter_ok_i,
 
     // Responses
     output logic    rsp_valid_o,
     output lx_rsp_t rsp_o
 );
 
-  localparam int unsigned PairW = InstrW + 1;
-  localparam int unsigned LeafAddrW = PairW + WordW;
-
-  typedef logic [PairW-1:0] pair_t;
   typedef logic [WordW-1:0] word_t;
-  typedef logic [LeafAddrW-1:0] leaf_addr_t;
-  typedef logic [WindowWords-1:0] summary_t;
   typedef logic [2**BitW-1:0] leaf_word_t;
-
-  function automatic pair_t pair_of(instr_t instrument, side_e side);
-    return {instrument, side};
-  endfunction
-
-  function automatic leaf_addr_t leaf_addr_of(level_key_t key);
-    return {key.instrument, key.side, key.slot[SlotW-1:BitW]};
-  endfunction
-
-  // Offset of a slot from the window start, in ticks
-  function automatic slot_t offset_of(slot_t slot, word_t start);
-    return slot - {start, {BitW{1'b0}}};
-  endfunction
 
   logic       s1_valid_q;
   lx_req_t    s1_req_q;
@@ -140,16 +102,14 @@ module ame_level_pipeline
   level_id_t  s1_alloc_q;
 
   logic       s2_valid_q;
+  // The old base is checked against in the RAM-data stage and not used after it
+  /* verilator lint_off UNUSEDSIGNAL */
   lx_req_t    s2_req_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       s2_avail_q;
   level_id_t  s2_alloc_q;
   leaf_word_t s2_leaf_q;
   level_rec_t s2_rec_q;
-  logic       s2_tob_valid_q;
-  slot_t      s2_tob_slot_q;
-  word_t      s2_start_q;
-  summary_t   s2_summary_q;
-  price_t     s2_delta_q;
   logic       s2_known_q;
   logic       s2_known_found_q;
   slot_t      s2_known_slot_q;
@@ -185,12 +145,6 @@ module ame_level_pipeline
   // The walk's answer for a removal of the best level is taken here, a cycle before the decide,
   // because the consumer that removed the level often starts its walk again in the next cycle.
   // Nothing else modifies the book while the remove is in the pipeline, so the answer holds.
-  pair_t  s1_pair;
-  price_t s1_delta;
-
-  assign s1_pair  = pair_of(s1_req_q.key.instrument, s1_req_q.key.side);
-  assign s1_delta = (s1_req_q.new_base >>> BitW) - (s1_req_q.old_base >>> BitW);
-
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
       s2_req_q <= s1_req_q;
@@ -198,12 +152,6 @@ module ame_level_pipeline
       s2_alloc_q <= s1_alloc_q;
       s2_leaf_q <= leaf_rdata_i;
       s2_rec_q <= pool_rec_i;
-      s2_tob_valid_q <= tob_valid_i[s1_pair];
-      s2_tob_slot_q <= tob_slot_i[s1_pair];
-      s2_start_q <= start_i[s1_req_q.key.instrument];
-      s2_summary_q <= summary_i[{s1_req_q.key.instrument, SIDE_BUY}]
-                    | summary_i[{s1_req_q.key.instrument, SIDE_SELL}];
-      s2_delta_q <= s1_delta;
       s2_known_q <= known_i;
       s2_known_found_q <= known_found_i;
       s2_known_slot_q <= known_slot_i;
@@ -214,6 +162,8 @@ module ame_level_pipeline
   assign s1_valid_o = s1_valid_q;
   assign s1_op_o    = s1_req_q.op;
   assign s1_key_o   = s1_req_q.key;
+  assign s1_delta_o = (s1_req_q.new_base >>> BitW) - (s1_req_q.old_base >>> BitW);
+  assign s1_old_start_o = s1_req_q.old_base[SlotW-1:BitW];
   assign s2_valid_o = s2_valid_q;
   assign s2_op_o    = s2_req_q.op;
   assign s2_key_o   = s2_req_q.key;
@@ -224,37 +174,23 @@ module ame_level_pipeline
   logic       s2_remove;
   logic       create_done;
   logic       remove_top;
-  pair_t      s2_pair;
   word_t      s2_word;
   leaf_word_t s2_bit;
   leaf_word_t created_word;
   leaf_word_t removed_word;
-  slot_t      new_offset;
-  slot_t      best_offset;
-  logic       create_better;
   level_rec_t create_rec;
 
   assign s2_create    = s2_valid_q && s2_req_q.op == LX_CREATE;
   assign s2_remove    = s2_valid_q && s2_req_q.op == LX_REMOVE;
-  assign s2_pair      = pair_of(s2_req_q.key.instrument, s2_req_q.key.side);
   assign s2_word      = s2_req_q.key.slot[SlotW-1:BitW];
   assign s2_bit       = leaf_word_t'(1) << s2_req_q.key.slot[BitW-1:0];
 
   assign create_done  = s2_create && s2_avail_q && !dir_rsp_full_i;
   assign created_word = s2_leaf_q | s2_bit;
   assign removed_word = s2_leaf_q & ~s2_bit;
-  assign remove_top   = s2_remove && s2_tob_valid_q && s2_tob_slot_q == s2_req_q.key.slot;
+  assign remove_top   = s2_remove && top_i;
 
   always_comb begin
-    new_offset  = offset_of(s2_req_q.key.slot, s2_start_q);
-    best_offset = offset_of(s2_tob_slot_q, s2_start_q);
-    if (!s2_tob_valid_q) begin
-      create_better = 1'b1;
-    end else if (s2_req_q.key.side == SIDE_BUY) begin
-      create_better = new_offset > best_offset;
-    end else begin
-      create_better = new_offset < best_offset;
-    end
     create_rec = s2_req_q.rec;
     create_rec.key = s2_req_q.key;
   end
@@ -262,14 +198,10 @@ module ame_level_pipeline
   assign create_done_o     = create_done;
   assign remove_o          = s2_remove;
   assign recenter_o        = s2_valid_q && s2_req_q.op == LX_RECENTER;
-  assign create_better_o   = create_better;
   assign create_rec_o      = create_rec;
   assign alloc_level_o     = s2_alloc_q;
   assign word_left_o       = |removed_word;
-  assign delta_o           = s2_delta_q;
-  assign old_start_o       = s2_req_q.old_base[SlotW-1:BitW];
   assign new_start_o       = s2_req_q.new_base[SlotW-1:BitW];
-  assign both_summaries_o  = s2_summary_q;
   assign leaf_write_o      = create_done || s2_remove;
   assign leaf_write_word_o = s2_remove ? removed_word : created_word;
 
@@ -294,17 +226,8 @@ module ame_level_pipeline
   assign known_slot_o   = s2_known_slot_q;
   assign known_level_o  = s2_known_level_q;
   assign search_start_o = search_start;
-  assign window_start_o = s2_start_q;
   assign word_o         = s2_word;
   assign own_worse_o    = own_worse;
-  assign best_summary_o = summary_i[pair_of(best_instrument_i, best_side_i)];
-
-  // Summaries of the walked pairs
-  always_comb begin
-    for (int w = 0; w < NumWalks; w++) begin
-      walk_summary_o[w] = summary_i[pair_of(walk_pair_i[w].instrument, walk_pair_i[w].side)];
-    end
-  end
 
   // Requests between acceptance and their write: the two pipeline stages and the queued removes
   always_comb begin
@@ -317,11 +240,6 @@ module ame_level_pipeline
       pending_key_o[2+q]   = queue_entry_key_i[q];
     end
   end
-
-  // Top of book
-  assign tob_valid_o = tob_valid_i[{tob_instr_i, tob_side_i}];
-  assign tob_slot_o  = tob_slot_i[{tob_instr_i, tob_side_i}];
-  assign tob_level_o = tob_level_i[{tob_instr_i, tob_side_i}];
 
   // Responses
   logic pipe_answer;
@@ -363,23 +281,6 @@ module ame_level_pipeline
   assign rsp_o = rsp_q;
 
   // Checks
-  logic       leaf_written_q;
-  leaf_addr_t leaf_written_addr_q;
-  logic       leaf_written_nonzero_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      leaf_written_q <= 1'b0;
-    end else begin
-      leaf_written_q <= create_done || s2_remove;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    leaf_written_addr_q <= leaf_addr_of(s2_req_q.key);
-    leaf_written_nonzero_q <= |(s2_remove ? removed_word : created_word);
-  end
-
   `AME_ASSERT(OneRspSource_A, !(pipe_answer && best_done_i), clk_i, rst_ni)
   `AME_ASSERT(SearchAlone_A, search_start |-> !best_busy_i && !s1_valid_q, clk_i, rst_ni)
   `AME_ASSERT(KnownBestAfter_A,
@@ -390,11 +291,5 @@ module ame_level_pipeline
               clk_i, rst_ni)
   `AME_ASSERT(CreateBitClear_A, create_done |-> (s2_leaf_q & s2_bit) == '0, clk_i, rst_ni)
   `AME_ASSERT(RemoveBitSet_A, s2_remove |-> (s2_leaf_q & s2_bit) != '0, clk_i, rst_ni)
-  `AME_ASSERT(SummaryOnRead_A,
-              (s2_create || s2_remove) |-> summary_i[s2_pair][s2_word] == |s2_leaf_q, clk_i, rst_ni)
-  `AME_ASSERT(
-      SummaryOnWrite_A,
-      leaf_written_q |-> summary_i[leaf_written_addr_q[LeafAddrW-1:WordW]][leaf_written_addr_q[WordW-1:0]] == leaf_written_nonzero_q,
-      clk_i, rst_ni)
 
 endmodule

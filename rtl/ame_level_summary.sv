@@ -1,8 +1,10 @@
-// Side summaries, top of book and window starts of the level index, with the recenter check.
+// Side summaries, top of book and window starts of the level index, with their read ports.
 //
 // Each instrument side has one summary bit per leaf word, set while the word holds a level, and
 // its best level. The decide stage of the index changes them, and a best-level search or a walk's
-// answer sets the best level after a removal of the best one.
+// answer sets the best level after a removal of the best one. We read the arrays here rather than
+// in the pipeline, so that every 128-way selection sits next to its registers and, apart from the
+// top-of-book port, starts from a register of this unit.
 
 `include "ame_assert.svh"
 
@@ -16,44 +18,61 @@ module ame_level_summary
     input logic clk_i,
     input logic rst_ni,
 
+    // Request in the RAM-data stage
+    input logic                   s1_valid_i,
+    input level_key_t             s1_key_i,
+    input price_t                 s1_delta_i,
+    input logic       [WordW-1:0] s1_old_start_i,
+
     // Level created or removed in the decide stage
-    input logic       create_i,
-    input logic       better_i,
-    input logic       remove_i,
-    input level_key_t key_i,
-    input level_id_t  new_level_i,
-    input logic       word_left_i,
+    input  logic       create_i,
+    input  logic       remove_i,
+    input  level_key_t key_i,
+    input  level_id_t  new_level_i,
+    input  logic       word_left_i,
+    output logic       top_o,
 
     // Best level after a removal of the best one
-    input logic      known_i,
-    input logic      known_found_i,
-    input slot_t     known_slot_i,
-    input level_id_t known_level_i,
-    input logic      best_i,
-    input instr_t    best_instrument_i,
-    input side_e     best_side_i,
-    input logic      best_found_i,
-    input slot_t     best_slot_i,
-    input level_id_t best_level_i,
+    input  logic                         known_i,
+    input  logic                         known_found_i,
+    input  slot_t                        known_slot_i,
+    input  level_id_t                    known_level_i,
+    input  logic                         search_start_i,
+    input  logic                         best_i,
+    input  instr_t                       best_instrument_i,
+    input  side_e                        best_side_i,
+    input  logic                         best_found_i,
+    input  slot_t                        best_slot_i,
+    input  level_id_t                    best_level_i,
+    output logic       [      WordW-1:0] window_start_o,
+    output logic       [WindowWords-1:0] best_summary_o,
 
-    // Recenter of the key's instrument, with both its summaries as read in the stage before
-    input  logic                     recenter_i,
-    input  price_t                   delta_i,
-    input  logic   [      WordW-1:0] old_start_i,
-    input  logic   [      WordW-1:0] new_start_i,
-    input  logic   [WindowWords-1:0] both_summaries_i,
-    output logic                     recenter_ok_o,
+    // Recenter of the key's instrument
+    input  logic             recenter_i,
+    input  logic [WordW-1:0] new_start_i,
+    output logic             recenter_ok_o,
 
-    output logic      [WindowWords-1:0] summary_o  [NumPairs],
-    output logic      [   NumPairs-1:0] tob_valid_o,
-    output slot_t                       tob_slot_o [NumPairs],
-    output level_id_t                   tob_level_o[NumPairs],
-    output logic      [      WordW-1:0] start_o    [NumInstr]
+    // Walks
+    input  logic       [   NumWalks-1:0] walk_start_i,
+    input  walk_req_t                    walk_req_i    [NumWalks],
+    output logic       [WindowWords-1:0] walk_summary_o[NumWalks],
+
+    // Top of book
+    input  instr_t    tob_instr_i,
+    input  side_e     tob_side_i,
+    output logic      tob_valid_o,
+    output slot_t     tob_slot_o,
+    output level_id_t tob_level_o
 );
 
   typedef logic [WordW-1:0] word_t;
   typedef logic [WindowWords-1:0] summary_t;
   typedef logic [$clog2(NumPairs)-1:0] pair_t;
+
+  // Offset of a slot from the window start, in ticks
+  function automatic slot_t offset_of(slot_t slot, word_t start);
+    return slot - {start, {BitW{1'b0}}};
+  endfunction
 
   summary_t                 summary_q   [NumPairs];
   logic      [NumPairs-1:0] tob_valid_q;
@@ -69,6 +88,40 @@ module ame_level_summary
   assign best_pair = {best_instrument_i, best_side_i};
   assign word      = key_i.slot[SlotW-1:BitW];
 
+  // Reads for the RAM-data stage
+  pair_t    s1_pair;
+  logic     s1_tob_valid;
+  slot_t    s1_tob_slot;
+  word_t    s1_start;
+  summary_t s1_both_summaries;
+
+  assign s1_pair           = {s1_key_i.instrument, s1_key_i.side};
+  assign s1_tob_valid      = tob_valid_q[s1_pair];
+  assign s1_tob_slot       = tob_slot_q[s1_pair];
+  assign s1_start          = start_q[s1_key_i.instrument];
+  assign s1_both_summaries = summary_q[{s1_key_i.instrument, SIDE_BUY}]
+                           | summary_q[{s1_key_i.instrument, SIDE_SELL}];
+
+  // Create against the best level
+  slot_t new_offset;
+  slot_t best_offset;
+  logic  s1_better;
+  logic  s1_top;
+
+  always_comb begin
+    new_offset  = offset_of(s1_key_i.slot, s1_start);
+    best_offset = offset_of(s1_tob_slot, s1_start);
+    if (!s1_tob_valid) begin
+      s1_better = 1'b1;
+    end else if (s1_key_i.side == SIDE_BUY) begin
+      s1_better = new_offset > best_offset;
+    end else begin
+      s1_better = new_offset < best_offset;
+    end
+  end
+
+  assign s1_top = s1_tob_valid && s1_tob_slot == s1_key_i.slot;
+
   // Recenter check
   // A word leaves the window when its 64-tick block is in the old window and not in the new one.
   // A shift of eight or more blocks either way moves every word out.
@@ -76,12 +129,11 @@ module ame_level_summary
   logic     [3:0] shift_blocks;
   summary_t       leave_rel;
   summary_t       leave_mask;
-  word_t          old_start;
+  logic           s1_recenter_ok;
 
   always_comb begin
-    shift_far = !(&delta_i[31:3] || !(|delta_i[31:3]));
-    shift_blocks = delta_i[3:0];
-    old_start = old_start_i;
+    shift_far = !(&s1_delta_i[31:3] || !(|s1_delta_i[31:3]));
+    shift_blocks = s1_delta_i[3:0];
     if (shift_far) begin
       leave_rel = '1;
     end else if (!shift_blocks[3]) begin
@@ -89,9 +141,28 @@ module ame_level_summary
     end else begin
       leave_rel = ~summary_t'((9'd1 << shift_blocks[2:0]) - 9'd1);
     end
-    leave_mask    = summary_t'({leave_rel, leave_rel} >> (WindowWords - 32'(old_start)));
-    recenter_ok_o = (both_summaries_i & leave_mask) == '0;
+    leave_mask     = summary_t'({leave_rel, leave_rel} >> (WindowWords - 32'(s1_old_start_i)));
+    s1_recenter_ok = (s1_both_summaries & leave_mask) == '0;
   end
+
+  // Results for the decide stage
+  logic  better_q;
+  logic  top_q;
+  word_t window_start_q;
+  logic  recenter_ok_q;
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_i) begin
+      better_q       <= s1_better;
+      top_q          <= s1_top;
+      window_start_q <= s1_start;
+      recenter_ok_q  <= s1_recenter_ok;
+    end
+  end
+
+  assign top_o          = top_q;
+  assign window_start_o = window_start_q;
+  assign recenter_ok_o  = recenter_ok_q;
 
   // State
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -108,7 +179,7 @@ module ame_level_summary
     end else begin
       if (create_i) begin
         summary_q[pair][word] <= 1'b1;
-        if (better_i) begin
+        if (better_q) begin
           tob_valid_q[pair] <= 1'b1;
           tob_slot_q[pair]  <= key_i.slot;
           tob_level_q[pair] <= new_level_i;
@@ -127,19 +198,50 @@ module ame_level_summary
         tob_slot_q[best_pair]  <= best_found_i ? best_slot_i : '0;
         tob_level_q[best_pair] <= best_found_i ? best_level_i : '0;
       end
-      if (recenter_i && recenter_ok_o) begin
+      if (recenter_i && recenter_ok_q) begin
         start_q[key_i.instrument] <= new_start_i;
       end
     end
   end
 
-  assign summary_o   = summary_q;
-  assign tob_valid_o = tob_valid_q;
-  assign tob_slot_o  = tob_slot_q;
-  assign tob_level_o = tob_level_q;
-  assign start_o     = start_q;
+  // Pairs of the search and the walks
+  // These copy the pair registers of the best-level search and of the level stream, loaded on
+  // the same starts, so that the summary reads below start from a register of this unit.
+  pair_t search_pair_q;
+  pair_t walk_pair_q [NumWalks];
+
+  always_ff @(posedge clk_i) begin
+    if (search_start_i) begin
+      search_pair_q <= pair;
+    end
+    for (int w = 0; w < NumWalks; w++) begin
+      if (walk_start_i[w]) begin
+        walk_pair_q[w] <= {walk_req_i[w].instrument, walk_req_i[w].side};
+      end
+    end
+  end
+
+  assign best_summary_o = summary_q[search_pair_q];
+
+  always_comb begin
+    for (int w = 0; w < NumWalks; w++) begin
+      walk_summary_o[w] = summary_q[walk_pair_q[w]];
+    end
+  end
+
+  // Top of book
+  // The select comes from the match engine's ports in the same cycle, so this read is the one
+  // path of the unit from port to port.
+  pair_t tob_pair;
+
+  assign tob_pair    = {tob_instr_i, tob_side_i};
+  assign tob_valid_o = tob_valid_q[tob_pair];
+  assign tob_slot_o  = tob_slot_q[tob_pair];
+  assign tob_level_o = tob_level_q[tob_pair];
 
   `AME_ASSERT(OneChange_A, $onehot0({create_i, remove_i, recenter_i}), clk_i, rst_ni)
   `AME_ASSERT(KnownOnRemove_A, known_i |-> remove_i, clk_i, rst_ni)
+  `AME_ASSERT(SearchOnRemove_A, search_start_i |-> remove_i, clk_i, rst_ni)
+  `AME_ASSERT(SearchPairCopy_A, best_i |-> search_pair_q == best_pair, clk_i, rst_ni)
 
 endmodule
