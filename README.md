@@ -147,7 +147,7 @@ fakeram macros as black boxes) and the storage report that it runs.
 | Flip-flops, cells, macros and area, default build | | 64,911 flip-flops, 414,502 cells with 112 macros, 311,067 um2 | | `make synth` |
 | Worst setup slack of the synthesized default netlist, slow corner | 0 or more | +194.3 ps | yes, on the RTL named below | `make synth` |
 | Line and branch coverage, cover points | at least 90 % | 99.5 % of lines, 97.6 % of branches, 52 of 52 cover points | yes | `make coverage` |
-| Planted mutants, every row of `dv/mutants/mutants.tsv` (54, rows 66 to 78 drawn in this release) | every row killed or waived with a reason | 54 of 54 killed, none waived | yes | `make mutants` (51 rows; rows 33, 71 and 72, whose statements moved with the order store's relinking free, by `dv/mutants/run.sh 33 71 72` after their line numbers were corrected) |
+| Planted mutants, every row of `dv/mutants/mutants.tsv` (54, rows 66 to 78 drawn in this release) | every row killed or waived with a reason | 54 of 54 killed, none waived | yes | `make mutants` (50 rows; rows 33, 71 and 72, whose statements moved with the order store's relinking free, by `dv/mutants/run.sh 33 71 72` after their line numbers were corrected, and row 13, whose create compare moved into `ame_level_summary`, by `dv/mutants/run.sh 13`) |
 
 The uncross figures come from the logs of `dv/unit/book/test_uncross.py`
 (`build/sim/uncross_units`), in cycles between two fills in the engine.
@@ -272,7 +272,9 @@ ame_level_leaf ame_level_entry ame_match_front ame_match_order
 ame_match_replace ame_match_cmd ame_match_ctrl ame_match_snapshot"`, slack
 in ps). Two more units have finished layouts that miss setup at the slow
 corner, on paths that run through the unit from port to port, and the other
-13 units have not been laid out (see the known issues).
+13 units have not been laid out (see the known issues). The `ame_level_pipeline`
+row is from the RTL before the per-pair reads of the level index moved into
+`ame_level_summary`, so both units must be laid out again.
 
 | Unit | Cells | Area (um2) | Util. | WC setup | WC hold | BC setup | BC hold | Router DRC | Unrouted nets | Status |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
@@ -304,13 +306,13 @@ the unit's port budget, with no wires and no clock tree. The other units of
 |---|---:|---:|---:|---:|
 | ame_sequencer | 34,989 | 5,116 | 0 | +185.7 ps |
 | ame_trading_ctrl | 27,531 | 4,220 | 1 | +485.3 ps |
-| ame_level_summary | 27,711 | 4,032 | 0 | +99.3 ps |
+| ame_level_summary | 36,680 | 4,059 | 0 | +28.8 ps |
 | ame_journal | 11,127 | 2,088 | 1 | +986.8 ps |
 | ame_level_leaf | 1,356 | 79 | 8 | +934.6 ps |
 | ame_match_share | 17,977 | 1,587 | 0 | +254.6 ps |
 | ame_level_entry | 3,130 | 477 | 0 | +212.7 ps |
 | ame_level_best | 946 | 92 | 0 | +178.6 ps |
-| ame_level_pipeline | 19,283 | 698 | 0 | +37.0 ps |
+| ame_level_pipeline | 3,224 | 647 | 0 | +348.4 ps |
 | glue of ame_level_index, 8 black boxes | 9 | 0 | 0 | not timed |
 | glue of ame_match, 12 black boxes | 731 | 1 | 0 | not timed |
 
@@ -496,6 +498,9 @@ them run in CI as expected failures.
   `tob_side_i` to `tob_slot_o` (the top-of-book read over the 128
   instrument sides). Both paths run through the unit without a register, so
   with 40 % of the period at each end the unit has only 500 ps for them.
+  The top-of-book read has since moved into `ame_level_summary`, and
+  neither unit has been laid out on that RTL (see the entry on the level
+  index's per-pair reads below).
   The whole top, synthesized without wires, has no negative path, so these
   paths fit in context there, but a layout of a unit cannot show that. A
   register on the rest engine's level request, or port budgets set from the
@@ -518,21 +523,47 @@ them run in CI as expected failures.
   parts that are laid out, is not laid out (9 and 731 cells with
   `make synth-glue`, black boxes included). In the level index this is one
   AND gate, which grants the level stream its leaf read. The request
-  pipeline after the entry, with the reads out of the summary unit's
-  per-pair arrays, is its own layout unit, `ame_level_pipeline`. In the book
+  pipeline after the entry is its own layout unit, `ame_level_pipeline`,
+  and the reads of the per-pair arrays are made in `ame_level_summary`. In the book
   engine the glue is the muxes of `ame_match`, `ame_match_orders` and
   `ame_match_command` that combine their parts' outputs, and the early start
   of a new order's walk in `ame_match_orders` with its one flip-flop. The
   flow synthesizes the glue with the parts as black boxes, but its database
   step stops on the parameterised black boxes (STA-0171), and a layout of
   the glue would also need a LEF and Liberty view of every part.
-- `ame_level_entry`, `ame_level_pipeline` and `ame_match_share` are layout
-  units but have not been laid out yet. Their worst setup paths after
-  synthesis run from port to port (`best_busy_i` to `dir_cmd_key_o`,
-  `tob_side_i` to `tob_slot_o` and `cmd_walks_i` to `walk_req_o`), so their
-  slack holds only if the neighbouring units keep to their own 40 % of the
-  period on both sides. In `ame_level_pipeline` this path is the top-of-book
-  read over the 128 instrument sides, with 37.0 ps of slack.
+- `ame_level_entry` and `ame_match_share` are layout units but have not
+  been laid out yet. Their worst setup paths after synthesis run from port
+  to port (`best_busy_i` to `dir_cmd_key_o` and `cmd_walks_i` to
+  `walk_req_o`), so their slack holds only if the neighbouring units keep to
+  their own 40 % of the period on both sides.
+- The level index reads its per-pair arrays (summary bits, top of book and
+  window start) inside `ame_level_summary`, which took 4,135 port bits off
+  `ame_level_pipeline` (5,644 to 1,509) and 3,864 off `ame_level_summary`
+  (4,167 to 303, so it no longer places its pins on every track). The reads
+  for the request in the RAM-data stage are registered there as the results
+  the decide stage uses, and the summaries of the searched and walked sides
+  are read through copies of the search's and the stream's pair registers,
+  so these reads start from a register and keep their cycles. The level
+  index before and after this change gave the same values on every output
+  port in each of the 152,649 cycles of `dv/unit/level_index`, compared by a
+  one-off trace that is not in the repository. No formal equivalence check
+  was run. In `ame_level_summary` the recenter check, which was its worst
+  path at +99.3 ps from port to port, now runs from the RAM-data stage into
+  a register of the unit (789.9 ps of slack on the worst of these results),
+  and the summaries of the searched and walked sides leave it with 942.2 ps.
+  The worst path of `ame_level_pipeline` after synthesis is now `issue_i` to
+  `issue_write_o`, with 348.4 ps of slack. The top-of-book read
+  (`tob_instr_i` and `tob_side_i` to `tob_valid_o`, `tob_slot_o` and
+  `tob_level_o`) is still a 128-way selection from port to port, because the
+  match engine gives the instrument side in the cycle in which it uses the
+  answer. It is the worst path of `ame_level_summary`, with 28.8 ps of slack
+  after synthesis, which is less than the 80 to 230 ps that units have lost
+  between `make synth-unit` and their routed layouts so far. A read that
+  decodes the select to one line per pair and ORs the selected words gave
+  -45.6 ps with `make synth-unit`. A select registered in the summary unit
+  would take the read off the port budget, and that needs the match engine
+  to give the instrument side one cycle ahead from its own registers, which
+  is a change to its front stage and order path.
 - The sequencer's `port_enabled_o` is a combinational path from
   `head_valid_i`, because a port's death and a `PORT_ENABLE` write in the
   same cycle must show in the view at once. With 40 % of the period on each
