@@ -449,6 +449,7 @@ module ame_level_index
   `AME_ASSERT(PoolBound_A, pool_in_use <= (LevelW + 1)'(NumLevels), clk_i, rst_ni)
   `AME_ASSERT(StashBound_A, dir_stash_count <= 4'd8, clk_i, rst_ni)
   `AME_ASSERT(TopBookKnown_A, tob_valid_o |-> !$isunknown({tob_slot_o, tob_level_o}), clk_i, rst_ni)
+
   // Summary bits against the leaf words
   logic       leaf_written_q;
   leaf_addr_t leaf_written_addr_q;
