@@ -41,6 +41,21 @@ set_input_delay -min $io_min_input_delay -clock core_clock {*}$reference $data_i
 set_output_delay -max $io_max_delay -clock core_clock {*}$reference [all_outputs]
 set_output_delay -min $io_min_output_delay -clock core_clock {*}$reference [all_outputs]
 
+# Registered neighbours
+# An input listed here is driven by a flop of the neighbouring unit through at
+# most two gates of its own and a 2:1 select in the glue, so its budget is 15 %
+# of the period (clock-to-output, those gates and the wire) rather than 40 %.
+# The top-of-book select comes from the match engine's held messages
+# (msg_q of the front stage and req_q of the control unit) through the
+# opposite-side inversion and the front's select.
+set registered_inputs {
+  ame_level_summary {tob_instr_i* tob_side_i*}
+}
+if {[dict exists $registered_inputs [current_design]]} {
+  set ports [get_ports [dict get $registered_inputs [current_design]]]
+  set_input_delay -max [expr {0.15 * $clock_period}] -clock core_clock {*}$reference $ports
+}
+
 # Reset
 if {$top} {
   # rst_ni only reaches the asynchronous inputs of the two synchronizer flops,

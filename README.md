@@ -265,6 +265,8 @@ them is not laid out (see the known issues). Unit ports are timed in
 to the neighbouring unit and the wire as the maximum delay and the
 neighbour's clock-to-output as the minimum, both taken from the clock pin of
 one of the unit's flops so that they follow the clock tree at each corner.
+An input that the neighbour drives from a flop through a few gates has 15 %
+of the period instead (`registered_inputs`, with each port's source).
 `make pnr-report` prints one row per unit (cells, area, utilisation, worst
 setup and hold slack at the slow and fast corners, router DRC count and
 unrouted nets) and fails on a unit that did not finish. Hold is repaired with
@@ -320,7 +322,7 @@ the unit's port budget, with no wires and no clock tree. The other units of
 |---|---:|---:|---:|---:|
 | ame_sequencer | 35,423 | 5,164 | 0 | +190.3 ps |
 | ame_trading_ctrl | 27,531 | 4,220 | 1 | +485.3 ps |
-| ame_level_summary | 36,680 | 4,059 | 0 | +28.8 ps |
+| ame_level_summary | 36,680 | 4,059 | 0 | +653.8 ps |
 | ame_journal | 11,127 | 2,088 | 1 | +986.8 ps |
 | ame_level_leaf | 1,356 | 79 | 8 | +934.6 ps |
 | ame_match_share | 17,977 | 1,587 | 0 | +254.6 ps |
@@ -590,14 +592,16 @@ them run in CI as expected failures.
   (`tob_instr_i` and `tob_side_i` to `tob_valid_o`, `tob_slot_o` and
   `tob_level_o`) is still a 128-way selection from port to port, because the
   match engine gives the instrument side in the cycle in which it uses the
-  answer. It is the worst path of `ame_level_summary`, with 28.8 ps of slack
-  after synthesis, which is less than the 80 to 230 ps that units have lost
-  between `make synth-unit` and their routed layouts so far. A read that
-  decodes the select to one line per pair and ORs the selected words gave
-  -45.6 ps with `make synth-unit`. A select registered in the summary unit
-  would take the read off the port budget, and that needs the match engine
-  to give the instrument side one cycle ahead from its own registers, which
-  is a change to its front stage and order path.
+  answer. With 40 % of the period on its inputs it had 28.8 ps of slack
+  after synthesis, less than the 80 to 230 ps that units have lost between
+  `make synth-unit` and their routed layouts so far. The match engine drives
+  the instrument and side from its held messages through the opposite-side
+  inversion and the front's select, so these two inputs now have 15 % of the
+  period as their budget (`registered_inputs` in `syn/constraint.sdc`), and
+  the read has 653.8 ps of slack on the same netlist. A read that decodes the
+  select to one line per pair and ORs the selected words gave -45.6 ps with
+  the old budget. A select registered in the summary unit would need the
+  match engine to give the instrument side one cycle ahead.
 - The sequencer's `port_enabled_o` is a combinational path from
   `head_valid_i`, because a port's death and a `PORT_ENABLE` write in the same
   cycle must show in the view at once. With 40 % of the period on each side of
