@@ -390,11 +390,18 @@ them run in CI as expected failures.
 - The uncross misses 4 cycles between fills in three book shapes (after two
   designs): 9 on the whole window (mean 7.81), 8 to 9 with icebergs
   refreshing and 5 when every fill empties a level on each side. The level
-  directory has one port and a remove needs a read of both tables and a
-  write, so the level index drains its remove queue one remove every 3
-  cycles, and two removes per fill fill the queue after about 23 fills.
-  Requests other than removes wait for the queue to empty. An iceberg's
-  extension is read behind its main record. `test_uncross_fill_rate`,
+  index drains its remove queue one remove every 3 cycles, and two removes
+  per fill fill the queue after about 23 fills. A remove reads its bucket in
+  both directory tables and its leaf word when it enters the pipeline and
+  writes one bucket and the leaf word back in the decide stage, all in
+  single-port macros without a write mask, and the next remove enters after
+  those writes. Overlapping the directory write alone gains nothing, because
+  the leaf word is read and written in the same cycles. Draining one remove
+  every 2 cycles would need a one-word write buffer with read forwarding on
+  each directory table and on the leaf RAM, and an entry rule that holds a
+  remove behind one that starts the best-level search. Requests other than
+  removes wait for the queue to empty, because answers go out in request
+  order. An iceberg's extension is read behind its main record. `test_uncross_fill_rate`,
   `UncrossEmptyLevelsRateTest` and `WindowUncrossTest` fail.
 - The uncross search of a book crossed over the whole window is bounded by
   the specification at 9 * NA / 4 + NB + 60 cycles (1,724 on the whole
@@ -410,7 +417,10 @@ them run in CI as expected failures.
   above 4 cycles falls among those cancels. The level index then takes a
   remove and the level read of a later order for every cancel, and it drains
   its remove queue one remove every 3 cycles and holds other requests until
-  the queue is empty (see the uncross entry above). The order store is not the
+  the queue is empty (see the uncross entry above). A level read may not
+  enter right behind a remove, because a remove that starts the best-level
+  search answers after it, and only the pipeline's top-of-book read in the
+  cycle after the remove enters tells whether it does. The order store is not the
   limit there, because these cancels take the heads of their levels.
 - The bound of a bulk cancel keeps 2 cycles per ownership word for a session
   spread thinly over the handles. A session with one order in each ownership
