@@ -334,9 +334,10 @@ the specification alone, in the same way as the plan.
        one every 3 cycles. The remove queue fills after about 23 fills and
        later fills wait 6 cycles.
      - serious
-     - Not fixed. The level directory has one port, and a remove needs a read
-       of both tables and a write. Listed as a known issue with the measured
-       figure.
+     - Not fixed. A remove reads its directory buckets and its leaf word as
+       it enters the pipeline and writes them back 2 cycles later, in
+       single-port RAMs without a write mask, so the next remove enters 3
+       cycles after it. Listed as a known issue with the measured figure.
      - ``top::UncrossEmptyLevelsRateTest`` and
        ``unit/book::test_uncross_fill_rate``, both known failing
    * - A long level alternating plain orders and icebergs needs three
