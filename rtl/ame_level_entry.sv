@@ -4,17 +4,18 @@
 // A remove goes straight into the pipeline when the queue is empty and the pipeline can take it
 // now, and into the queue otherwise. Other requests wait until the queue has drained, so the
 // pipeline still sees every request in the order it was taken. A request enters only when nothing
-// modifies the book ahead of it and the RAMs it uses in its entry cycle are free. The best-level
-// search owns the directory until its answer is back, and the level stream takes the RAMs in
-// cycles where the entering request does not need them. It only asks while a walk's queue has
-// room.
+// modifies the book ahead of it and the RAMs it uses in its entry cycle are free, except that a
+// READ or WRITE may follow a remove that cannot start the best-level search. The best-level search
+// owns the directory until its answer is back, and the level stream takes the RAMs in cycles where
+// the entering request does not need them. It only asks while a walk's queue has room.
 
 `include "ame_assert.svh"
 
 module ame_level_entry
   import ame_pkg::*;
 #(
-    parameter int unsigned RemoveDepth = 16
+    parameter  int unsigned RemoveDepth = 16,
+    localparam int unsigned NumPairs    = 2 * NumInstr
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -44,6 +45,10 @@ module ame_level_entry
     input logic       best_busy_i,
     input logic       best_find_i,
     input level_key_t best_find_key_i,
+
+    // Top of book
+    input logic [NumPairs-1:0] tob_valid_i,
+    input slot_t               tob_slot_i [NumPairs],
 
     // Level stream
     input  logic       stream_leaf_req_i,
@@ -117,8 +122,32 @@ module ame_level_entry
     end
   end
 
+  // Record access behind a remove
+  // A remove starts the best-level search only when it takes away the top of book, and that search
+  // answers after anything entered behind the remove. We read the top of book as the request
+  // enters, which gives what the pipeline reads a cycle later because no create, remove or search
+  // can change it in between. A READ or WRITE only uses the level pool, whose free for the remove
+  // comes a cycle after the READ or WRITE has used it.
+  logic issue_top;
+  logic s1_top_q;
+  logic record_op;
+  logic follow_remove;
+
+  assign issue_top = tob_valid_i[{issue_req_o.key.instrument, issue_req_o.key.side}] &&
+      tob_slot_i[{issue_req_o.key.instrument, issue_req_o.key.side}] == issue_req_o.key.slot;
+
+  always_ff @(posedge clk_i) begin
+    if (issue_o) begin
+      s1_top_q <= issue_top;
+    end
+  end
+
+  assign record_op = issue_req_o.op == LX_READ || issue_req_o.op == LX_WRITE;
+  assign follow_remove = record_op && s1_valid_i && s1_op_i == LX_REMOVE && !s1_top_q &&
+      !(s2_valid_i && modifies(s2_op_i)) && !dir_find_busy_i;
+
   assign modify_pending = (s1_valid_i && modifies(s1_op_i)) || (s2_valid_i && modifies(s2_op_i));
-  assign block = modify_pending || best_busy_i || dir_busy_i;
+  assign block = ((modify_pending || dir_busy_i) && !follow_remove) || best_busy_i;
   assign issue_ok = init_done_i && !block && !stream_conflict;
   assign issue_o = issue_valid && issue_ok;
 
@@ -194,5 +223,8 @@ module ame_level_entry
   end
 
   `AME_ASSERT(StreamApart_A, !(issue_o && stream_conflict), clk_i, rst_ni)
+  `AME_ASSERT(FollowOnlyRecords_A, issue_o && follow_remove |-> !queue_valid_o && record_op, clk_i,
+              rst_ni)
+  `AME_COVER(RecordBehindRemove_C, issue_o && follow_remove, clk_i, rst_ni)
 
 endmodule
