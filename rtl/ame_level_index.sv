@@ -221,6 +221,8 @@ module ame_level_index
       .best_busy_i        (best_busy),
       .best_find_i        (best_find),
       .best_find_key_i    (best_find_key),
+      .tob_valid_i        (tob_valid),
+      .tob_slot_i         (tob_slot),
       .stream_leaf_req_i  (stream_leaf_req),
       .stream_leaf_grant_o(stream_leaf_grant),
       .stream_find_req_i  (stream_find_req),
