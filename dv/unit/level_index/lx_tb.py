@@ -889,3 +889,51 @@ async def back_to_back_removes(dut):
     await h.sweep_tob()
     dut._log.info("removes queued %d, quick answers %d", h.queued, h.known_removes)
     assert h.queued > 20
+
+
+@cocotb.test()
+async def record_behind_remove(dut):
+    """Level reads and writes right behind removes of levels that are not the best, and behind
+    removes of the best level, which start the search."""
+    h = await setup(dut, "record_behind_remove")
+    instrument = 5
+    base = 64 * 1
+    bids = list(range(80, 130))
+
+    def build():
+        yield h.recenter(instrument, base)
+        for slot in bids:
+            yield h.create(key_of(instrument, BUY, slot))
+
+    await h.run(build())
+
+    def level_of(slot):
+        return h.model.levels[key_of(instrument, BUY, slot)]
+
+    # Removes of the worst bids, each followed by a read or write of the best bid
+    issues = h.issues
+    start = h.cycle
+
+    def worst_first():
+        for slot in bids[:24]:
+            yield h.remove(key_of(instrument, BUY, slot))
+            if slot % 2:
+                yield h.read(level_of(bids[-1]))
+            else:
+                yield h.write(level_of(bids[-1]))
+
+    await h.run(worst_first())
+    cycles = h.cycle - start
+    dut._log.info("24 removes with a record access each: %d issues in %d cycles", h.issues - issues,
+                  cycles)
+    assert h.issues - issues == 48
+    assert cycles <= 24 * 3 + 8, f"record accesses did not follow the removes: {cycles} cycles"
+
+    # Removes of the best bid, which start the search, each followed by a read of another level
+    def best_first():
+        for slot in reversed(bids[-8:]):
+            yield h.remove(key_of(instrument, BUY, slot))
+            yield h.read(level_of(bids[30]))
+
+    await h.run(best_first())
+    await h.sweep_tob()
