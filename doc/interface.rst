@@ -2017,15 +2017,22 @@ The first entry is offered 7 cycles after the start when the RAMs are free.
 Entries from one leaf word follow one per cycle, and a move to another word
 costs 2 more cycles. A restart costs the same as a start.
 
-The level index takes a ``LX_REMOVE`` in every cycle while its remove queue
-of sixteen entries has room, also right behind another remove on either side.
+The level index takes a ``LX_REMOVE`` in every cycle while its remove queue of
+sixteen entries has room, also right behind another remove on either side.
 Removes leave the queue for the request pipeline in the order they were taken,
 at most one every 3 cycles, and a remove that finds the queue empty and the
 pipeline free enters the pipeline at once. Every other request waits until the
-queue has drained, so requests still take effect and are answered in the
-order they were taken. A queued remove counts as taken for the walks. It holds
-a walk whose consumer has not yet popped its level, and a remove of a level
-behind the consumer changes nothing.
+queue has drained, so requests still take effect and are answered in the order
+they were taken. Behind a remove in the pipeline, other requests wait until
+its writes have issued, with one exception. A ``LX_READ`` or ``LX_WRITE`` may
+enter in the cycle after a remove of a level that is not the best level of its
+side, because it uses only the level pool and such a remove answers 3 cycles
+after it enters, ahead of the read or write. A remove of the best level may
+start the search for the new best, which answers later, so a request behind it
+waits. A cancel that removes its level and the level read of the next order
+therefore take 3 cycles together in the level index. A queued remove counts as
+taken for the walks. It holds a walk whose consumer has not yet popped its
+level, and a remove of a level behind the consumer changes nothing.
 
 The level index also uses the walks to find the new best level when the
 best level is removed. When a best-first walk on that side has popped the
