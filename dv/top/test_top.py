@@ -56,14 +56,11 @@ ALTERNATING_LEVEL = ("a level that alternates plain orders and refreshing iceber
                      "per pair, so its fills come up to 5 cycles apart on the first pass, and more on a long level")
 UNCROSS_PACE = ("uncross fills that empty a level on each side come more than 4 cycles apart, because the level index "
                 "drains its remove queue one remove every 3 cycles")
-FULL_SESSION_BULK_PACE = ("on sessions of more than 1,000 orders the session kill averages 4.02 cycles a cancelled "
-                          "order, with a worst gap of 12, all of it in the cancels that each remove their level")
 KNOWN_FAILING = {
     ("default", "IcebergLevelRateTest"): ALTERNATING_LEVEL,
     ("default", "LongIcebergLevelRateTest"): ALTERNATING_LEVEL,
     ("default", "UncrossEmptyLevelsRateTest"): UNCROSS_PACE,
     ("default", "WindowUncrossTest"): UNCROSS_PACE,
-    ("default", "FullSessionBulkRateTest"): FULL_SESSION_BULK_PACE,
 }
 
 
