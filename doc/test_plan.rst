@@ -547,12 +547,10 @@ listed in the README's known issues and in ``dv/top/test_top.py`` or its unit
 test file with its reason: ``top::IcebergLevelRateTest``,
 ``top::LongIcebergLevelRateTest``, ``unit/book::test_sweep_units[alternating_refresh]``
 and ``unit/book::test_sweep_units[alternating_stp]`` (a level alternating
-plain orders and refreshing icebergs), ``unit/book::test_uncross_fill_rate``,
+plain orders and refreshing icebergs), and ``unit/book::test_uncross_fill_rate``,
 ``top::UncrossEmptyLevelsRateTest`` and ``top::WindowUncrossTest`` (the uncross
 fill spacing, with the whole-window search checked against the
-specification's bound of ``9 * NA / 4 + NB + 60`` cycles), and
-``top::BulkCancelRateTest`` and ``top::FullSessionBulkRateTest`` (the mean
-pace of bulk cancels). The outcomes of the same cases are checked against the
+specification's bound of ``9 * NA / 4 + NB + 60`` cycles). The outcomes of the same cases are checked against the
 model by the same tests and by tests that pass.
 
 Every top-level test also checks that no execution report or market data
