@@ -139,7 +139,7 @@ fakeram macros as black boxes) and the storage report that it runs.
 | Cycles between uncross fills in the engine, by book shape (below) | at most 4 | 3 to 9 | no | `make test` (`dv/unit/book` `test_uncross_fill_rate`, known failing) |
 | Uncross of a book crossed on all 512 ticks on both sides, command to first fill | at most 1,724 (the specification's bound) | 1,716 | yes | `make test` (`dv/unit/book` `whole_window`) |
 | Bulk cancels, cycles per cancelled order (mass cancel, filtered mass cancel, session kill, instrument kill) | at most 4 | 4.00 for each, worst gap 4 | yes | `make test` (`BulkCancelRateTest`) |
-| Bulk cancels on sessions of more than 1,000 orders in a dense run of handles, cycles per cancelled order | at most 4 | 4.00 (both mass cancels, instrument kill), 4.02 with a worst gap of 12 (session kill) | no for the session kill | `make test` (`FullSessionBulkRateTest`, known failing) |
+| Bulk cancels on sessions of more than 1,000 orders in a dense run of handles, cycles per cancelled order | at most 4 | 4.00 for each, worst gap 4 (both mass cancels, instrument kill) and 6 (session kill) | yes | `make test` (`FullSessionBulkRateTest`) |
 | Bulk cancels, cycles per order skipped by a filtered mass cancel | at most 2 | 1.75, and 2.40 with one order in each ownership word | yes, no with one order a word | `make test` (`BulkCancelRateTest`, and `dv/unit/book` `test_bulk_pace` for one order a word) |
 | Storage of the state that sizes a partition | at most 3 Mbit | 3,075,067 bits (2.933 Mbit) | yes | `make synth` |
 | Message buffers (ingress, egress, output FIFOs) | | 573,670 bits (0.547 Mbit) | | `make synth` |
@@ -409,19 +409,6 @@ them run in CI as expected failures.
   which was 1,064 cycles. The requirements set no search time, and the
   512-entry total RAM that the faster search would need costs area, which is
   the block's first goal.
-- On sessions of more than 1,000 orders in a dense run of handles
-  (`FullSessionBulkRateTest`) the session kill averages 4.02 cycles a
-  cancelled order with a worst gap of 12, while both mass cancels and the
-  instrument kill hold 4.00. The killed session is then alone on its 120
-  levels, so each of its last 120 cancels removes a level, and every gap
-  above 4 cycles falls among those cancels. The level index then takes a
-  remove and the level read of a later order for every cancel, and it drains
-  its remove queue one remove every 3 cycles and holds other requests until
-  the queue is empty (see the uncross entry above). A level read may not
-  enter right behind a remove, because a remove that starts the best-level
-  search answers after it, and only the pipeline's top-of-book read in the
-  cycle after the remove enters tells whether it does. The order store is not the
-  limit there, because these cancels take the heads of their levels.
 - The bound of a bulk cancel keeps 2 cycles per ownership word for a session
   spread thinly over the handles. A session with one order in each ownership
   word takes 2.40 cycles per skipped order (`dv/unit/book` `test_bulk_pace`),
