@@ -2,9 +2,10 @@
 //
 // Requests run down a three-stage pipeline (RAM issue, RAM data, decide) and answer in order three
 // cycles after they enter it. FIND, READ and WRITE go back to back. CREATE, REMOVE and RECENTER
-// modify state, so nothing enters behind them until their writes have issued. Removes are taken
-// every cycle into a small queue in front of the pipeline, and the other requests wait for that
-// queue to empty. The level stream borrows the leaf RAM, directory and pool in cycles where the
+// modify state, so nothing enters behind them until their writes have issued, except a READ or
+// WRITE behind a REMOVE that cannot start the best-level search. Removes are taken every cycle
+// into a small queue in front of the pipeline, and the other requests wait for that queue to
+// empty. The level stream borrows the leaf RAM, directory and pool in cycles where the
 // pipeline does not need them. A REMOVE of the best level takes the new best from a best-first
 // walk over that side when one has it, and otherwise searches the summary and leaf words for it.
 
