@@ -308,7 +308,7 @@ the unit's port budget, with no wires and no clock tree. The other units of
 | ame_journal | 11,127 | 2,088 | 1 | +986.8 ps |
 | ame_level_leaf | 1,356 | 79 | 8 | +934.6 ps |
 | ame_match_share | 17,977 | 1,587 | 0 | +254.6 ps |
-| ame_level_entry | 3,130 | 477 | 0 | +212.7 ps |
+| ame_level_entry | 5,595 | 478 | 0 | +78.7 ps |
 | ame_level_best | 946 | 92 | 0 | +178.6 ps |
 | ame_level_pipeline | 19,283 | 698 | 0 | +37.0 ps |
 | glue of ame_level_index, 8 black boxes | 9 | 0 | 0 | not timed |
@@ -409,6 +409,15 @@ them run in CI as expected failures.
   which was 1,064 cycles. The requirements set no search time, and the
   512-entry total RAM that the faster search would need costs area, which is
   the block's first goal.
+- A level read or write enters the level index right behind a remove of a
+  level that is not the best of its side, and `ame_level_entry` checks this
+  against the top of book as the remove enters. That lookup, a 128-way select
+  keyed by the entering request, takes the unit from 3,130 to 5,595 cells
+  and its worst setup slack at `make synth-unit` from +212.7 ps to +78.7 ps.
+  The worst path runs from the request's key through the buffers of the
+  select to `dir_cmd_key_o`. The unit lost 98 ps between `make synth-unit`
+  and its layout before this change, so its layout is likely to miss setup.
+  The layout figures above were measured before the change.
 - The bound of a bulk cancel keeps 2 cycles per ownership word for a session
   spread thinly over the handles. A session with one order in each ownership
   word takes 2.40 cycles per skipped order (`dv/unit/book` `test_bulk_pace`),
