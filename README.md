@@ -415,9 +415,9 @@ them run in CI as expected failures.
   keyed by the entering request, takes the unit from 3,130 to 5,595 cells
   and its worst setup slack at `make synth-unit` from +212.7 ps to +78.7 ps.
   The worst path runs from the request's key through the buffers of the
-  select to `dir_cmd_key_o`. The unit lost 98 ps between `make synth-unit`
-  and its layout before this change, so its layout is likely to miss setup.
-  The layout figures above were measured before the change.
+  select to `dir_cmd_key_o`. Before the change the unit went from +212.7 ps
+  at `make synth-unit` to +114.3 ps after layout, and the layout figures
+  above were measured before the change.
 - The bound of a bulk cancel keeps 2 cycles per ownership word for a session
   spread thinly over the handles. A session with one order in each ownership
   word takes 2.40 cycles per skipped order (`dv/unit/book` `test_bulk_pace`),
