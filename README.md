@@ -146,7 +146,7 @@ fakeram macros as black boxes) and the storage report that it runs.
 | Cycles between uncross fills in the engine, by book shape (below) | at most 4 | 3 to 9 | no | `make test` (`dv/unit/book` `test_uncross_fill_rate`, known failing) |
 | Uncross of a book crossed on all 512 ticks on both sides, command to first fill | at most 1,744 (the specification's search bound of 1,724 and 20 cycles to the first fill) | 1,718 | yes | `make test` (`dv/unit/book` `whole_window`) |
 | Bulk cancels, cycles per cancelled order (mass cancel, filtered mass cancel, session kill, instrument kill) | at most 4 | 4.00 for each, worst gap 4 | yes | `make test` (`BulkCancelRateTest`) |
-| Bulk cancels on sessions of more than 1,000 orders in a dense run of handles, cycles per cancelled order | at most 4 | 4.00 (both mass cancels, instrument kill), 4.02 with a worst gap of 12 (session kill) | no for the session kill | `make test` (`FullSessionBulkRateTest`, known failing) |
+| Bulk cancels on sessions of more than 1,000 orders in a dense run of handles, cycles per cancelled order | at most 4 | 4.00 for each, worst gap 4 (both mass cancels, instrument kill) and 6 (session kill) | yes | `make test` (`FullSessionBulkRateTest`) |
 | Bulk cancels, cycles per order skipped by a filtered mass cancel | at most 2 | 1.75, and 2.40 with one order in each ownership word | yes, no with one order a word | `make test` (`BulkCancelRateTest`, and `dv/unit/book` `test_bulk_pace` for one order a word) |
 | Storage of the state that sizes a partition | at most 3 Mbit | 3,075,067 bits (2.933 Mbit) | yes | `make synth` |
 | Message buffers (ingress, egress, output FIFOs) | | 573,670 bits (0.547 Mbit) | | `make synth` |
@@ -326,7 +326,7 @@ the unit's port budget, with no wires and no clock tree. The other units of
 | ame_journal | 11,127 | 2,088 | 1 | +986.8 ps |
 | ame_level_leaf | 1,356 | 79 | 8 | +934.6 ps |
 | ame_match_share | 17,977 | 1,587 | 0 | +254.6 ps |
-| ame_level_entry | 3,130 | 477 | 0 | +212.7 ps |
+| ame_level_entry | 5,595 | 478 | 0 | +78.7 ps |
 | ame_level_best | 946 | 92 | 0 | +178.6 ps |
 | ame_level_pipeline | 3,224 | 647 | 0 | +348.4 ps |
 | glue of ame_level_index, 8 black boxes | 9 | 0 | 0 | not timed |
@@ -408,11 +408,18 @@ them run in CI as expected failures.
 - The uncross misses 4 cycles between fills in three book shapes (after two
   designs): 9 on the whole window (mean 7.81), 8 to 9 with icebergs
   refreshing and 5 when every fill empties a level on each side. The level
-  directory has one port and a remove needs a read of both tables and a
-  write, so the level index drains its remove queue one remove every 3
-  cycles, and two removes per fill fill the queue after about 23 fills.
-  Requests other than removes wait for the queue to empty. An iceberg's
-  extension is read behind its main record. `test_uncross_fill_rate`,
+  index drains its remove queue one remove every 3 cycles, and two removes
+  per fill fill the queue after about 23 fills. A remove reads its bucket in
+  both directory tables and its leaf word when it enters the pipeline and
+  writes one bucket and the leaf word back in the decide stage, all in
+  single-port macros without a write mask, and the next remove enters after
+  those writes. Overlapping the directory write alone gains nothing, because
+  the leaf word is read and written in the same cycles. Draining one remove
+  every 2 cycles would need a one-word write buffer with read forwarding on
+  each directory table and on the leaf RAM, and an entry rule that holds a
+  remove behind one that starts the best-level search. Requests other than
+  removes wait for the queue to empty, because answers go out in request
+  order. An iceberg's extension is read behind its main record. `test_uncross_fill_rate`,
   `UncrossEmptyLevelsRateTest` and `WindowUncrossTest` fail in `make test`.
 - The uncross search of a book crossed over the whole window is bounded by the
   specification at 9 * NA / 4 + NB + 60 cycles (1,724 on the whole window) and
@@ -422,16 +429,15 @@ them run in CI as expected failures.
   search would need costs area, which is the block's first goal.
   `whole_window` checks the cycles from the command to the first fill against
   the search bound and the first fill's 20 cycles behind the price.
-- On sessions of more than 1,000 orders in a dense run of handles
-  (`FullSessionBulkRateTest`, which fails in `make test`) the session kill
-  averages 4.02 cycles a cancelled order with a worst gap of 12, while both
-  mass cancels and the instrument kill hold 4.00. The killed session is then
-  alone on its 120 levels, so each of its last 120 cancels removes a level,
-  and every gap above 4 cycles falls among those cancels. The level index then
-  takes a remove and the level read of a later order for every cancel, and it
-  drains its remove queue one remove every 3 cycles and holds other requests
-  until the queue is empty (see the uncross entry above). The order store is
-  not the limit there, because these cancels take the heads of their levels.
+- A level read or write enters the level index right behind a remove of a
+  level that is not the best of its side, and `ame_level_entry` checks this
+  against the top of book as the remove enters. That lookup, a 128-way select
+  keyed by the entering request, takes the unit from 3,130 to 5,595 cells
+  and its worst setup slack at `make synth-unit` from +212.7 ps to +78.7 ps.
+  The worst path runs from the request's key through the buffers of the
+  select to `dir_cmd_key_o`. Before the change the unit went from +212.7 ps
+  at `make synth-unit` to +114.3 ps after layout, and the layout figures
+  above were measured before the change.
 - The bound of a bulk cancel keeps 2 cycles per ownership word for a session
   spread thinly over the handles. A session with one order in each ownership
   word takes 2.40 cycles per skipped order, against the target of 2, because
