@@ -57,6 +57,8 @@ module ame_level_index
   // Summary unit
   logic                         top;
   logic                         recenter_ok;
+  logic       [2*NumInstr-1:0] pair_tob_valid;
+  slot_t                        pair_tob_slot     [2*NumInstr];
 
   // Pipeline
   logic                         s1_valid;
@@ -215,8 +217,8 @@ module ame_level_index
       .best_busy_i        (best_busy),
       .best_find_i        (best_find),
       .best_find_key_i    (best_find_key),
-      .tob_valid_i        (tob_valid),
-      .tob_slot_i         (tob_slot),
+      .tob_valid_i        (pair_tob_valid),
+      .tob_slot_i         (pair_tob_slot),
       .stream_leaf_req_i  (stream_leaf_req),
       .stream_leaf_grant_o(stream_leaf_grant),
       .stream_find_req_i  (stream_find_req),
@@ -408,7 +410,9 @@ module ame_level_index
       .tob_side_i,
       .tob_valid_o,
       .tob_slot_o,
-      .tob_level_o
+      .tob_level_o,
+      .pair_tob_valid_o (pair_tob_valid),
+      .pair_tob_slot_o  (pair_tob_slot)
   );
 
   // Leaf RAM

@@ -62,7 +62,11 @@ module ame_level_summary
     input  side_e     tob_side_i,
     output logic      tob_valid_o,
     output slot_t     tob_slot_o,
-    output level_id_t tob_level_o
+    output level_id_t tob_level_o,
+
+    // Top of book of every pair, for the entry's check behind a remove
+    output logic [NumPairs-1:0] pair_tob_valid_o,
+    output slot_t               pair_tob_slot_o [NumPairs]
 );
 
   typedef logic [WordW-1:0] word_t;
@@ -238,6 +242,9 @@ module ame_level_summary
   assign tob_valid_o = tob_valid_q[tob_pair];
   assign tob_slot_o  = tob_slot_q[tob_pair];
   assign tob_level_o = tob_level_q[tob_pair];
+
+  assign pair_tob_valid_o = tob_valid_q;
+  assign pair_tob_slot_o  = tob_slot_q;
 
   `AME_ASSERT(OneChange_A, $onehot0({create_i, remove_i, recenter_i}), clk_i, rst_ni)
   `AME_ASSERT(KnownOnRemove_A, known_i |-> remove_i, clk_i, rst_ni)

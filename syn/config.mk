@@ -122,7 +122,7 @@ AME_BUFFER_PERCENT_ame_level_leaf = 60
 # chip has pins, and ame_match_snapshot's 1,128 do not fit at two tracks
 # apart on M4 and M5 around the die of its 141 um2. Units with over 1,000
 # port bits place a pin on every track of M4 to M7.
-AME_DENSE_PIN_UNITS = ame_sequencer ame_report ame_level_stream \
+AME_DENSE_PIN_UNITS = ame_sequencer ame_report ame_level_stream ame_level_summary \
   ame_level_entry ame_level_pipeline ame_match_front ame_match_sweep ame_match_unlink \
   ame_match_uncross ame_match_cmd ame_match_order ame_match_rest ame_match_ctrl \
   ame_match_snapshot ame_match_share

@@ -47,9 +47,12 @@ set_output_delay -min $io_min_output_delay -clock core_clock {*}$reference [all_
 # of the period (clock-to-output, those gates and the wire) rather than 40 %.
 # The top-of-book select comes from the match engine's held messages
 # (msg_q of the front stage and req_q of the control unit) through the
-# opposite-side inversion and the front's select.
+# opposite-side inversion and the front's select. The level request comes
+# from the head register of the match engine's level channel, and the top of
+# book of every pair straight from the summary unit's registers.
 set registered_inputs {
   ame_level_summary {tob_instr_i* tob_side_i*}
+  ame_level_entry {req_i* tob_valid_i* tob_slot_i*}
 }
 if {[dict exists $registered_inputs [current_design]]} {
   set ports [get_ports [dict get $registered_inputs [current_design]]]

@@ -431,7 +431,11 @@ them run in CI as expected failures.
   the search bound and the first fill's 20 cycles behind the price.
 - A level read or write enters the level index right behind a remove of a
   level that is not the best of its side, and `ame_level_entry` checks this
-  against the top of book as the remove enters. That lookup, a 128-way select
+  against the top of book as the remove enters, reading the registers of
+  every pair from `ame_level_summary`. Its request input comes from the head
+  register of the match engine's level channel and the top of book from the
+  summary unit's registers, so these inputs have the 15 % budget of
+  registered inputs in the layout. That lookup, a 128-way select
   keyed by the entering request, takes the unit from 3,130 to 5,595 cells
   and its worst setup slack at `make synth-unit` from +212.7 ps to +78.7 ps.
   The worst path runs from the request's key through the buffers of the
@@ -581,7 +585,8 @@ them run in CI as expected failures.
 - The level index reads its per-pair arrays (summary bits, top of book and
   window start) inside `ame_level_summary`, which took 4,135 port bits off
   `ame_level_pipeline` (5,644 to 1,509) and 3,864 off `ame_level_summary`
-  (4,167 to 303, so it no longer places its pins on every track). The reads
+  (4,167 to 303). The top of book of every pair then went back out of it to
+  `ame_level_entry` (1,280 bits), so it keeps its pins on every track. The reads
   for the request in the RAM-data stage are registered there as the results
   the decide stage uses, and the summaries of the searched and walked sides
   are read through copies of the search's and the stream's pair registers,
