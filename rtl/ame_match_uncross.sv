@@ -134,6 +134,7 @@ module ame_match_uncross
   logic issue_busy;
   logic issue_drained;
   logic [NumSides-1:0] link_issued;
+  logic read_picked;
   logic read_pushed;
   logic issue_store_want;
   logic issue_store_push;
@@ -228,6 +229,7 @@ module ame_match_uncross
       .issue_want_i    (issue_store_want),
       .issue_push_i    (issue_store_push),
       .issue_req_i     (issue_store_req),
+      .read_picked_o   (read_picked),
       .read_pushed_o   (read_pushed),
       .store_push_o,
       .store_capture_o,
@@ -443,8 +445,9 @@ module ame_match_uncross
       default: state_d = UX_IDLE;
     endcase
 
-    // Levels from the walks: the first becomes current, the one after is kept ready, and a level
-    // moving on takes the next one in the same cycle
+    // Levels from the walks: the first becomes current and the one after is kept ready. A level
+    // that moves on takes the walk's next entry in the cycle after the move, so that the walk's
+    // ready does not wait for the fill decision, which the store and channel readies reach late.
     for (int s = 0; s < NumSides; s++) begin
       pop[s] = 1'b0;
       if (running && walk_valid_i[s]) begin
@@ -454,7 +457,7 @@ module ame_match_uncross
           lv_id_d[s]    = walk_i[s].level;
           lv_rec_d[s]   = walk_i[s].rec;
           lv_price_d[s] = walk_i[s].price;
-        end else if (!nl_valid_q[s] || head_move[s]) begin
+        end else if (!nl_valid_q[s]) begin
           pop[s]        = 1'b1;
           nl_valid_d[s] = 1'b1;
         end
@@ -571,8 +574,8 @@ module ame_match_uncross
       .busy_o        (issue_busy),
       .drained_o     (issue_drained),
       .link_issued_o (link_issued),
-      .store_ready_i (store_ready_i && !read_pushed),
-      .store_wanted_i(read_pushed),
+      .store_ready_i (store_ready_i && !read_picked),
+      .store_wanted_i(read_picked),
       .store_want_o  (issue_store_want),
       .store_push_o  (issue_store_push),
       .store_req_o   (issue_store_req),

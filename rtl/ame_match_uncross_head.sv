@@ -29,8 +29,13 @@ module ame_match_uncross_head
     input logic    after_ok_i,
     input handle_t after_head_i,
 
-    // Store reads, with the capture slot's answer shown from its arrival until the next read
+    // Store reads, with the capture slot's answer shown from its arrival until the next read. The
+    // read wanted and its handle come from the registers alone, as if the slot were free.
+    // read_busy_o says that the slot frees only with an answer in this cycle, and read_due_o that
+    // the answer is expected in this cycle.
     output logic       read_want_o,
+    output logic       read_busy_o,
+    output logic       read_due_o,
     output handle_t    read_handle_o,
     input  logic       read_push_i,
     input  logic       got_i,
@@ -206,6 +211,9 @@ module ame_match_uncross_head
   succ_t next_succ;
   logic  head_seek;
   logic  next_seek;
+  logic  head_wants;
+  logic  next_wants;
+  logic  succ_wants;
   logic  succ_want;
   logic  head_reads;
   logic  next_reads;
@@ -247,30 +255,40 @@ module ame_match_uncross_head
   assign next_seek = pop_i && next_state_q inside {ENT_MAIN_READ, ENT_MAIN_WAIT, ENT_EXT_READ,
                                                    ENT_EXT_WAIT, ENT_READY};
 
-  // One read in flight per side, because the side has one capture slot
-  logic slot_free;
+  // One read in flight per side, because the side has one capture slot. A read is answered
+  // ReadLatency cycles after its push when the store takes it at once, and we count the cycles so
+  // that the store port can be offered to the next read of the side in the cycle its answer is
+  // due. A late answer only costs the port that cycle.
+  localparam int unsigned ReadLatency = 3;
 
-  assign slot_free = !(head_state_q inside {ENT_MAIN_WAIT, ENT_EXT_WAIT} ||
-                       next_state_q inside {ENT_MAIN_WAIT, ENT_EXT_WAIT}) || got_i;
+  logic slot_busy;
+  logic slot_free;
+  logic [1:0] wait_age_q;
+
+  assign slot_busy = head_state_q inside {ENT_MAIN_WAIT, ENT_EXT_WAIT} ||
+      next_state_q inside {ENT_MAIN_WAIT, ENT_EXT_WAIT};
+  assign slot_free = !slot_busy || got_i;
 
   // Read port: the head in flight first, then the prepared order, then a new one
-  assign head_reads = slot_free && ((head_state_q == ENT_MAIN_READ && !hold_q) ||
-                                    head_state_q == ENT_EXT_READ);
-  assign next_reads = slot_free && ((next_state_q == ENT_MAIN_READ && !hold_q) ||
-                                    next_state_q == ENT_EXT_READ);
-  assign succ_want = slot_free && head_seek && head_succ.found && !hold_q && !head_reads &&
-      !next_reads;
+  assign head_wants = (head_state_q == ENT_MAIN_READ && !hold_q) || head_state_q == ENT_EXT_READ;
+  assign next_wants = (next_state_q == ENT_MAIN_READ && !hold_q) || next_state_q == ENT_EXT_READ;
+  assign succ_wants = head_seek && head_succ.found && !hold_q && !head_wants && !next_wants;
+  assign head_reads = slot_free && head_wants;
+  assign next_reads = slot_free && next_wants;
+  assign succ_want  = slot_free && succ_wants;
 
   always_comb begin
-    read_want_o   = head_reads || next_reads || succ_want;
+    read_want_o   = head_wants || next_wants || succ_wants;
+    read_busy_o   = slot_busy;
+    read_due_o    = slot_busy && wait_age_q >= 2'(ReadLatency);
     read_handle_o = head_succ.handle;
-    if (head_state_q == ENT_MAIN_READ && head_reads) begin
+    if (head_state_q == ENT_MAIN_READ && head_wants) begin
       read_handle_o = head_q.handle;
-    end else if (head_reads) begin
+    end else if (head_wants) begin
       read_handle_o = head_q.main.next;
-    end else if (next_state_q == ENT_MAIN_READ && next_reads) begin
+    end else if (next_state_q == ENT_MAIN_READ && next_wants) begin
       read_handle_o = next_q.handle;
-    end else if (next_reads) begin
+    end else if (next_wants) begin
       read_handle_o = next_q.main.next;
     end
   end
@@ -359,6 +377,16 @@ module ame_match_uncross_head
       next_state_q <= next_state_d;
       relink_q     <= relink_d;
       hold_q       <= hold_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_age_q <= '0;
+    end else if (read_push_i) begin
+      wait_age_q <= 2'd1;
+    end else if (slot_busy && wait_age_q != 2'(ReadLatency)) begin
+      wait_age_q <= wait_age_q + 1'b1;
     end
   end
 

@@ -3,7 +3,10 @@
 //
 // Head reads go first, bids before asks, and the issue unit next. When both want the port they
 // take turns, which also keeps two frees apart, because the store takes a free only every other
-// cycle.
+// cycle. The request on the port is chosen from registers alone, and a capture slot's answer,
+// which arrives late in the cycle, only decides whether a read that waits for it is pushed.
+
+`include "ame_assert.svh"
 
 module ame_match_uncross_heads
   import ame_pkg::*;
@@ -55,6 +58,7 @@ module ame_match_uncross_heads
     input  logic             issue_want_i,
     input  logic             issue_push_i,
     input  store_req_t       issue_req_i,
+    output logic             read_picked_o,
     output logic             read_pushed_o,
     output logic             store_push_o,
     output logic       [1:0] store_capture_o,
@@ -65,10 +69,11 @@ module ame_match_uncross_heads
   localparam int unsigned Ask = 1;
 
   logic    read_want  [NumSides];
+  logic    read_busy  [NumSides];
+  logic    read_due   [NumSides];
   handle_t read_handle[NumSides];
   logic    read_push  [NumSides];
   logic    read_turn_q;
-  logic    read_go;
 
   for (genvar s = 0; s < NumSides; s++) begin : g_head
     ame_match_uncross_head #(
@@ -88,6 +93,8 @@ module ame_match_uncross_heads
         .after_ok_i   (!walk_i[s].last && walk_cross_i[s]),
         .after_head_i (walk_i[s].rec.head),
         .read_want_o  (read_want[s]),
+        .read_busy_o  (read_busy[s]),
+        .read_due_o   (read_due[s]),
         .read_handle_o(read_handle[s]),
         .read_push_i  (read_push[s]),
         .got_i        (store_got_i[s]),
@@ -114,10 +121,29 @@ module ame_match_uncross_heads
   end
 
   // Store port
-  assign read_go = store_ready_i && !idle_i && (read_want[Bid] || read_want[Ask]) &&
-      (!issue_want_i || read_turn_q);
-  assign read_push[Bid] = read_go && read_want[Bid];
-  assign read_push[Ask] = read_go && read_want[Ask] && !read_want[Bid];
+  //
+  // A side may take the port when its slot is free or its answer is due in this cycle, and the
+  // read goes out if the slot is free by then. An answer that comes later than due leaves the port
+  // unused for the cycle, and one that comes earlier lets the read wait a cycle.
+  logic offer[NumSides];
+  logic turn_ok;
+  logic pick;
+  logic pick_ask;
+  logic read_go;
+
+  for (genvar s = 0; s < NumSides; s++) begin : g_offer
+    assign offer[s] = read_want[s] && (!read_busy[s] || read_due[s]);
+  end
+
+  assign turn_ok  = !idle_i && (!issue_want_i || read_turn_q);
+  assign pick     = turn_ok && (offer[Bid] || offer[Ask]);
+  assign pick_ask = !offer[Bid];
+
+  assign read_go = store_ready_i && pick &&
+      (!read_busy[pick_ask] || store_got_i[pick_ask]);
+  assign read_push[Bid] = read_go && !pick_ask;
+  assign read_push[Ask] = read_go && pick_ask;
+  assign read_picked_o = pick;
   assign read_pushed_o = read_go;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -130,17 +156,17 @@ module ame_match_uncross_heads
     end
   end
 
+  // A read carries the issue unit's other fields, which the store does not look at for a read
   always_comb begin
-    store_push_o    = issue_push_i;
-    store_capture_o = '0;
+    store_push_o    = issue_push_i || read_go;
+    store_capture_o = {read_push[Ask], read_push[Bid]};
     store_req_o     = issue_req_i;
-    if (read_pushed_o) begin
-      store_push_o       = 1'b1;
-      store_capture_o    = read_push[Bid] ? 2'b01 : 2'b10;
-      store_req_o        = '0;
+    if (pick) begin
       store_req_o.op     = STORE_READ;
-      store_req_o.handle = read_push[Bid] ? read_handle[Bid] : read_handle[Ask];
+      store_req_o.handle = pick_ask ? read_handle[Ask] : read_handle[Bid];
     end
   end
+
+  `AME_ASSERT(IssueNotPicked_A, issue_push_i |-> !pick, clk_i, rst_ni)
 
 endmodule
