@@ -2177,6 +2177,36 @@ which no chase unit holds, or is resolved as below.
      - cleared, reads in flight land and are dropped, and the forwarded link
        and the kept icebergs are cleared
 
+Uncross execution
+~~~~~~~~~~~~~~~~~
+
+The uncross execution (``ame_match_uncross``) keeps the current level and the
+next one of each side, taken from its own walk (bids on walk 0, asks on walk
+1). A head unit per side holds the head order of the current level and reads
+the order behind it ahead of time, that is the next order of the level, or the
+head of the next level when the head is the level's last order. An iceberg is
+read as its main record and then its extension. Bids use store capture slot 0
+and asks slot 1, and each side has one read out at a time.
+
+A fill is decided in one cycle once both heads, the orders behind them and
+both next levels are known and the last request of the fill before has gone
+out. The level records and head quantities are updated in the next cycle,
+in which the issue unit also loads the fill's store writes and frees, map
+deletes and outcomes. Its level removes are loaded in the decision cycle. A
+fill that empties a level moves the side to the next level at once, and the
+head unit takes the head of the level after it from the walk. The walk's
+entry is taken as the new next level in the cycle after the move.
+
+The head reads and the issue unit share the store port. A head read goes
+first, bids before asks, and when the issue unit also wants the port the two
+take turns. A read whose slot still waits for its answer is offered the port
+in the cycle in which that answer is due, 3 cycles after the read's push, and
+goes out in that cycle if the answer has arrived. The request on the port is
+therefore chosen from registers, and the answer only decides the push. A
+later answer leaves the port unused for a cycle. A read carries the issue
+unit's pending fields besides its operation and handle, which the store does
+not read for a read.
+
 Order pipeline
 ~~~~~~~~~~~~~~
 
