@@ -232,12 +232,14 @@ the RTL of this release.
 | Unit | Worst setup slack | Worst path |
 |---|---:|---|
 | ame_match_front | +170.5 ps | a level-index key (`lx_held_key_i`) through the own-level compare to `done_o` |
-| ame_match_uncross | +2.6 ps | a head read's response (`store_got_i`) through the next head read to `store_req_o` |
+| ame_match_uncross | +228.0 ps | `out_free_i` through the request of the level write at the end of the uncross to `lx_req_o` |
 | ame_match_uncross_issue | -105.5 ps | the head display quantity less the fill, from port to port (see the known issues) |
 | ame_seq_tick | +835.9 ps | `time_i` through the step subtract to `step_high_q` |
 
 Inside `ame_match_uncross` the issue unit's first store request leaves the
-head and fill registers with 591.4 ps of slack.
+head and fill registers with 470.3 ps of slack, a capture slot's answer
+(`store_got_i`) reaches `store_capture_o` and `store_push_o` with 264.3 ps,
+and `walk_ready_o` has 330.9 ps.
 
 ### Layout
 
@@ -547,10 +549,15 @@ them run in CI as expected failures.
   Timed alone with the port budget (`make synth-unit
   AME_UNIT=ame_match_uncross_issue`), these port-to-port subtracts miss setup
   by up to 105.5 ps.
-- `ame_match_uncross` meets setup after synthesis by only 2.6 ps (`make
-  synth-unit AME_UNIT=ame_match_uncross`), on the path from a head read's
-  response through the choice of the next head read to the store request,
-  which leaves nothing for wires.
+- `ame_match_uncross` has not been laid out. After synthesis it meets setup
+  by 228.0 ps (`make synth-unit AME_UNIT=ame_match_uncross`). The store
+  request is chosen from registers, and a capture slot's answer only gates
+  the push. A read is offered the port in the cycle its answer is due, 3
+  cycles after its push, so an answer that comes later leaves the port unused
+  for a cycle, and one that comes earlier makes the read wait a cycle. The
+  worst path is now the level write at the end of the uncross, whose request
+  is still selected with `lx_ready_i` and `out_free_i` although only its push
+  needs them.
 - `make netlist-test` fails on the gate-level netlist at cycle 2,412, so the
   netlist has not been compared with the model under traffic. We traced the
   unknown on the netlist of the `make synth` run above, which predates the
