@@ -147,12 +147,12 @@ class TieBreakTest(CallTest):
         await self.settle(env)
 
 
-@pyuvm.test()
 def search_bound(asks, bids):
     """Uncross search bound of the specification for the ask and bid levels in the crossed range."""
     return 9 * asks // 4 + bids + 60
 
 
+@pyuvm.test()
 class WindowUncrossTest(CallTest):
     """Both sides at every price of a recentered window, so 512 candidates, with the search and fill time measured
     against a two-candidate book."""
