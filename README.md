@@ -390,14 +390,21 @@ them run in CI as expected failures.
   `IcebergLevelRateTest`, `LongIcebergLevelRateTest` and the `dv/unit/book`
   cases `alternating_refresh` and `alternating_stp` fail.
 - The uncross misses 4 cycles between fills in three book shapes (after two
-  designs): 9 on the whole window (mean 7.81), 8 to 9 with icebergs
+  designs): 9 on the whole window (mean 7.82), 8 to 9 with icebergs
   refreshing and 5 when every fill empties a level on each side. The level
   directory has one port and a remove needs a read of both tables and a
   write, so the level index drains its remove queue one remove every 3
   cycles, and two removes per fill fill the queue after about 23 fills.
   Requests other than removes wait for the queue to empty. An iceberg's
   extension is read behind its main record. `test_uncross_fill_rate`,
-  `UncrossEmptyLevelsRateTest` and `WindowUncrossTest` fail.
+  `UncrossEmptyLevelsRateTest` (gaps of 5 to 8 cycles on the journal port)
+  and `WindowUncrossTest` (256 fills in 1,997 cycles on the market data
+  port) fail. Choosing the store request from registers and taking the
+  walk's next entry a cycle after a level move cost each of these three
+  runs one cycle in total, where every fill empties a level on each side
+  (mean 7.81 on the whole window, 1,996 cycles, and one gap of 7 that is now
+  8). The other book shapes are unchanged. We have not traced where the
+  cycle is lost.
 - The uncross search of a book crossed over the whole window is bounded by
   the specification at 9 * NA / 4 + NB + 60 cycles (1,724 on the whole
   window) and measures 1,716. This is a change of the design's own estimate,
