@@ -242,7 +242,7 @@ the RTL of this release.
 |---|---:|---|
 | ame_match_front | +170.5 ps | a level-index key (`lx_held_key_i`) through the own-level compare to `done_o` |
 | ame_match_rest | +253.2 ps | the store's ready (`store_ready_i`) through the issue test of the body write to `store_req_o` |
-| ame_match_uncross | +65.5 ps | the map channel's ready (`map_ready_i`) to `walk_ready_o`, from port to port |
+| ame_match_uncross | +228.0 ps | `out_free_i` through the request of the level write at the end of the uncross to `lx_req_o` |
 | ame_match_uncross_issue | -105.5 ps | the fill (`fill_i`) through the new head quantities to `store_req_o`, from port to port |
 | ame_seq_tick | +835.9 ps | `time_i` through the step subtract to `step_high_q` |
 
@@ -251,6 +251,10 @@ hidden and open quantities of both heads, and its first store request, from
 the uncross registers in the cycle after the fill's decision, so its ports
 are not unit boundaries and the port budget does not apply to them. Timed
 within `ame_match_uncross`, which has no negative path, these subtracts fit.
+Inside `ame_match_uncross` the issue unit's first store request leaves the
+head and fill registers with 470.3 ps of slack, a capture slot's answer
+(`store_got_i`) reaches `store_capture_o` and `store_push_o` with 264.3 ps,
+and `walk_ready_o` has 330.9 ps.
 
 ### Layout
 
@@ -406,7 +410,7 @@ them run in CI as expected failures.
   `IcebergLevelRateTest`, `LongIcebergLevelRateTest` and the `dv/unit/book`
   cases `alternating_refresh` and `alternating_stp` fail in `make test`.
 - The uncross misses 4 cycles between fills in three book shapes (after two
-  designs): 9 on the whole window (mean 7.81), 8 to 9 with icebergs
+  designs): 9 on the whole window (mean 7.82), 8 to 9 with icebergs
   refreshing and 5 when every fill empties a level on each side. The level
   index drains its remove queue one remove every 3 cycles, and two removes
   per fill fill the queue after about 23 fills. A remove reads its bucket in
@@ -420,7 +424,14 @@ them run in CI as expected failures.
   remove behind one that starts the best-level search. Requests other than
   removes wait for the queue to empty, because answers go out in request
   order. An iceberg's extension is read behind its main record. `test_uncross_fill_rate`,
-  `UncrossEmptyLevelsRateTest` and `WindowUncrossTest` fail in `make test`.
+  `UncrossEmptyLevelsRateTest` (gaps of 5 to 8 cycles on the journal port)
+  and `WindowUncrossTest` (256 fills in 1,997 cycles on the market data
+  port) fail in `make test`. Choosing the store request from registers and
+  taking the walk's next entry a cycle after a level move cost each of these
+  three runs one cycle in total, where every fill empties a level on each
+  side (mean 7.81 on the whole window, 1,996 cycles, and one gap of 7 that is
+  now 8). The other book shapes are unchanged. We have not traced where the
+  cycle is lost.
 - The uncross search of a book crossed over the whole window is bounded by the
   specification at 9 * NA / 4 + NB + 60 cycles (1,724 on the whole window) and
   measures 1,718 in `make test` (`dv/unit/book` `whole_window`). This is a
@@ -574,14 +585,9 @@ them run in CI as expected failures.
   flow synthesizes the glue with the parts as black boxes, but its database
   step stops on the parameterised black boxes (STA-0171), and a layout of
   the glue would also need a LEF and Liberty view of every part.
-- `ame_match_share` and `ame_match_uncross` have not been laid out, and
-  their worst setup paths after synthesis run from port to port
-  (`cmd_walks_i` to `walk_req_o` with +254.6 ps, and `map_ready_i` to
-  `walk_ready_o` with +65.5 ps, both from `make synth-unit`). Such a path has
-  only 500 ps between the two port budgets. `ame_level_pipeline` had
-  +37.0 ps on its path of this kind after synthesis and misses setup by
-  40.4 ps after layout (see the layout entry above), so these two units can
-  miss it too.
+- The worst setup path of `ame_match_share` after synthesis runs from port
+  to port (`cmd_walks_i` to `walk_req_o`, +254.6 ps with `make synth-unit`).
+  Such a path has only 500 ps between the two port budgets.
 - The level index reads its per-pair arrays (summary bits, top of book and
   window start) inside `ame_level_summary`, which took 4,135 port bits off
   `ame_level_pipeline` (5,644 to 1,509) and 3,864 off `ame_level_summary`
@@ -627,6 +633,15 @@ them run in CI as expected failures.
   relinking free. `make synth` has not been run on the RTL of this release,
   and the reduced build was last synthesized on the RTL this release started
   from.
+- `ame_match_uncross` has not been laid out. After synthesis it meets setup
+  by 228.0 ps (`make synth-unit AME_UNIT=ame_match_uncross`). The store
+  request is chosen from registers, and a capture slot's answer only gates
+  the push. A read is offered the port in the cycle its answer is due, 3
+  cycles after its push, so an answer that comes later leaves the port unused
+  for a cycle, and one that comes earlier makes the read wait a cycle. The
+  worst path is now the level write at the end of the uncross, whose request
+  is still selected with `lx_ready_i` and `out_free_i` although only its push
+  needs them.
 - `make netlist-test` fails on the gate-level netlist at cycle 2,412, so the
   netlist has not been compared with the model under traffic. We traced the
   unknown on the netlist of the `make synth` run above, which predates the
