@@ -959,6 +959,24 @@ The random tests take their message counts from ``AME_FEATURE_MESSAGES``,
 tests from ``AME_STORE_ICEBERGS`` and ``AME_LEVEL_ORDERS``. The defaults keep
 each test to a few minutes.
 
+Before a release we run the random and stress tests over many seeds and with
+longer streams than CI does, using ``dv/top/soak.py``. It builds the top once
+and runs the named test classes of the suite over a range of seeds, for
+example::
+
+  .venv/bin/python dv/top/soak.py --build reduced --seeds 100-139 --sim-seed 20240611 \
+      --tests RandomTest,StateRandomTest:AME_STATE_MESSAGES=5500 --max-cycles 2000000
+
+Every run adds a line to ``build/soak/soak.txt`` with its seed, the cycles it
+simulated and its result, and the log of a failing run is kept beside it. The
+run seed drives the stimulus and, unless ``--sim-seed`` is given, also the
+random power-up values. ``--max-cycles`` raises the cycle watchdog above the
+400,000 cycles of the suite, and a setting after a test name is passed to that
+test's runs only. Every process builds before its first run, so two sweeps
+that run at the same time need their own build folders (``--name``), and
+``--reuse`` runs the executable already in the folder without checking it
+against the sources. The script is not part of ``make test``.
+
 Cover points
 ------------
 

@@ -94,7 +94,7 @@ def _build(runner, build_dir, sources, toplevel, defines, parameters):
 
 def run(test_module, toplevel, sources, *, parameters=None, defines=None,
         name=None, max_cycles=MAX_CYCLES, seed=SEED, testcase=None,
-        extra_env=None, expect_tests=None, share_build=False):
+        extra_env=None, expect_tests=None, share_build=False, sim_seed=None):
     """Build toplevel from sources and run the cocotb tests in test_module.
 
     The test module is looked up next to the calling pytest file. Raises
@@ -153,7 +153,7 @@ def run(test_module, toplevel, sources, *, parameters=None, defines=None,
         "AME_MAX_CYCLES": str(min(max_cycles, int(os.environ.get("AME_MAX_CYCLES", max_cycles)))),
     }
     env.update(extra_env or {})
-    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed if sim_seed is None else sim_seed}"]
     if COVERAGE:
         COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
         data = COVERAGE_DATA / f"{name}_{testcase or test_module}_{uuid.uuid4().hex[:12]}.dat"
