@@ -760,6 +760,13 @@ Trading states have their own testbench (``dv/top/tb_top_states.py``).
      - commands released right after initialisation, instrument commands
        followed at once by an order on that instrument, and interruptions
        that end on a tick next to ones that start right after it
+   * - ``SessionMixRandomTest``
+     - eight sessions of limit, IOC, FOK and iceberg orders, cancels, replaces
+       and mass cancels on three instruments that move between the call and
+       continuous trading and two that halt and resume, with session kills
+       and unkills, slow report ports, a slow market data port that is also
+       held past ``STALL_BOUND``, and a reset in the middle of the first
+       half (in both builds, ``dv/top/tb_top_soak.py``)
 
 Reset and rate tests
 --------------------

@@ -48,6 +48,8 @@ SUITES = {
     ("tb_top_sessions", "default"): ["ReconnectHeldJournalTest", "SlowConsumerResetTest", "FullSessionBulkRateTest"],
     ("tb_top_spec", "default"): ["FokPassTimeTest", "SnapshotTimeTest", "MarketDataStallTest", "LeavingPortTest"],
     ("tb_top_spec2", "default"): ["ReportLatencyTest", "StaleHeartbeatTest", "KillReconnectTest", "TimerRulesTest"],
+    ("tb_top_soak", "default"): ["SessionMixRandomTest"],
+    ("tb_top_soak", "reduced"): ["SessionMixRandomTest"],
 }
 
 # Tests that fail today. Each is a known issue of the README, and stays in the
