@@ -607,3 +607,18 @@ them run in CI as expected failures.
   `DirectoryFullTest`), and the order store and level pool are filled from
   the ports (`StoreFullTest`, `LevelPoolFullTest`). The map and directory
   full paths with ordinary keys are tested only in the book engine testbench.
+- The suite runs on one seed of the random power-up values
+  (`+verilator+seed+20240611`). On other seeds many top-level runs stop at
+  0 ns, before any reset has taken effect, on an RTL assertion that reads
+  unreset state. We ran `dv/top/soak.py --tests RandomTest --seeds 1-60`
+  with the power-up seed equal to the run seed and `AME_MAX_CYCLES=20`, and
+  24 of the 60 seeds stopped this way in both builds, the same seeds in
+  each. The most common were `CountMatchesValid_A` of the level index's
+  remove queue (26 of the 48 stops) and `NoExtension_A` of the rest engine
+  without the iceberg option (15). Seed 3, for example, stops on
+  `CountMatchesValid_A` in the default build and on `NoExtension_A` in the
+  reduced one. A power-up state before the first reset is not a state of
+  the design, so no design fault is shown, but on those seeds no test can
+  run, because the assertions are not held off until the first reset. The
+  seed sweeps of the random tests therefore keep the power-up seed at
+  20240611 (`--sim-seed`).
