@@ -978,11 +978,13 @@ Every run adds a line to ``build/soak/soak.txt`` with its seed, the cycles it
 simulated and its result, and the log of a failing run is kept beside it. The
 run seed drives the stimulus and, unless ``--sim-seed`` is given, also the
 random power-up values. ``--max-cycles`` raises the cycle watchdog above the
-400,000 cycles of the suite, and a setting after a test name is passed to that
-test's runs only. Every process builds before its first run, so two sweeps
-that run at the same time need their own build folders (``--name``), and
-``--reuse`` runs the executable already in the folder without checking it
-against the sources. The script is not part of ``make test``.
+400,000 cycles of the suite, and with it the 200,000 cycles that a test waits
+for its gateways to send their messages (``AME_SENT_LIMIT``). A setting after
+a test name is passed to that test's runs only. Every process builds before
+its first run, so two sweeps that run at the same time need their own build
+folders (``--name``), and ``--reuse`` runs the executable already in the
+folder without checking it against the sources. The script is not part of
+``make test``.
 
 Cover points
 ------------

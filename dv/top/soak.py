@@ -78,7 +78,7 @@ def main():
                                       testcase=test, max_cycles=args.max_cycles, seed=seed, expect_tests=1,
                                       share_build=True, sim_seed=args.sim_seed,
                                       extra_env={"AME_FEATURES": features, "AME_BUILD": str(ame_sim.BUILD),
-                                                 **settings})
+                                                 "AME_SENT_LIMIT": str(args.max_cycles), **settings})
                 verdict, cycles = "pass", cycles_of(results)
             except AssertionError as error:
                 failed += 1

@@ -165,7 +165,8 @@ async def random_traffic(env, rng, ports, messages, mix=None, gaps=(0, 30)):
             env.gateways[port].post(traffic[port].next())
 
 
-async def wait_sent(env, ports, limit=200000):
+async def wait_sent(env, ports, limit=None):
+    limit = limit or int(os.environ.get("AME_SENT_LIMIT", 200000))
     for _ in range(limit // 32):
         if not any(env.gateways[p].busy for p in ports):
             return
