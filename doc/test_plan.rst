@@ -979,7 +979,8 @@ simulated and its result, and the log of a failing run is kept beside it. The
 run seed drives the stimulus and, unless ``--sim-seed`` is given, also the
 random power-up values. ``--max-cycles`` raises the cycle watchdog above the
 400,000 cycles of the suite, and with it the 200,000 cycles that a test waits
-for its gateways to send their messages (``AME_SENT_LIMIT``). A setting after
+for its gateways to send their messages and the 20,000 it waits for the
+outputs to drain (``AME_SENT_LIMIT``). A setting after
 a test name is passed to that test's runs only. Every process builds before
 its first run, so two sweeps that run at the same time need their own build
 folders (``--name``), and ``--reuse`` runs the executable already in the

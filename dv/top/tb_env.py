@@ -1,6 +1,7 @@
 """Top-level testbench of ame_top: time core, gateways, host, output sinks and scoreboard."""
 
 import logging
+import os
 from collections import deque
 from dataclasses import dataclass, field
 
@@ -764,6 +765,7 @@ class Env:
 
     async def quiesce(self, limit=20000):
         """Wait until every gateway is idle and every output has drained."""
+        limit = max(limit, int(os.environ.get("AME_SENT_LIMIT", 0)))
         quiet = 0
         for _ in range(limit // 16):
             await self.cycles(16)
