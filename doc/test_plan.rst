@@ -759,6 +759,13 @@ Trading states have their own testbench (``dv/top/tb_top_states.py``).
      - commands released right after initialisation, instrument commands
        followed at once by an order on that instrument, and interruptions
        that end on a tick next to ones that start right after it
+   * - ``SessionMixRandomTest``
+     - eight sessions of limit, IOC, FOK and iceberg orders, cancels, replaces
+       and mass cancels on three instruments that move between the call and
+       continuous trading and two that halt and resume, with session kills
+       and unkills, slow report ports, a slow market data port that is also
+       held past ``STALL_BOUND``, and a reset in the middle of the first
+       half (in both builds, ``dv/top/tb_top_soak.py``)
 
 Reset and rate tests
 --------------------
@@ -957,6 +964,27 @@ The random tests take their message counts from ``AME_FEATURE_MESSAGES``,
 ``AME_SNAPSHOT_MESSAGES`` and ``AME_CALL_MESSAGES``, and the full-structure
 tests from ``AME_STORE_ICEBERGS`` and ``AME_LEVEL_ORDERS``. The defaults keep
 each test to a few minutes.
+
+Before a release we run the random and stress tests over many seeds and with
+longer streams than CI does, using ``dv/top/soak.py``. It builds the top once
+and runs the named test classes of the suite over a range of seeds, for
+example::
+
+  .venv/bin/python dv/top/soak.py --build reduced --seeds 100-139 --sim-seed 20240611 \
+      --tests RandomTest,StateRandomTest:AME_STATE_MESSAGES=5500 --max-cycles 2000000
+
+Every run adds a line to ``build/soak/soak.txt`` with its seed, the cycles it
+simulated and its result, and the log of a failing run is kept beside it. The
+run seed drives the stimulus and, unless ``--sim-seed`` is given, also the
+random power-up values. ``--max-cycles`` raises the cycle watchdog above the
+400,000 cycles of the suite, and with it the 200,000 cycles that a test waits
+for its gateways to send their messages and the 20,000 it waits for the
+outputs to drain (``AME_SENT_LIMIT``). A setting after
+a test name is passed to that test's runs only. Every process builds before
+its first run, so two sweeps that run at the same time need their own build
+folders (``--name``), and ``--reuse`` runs the executable already in the
+folder without checking it against the sources. The script is not part of
+``make test``.
 
 Cover points
 ------------
