@@ -712,4 +712,9 @@ them run in CI as expected failures.
   the design, so no design fault is shown, but on those seeds no test can
   run, because the assertions are not held off until the first reset. The
   seed sweeps of the random tests therefore keep the power-up seed at
-  20240611 (`--sim-seed`).
+  20240611 (`--sim-seed`). Driving the reset low before the clock starts
+  does not cure it: seed 2 still stops on `NoCommandWhileBusy_A` of the
+  level directory at the simulator's first evaluation, before the testbench
+  has driven anything, because the assertions are disabled by the unit's
+  synchronized reset, whose flops power up random too. The assertion macros
+  would need to wait for a first reset.
