@@ -162,6 +162,10 @@ CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 NETLIST_MESSAGES ?= 20
 NETLIST_SIM ?= icarus
+# The random test starts the flip-flops without an asynchronous reset from
+# seeded random values (dv/netlist/random_start.py), NETLIST_START=unknown
+# leaves them unknown. The reset check always starts from unknown.
+NETLIST_START ?= random
 
 netlist-reset:
 	@test -f $(NETLIST) || { echo "netlist-reset: no netlist at $(NETLIST), run make synth"; exit 1; }
@@ -175,7 +179,8 @@ netlist-reset:
 netlist-test: venv
 	@test -f $(NETLIST) || { echo "netlist-test: no netlist at $(NETLIST), run make synth"; exit 1; }
 	AME_BUILD=$(abspath $(BUILD)) FLOW_HOME=$(FLOW_HOME) $(VENV)/bin/python dv/netlist/run_netlist.py \
-	  --simulator $(NETLIST_SIM) --messages $(NETLIST_MESSAGES) $(NETLIST)
+	  --simulator $(NETLIST_SIM) --messages $(NETLIST_MESSAGES) \
+	  $(if $(filter unknown,$(NETLIST_START)),--unknown-start) $(NETLIST)
 
 # Bounded proofs at small sizes; the depths are in the .sby files
 FORMAL_JOBS := $(basename $(notdir $(wildcard formal/*.sby)))
