@@ -5,6 +5,7 @@ from collections import deque
 from dataclasses import dataclass, field
 
 import cocotb
+import cocotb.simtime
 from cocotb.triggers import ClockCycles, RisingEdge
 from cocotb_bus.bus import Bus
 from cocotbext.apb import Apb4Bus, ApbHost
@@ -46,6 +47,12 @@ REG_EGRESS_DROP = 0x120
 
 def edge_of(sim_time_ps):
     return int(sim_time_ps) // PERIOD_PS
+
+
+def edge_of_steps(sim_steps):
+    """Edge of a time in simulator steps, as the stream monitors stamp their frames. A step is 1 ps in Verilator
+    and 10 ps in the Icarus netlist build."""
+    return edge_of(cocotb.simtime.convert(sim_steps, "step", to="ps"))
 
 
 class NamedBus(Bus):
@@ -217,8 +224,8 @@ class Gateway:
             beats = bytes_to_beats(bytes(frame.tdata)) if len(frame.tdata) % 8 == 0 else []
             keep = list(frame.tkeep or [1] * len(frame.tdata))
             keeps = [sum(bit << i for i, bit in enumerate(keep[8 * n:8 * n + 8])) for n in range(len(beats))]
-            first = edge_of(frame.sim_time_start)
-            taken = Taken(port=self.port, beats=beats, first_cycle=first, last_cycle=edge_of(frame.sim_time_end),
+            first = edge_of_steps(frame.sim_time_start)
+            taken = Taken(port=self.port, beats=beats, first_cycle=first, last_cycle=edge_of_steps(frame.sim_time_end),
                           time_at_first=self.time.at(first), index=len(self.taken), keeps=keeps)
             self.taken.append(taken)
             if self.trace and len(beats) == 4:
@@ -325,7 +332,8 @@ class OutputPort:
             if len(data) % 8 or len(data) // 8 not in self.beats:
                 self.errors.append(f"{self.prefix}: frame {len(self.frames)} of {len(data)} bytes")
                 continue
-            received = Received(bytes_to_beats(data), edge_of(frame.sim_time_start), edge_of(frame.sim_time_end))
+            received = Received(bytes_to_beats(data), edge_of_steps(frame.sim_time_start),
+                                edge_of_steps(frame.sim_time_end))
             self.frames.append(received)
             if self.trace:
                 self.trace.write(received.first, f"{self.prefix} {self.decode(received.beats)}")
