@@ -63,6 +63,18 @@ class NetlistVerilator(Verilator):
         return commands
 
 
+class NetlistIcarus(Icarus):
+    """Icarus that keeps the dump of the netlist_dump root, which the runner turns off with -none."""
+
+    dump = False
+
+    def _test_command(self):
+        commands = super()._test_command()
+        if self.dump:
+            commands[0] = [arg for arg in commands[0] if arg != "-none"]
+        return commands
+
+
 def write_random_start(netlist, models, seed, build_dir):
     """The force and release module of every flip-flop without an asynchronous reset."""
     text, flops = random_start.generate(netlist, models, "ame_top", seed, RELEASE_NS)
@@ -101,7 +113,8 @@ def build(simulator, sources, build_dir, roots=()):
         runner = NetlistVerilator()
         build_args = ame_sim.BUILD_ARGS + VERILATOR_ARGS
     else:
-        runner = Icarus()
+        runner = NetlistIcarus()
+        runner.dump = "netlist_dump" in roots
         build_args = [arg for root in roots for arg in ("-s", root)]
     runner.build(sources=sources, build_args=build_args, hdl_toplevel="ame_top", build_dir=build_dir,
                  defines={"AME_RAM_RANDOM_INIT": 1}, always=True, timescale=TIMESCALE,
