@@ -107,7 +107,7 @@ make lint elab test formal coverage mutants
 | `pnr` | the stock OpenROAD flow to layout, unit by unit (`AME_UNIT=` one unit), outside CI |
 | `pnr-report` | one table of every laid-out unit from the flow's reports (`syn/pnr_report.py`), failing on a missing report or unit |
 | `netlist-reset` | the synthesized default netlist in Icarus from unknown values, checking that every control output is known through reset and the initialisation pass, outside CI |
-| `netlist-test` | a short `RandomTest` on the synthesized default netlist with the cell models, in Icarus (`NETLIST_SIM=verilator` for Verilator), outside CI |
+| `netlist-test` | a short `RandomTest` on the synthesized default netlist with the cell models, in Icarus, with the flip-flops without a reset started from random values (`NETLIST_START=unknown` to leave them unknown, `NETLIST_SIM=verilator` for Verilator), outside CI |
 
 The test plan is in `doc/test_plan.rst`.
 
@@ -324,22 +324,54 @@ one compare stage. The release order and its cycles are unchanged.
 ### Gate-level checks
 
 Both checks were run on the netlist that `make synth-ame_default` wrote for
-the merged RTL of this release (414,502 cells with 112 macros and 64,911
-flip-flops, the run of the synthesis rows above), with the ASAP7 RVT cell
-models of the platform and the fakeram models in `rtl/fakeram`. Every
-flip-flop starts unknown. In the reset check every RAM word starts unknown
-too, and in the random test the macro models start from random contents
-(`AME_RAM_RANDOM_INIT`), as the RTL tests do. Icarus ignores the cells' path
-delays, so both runs are zero-delay.
+the RTL of commit e277785 (414,961 cells with 112 macros and 64,910
+flip-flops, of which 45,907 have no asynchronous reset), with the ASAP7 RVT
+cell models of the platform and the fakeram models in `rtl/fakeram`. Icarus
+ignores the cells' path delays, so both runs are zero-delay.
+
+The reset check starts every flip-flop and every RAM word unknown, so it
+shows that reset alone brings the control to known values. The random test
+starts the way the RTL tests do. The macro models start from random contents
+(`AME_RAM_RANDOM_INIT`), and `dv/netlist/random_start.py` reads the netlist
+and writes a module that forces a random value, drawn from the test's seed,
+onto the output of every flip-flop without an asynchronous reset for the
+first 6 ns of reset and then releases it. Icarus loads that module as a
+second root. A flip-flop that holds its value takes the forced value in
+through its own feedback at the clock edges under the force, so it keeps it
+after the release. The other flip-flops load their values from those, from
+the inputs and from reset.
 
 | Check | What was run | Result | Measured by |
 |---|---|---|---|
 | Reset | Inputs held at zero, reset for 8 cycles, then `STATUS` read over APB every 64 cycles until `init_done` is set and 200 cycles more. Every cycle from the second cycle of reset checks `in*_tready_o`, every `tvalid` and `tlast`, `apb_pready_o` and `apb_pslverr_o` for unknown values, and reset and the first cycle after it also check that `tready`, `tvalid` and `tlast` are low. | pass, `init_done` seen by the poll 2,147 cycles after reset | `make netlist-reset` |
-| Random traffic | `RandomTest` with seed 20240611 and 20 messages per port, against the model | fail at 6,030 ns (cycle 2,412 of the run, just after the initialisation pass) on an unknown `tvalid` of an output port, with the RAM models from unknown and from random contents alike (see the known issues) | `make netlist-test` |
+| Random traffic | `RandomTest` with seed 20240611 and 20 messages per port, against the model, flip-flops without a reset started from random values | not yet run on this netlist | `make netlist-test` |
 
-Iverilog took 4.5 GiB to compile the top and vvp 1.7 GiB to run it. The reset
-check took 27 minutes and the random test 21 minutes, each with its build, on
-a machine shared with layout runs. Verilator needed 396 MiB for the 10,832 cells of the
+The monitors of the output streams stamp their frames in simulator steps,
+which the testbench converts to cycles. A step is 1 ps in Verilator and
+10 ps in the Icarus build. Read as picoseconds, as the testbench read them
+before, the steps gave every frame of a netlist run a cycle ten times too
+small, so a report that left a few cycles after the journal took its record
+was counted in the record's own cycle. On the netlist of the earlier
+`make synth` run (414,502 cells, RTL before the order store's relinking free
+and the level index pipeline's own module) `RandomTest` with the random
+start failed on that check alone. Port 0's first report left at cycle 2,226 and
+the journal took its record at cycle 2,221, which came out as cycle 222 for
+both. With the conversion the same run passed, at 11,826 ns.
+
+We dumped the handshakes of the journal, market data and report ports of
+that run from 5,500 to 5,600 ns (`run_netlist.py --dump`) and compared them
+with the frames the monitors recorded. Each of the 8 frames that started in
+the window was stamped at the edge whose settled values before it show the
+first handshake, the journal's record 2 at cycles 2,218 to 2,221 and port
+0's report at 2,226, for example. The monitors therefore sample the
+netlist's outputs before they change after the edge, and there was no race
+between them. The check that reports and market data
+leave after their journal records is unchanged, and in Verilator, whose step
+is 1 ps, the conversion gives the same cycles as before.
+
+Iverilog took 4.5 GiB to compile the top and vvp 1.7 GiB to run it. On this
+netlist the reset check took 9 minutes with its build, on a machine shared
+with layout runs. Verilator needed 396 MiB for the 10,832 cells of the
 `ame_regs` netlist and 1,138 MiB for the 40,837 cells of `ame_sequencer`
 (1,949 MiB at `-O0`), which puts the whole top at about 10 GiB, so
 `netlist-test` runs in Icarus by default. The script refuses to start either
@@ -551,52 +583,33 @@ them run in CI as expected failures.
   synth-unit AME_UNIT=ame_match_uncross`), on the path from a head read's
   response through the choice of the next head read to the store request,
   which leaves nothing for wires.
-- `make netlist-test` fails on the gate-level netlist at cycle 2,412, so the
-  netlist has not been compared with the model under traffic. We traced the
-  unknown on the netlist of the `make synth` run above, which predates the
-  order store's relinking free and the level index pipeline's own module,
-  with the RAM models started from random contents, checking every flip-flop and RAM output of the book, the
-  report and the journal for unknowns each cycle from cycle 2,120 and dumping
-  the match, the level index and the order store from cycle 2,340. The first
-  control state to go unknown is the sweep's remaining quantity (`remaining_q`
-  of `ame_match_sweep_fill`), which takes seven unknown bits when the first
-  aggressor starts its sweep at cycle 2,394. That register and the fill size
-  (`fill_q`) have no reset and had not been written yet. Each of the seven
-  bits comes out of an `AO21x1` or `AO22x1` whose two product inputs are both
-  unknown and carry the same register bit in opposite senses. Bit 28, for
-  example, comes out of an `AO21x1` with `A1 = !remaining_q[28]`, `A2 =
-  remaining_q[28] | ...` and `B = 0`, which is 0 for either value of the bit
-  while the cell model gives X. We evaluated the cones of all seven bits with
-  random values for their 114 unknown register bits 300 times, and every bit
-  came out 0 every time. This is the usual pessimism of gate-level unknowns
-  over reconvergent logic, not a dependence of the design on an unwritten
-  value. No single cell in the traced cones gives X for inputs that decide its
-  output. The unknown quantity then makes the take's compare unknown, so the
-  working level record and `tc_read_valid_o` and `tc_last_valid_o` of
-  `ame_match` go unknown at cycle 2,405, the sweep, order and control state
-  machines at cycle 2,406, the rest of the match at cycle 2,407, and
-  `jnl_tvalid_o` and `md_tvalid_o` at cycle 2,411, which the testbench samples
-  at cycle 2,412. In this run the record of the resting order came back from
-  the store with known (random) `next` and `prev` links, so the unwritten
-  links of an order that opens a level are not the cause. In the RTL they are
-  read only as data that the level's head and tail comparisons discard, and no
-  RTL change was made. The RTL tests start every flip-flop without a reset
-  from a random value (`+verilator+rand+reset+2`), so the gate-level random
-  test should do the same, with a seeded random value forced onto the output
-  of every flip-flop without an asynchronous reset (45,908 cells) for the
-  first 6 ns of the run and then released. The reset check keeps starting
-  every flip-flop from unknown, so it still shows that the control is reset.
-  We ran `RandomTest` once more on the same netlist with such a force added to
-  the testbench build (outside `make netlist-test`). It ran to its end at
-  11,730 ns without stopping on an unknown, and the model-free checks and the
-  comparison with the model passed, but the check that every report leaves
-  after the journal has taken its record failed. Reports left in the cycle in
-  which the journal took their records (port 0 report 1 at cycle 222 is the
-  first of the 12 listed), where a later cycle is required. Whether this is a
-  race between the monitors on the zero-delay netlist or a real difference of
-  the netlist was not traced. `make netlist-test` itself still starts from
-  unknowns and fails as described. The reset check covers only a reset from
-  power-up with idle inputs, and leaves `tdata`, `tkeep` and `prdata`
+- Started with its flip-flops unknown (`make netlist-test
+  NETLIST_START=unknown`), the gate-level random test stops at cycle 2,412 on
+  an unknown `tvalid` of an output port. This was traced on the netlist of
+  the earlier `make synth` run with the RAM models started from random
+  contents. The first control state to go unknown is the sweep's remaining
+  quantity (`remaining_q` of `ame_match_sweep_fill`), which takes seven
+  unknown bits when the first aggressor starts its sweep at cycle 2,394.
+  That register and the fill size (`fill_q`) have no reset and had not been
+  written yet. Each of the seven bits comes out of an `AO21x1` or `AO22x1`
+  whose two product inputs are both unknown and carry the same register bit
+  in opposite senses. Bit 28, for example, comes out of an `AO21x1` with
+  `A1 = !remaining_q[28]`, `A2 = remaining_q[28] | ...` and `B = 0`, which
+  is 0 for either value of the bit while the cell model gives X. We
+  evaluated the cones of all seven bits with random values for their 114
+  unknown register bits 300 times, and every bit came out 0 every time. This
+  is the usual pessimism of gate-level unknowns over reconvergent logic, not
+  a dependence of the design on an unwritten value, and no single cell in
+  the traced cones gives X for inputs that decide its output. The unknown
+  quantity then spreads through the take's compare to the match's state
+  machines and reaches `jnl_tvalid_o` and `md_tvalid_o` at cycle 2,411. This
+  is why `make netlist-test` starts those flip-flops from random values, as
+  the RTL tests do. The run from unknowns was not repeated on the netlist of
+  commit e277785.
+- The gate-level checks are zero-delay and cover one seed of `RandomTest`
+  with 20 messages per port, so they compare the netlist's logic with the
+  model and say nothing of its timing. The reset check covers only a reset
+  from power-up with idle inputs, and leaves `tdata`, `tkeep` and `prdata`
   unchecked.
 - A silent port is declared dead 5 to 13 cycles after its silence bound has
   passed, because the sequencer checks one port per cycle.
