@@ -344,7 +344,7 @@ the inputs and from reset.
 | Check | What was run | Result | Measured by |
 |---|---|---|---|
 | Reset | Inputs held at zero, reset for 8 cycles, then `STATUS` read over APB every 64 cycles until `init_done` is set and 200 cycles more. Every cycle from the second cycle of reset checks `in*_tready_o`, every `tvalid` and `tlast`, `apb_pready_o` and `apb_pslverr_o` for unknown values, and reset and the first cycle after it also check that `tready`, `tvalid` and `tlast` are low. | pass, `init_done` seen by the poll 2,147 cycles after reset | `make netlist-reset` |
-| Random traffic | `RandomTest` with seed 20240611 and 20 messages per port, against the model, flip-flops without a reset started from random values | not yet run on this netlist | `make netlist-test` |
+| Random traffic | `RandomTest` with seed 20240611 and 20 messages per port, against the model, flip-flops without a reset started from random values | pass, the run ended at 11,826 ns with 105 items and 61 fills, and the model-free checks, the comparison with the model and the check that reports and market data leave after their journal records all passed | `make netlist-test` |
 
 The monitors of the output streams stamp their frames in simulator steps,
 which the testbench converts to cycles. A step is 1 ps in Verilator and
@@ -370,8 +370,9 @@ leave after their journal records is unchanged, and in Verilator, whose step
 is 1 ps, the conversion gives the same cycles as before.
 
 Iverilog took 4.5 GiB to compile the top and vvp 1.7 GiB to run it. On this
-netlist the reset check took 9 minutes with its build, on a machine shared
-with layout runs. Verilator needed 396 MiB for the 10,832 cells of the
+netlist the reset check took 9 minutes and the random test 16 minutes (47 s
+of it the build), on a machine shared with layout runs, and each peaked at
+4.6 GiB. Verilator needed 396 MiB for the 10,832 cells of the
 `ame_regs` netlist and 1,138 MiB for the 40,837 cells of `ame_sequencer`
 (1,949 MiB at `-O0`), which puts the whole top at about 10 GiB, so
 `netlist-test` runs in Icarus by default. The script refuses to start either
