@@ -371,8 +371,8 @@ is 1 ps, the conversion gives the same cycles as before.
 
 Iverilog took 4.5 GiB to compile the top and vvp 1.7 GiB to run it. On this
 netlist the reset check took 9 minutes and the random test 16 minutes (47 s
-of it the build), on a machine shared with layout runs, and each peaked at
-4.6 GiB. Verilator needed 396 MiB for the 10,832 cells of the
+of it the build), on a machine shared with layout runs, and they peaked at
+4.5 and 4.6 GiB. Verilator needed 396 MiB for the 10,832 cells of the
 `ame_regs` netlist and 1,138 MiB for the 40,837 cells of `ame_sequencer`
 (1,949 MiB at `-O0`), which puts the whole top at about 10 GiB, so
 `netlist-test` runs in Icarus by default. The script refuses to start either
