@@ -49,14 +49,106 @@ set_output_delay -min $io_min_output_delay -clock core_clock {*}$reference [all_
 # (msg_q of the front stage and req_q of the control unit) through the
 # opposite-side inversion and the front's select. The level request comes
 # from the head register of the match engine's level channel, and the top of
-# book of every pair straight from the summary unit's registers.
+# book of every pair straight from the summary unit's registers. The sweep's
+# self-trade groups are the control unit's stp_group_q, wired to every engine.
 set registered_inputs {
   ame_level_summary {tob_instr_i* tob_side_i*}
   ame_level_entry {req_i* tob_valid_i* tob_slot_i*}
+  ame_match_sweep {stp_group_i*}
 }
 if {[dict exists $registered_inputs [current_design]]} {
   set ports [get_ports [dict get $registered_inputs [current_design]]]
   set_input_delay -max [expr {0.15 * $clock_period}] -clock core_clock {*}$reference $ports
+}
+
+# Order store answer to the sweep's next request
+# This path has a register only at its two ends. The order store answers from
+# its response register (s2_rsp_q), the store channel of ame_match_share
+# passes the answer through its 2:1 capture select, ame_match_sweep compares
+# the handles and decides its next read, and the channel's request register
+# (req_q) takes that through the select of the five engines. With 40 % of the
+# period left to the neighbour at each port the sweep had 500 ps for its
+# 1,298 ps of logic, so these ports get their share of the period from the
+# measured delays instead. Each boundary has an arrival time, the driver's worst delay
+# to it plus a wire margin. The consumer takes it as the input delay and the
+# driver the rest of the period as the output delay, so the two always add up
+# to the period. The order store, share and level stream delays are those of
+# make synth-unit (syn/port_delays.tcl). The sweep's are from its routed layout
+# at the slow corner, because they came out 60 to 172 ps longer there than in
+# its netlist.
+set wire_margin 100
+set path_arrival [dict create]
+
+# Order store clock to rsp_o 103.7 ps and to rsp_valid_o 89.1 ps
+dict set path_arrival response [expr {103.7 + $wire_margin}]
+dict set path_arrival response_valid [expr {89.1 + $wire_margin}]
+
+# Share store_rsp_i to store_rsp_o 52.1 ps and clock to store_rsp_o 278.7 ps,
+# store_rsp_valid_i to store_got_o 156.0 ps and clock to store_got_o 377.9 ps,
+# clock to store_pending_o 92.2 ps
+dict set path_arrival capture [expr {max([dict get $path_arrival response] + 52.1, 278.7) + $wire_margin}]
+dict set path_arrival got [expr {max([dict get $path_arrival response_valid] + 156.0, 377.9) + $wire_margin}]
+dict set path_arrival pending [expr {92.2 + $wire_margin}]
+
+# Level stream clock to walk_o 570.2 ps
+dict set path_arrival walk [expr {570.2 + $wire_margin}]
+
+# Sweep store_rsp_i to store_req_o 1297.7 ps, store_got_i 1194.4 ps,
+# store_pending_i 779.0 ps, walk_i 1101.1 ps and its own flops 1503.8 ps, in
+# its layout. The store_push_o and store_capture_o paths are shorter and
+# share this time.
+dict set path_arrival request [expr {max([dict get $path_arrival capture] + 1297.7,
+  [dict get $path_arrival got] + 1194.4, [dict get $path_arrival pending] + 779.0,
+  [dict get $path_arrival walk] + 1101.1, 1503.8) + $wire_margin}]
+
+# Share path_store_push_i[0] to store_push_o 75.4 ps, which the bulk cancel's
+# response tracker in ame_match_unlink counts
+dict set path_arrival push [expr {[dict get $path_arrival request] + 75.4 + $wire_margin}]
+
+# The sweep is engine 0, so its request is the top slice of path_store_req_i.
+set path_ports {
+  ame_order_store {
+    rsp_o* {output response}
+    rsp_valid_o {output response_valid}
+  }
+  ame_match_share {
+    store_rsp_i* {input response}
+    store_rsp_valid_i {input response_valid}
+    store_rsp_o* {output capture}
+    store_got_o* {output got}
+    store_pending_o* {output pending}
+    path_store_req_i[509:408] {input request}
+    path_store_push_i[0] {input request}
+    path_store_capture_i[1:0] {input request}
+    store_push_o {output push}
+  }
+  ame_match_sweep {
+    store_rsp_i* {input capture}
+    store_got_i* {input got}
+    store_pending_i* {input pending}
+    walk_i* {input walk}
+    store_req_o* {output request}
+    store_push_o {output request}
+    store_capture_o* {output request}
+  }
+  ame_match_unlink {
+    store_push_i {input push}
+  }
+  ame_level_stream {
+    walk_o* {output walk}
+  }
+}
+if {[dict exists $path_ports [current_design]]} {
+  dict for {pattern boundary} [dict get $path_ports [current_design]] {
+    lassign $boundary direction name
+    set arrival [dict get $path_arrival $name]
+    set ports [get_ports $pattern]
+    if {$direction eq "input"} {
+      set_input_delay -max $arrival -clock core_clock {*}$reference $ports
+    } else {
+      set_output_delay -max [expr {$clock_period - $arrival}] -clock core_clock {*}$reference $ports
+    }
+  }
 }
 
 # Reset
