@@ -284,6 +284,48 @@ that of `ame_level_leaf`, whose ports drive the data pins of its eight
 macros, up to 60 %. No unit that passed with the lower limits reached them,
 so their layouts stand.
 
+The order store's answer reaches the store channel's request register in
+`ame_match_share` with no register on the way. It passes the channel's
+capture select, and the sweep compares its handles and chooses the next read
+from it. With 40 % of the period at each port the sweep had 500 ps for this,
+and its first layout took 1,297.7 ps from `store_rsp_i` to `store_req_o` and
+missed slow-corner setup by 797.7 ps. The ports of this path therefore get
+their share of the period from measured delays (`path_arrival` in
+`syn/constraint.sdc`). Every boundary has an arrival time, which is the
+driver's worst delay to the port plus 100 ps for the wire. The consumer uses
+it as its input delay and the driver has the rest of the period as its
+output delay. The order store, share and level stream delays were measured
+with `syn/port_delays.tcl` on the netlists of `make synth-unit`. The sweep's
+were measured on its routed layout, where they came out 60 to 172 ps longer
+than in its netlist. The sweep's self-trade groups come straight from the
+control unit's `stp_group_q`, so they have the 15 % budget. The whole path
+then leaves 543.0 ps at the share's request register, so it fits the period.
+
+| Boundary (driver to consumer) | Driver's delay (ps) | Input delay (ps) | Output delay (ps) |
+|---|---:|---:|---:|
+| `ame_order_store` `rsp_o` to share `store_rsp_i` | 103.7 | 203.7 | 2,296.3 |
+| `ame_order_store` `rsp_valid_o` to share `store_rsp_valid_i` | 89.1 | 189.1 | 2,310.9 |
+| share `store_rsp_o` to sweep `store_rsp_i` | 278.7, from its capture valid flag | 378.7 | 2,121.3 |
+| share `store_got_o` to sweep `store_got_i` | 377.9, from its read pointer | 477.9 | 2,022.1 |
+| share `store_pending_o` to sweep `store_pending_i` | 92.2 | 192.2 | 2,307.8 |
+| `ame_level_stream` `walk_o` to sweep `walk_i` | 570.2 | 670.2 | 1,829.8 |
+| sweep `store_req_o`, `store_push_o` and `store_capture_o` to the share's engine 0 request, push and capture | 1,771.3, of which 1,101.1 from `walk_i` | 1,871.3 | 628.7 |
+| share `store_push_o` to `ame_match_unlink` `store_push_i` | 1,946.7, of which 75.4 in the share | 2,046.7 | 453.3 |
+
+The setup slack of each unit's netlist (`make synth-unit`) before and after
+the change is given below. A driver that was measured on its own netlist
+meets its output delay by exactly the 100 ps wire margin. The sweep's worst
+path is now its response to the order unit, which keeps the 40 % budget
+(see the known issues). It has not been laid out with these budgets.
+
+| Unit | With 40 % | With the measured budgets | Worst path now |
+|---|---:|---:|---|
+| ame_order_store | +213.8 ps | +100.0 ps | clock to `rsp_o` |
+| ame_match_share | +254.6 ps | +100.0 ps | clock to `store_rsp_o`, `store_got_o` and `store_pending_o`, and `path_store_push_i` to `store_push_o` |
+| ame_match_sweep | -728.0 ps | -101.5 ps | `store_got_i` to `rsp_o`, while `store_req_o` has +241.0 ps (was -728.0 ps) |
+| ame_match_unlink | -272.5 ps | -272.5 ps | its own `store_req_o`, unchanged, while `store_push_i` has +230.7 ps |
+| ame_level_stream | -303.3 ps | -303.3 ps | `known_level_o`, unchanged, while `walk_o` has +100.0 ps |
+
 Fifteen of the 30 units in `AME_PNR_UNITS` have passed layout so far, each
 on RTL that has not changed since (`make pnr-report AME_UNIT="ame_regs
 ame_ingress ame_egress ame_session ame_journal ame_auction ame_level_best
@@ -329,7 +371,7 @@ the unit's port budget, with no wires and no clock tree. The other units of
 | ame_level_summary | 36,680 | 4,059 | 0 | +653.8 ps |
 | ame_journal | 11,127 | 2,088 | 1 | +986.8 ps |
 | ame_level_leaf | 1,356 | 79 | 8 | +934.6 ps |
-| ame_match_share | 17,977 | 1,587 | 0 | +254.6 ps |
+| ame_match_share | 17,977 | 1,587 | 0 | +100.0 ps |
 | ame_level_entry | 5,595 | 478 | 0 | +78.7 ps |
 | ame_level_best | 946 | 92 | 0 | +178.6 ps |
 | ame_level_pipeline | 3,224 | 647 | 0 | +348.4 ps |
@@ -618,9 +660,29 @@ them run in CI as expected failures.
   flow synthesizes the glue with the parts as black boxes, but its database
   step stops on the parameterised black boxes (STA-0171), and a layout of
   the glue would also need a LEF and Liberty view of every part.
-- The worst setup path of `ame_match_share` after synthesis runs from port
-  to port (`cmd_walks_i` to `walk_req_o`, +254.6 ps with `make synth-unit`).
-  Such a path has only 500 ps between the two port budgets.
+- The worst port-to-port path of `ame_match_share` after synthesis is
+  `cmd_walks_i` to `walk_req_o` (+254.6 ps with `make synth-unit`). Such a
+  path has only 500 ps between the two port budgets.
+- The sweep's response to the order unit (`rsp_o`) is formed from the same
+  store answer as its next request, and it keeps the 40 % budget, which it
+  misses by 101.5 ps after synthesis (`store_got_i` to `rsp_o`). No split of
+  the period can meet this branch. From the share's capture register it takes
+  278.7 ps to `store_rsp_o`, 1,281.1 ps through the sweep to `rsp_o`, 287.6 ps
+  through `ame_match_order` from `sweep_rsp_i` to `done_o`, and 821.3 ps from
+  `order_done_i` to the registers of `ame_match_ctrl` (335.3 ps in its
+  netlist). The sweep, order unit and control unit figures are from their
+  routed layouts and the share's from its netlist. That is 2,668.7 ps before
+  any wire, 168.7 ps over the period, and 468.7 ps over with 100 ps for each
+  of the three wires. The same `done_o` also stops the walk through the
+  share (106.2 ps to `walk_stop_o`) and the level stream (180.2 ps to its
+  registers, both in their netlists), which is 33.8 ps over with four wire
+  margins. A register between the sweep's response and the order unit's end
+  decision, at the cost of a cycle at the end of every sweep, would take both
+  branches off this path.
+- The 100 ps wire margin at the outputs of `ame_order_store`,
+  `ame_match_share` and `ame_level_stream` must also cover what their
+  delays grow by from the netlist to the layout, because they were measured
+  on their netlists and have not been laid out with these budgets.
 - The level index reads its per-pair arrays (summary bits, top of book and
   window start) inside `ame_level_summary`, which took 4,135 port bits off
   `ame_level_pipeline` (5,644 to 1,509) and 3,864 off `ame_level_summary`
