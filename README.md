@@ -148,11 +148,11 @@ fakeram macros as black boxes) and the storage report that it runs.
 | Bulk cancels, cycles per cancelled order (mass cancel, filtered mass cancel, session kill, instrument kill) | at most 4 | 4.00 for each, worst gap 4 | yes | `make test` (`BulkCancelRateTest`) |
 | Bulk cancels on sessions of more than 1,000 orders in a dense run of handles, cycles per cancelled order | at most 4 | 4.00 for each, worst gap 4 (both mass cancels, instrument kill) and 6 (session kill) | yes | `make test` (`FullSessionBulkRateTest`) |
 | Bulk cancels, cycles per order skipped by a filtered mass cancel | at most 2 | 1.75, and 2.40 with one order in each ownership word | yes, no with one order a word | `make test` (`BulkCancelRateTest`, and `dv/unit/book` `test_bulk_pace` for one order a word) |
-| Storage of the state that sizes a partition | at most 3 Mbit | 3,075,067 bits (2.933 Mbit) | yes | `make synth` |
+| Storage of the state that sizes a partition | at most 3 Mbit | 3,075,081 bits (2.933 Mbit) | yes | `make synth` |
 | Message buffers (ingress, egress, output FIFOs) | | 573,670 bits (0.547 Mbit) | | `make synth` |
-| All memory bits | | 3,648,834 bits (3.480 Mbit) | | `make synth` |
-| Flip-flops, cells, macros and area, default build | | 64,911 flip-flops, 414,502 cells with 112 macros, 311,067 um2 | | `make synth` |
-| Worst setup slack of the synthesized default netlist, slow corner | 0 or more | +194.3 ps | yes, on the RTL named below | `make synth` |
+| All memory bits | | 3,648,848 bits (3.480 Mbit) | | `make synth` |
+| Flip-flops, cells, macros and area, default build | | 64,877 flip-flops, 415,415 cells with 112 macros, 311,268 um2 | | `make synth` |
+| Worst setup slack of the synthesized default netlist, slow corner | 0 or more | +408.4 ps | yes | `make synth` |
 | Line and branch coverage, cover points | at least 90 % | 99.5 % of lines, 97.6 % of branches, 52 of 52 cover points | yes | `make coverage` |
 | Planted mutants, every row of `dv/mutants/mutants.tsv` (54, rows 66 to 78 drawn in this release) | every row killed or waived with a reason | 54 of 54 killed, none waived | yes | `make mutants` (50 rows; rows 33, 71 and 72, whose statements moved with the order store's relinking free, by `dv/mutants/run.sh 33 71 72` after their line numbers were corrected, and row 13, whose create compare moved into `ame_level_summary`, by `dv/mutants/run.sh 13`) |
 
@@ -192,29 +192,21 @@ Every case but the filtered one with one order in each ownership word meets
 the bound without the word term. A session with one order in a word needs a
 find for every order, and when every order is skipped the finds set the rate.
 
-The synthesis rows come from `make synth-ame_default` and the timing step of
-`make synth` on the merged RTL of this release, before the sweep was split
-into its state machine and datapath files. That split moves logic between
-files of one layout unit and was not synthesized again. Nor were two later
-changes: the level index's pipeline moved into its own module
-(`ame_level_pipeline`, shown equivalent to the old `ame_level_index` by a
-one-off eqy run that is not in the repository), and the order store's free
-learned to write the prev link of the order behind (a 2:1 address mux on one
-RAM). The reduced build was synthesized by `make synth` only on the RTL this
-release started from (369,152 cells, 3,074,965 bits of partition state). The
-per-unit table below is from the same run
-(`build/synth/ame_default-units.md`).
+The synthesis rows come from `make synth` on the RTL of this release. The
+reduced build has 370,839 cells with 112 macros and 57,972 flip-flops
+(304,969 um2) and 3,074,979 bits of partition state. The per-unit table
+below is from the same run (`build/synth/ame_default-units.md`).
 
 | Unit | Cells | Flip-flops | Macros |
 |---|---:|---:|---:|
-| ame_match | 93,296 | 14,450 | 0 |
-| ame_level_index | 80,357 | 9,326 | 42 |
+| ame_match | 91,743 | 14,460 | 0 |
+| ame_level_index | 82,723 | 9,282 | 42 |
 | ame_ingress (8) | 53,168 | 10,792 | 8 |
 | ame_sequencer | 35,137 | 5,164 | 0 |
 | ame_egress (8) | 32,010 | 6,112 | 8 |
 | ame_trading_ctrl | 27,801 | 4,220 | 1 |
 | ame_report | 22,231 | 3,868 | 1 |
-| ame_order_store | 19,941 | 2,505 | 34 |
+| ame_order_store | 20,041 | 2,505 | 34 |
 | ame_session | 14,553 | 2,906 | 0 |
 | ame_order_map | 14,217 | 1,520 | 17 |
 | ame_journal | 11,176 | 2,088 | 1 |
@@ -223,9 +215,8 @@ per-unit table below is from the same run
 `ame_match` and `ame_level_index` are laid out as their parts (see the
 layout units below). The ten worst setup paths all start at the level
 stream's request register, run through the sweep's pop of the walk output
-and end at the stream's walk limit (`limit_q`), with 194.3 to 225.5 ps of
-slack. Before the stream worked out its restart point for each resume choice
-and let the late pop only select one, the same paths had 37.5 ps. The run has
+and end at the stream's walk limit (`limit_q`), with 408.4 to 433.1 ps of
+slack. The run has
 no wires, no clock tree, and paths from the synchronized reset are left out
 until the reset tree exists. Hold and the fast corner are checked only by
 layout.
@@ -377,13 +368,6 @@ the unit's port budget, with no wires and no clock tree. The other units of
 | ame_level_pipeline | 3,224 | 647 | 0 | +348.4 ps |
 | glue of ame_level_index, 8 black boxes | 9 | 0 | 0 | not timed |
 | glue of ame_match, 12 black boxes | 731 | 1 | 0 | not timed |
-
-In the `make synth` run above the sequencer had 40,783 cells. It now takes
-the eight ports down to two candidates through a tree of compares while it
-samples the keys, where it used to compare all 36 pairs of sources. It also
-adds the silence bound to the watermark as it samples it, keeps 5 code bits
-and 3 session bits per event in its event queue and picks the time mark in
-one compare stage. The release order and its cycles are unchanged.
 
 ### Gate-level checks
 
@@ -604,7 +588,7 @@ them run in CI as expected failures.
 - The path from the level stream's request register through the level
   index, the sweep's pop of the walk output and back into the stream's walk
   limit crosses three layout units, so no unit layout times it whole. It
-  has 194.3 ps of setup slack after synthesis without wires (`make synth`).
+  has 408.4 ps of setup slack after synthesis without wires (`make synth`).
 - The release has not passed layout. Fifteen of the 30 units of
   `AME_PNR_UNITS` have layouts that meet every check (see the layout table),
   two miss setup, and the other 13 have not been laid out, because a unit
@@ -721,13 +705,6 @@ them run in CI as expected failures.
   AME_UNIT=ame_sequencer`), and only because a `keep` attribute makes
   `head_valid_i` pick the view in the last gate. Without it synthesis folded
   the head into earlier gates, and the path missed by up to 77 ps.
-- The synthesis figures of the measured results (storage, cells, flip-flops,
-  area and the top-level setup slack) come from a `make synth` run on RTL
-  that predates three changes: the sweep's split into its state machine and
-  datapath, the level index pipeline's own module and the order store's
-  relinking free. `make synth` has not been run on the RTL of this release,
-  and the reduced build was last synthesized on the RTL this release started
-  from.
 - `ame_match_uncross` has not been laid out. After synthesis it meets setup
   by 228.0 ps (`make synth-unit AME_UNIT=ame_match_uncross`). The store
   request is chosen from registers, and a capture slot's answer only gates
