@@ -1112,6 +1112,11 @@ with the real structure units, is named by its pytest function
      - ``KickIntoStash_C``
      - a kick ends with an entry placed in the stash
      - ``unit/level_index::directory_stress``
+   * - ``ame_level_entry``
+     - ``RecordBehindRemove_C``
+     - a level read or write enters right behind a remove that cannot start
+       the best-level search
+     - ``unit/level_index::record_behind_remove``
    * - ``ame_level_index``
      - ``RemovesBackToBack_C``
      - a level remove is taken in the cycle after another remove
