@@ -371,9 +371,9 @@ the unit's port budget, with no wires and no clock tree. The other units of
 
 ### Gate-level checks
 
-Both checks were run on the netlist that `make synth-ame_default` wrote for
-the RTL of commit e277785 (414,961 cells with 112 macros and 64,910
-flip-flops, of which 45,907 have no asynchronous reset), with the ASAP7 RVT
+Both checks were run on the default netlist of the `make synth` run above,
+on the RTL of this release (415,415 cells with 112 macros and 64,877
+flip-flops, of which 45,869 have no asynchronous reset), with the ASAP7 RVT
 cell models of the platform and the fakeram models in `rtl/fakeram`. Icarus
 ignores the cells' path delays, so both runs are zero-delay.
 
@@ -392,7 +392,7 @@ the inputs and from reset.
 | Check | What was run | Result | Measured by |
 |---|---|---|---|
 | Reset | Inputs held at zero, reset for 8 cycles, then `STATUS` read over APB every 64 cycles until `init_done` is set and 200 cycles more. Every cycle from the second cycle of reset checks `in*_tready_o`, every `tvalid` and `tlast`, `apb_pready_o` and `apb_pslverr_o` for unknown values, and reset and the first cycle after it also check that `tready`, `tvalid` and `tlast` are low. | pass, `init_done` seen by the poll 2,147 cycles after reset | `make netlist-reset` |
-| Random traffic | `RandomTest` with seed 20240611 and 20 messages per port, against the model, flip-flops without a reset started from random values | pass, the run ended at 11,826 ns with 105 items and 61 fills, and the model-free checks, the comparison with the model and the check that reports and market data leave after their journal records all passed | `make netlist-test` |
+| Random traffic | `RandomTest` with seed 20240611 and 20 messages per port, against the model, flip-flops without a reset started from random values | pass, the run ended at 11,906 ns with 105 items and 61 fills, and the model-free checks, the comparison with the model and the check that reports and market data leave after their journal records all passed | `make netlist-test` |
 
 The monitors of the output streams stamp their frames in simulator steps,
 which the testbench converts to cycles. A step is 1 ps in Verilator and
@@ -418,9 +418,8 @@ leave after their journal records is unchanged, and in Verilator, whose step
 is 1 ps, the conversion gives the same cycles as before.
 
 Iverilog took 4.5 GiB to compile the top and vvp 1.7 GiB to run it. On this
-netlist the reset check took 9 minutes and the random test 16 minutes (47 s
-of it the build), on a machine shared with layout runs, and they peaked at
-4.5 and 4.6 GiB. Verilator needed 396 MiB for the 10,832 cells of the
+netlist the random test took 16 minutes (48 s of it the build) and the reset
+check 8 minutes, on a machine shared with layout runs. Verilator needed 396 MiB for the 10,832 cells of the
 `ame_regs` netlist and 1,138 MiB for the 40,837 cells of `ame_sequencer`
 (1,949 MiB at `-O0`), which puts the whole top at about 10 GiB, so
 `netlist-test` runs in Icarus by default. The script refuses to start either
@@ -736,7 +735,7 @@ them run in CI as expected failures.
   machines and reaches `jnl_tvalid_o` and `md_tvalid_o` at cycle 2,411. This
   is why `make netlist-test` starts those flip-flops from random values, as
   the RTL tests do. The run from unknowns was not repeated on the netlist of
-  commit e277785.
+  this release.
 - The gate-level checks are zero-delay and cover one seed of `RandomTest`
   with 20 messages per port, so they compare the netlist's logic with the
   model and say nothing of its timing. The reset check covers only a reset
