@@ -136,6 +136,9 @@ endif
 # ame_match_share's first layout ended global routing with 23 overflows on
 # the pin layers (M2, M4 and M6) after repair had taken it to 54 %.
 AME_UTILIZATION_ame_match_share = 30
+# ame_level_pool is mostly its 16 macros, and its first layout could not place
+# two clock tree buffers between them.
+AME_UTILIZATION_ame_level_pool = 30
 export CORE_UTILIZATION ?= $(or $(AME_UTILIZATION_$(AME_UNIT)),40)
 export PLACE_DENSITY ?= $(or $(AME_DENSITY_$(AME_UNIT)),0.60)
 
