@@ -7,16 +7,7 @@
 # own part of the period: clock to output, input to output, and input to the
 # setup of the capturing flop or macro pin, which is the period less the slack.
 
-set platform $env(FLOW_HOME)/platforms/asap7
-foreach lib [glob $platform/lib/NLDM/*RVT_SS*.lib*] {
-  read_liberty $lib
-}
-foreach lib [glob $platform/lib/NLDM/fakeram7_*.lib] {
-  read_liberty $lib
-}
-read_db $env(ODB)
-read_sdc $env(SDC)
-set_false_path -from [get_cells -hier *u_reset_sync*]
+source [file join [file dirname [info script]] read_unit.tcl]
 if {[info exists env(SPEF)]} {
   read_spef $env(SPEF)
   set_propagated_clock [all_clocks]

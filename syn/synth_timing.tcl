@@ -4,16 +4,7 @@
 # built at placement, so paths from the synchronized reset are left out here
 # and timed after the clock tree instead.
 
-set platform $env(FLOW_HOME)/platforms/asap7
-foreach lib [glob $platform/lib/NLDM/*RVT_SS*.lib*] {
-  read_liberty $lib
-}
-foreach lib [glob $platform/lib/NLDM/fakeram7_*.lib] {
-  read_liberty $lib
-}
-read_db $env(ODB)
-read_sdc $env(SDC)
-set_false_path -from [get_cells -hier *u_reset_sync*]
+source [file join [file dirname [info script]] read_unit.tcl]
 
 # Synthesis leaves high-fanout nets unbuffered, which the flow repairs right
 # after floorplan, so the same repair runs here before timing.
