@@ -317,17 +317,16 @@ path is now its response to the order unit, which keeps the 40 % budget
 | ame_match_unlink | -272.5 ps | -272.5 ps | its own `store_req_o`, unchanged, while `store_push_i` has +230.7 ps |
 | ame_level_stream | -303.3 ps | -303.3 ps | `known_level_o`, unchanged, while `walk_o` has +100.0 ps |
 
-Fifteen of the 30 units in `AME_PNR_UNITS` have passed layout so far, each
-on RTL that has not changed since (`make pnr-report AME_UNIT="ame_regs
-ame_ingress ame_egress ame_session ame_journal ame_auction ame_level_best
-ame_level_leaf ame_level_entry ame_match_front ame_match_order
-ame_match_replace ame_match_cmd ame_match_ctrl ame_match_snapshot"`, slack
-in ps). Two more units have finished layouts that miss setup at the slow
-corner, on paths that run through the unit from port to port, and the other
-13 units have not been laid out (see the known issues). The `ame_match_rest`
-row is the layout of the RTL before its level request was taken off those
-paths, and the `ame_level_pipeline` row is from the RTL before the per-pair
-reads of the level index moved into `ame_level_summary`.
+Eighteen of the 30 units in `AME_PNR_UNITS` have passed layout so far, each
+on RTL and constraints that have not changed since (`make pnr-report
+AME_UNIT="ame_regs ame_ingress ame_egress ame_session ame_journal
+ame_auction ame_level_best ame_level_leaf ame_level_entry
+ame_level_pipeline ame_level_summary ame_match_front ame_match_order
+ame_match_replace ame_match_cmd ame_match_ctrl ame_match_snapshot
+ame_match_rest ame_match_sweep"`, slack in ps). `ame_match_sweep` has a
+finished layout that misses setup, made before its ports had the measured
+budgets above. The other eleven units have no finished layout (see the
+known issues).
 
 | Unit | Cells | Area (um2) | Util. | WC setup | WC hold | BC setup | BC hold | Router DRC | Unrouted nets | Status |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
@@ -339,15 +338,17 @@ reads of the level index moved into `ame_level_summary`.
 | ame_auction | 7,630 | 1,186 | 43 % | +1012.3 | +32.1 | +1284.9 | +28.2 | 0 | 0 | ok |
 | ame_level_best | 1,134 | 128 | 47 % | +89.3 | +41.7 | +309.4 | +30.5 | 0 | 0 | ok |
 | ame_level_leaf | 2,384 | 3,140 | 42 % | +689.1 | +46.1 | +1082.1 | +29.8 | 0 | 0 | ok |
-| ame_level_entry | 3,922 | 493 | 48 % | +114.3 | +39.5 | +318.2 | +28.7 | 0 | 0 | ok |
+| ame_level_entry | 7,490 | 801 | 50 % | +37.8 | +43.4 | +287.2 | +31.1 | 0 | 0 | ok |
+| ame_level_pipeline | 4,398 | 569 | 50 % | +314.0 | +36.6 | +413.4 | +28.5 | 0 | 0 | ok |
+| ame_level_summary | 40,423 | 4,952 | 43 % | +188.0 | +39.7 | +637.8 | +37.0 | 0 | 0 | ok |
 | ame_match_front | 5,152 | 683 | 45 % | +29.9 | +37.5 | +284.7 | +28.9 | 0 | 0 | ok |
 | ame_match_order | 7,083 | 777 | 43 % | +14.1 | +42.5 | +270.1 | +30.3 | 0 | 0 | ok |
 | ame_match_replace | 2,231 | 240 | 48 % | +32.2 | +47.2 | +281.6 | +32.9 | 0 | 0 | ok |
 | ame_match_cmd | 6,810 | 704 | 57 % | +155.7 | +40.8 | +321.2 | +29.9 | 0 | 0 | ok |
 | ame_match_ctrl | 6,423 | 764 | 44 % | +130.0 | +44.2 | +332.5 | +30.1 | 0 | 0 | ok |
 | ame_match_snapshot | 1,642 | 152 | 43 % | +211.3 | +48.6 | +367.3 | +33.4 | 0 | 0 | ok |
-| ame_match_rest | 4,048 | 434 | 54 % | -194.4 | +39.1 | +168.4 | +29.9 | 0 | 0 | fails WC setup slack |
-| ame_level_pipeline | 24,030 | 2,350 | 50 % | -40.4 | +55.9 | +224.0 | +32.6 | 0 | 0 | fails WC setup slack |
+| ame_match_rest | 3,726 | 401 | 48 % | +108.7 | +39.5 | +319.6 | +28.9 | 0 | 0 | ok |
+| ame_match_sweep | 23,396 | 3,061 | 43 % | -797.7 | +39.1 | -103.6 | +29.8 | 0 | 0 | fails WC setup slack, BC setup slack |
 
 The cells of the units below were measured on this release's RTL with
 `make synth-unit` (the glue rows with `make synth-glue`, where each black box
@@ -508,9 +509,9 @@ them run in CI as expected failures.
   keyed by the entering request, takes the unit from 3,130 to 5,595 cells
   and its worst setup slack at `make synth-unit` from +212.7 ps to +78.7 ps.
   The worst path runs from the request's key through the buffers of the
-  select to `dir_cmd_key_o`. Before the change the unit went from +212.7 ps
-  at `make synth-unit` to +114.3 ps after layout, and the layout figures
-  above were measured before the change.
+  select to `dir_cmd_key_o`, with 40 % of the period on the request. Laid
+  out with the 15 % budget on those inputs, the unit meets setup by 37.8 ps
+  at the slow corner, where it had 114.3 ps before the change.
 - The bound of a bulk cancel keeps 2 cycles per ownership word for a session
   spread thinly over the handles. A session with one order in each ownership
   word takes 2.40 cycles per skipped order, against the target of 2, because
@@ -588,49 +589,57 @@ them run in CI as expected failures.
   index, the sweep's pop of the walk output and back into the stream's walk
   limit crosses three layout units, so no unit layout times it whole. It
   has 408.4 ps of setup slack after synthesis without wires (`make synth`).
-- The release has not passed layout. Fifteen of the 30 units of
-  `AME_PNR_UNITS` have layouts that meet every check (see the layout table),
-  two miss setup, and the other 13 have not been laid out, because a unit
-  takes 10 to 60 minutes on a shared build machine. In `make pnr-report`,
-  `ame_level_pipeline` misses slow-corner setup by 40.4 ps on its first
-  layout, from
-  `tob_side_i` to `tob_slot_o` (the top-of-book read over the 128
-  instrument sides). The path runs through the unit without a register, so
-  with 40 % of the period at each end the unit has only 500 ps for it.
-  The top-of-book read has since moved into `ame_level_summary` (see the
-  entry on the level index's per-pair reads below).
-  The whole top, synthesized without wires, has no negative path, so the
-  path fits in context there, but a layout of a unit cannot show that. Port
-  budgets set from the neighbouring units' own delays would settle it.
-  `ame_match_rest` missed slow-corner setup by 194.4 ps on its second
-  layout, on such a path from `remaining_i` through the level total's adder
-  to `lx_req_o`. The rest engine now registers the level answer and judges
-  it a cycle later, and forms its level requests from registers and held
-  inputs whatever the handshakes, so no port reaches `lx_req_o` through the
-  adder or the decision. `make synth-unit AME_UNIT=ame_match_rest` went
-  from -130.6 ps to +253.2 ps (see the unit timing table), and its worst
-  paths now end at the store request. The decision waits a cycle after the
-  level answer, which costs a cycle on a rest whose level answers no
-  earlier than the map. It moved the `PerfTest` sequencer rate from 12.12
-  to 12.18 cycles per message and the cancel-replaces of `MessageRateTest`
-  from 37.00 to 38.00. The other figures of the rate tests in
-  `dv/top/tb_top.py` did not change. The unit has not been laid out again.
-  From `make synth-unit` to the routed layout `ame_match_front` lost
-  140.6 ps and `ame_level_pipeline` 77.4 ps. The first layouts of `ame_ingress` and
-  `ame_egress`, without a hold margin, missed hold at the fast corner by 10.4
-  and 2.1 ps, and their second layouts, with the 30 ps margin, pass. The
-  first layout of `ame_match_snapshot` stopped in pin placement (1,128 port
-  bits around a die of 141 um2 of cells) and the first of `ame_level_leaf` in
-  hold repair at the resizer's buffer limit; both pass with the pin and
-  buffer settings of the layout section. The first layout of
-  `ame_match_rest` also stopped at the buffer limit, padding its output
-  ports to the hold margin, and was started again with the 50 % limit. The layout of `ame_order_map` was
-  stopped by the machine's memory limit at 11 GB during routing while another
-  layout ran beside it, and has not been run again alone.
-  The SDC first took the unit's reference clock pin from whichever register
-  came first, which in `ame_order_map` was a macro at the end of a long clock
-  branch, and charged its 1,048 ps of insertion delay to every port. It now
-  takes a standard-cell flop.
+- The release has not passed layout. Eighteen of the 30 units of
+  `AME_PNR_UNITS` have layouts that meet every check (see the layout table).
+  `ame_match_sweep` misses setup on its first layout by 797.7 ps at the
+  slow corner and 103.6 ps at the fast one, from `store_rsp_i` through
+  1,297.7 ps of its own logic to `store_req_o`, where the 40 % budgets at
+  both ports left it 500 ps. With the measured budgets of the store answer
+  path (layout section) its netlist has -101.5 ps (`make synth-unit`), now
+  on its answer to the order unit (`rsp_o`). That answer runs on through the
+  order unit's end decision (`sweep_rsp_i` to `done_o`, 287.6 ps) into the
+  control unit's registers (821.3 ps in its layout), 2,668.7 ps from the
+  share's capture register without any wire, so it cannot fit the period
+  whatever the split, and the order unit's `done_o` also stops the level
+  stream's walk on a branch 33.8 ps over with wire margins. A register
+  between the sweep's answer and the order unit's end decision would take
+  both off this path, at a cycle at the end of every sweep, and was not
+  built. The sweep was not laid out again. `ame_match_share` stopped its
+  first layout in global routing with 23 overflows on the pin layers at
+  54 % utilisation after repair, and `ame_level_pool` its first in clock
+  tree synthesis, where two clock buffers found no place between its 16
+  macros. Both were started again at 30 % utilisation, and neither that
+  run nor the first layout of `ame_level_dir` had finished for this
+  release. `ame_order_map`, `ame_order_store`, `ame_trading_ctrl`,
+  `ame_sequencer`, `ame_report`, `ame_match_uncross`, `ame_match_unlink`
+  and `ame_level_stream` have not been laid out, because a unit takes 10 to
+  80 minutes on a build machine shared with the other checks and at most
+  three fit in its memory at once. The layout of `ame_report` was stopped
+  twice, once for a landing run and once by the memory limit during
+  routing, and that of `ame_order_map` once by the memory limit at 11 GB
+  during routing beside another layout. `ame_match_unlink` (-272.5 ps on its
+  own `store_req_o`) and `ame_level_stream` (-303.3 ps on `known_level_o`)
+  already miss setup with `make synth-unit`. `ame_match_rest`,
+  `ame_level_pipeline` and `ame_level_entry` were laid out again on this
+  release's RTL and pass. `ame_match_rest` had missed slow-corner setup by
+  194.4 ps on its second layout, from `remaining_i` through the level
+  total's adder to `lx_req_o`, and now registers the level answer and
+  judges it a cycle later, which moved the `PerfTest` sequencer rate from
+  12.12 to 12.18 cycles per message and the cancel-replaces of
+  `MessageRateTest` from 37.00 to 38.00. `ame_level_pipeline` had missed by
+  40.4 ps on its top-of-book read, which moved into `ame_level_summary`
+  with the 15 % budget of registered inputs. The first layouts of
+  `ame_ingress` and `ame_egress`, without a hold margin, missed hold at the
+  fast corner by 10.4 and 2.1 ps, and their second layouts, with the 30 ps
+  margin, pass. The first layout of `ame_match_snapshot` stopped in pin
+  placement (1,128 port bits around a die of 141 um2 of cells), the first
+  of `ame_level_leaf` in hold repair at the resizer's buffer limit and the
+  first of `ame_match_rest` at the same limit, padding its output ports to
+  the hold margin. All three pass with the pin and buffer settings of the
+  layout section. The SDC first took the unit's reference clock pin from whichever
+  register came first, which in `ame_order_map` was a macro at the end of a
+  long clock branch, and charged its 1,048 ps of insertion delay to every
+  port. It now takes a standard-cell flop.
 - The logic placed directly in `ame_level_index` and `ame_match`, around the
   parts that are laid out, is not laid out (9 and 731 cells with
   `make synth-glue`, black boxes included). In the level index this is one
