@@ -154,7 +154,7 @@ fakeram macros as black boxes) and the storage report that it runs.
 | Flip-flops, cells, macros and area, default build | | 64,877 flip-flops, 415,415 cells with 112 macros, 311,268 um2 | | `make synth` |
 | Worst setup slack of the synthesized default netlist, slow corner | 0 or more | +408.4 ps | yes | `make synth` |
 | Line and branch coverage, cover points | at least 90 % | 99.5 % of lines, 97.6 % of branches, 53 of 53 cover points | yes | `make coverage` |
-| Planted mutants, every row of `dv/mutants/mutants.tsv` (54, rows 66 to 78 drawn in this release) | every row killed or waived with a reason | 54 of 54 killed, none waived | yes | `make mutants` (50 rows; rows 33, 71 and 72, whose statements moved with the order store's relinking free, by `dv/mutants/run.sh 33 71 72` after their line numbers were corrected, and row 13, whose create compare moved into `ame_level_summary`, by `dv/mutants/run.sh 13`) |
+| Planted mutants, every row of `dv/mutants/mutants.tsv` (54, rows 66 to 78 drawn in this release) | every row killed or waived with a reason | 54 of 54 killed, none waived | yes | `make mutants` |
 
 The uncross figures were measured by `make test`, which runs
 `dv/unit/book/test_uncross.py`, and are read from its log
