@@ -317,15 +317,15 @@ path is now its response to the order unit, which keeps the 40 % budget
 | ame_match_unlink | -272.5 ps | -272.5 ps | its own `store_req_o`, unchanged, while `store_push_i` has +230.7 ps |
 | ame_level_stream | -303.3 ps | -303.3 ps | `known_level_o`, unchanged, while `walk_o` has +100.0 ps |
 
-Eighteen of the 30 units in `AME_PNR_UNITS` have passed layout so far, each
+Nineteen of the 30 units in `AME_PNR_UNITS` have passed layout so far, each
 on RTL and constraints that have not changed since (`make pnr-report
 AME_UNIT="ame_regs ame_ingress ame_egress ame_session ame_journal
 ame_auction ame_level_best ame_level_leaf ame_level_entry
-ame_level_pipeline ame_level_summary ame_match_front ame_match_order
+ame_level_pipeline ame_level_summary ame_level_dir ame_match_front ame_match_order
 ame_match_replace ame_match_cmd ame_match_ctrl ame_match_snapshot
 ame_match_rest ame_match_sweep"`, slack in ps). `ame_match_sweep` has a
 finished layout that misses setup, made before its ports had the measured
-budgets above. The other eleven units have no finished layout (see the
+budgets above. The other ten units have no finished layout (see the
 known issues).
 
 | Unit | Cells | Area (um2) | Util. | WC setup | WC hold | BC setup | BC hold | Router DRC | Unrouted nets | Status |
@@ -341,6 +341,7 @@ known issues).
 | ame_level_entry | 7,490 | 801 | 50 % | +37.8 | +43.4 | +287.2 | +31.1 | 0 | 0 | ok |
 | ame_level_pipeline | 4,398 | 569 | 50 % | +314.0 | +36.6 | +413.4 | +28.5 | 0 | 0 | ok |
 | ame_level_summary | 40,423 | 4,952 | 43 % | +188.0 | +39.7 | +637.8 | +37.0 | 0 | 0 | ok |
+| ame_level_dir | 8,202 | 9,580 | 41 % | +252.0 | +29.5 | +944.4 | +27.5 | 0 | 0 | ok |
 | ame_match_front | 5,152 | 683 | 45 % | +29.9 | +37.5 | +284.7 | +28.9 | 0 | 0 | ok |
 | ame_match_order | 7,083 | 777 | 43 % | +14.1 | +42.5 | +270.1 | +30.3 | 0 | 0 | ok |
 | ame_match_replace | 2,231 | 240 | 48 % | +32.2 | +47.2 | +281.6 | +32.9 | 0 | 0 | ok |
@@ -589,7 +590,7 @@ them run in CI as expected failures.
   index, the sweep's pop of the walk output and back into the stream's walk
   limit crosses three layout units, so no unit layout times it whole. It
   has 408.4 ps of setup slack after synthesis without wires (`make synth`).
-- The release has not passed layout. Eighteen of the 30 units of
+- The release has not passed layout. Nineteen of the 30 units of
   `AME_PNR_UNITS` have layouts that meet every check (see the layout table).
   `ame_match_sweep` misses setup on its first layout by 797.7 ps at the
   slow corner and 103.6 ps at the fast one, from `store_rsp_i` through
@@ -608,9 +609,10 @@ them run in CI as expected failures.
   first layout in global routing with 23 overflows on the pin layers at
   54 % utilisation after repair, and `ame_level_pool` its first in clock
   tree synthesis, where two clock buffers found no place between its 16
-  macros. Both were started again at 30 % utilisation, and neither that
-  run nor the first layout of `ame_level_dir` had finished for this
-  release. `ame_order_map`, `ame_order_store`, `ame_trading_ctrl`,
+  macros. Both were started again at 30 % utilisation. The share's second
+  layout had not finished for this release, and the pool's was stopped
+  during routing, when three routes at once left the machine too little
+  memory. `ame_order_map`, `ame_order_store`, `ame_trading_ctrl`,
   `ame_sequencer`, `ame_report`, `ame_match_uncross`, `ame_match_unlink`
   and `ame_level_stream` have not been laid out, because a unit takes 10 to
   80 minutes on a build machine shared with the other checks and at most
