@@ -309,6 +309,32 @@ package ame_pkg;
     qty_t                      hidden_qty;
   } iceberg_ext_t;
 
+  // Iceberg main record and extension links. The extension sits in no level
+  // list, so its next link carries the iceberg's level id, and the main
+  // record's spare and level fields name the extension instead. A caller
+  // passes the whole record, so the other fields are unused here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic handle_t body_extension(order_body_t body);
+    return {body.spare, body.level};
+  endfunction
+
+  function automatic order_body_t body_with_extension(order_body_t body, handle_t extension);
+    order_body_t result;
+    result       = body;
+    result.spare = extension[HandleW-1:LevelW];
+    result.level = extension[LevelW-1:0];
+    return result;
+  endfunction
+
+  function automatic level_id_t extension_level(handle_t next);
+    return next[LevelW-1:0];
+  endfunction
+
+  function automatic handle_t extension_next(level_id_t level);
+    return handle_t'(level);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   typedef struct packed {
     instr_t instrument;
     side_e  side;
