@@ -6,8 +6,10 @@
 // neighbour links rewritten before the handle is freed. A replace starts from a map lookup and
 // holds once the order and its level are read, so that the request control can check it. It then
 // either shrinks the order in place or unlinks it and keeps the handles, and reports the replace.
-// An iceberg that shrinks in place shows the smaller of its displayed and new quantity and hides
-// the rest, so its extension is written after its main record.
+// An iceberg is unlinked by its main record alone, because its extension sits in no level list,
+// and we read the extension for the hidden quantity and the level id. An iceberg that shrinks in
+// place shows the smaller of its displayed and new quantity and hides the rest, so its extension
+// is written after its main record.
 
 `include "ame_assert.svh"
 
@@ -104,13 +106,12 @@ module ame_match_unlink_single
   logic level_gone_q, level_gone_d;
   logic middle_q, middle_d;
 
-  // An iceberg's extension follows its main record, so the order's run of records ends there.
-  // Without icebergs the run is the order alone and these next values go nowhere.
+  // Without icebergs these next values go nowhere
   logic iceberg_q, iceberg_d;
   // verilator lint_off UNUSEDSIGNAL
   qty_t display_q, display_d;
   qty_t hidden_q, hidden_d;
-  handle_t last_q, last_d;
+  handle_t extension_q, extension_d;
   // verilator lint_on UNUSEDSIGNAL
   handle_t after_q, after_d;
   qty_t open_q, open_d;
@@ -167,7 +168,7 @@ module ame_match_unlink_single
   assign open_qty_o  = open_q;
   assign iceberg_o   = iceberg_q;
   assign display_o   = display_q;
-  assign extension_o = last_q;
+  assign extension_o = extension_q;
   assign order_key_o = level_rec_q.key;
 
   // Displayed quantity against the new quantity, whose borrow says which one is shown
@@ -192,7 +193,7 @@ module ame_match_unlink_single
     middle_d             = middle_q;
     iceberg_d            = iceberg_q;
     display_d            = display_q;
-    last_d               = last_q;
+    extension_d          = extension_q;
     after_d              = after_q;
     open_d               = open_q;
 
@@ -244,18 +245,18 @@ module ame_match_unlink_single
       end
 
       UL_ORDER: begin
-        iceberg_d = 1'b0;
-        last_d    = order_q;
-        after_d   = store_rsp_i.next;
-        open_d    = store_rsp_i.body.display_qty;
+        iceberg_d   = 1'b0;
+        extension_d = body_extension(store_rsp_i.body);
+        after_d     = store_rsp_i.next;
+        open_d      = store_rsp_i.body.display_qty;
         if (store_got_i && store_rsp_i.body.kind == KIND_ICEBERG_MAIN) begin
           if (store_ready_i) begin
-            order_rsp_d             = store_rsp_i;
+            order_rsp_d       = store_rsp_i;
             access_push       = 1'b1;
-            store_capture_o         = 1'b1;
+            store_capture_o   = 1'b1;
             access_req.op     = STORE_READ;
-            access_req.handle = store_rsp_i.next;
-            state_d                 = UL_EXT;
+            access_req.handle = body_extension(store_rsp_i.body);
+            state_d           = UL_EXT;
           end
         end else if (store_got_i && lx_ready_i) begin
           order_rsp_d         = store_rsp_i;
@@ -268,19 +269,18 @@ module ame_match_unlink_single
         end
       end
 
+      // The extension's next link holds the iceberg's level id
       UL_EXT: begin
         iceberg_d = 1'b1;
-        last_d    = order_rsp_q.next;
-        after_d   = store_rsp_i.next;
         open_d    = order_rsp_q.body.display_qty + ext_body.hidden_qty;
         display_d = {store_rsp_i.prev[ExtDisplayHighW-1:0], ext_body.display_low};
         if (store_got_i && lx_ready_i) begin
           lx_push_o      = 1'b1;
-          lx_capture_o        = 1'b1;
+          lx_capture_o   = 1'b1;
           lx_req_o.op    = LX_READ;
-          lx_req_o.level = order_rsp_q.body.level;
-          level_d             = order_rsp_q.body.level;
-          state_d             = UL_LEVEL;
+          lx_req_o.level = extension_level(store_rsp_i.next);
+          level_d        = extension_level(store_rsp_i.next);
+          state_d        = UL_LEVEL;
         end
       end
 
@@ -347,7 +347,7 @@ module ame_match_unlink_single
         if (store_ready_i) begin
           access_push = 1'b1;
           access_req.op = STORE_WRITE;
-          access_req.handle = last_q;
+          access_req.handle = extension_q;
           access_req.we_body = 1'b1;
           access_req.body = order_body_t'(iceberg_ext_t
 '{display_low: display_q[ExtDisplayLowW-1:0], hidden_qty: hidden_q}
@@ -359,14 +359,14 @@ module ame_match_unlink_single
 
       UL_UNLINK: begin
         level_price_d = replace_q ? replace_price_i : level_price(tc_base_i, level_rec_q.key.slot);
-        level_gone_d = order_q == level_rec_q.head && last_q == level_rec_q.tail;
-        middle_d = order_q != level_rec_q.head && last_q != level_rec_q.tail;
+        level_gone_d = order_q == level_rec_q.head && order_q == level_rec_q.tail;
+        middle_d = order_q != level_rec_q.head && order_q != level_rec_q.tail;
         level_rec_d.display_qty = level_rec_q.display_qty - order_rsp_q.body.display_qty;
         level_rec_d.total_qty = level_rec_q.total_qty - open_q;
         if (order_q == level_rec_q.head) begin
           level_rec_d.head = after_q;
         end
-        if (last_q == level_rec_q.tail) begin
+        if (order_q == level_rec_q.tail) begin
           level_rec_d.tail = order_rsp_q.prev;
         end
         state_d = UL_UNLINK_A;
@@ -475,7 +475,7 @@ module ame_match_unlink_single
       .handle_i    (order_q),
       .session_i   (order_rsp_q.body.session),
       .iceberg_i   (iceberg_q),
-      .extension_i (last_q),
+      .extension_i (extension_q),
       .busy_o      (),
       .last_o      (free_last),
       .store_push_o(free_push),
@@ -518,16 +518,16 @@ module ame_match_unlink_single
   // Iceberg extension
   if (FeatIceberg) begin : g_iceberg
     always_ff @(posedge clk_i) begin
-      iceberg_q <= iceberg_d;
-      display_q <= display_d;
-      hidden_q  <= hidden_d;
-      last_q    <= last_d;
+      iceberg_q   <= iceberg_d;
+      display_q   <= display_d;
+      hidden_q    <= hidden_d;
+      extension_q <= extension_d;
     end
   end else begin : g_no_iceberg
-    assign iceberg_q = 1'b0;
-    assign display_q = '0;
-    assign hidden_q  = '0;
-    assign last_q    = order_q;
+    assign iceberg_q   = 1'b0;
+    assign display_q   = '0;
+    assign hidden_q    = '0;
+    assign extension_q = '0;
 
     `AME_ASSERT(NoIceberg_A, !iceberg_d, clk_i, rst_ni)
     `AME_ASSERT(NoExtension_A, !(state_q inside {UL_EXT, UL_REDUCE_EXT, UL_FREE}), clk_i,
