@@ -3,10 +3,11 @@
 //
 // A mass cancel asks the store for the session's ownership words two ahead and reads every
 // owned handle of a word back to back, the level record following each order record, and drops
-// orders of other instruments or sides as their levels come back. A kill is handed the
-// instrument's levels by the command engine and follows each level's links from its head. The
-// orders wait in a few slots, and the oldest is handed to the cancel step, which cancels it at a
-// paced rate and corrects its records for the cancels before it.
+// orders of other instruments or sides as their levels come back. An iceberg's level id is in its
+// extension, so its level read follows the extension read. A kill is handed the instrument's
+// levels by the command engine and follows each level's links from its head. The orders wait in a
+// few slots, and the oldest is handed to the cancel step, which cancels it at a paced rate and
+// corrects its records for the cancels before it.
 
 `include "ame_assert.svh"
 
@@ -121,7 +122,7 @@ module ame_match_bulk
   logic [Slots-1:0] own_rec_q;
   handle_t slot_handle_q[Slots];
   handle_t slot_prev_q[Slots];
-  handle_t slot_next_q[Slots];
+  handle_t slot_extension_q[Slots];
   handle_t slot_after_q[Slots];
   qty_t slot_display_q[Slots];
   qty_t slot_hidden_q[Slots];
@@ -176,6 +177,7 @@ module ame_match_bulk
   iceberg_ext_t store_ext;
   // verilator lint_on UNUSEDSIGNAL
   logic store_iceberg;
+  level_id_t store_level;
 
   assign store_main_back = store_mine && store_rsp_tag.kind == RD_MAIN;
   assign store_ext_back = store_mine && store_rsp_tag.kind == RD_EXT;
@@ -184,6 +186,7 @@ module ame_match_bulk
   assign store_word = own_word_t'({store_rsp_i.next, store_rsp_i.body});
   assign store_ext = iceberg_ext_t'(store_rsp_i.body);
   assign store_iceberg = FeatIceberg && store_rsp_i.body.kind == KIND_ICEBERG_MAIN;
+  assign store_level = store_ext_back ? extension_level(store_rsp_i.next) : store_rsp_i.body.level;
 
   // Next handle to read
   logic source_valid;
@@ -194,7 +197,6 @@ module ame_match_bulk
   logic chain_active;
   logic chain_first;
   logic chain_back;
-  handle_t chain_record;
   logic running;
   logic skip_pop;
   logic pop;
@@ -203,10 +205,9 @@ module ame_match_bulk
 
   assign running = state_q == BK_RUN;
 
-  // A kill's chain moves on when the order's last record is back
-  assign chain_back = kill_q && ((store_main_back && !store_iceberg) || store_ext_back);
-  assign chain_record = store_ext_back ? slot_next_q[store_rsp_tag.slot] :
-      slot_handle_q[store_rsp_tag.slot];
+  // A kill's chain moves on as soon as the main record is back, because the extension is in no
+  // level list
+  assign chain_back = kill_q && store_main_back;
 
   ame_match_bulk_source u_source (
       .clk_i,
@@ -228,7 +229,7 @@ module ame_match_bulk
       .level_head_i   (kill_level_i.rec.head),
       .level_tail_i   (kill_level_i.rec.tail),
       .record_back_i  (chain_back),
-      .record_handle_i(chain_record),
+      .record_handle_i(slot_handle_q[store_rsp_tag.slot]),
       .record_next_i  (store_rsp_i.next),
       .chain_active_o (chain_active),
       .chain_first_o  (chain_first),
@@ -236,6 +237,11 @@ module ame_match_bulk
       .handle_o       (source_handle),
       .take_i         (alloc)
   );
+  // A plain order's level is read as its record arrives, an iceberg's as its extension arrives
+  logic lx_arrival;
+
+  assign lx_arrival = mass_q && ((store_main_back && !store_iceberg) || store_ext_back);
+
   // Oldest slot waiting for an extension read or a level read
   logic ext_pick_valid;
   slot_index_t ext_pick;
@@ -262,11 +268,9 @@ module ame_match_bulk
   // Head slot
   slot_index_t head;
   logic head_ready;
-  handle_t head_last;
   logic head_skip;
   logic head_arriving;
-  instr_t head_instr;
-  side_e head_side;
+  logic arriving_skip;
   instr_t filter_instr;
   logic take;
   logic start;
@@ -275,17 +279,20 @@ module ame_match_bulk
   assign filter_instr = instr_t'(msg_i.instrument);
   assign head_ready = used_q != '0 && main_back_q[head] && (!ext_need_q[head] || ext_back_q[head])
       && lx_back_q[head];
-  assign head_last = ext_need_q[head] ? slot_next_q[head] : slot_handle_q[head];
   assign start = state_q == BK_IDLE && (mass_i || kill_i);
 
   // A skip is decided on the level read as it arrives, a cancel a cycle later from the slot
   assign head_arriving = used_q != '0 && main_back_q[head] &&
       (!ext_need_q[head] || ext_back_q[head]) && lx_mine && lx_rsp_tag == head;
-  assign head_instr = lx_back_q[head] ? slot_rec_q[head].key.instrument :
-      lx_rsp_i.rec.key.instrument;
-  assign head_side = lx_back_q[head] ? slot_rec_q[head].key.side : lx_rsp_i.rec.key.side;
+
+  // The filter is compared twice, on the held record and on the one landing, so that the take
+  // and the cancel step's outputs see only the held one
   assign head_skip = mass_q && !is_event_i && ((msg_i.mc_instr_filter &&
-      head_instr != filter_instr) || (msg_i.mc_side_filter && head_side != msg_i.side));
+      slot_rec_q[head].key.instrument != filter_instr) || (msg_i.mc_side_filter &&
+      slot_rec_q[head].key.side != msg_i.side));
+  assign arriving_skip = mass_q && !is_event_i && ((msg_i.mc_instr_filter &&
+      lx_rsp_i.rec.key.instrument != filter_instr) || (msg_i.mc_side_filter &&
+      lx_rsp_i.rec.key.side != msg_i.side));
 
   // Cancel step
   logic cancel_busy;
@@ -295,8 +302,10 @@ module ame_match_bulk
   logic head_known;
   logic rec_logged;
   logic link_logged;
+  logic write_due;
   logic store_write;
   store_req_t store_write_req;
+  logic lx_write_due;
   logic lx_write;
   lx_req_t lx_write_req;
   logic drained;
@@ -304,8 +313,9 @@ module ame_match_bulk
   assign take = state_q == BK_RUN && !cancel_busy && head_ready && !head_skip;
 
   ame_match_bulk_cancel #(
-      .Logs   (Logs),
-      .Pending(Pending)
+      .FeatIceberg(FeatIceberg),
+      .Logs       (Logs),
+      .Pending    (Pending)
   ) u_cancel (
       .clk_i,
       .rst_ni,
@@ -320,8 +330,7 @@ module ame_match_bulk
       .display_i        (slot_display_q[head]),
       .hidden_i         (slot_hidden_q[head]),
       .ext_i            (ext_need_q[head]),
-      .ext_handle_i     (slot_next_q[head]),
-      .last_i           (head_last),
+      .ext_handle_i     (slot_extension_q[head]),
       .rec_valid_i      (own_rec_q[head]),
       .rec_i            (slot_rec_q[head]),
       .prev_i           (slot_prev_q[head]),
@@ -339,89 +348,96 @@ module ame_match_bulk
       .map_push_o,
       .map_req_o,
       .store_ready_i,
+      .write_due_o      (write_due),
       .store_write_o    (store_write),
       .store_write_req_o(store_write_req),
       .lx_ready_i,
-      .lx_read_i        (lx_pick_valid || (mass_q && store_main_back)),
+      .lx_read_i        (lx_pick_valid),
+      .lx_write_due_o   (lx_write_due),
       .lx_write_o       (lx_write),
       .lx_write_req_o   (lx_write_req),
       .drained_o        (drained)
   );
 
-  assign skip_pop = state_q == BK_RUN && !cancel_busy && (head_ready || head_arriving) && head_skip;
+  assign skip_pop = state_q == BK_RUN && !cancel_busy && ((head_ready && head_skip) ||
+      (head_arriving && !lx_back_q[head] && arriving_skip));
   assign pop = skip_pop || cancel_pop;
 
   // Store requests: leftover writes, then extension reads, then the next word, then order reads.
   // An order read ahead of a cancel that has not yet written misses that cancel's writes, and a
   // slot is refilled in the cycle it empties. A level read can also pass up to Pending - 1 queued
   // level writes, so the log holds Slots + Pending - 1 cancels.
+  //
+  // The request is chosen by what is due, and the ready and the slot room only gate the push, so
+  // that neither the store's ready nor a skip on arrival reaches the request itself.
+  logic ext_arrival;
+
+  assign ext_arrival = store_main_back && store_iceberg;
+
   always_comb begin
-    store_push_o     = 1'b0;
-    store_req_o      = '0;
-    store_read_push  = 1'b0;
-    store_push_tag   = '{kind: RD_MAIN, slot: tail_q};
-    alloc            = 1'b0;
-    ext_arrival_push = 1'b0;
-    if (store_write) begin
-      store_push_o = 1'b1;
-      store_req_o  = store_write_req;
-    end else if (store_ready_i) begin
-      if (ext_pick_valid) begin
-        store_push_o       = 1'b1;
-        store_req_o.op     = STORE_READ;
-        store_req_o.handle = slot_next_q[ext_pick];
-        store_read_push    = 1'b1;
-        store_push_tag     = '{kind: RD_EXT, slot: ext_pick};
-      end else if (store_main_back && store_iceberg) begin
-        store_push_o       = 1'b1;
-        store_req_o.op     = STORE_READ;
-        store_req_o.handle = store_rsp_i.next;
-        store_read_push    = 1'b1;
-        store_push_tag     = '{kind: RD_EXT, slot: store_rsp_tag.slot};
-        ext_arrival_push   = 1'b1;
-      end else if (find_want) begin
-        store_push_o        = 1'b1;
-        store_req_o.op      = STORE_OWN_FIND;
-        store_req_o.session = session_q;
-        store_req_o.handle  = find_bound;
-        store_read_push     = 1'b1;
-        store_push_tag      = '{kind: RD_WORD, slot: tail_q};
-      end else if (running && source_valid && (used_q < slot_count_t'(Slots) || pop)) begin
-        store_push_o       = 1'b1;
-        store_req_o.op     = STORE_READ;
-        store_req_o.handle = source_handle;
-        store_read_push    = 1'b1;
-        alloc              = 1'b1;
-      end
+    store_req_o    = '0;
+    store_push_tag = '{kind: RD_MAIN, slot: tail_q};
+    if (write_due) begin
+      store_req_o = store_write_req;
+    end else if (ext_pick_valid) begin
+      store_req_o.op     = STORE_READ;
+      store_req_o.handle = slot_extension_q[ext_pick];
+      store_push_tag     = '{kind: RD_EXT, slot: ext_pick};
+    end else if (ext_arrival) begin
+      store_req_o.op     = STORE_READ;
+      store_req_o.handle = body_extension(store_rsp_i.body);
+      store_push_tag     = '{kind: RD_EXT, slot: store_rsp_tag.slot};
+    end else if (find_want) begin
+      store_req_o.op      = STORE_OWN_FIND;
+      store_req_o.session = session_q;
+      store_req_o.handle  = find_bound;
+      store_push_tag      = '{kind: RD_WORD, slot: tail_q};
+    end else begin
+      store_req_o.op     = STORE_READ;
+      store_req_o.handle = source_handle;
     end
   end
 
-  // Level requests: the cancels' writes, then reads of levels whose orders are back
+  always_comb begin
+    store_read_push  = 1'b0;
+    alloc            = 1'b0;
+    ext_arrival_push = 1'b0;
+    if (!write_due && store_ready_i) begin
+      if (ext_pick_valid || find_want) begin
+        store_read_push = 1'b1;
+      end else if (ext_arrival) begin
+        store_read_push  = 1'b1;
+        ext_arrival_push = 1'b1;
+      end else if (running && source_valid && (used_q < slot_count_t'(Slots) || pop)) begin
+        store_read_push = 1'b1;
+        alloc           = 1'b1;
+      end
+    end
+    store_push_o = store_write || store_read_push;
+  end
+
+  // Level requests: the cancels' writes, then reads of levels whose orders are back. A read on
+  // arrival comes last, after a waiting write too, so that the request is chosen from registers.
   logic lx_arrival_push;
 
   always_comb begin
-    lx_push_o       = 1'b0;
-    lx_req_o        = '0;
-    lx_read_push    = 1'b0;
-    lx_push_tag     = lx_pick;
-    lx_arrival_push = 1'b0;
-    if (lx_write) begin
-      lx_push_o = 1'b1;
-      lx_req_o  = lx_write_req;
-    end else if (lx_ready_i && lx_pick_valid) begin
-      lx_push_o      = 1'b1;
+    lx_req_o    = '0;
+    lx_push_tag = lx_pick;
+    if (lx_write_due) begin
+      lx_req_o = lx_write_req;
+    end else if (lx_pick_valid) begin
       lx_req_o.op    = LX_READ;
       lx_req_o.level = slot_level_q[lx_pick];
-      lx_read_push   = 1'b1;
-    end else if (lx_ready_i && mass_q && store_main_back) begin
-      lx_push_o       = 1'b1;
-      lx_req_o.op     = LX_READ;
-      lx_req_o.level  = store_rsp_i.body.level;
-      lx_read_push    = 1'b1;
-      lx_push_tag     = store_rsp_tag.slot;
-      lx_arrival_push = 1'b1;
+    end else begin
+      lx_req_o.op    = LX_READ;
+      lx_req_o.level = store_level;
+      lx_push_tag    = store_rsp_tag.slot;
     end
   end
+
+  assign lx_read_push = lx_ready_i && !lx_write_due && (lx_pick_valid || lx_arrival);
+  assign lx_arrival_push = lx_ready_i && !lx_write_due && !lx_pick_valid && lx_arrival;
+  assign lx_push_o = lx_write || lx_read_push;
 
   // Item control and the done report
   always_comb begin
@@ -509,13 +525,14 @@ module ame_match_bulk
         main_back_q[store_rsp_tag.slot] <= 1'b1;
         ext_need_q[store_rsp_tag.slot]  <= store_iceberg;
         ext_ask_q[store_rsp_tag.slot]   <= store_iceberg && !ext_arrival_push;
-        lx_ask_q[store_rsp_tag.slot]    <= mass_q && !lx_arrival_push;
+        lx_ask_q[store_rsp_tag.slot]    <= mass_q && !store_iceberg && !lx_arrival_push;
       end
       if (store_read_push && store_push_tag.kind == RD_EXT && !ext_arrival_push) begin
         ext_ask_q[ext_pick] <= 1'b0;
       end
       if (store_ext_back) begin
         ext_back_q[store_rsp_tag.slot] <= 1'b1;
+        lx_ask_q[store_rsp_tag.slot]   <= mass_q && !lx_arrival_push;
       end
       if (lx_read_push && !lx_arrival_push) begin
         lx_ask_q[lx_pick] <= 1'b0;
@@ -558,16 +575,17 @@ module ame_match_bulk
       slot_handle_q[tail_q] <= source_handle;
     end
     if (store_main_back) begin
-      slot_prev_q[store_rsp_tag.slot]    <= store_rsp_i.prev;
-      slot_next_q[store_rsp_tag.slot]    <= store_rsp_i.next;
-      slot_after_q[store_rsp_tag.slot]   <= store_rsp_i.next;
-      slot_display_q[store_rsp_tag.slot] <= store_rsp_i.body.display_qty;
-      slot_hidden_q[store_rsp_tag.slot]  <= '0;
-      slot_session_q[store_rsp_tag.slot] <= store_rsp_i.body.session;
-      slot_level_q[store_rsp_tag.slot]   <= store_rsp_i.body.level;
+      slot_prev_q[store_rsp_tag.slot]      <= store_rsp_i.prev;
+      slot_extension_q[store_rsp_tag.slot] <= body_extension(store_rsp_i.body);
+      slot_after_q[store_rsp_tag.slot]     <= store_rsp_i.next;
+      slot_display_q[store_rsp_tag.slot]   <= store_rsp_i.body.display_qty;
+      slot_hidden_q[store_rsp_tag.slot]    <= '0;
+      slot_session_q[store_rsp_tag.slot]   <= store_rsp_i.body.session;
+    end
+    if (store_main_back || store_ext_back) begin
+      slot_level_q[store_rsp_tag.slot] <= store_level;
     end
     if (store_ext_back) begin
-      slot_after_q[store_rsp_tag.slot]  <= store_rsp_i.next;
       slot_hidden_q[store_rsp_tag.slot] <= store_ext.hidden_qty;
     end
     if (lx_mine) begin
@@ -594,6 +612,7 @@ module ame_match_bulk
               store_main_back |-> store_rsp_i.body.kind inside {KIND_PLAIN, KIND_ICEBERG_MAIN},
               clk_i, rst_ni)
   `AME_ASSERT(WritesWhenReady_A, store_write |-> store_ready_i, clk_i, rst_ni)
+  `AME_ASSERT(WriteWhenDue_A, (write_due && store_ready_i) |-> store_write, clk_i, rst_ni)
   `AME_ASSERT(SkipOutsideCancel_A, skip_pop |-> !cancel_pop, clk_i, rst_ni)
 
   `AME_COVER(SkipAndRead_C, pop && alloc && state_q == BK_RUN, clk_i, rst_ni)

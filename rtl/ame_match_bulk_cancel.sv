@@ -7,15 +7,17 @@
 // up the outcomes. The store writes of a cancel go out one a cycle ahead of the engine's reads
 // and must be gone before the next cancel leaves. These are the free, which also writes the prev
 // link of the order behind a middle order, the next link of the order in front, and the
-// extension's free, so a middle cancel leaves the store one cycle in four for the next word.
+// extension's free, so a middle cancel leaves the store one cycle in four for the next word. An
+// iceberg sits in its level by its main record alone, so only that record is unlinked.
 
 `include "ame_assert.svh"
 
 module ame_match_bulk_cancel
   import ame_pkg::*;
 #(
-    parameter int unsigned Logs    = 6,
-    parameter int unsigned Pending = 3
+    parameter bit          FeatIceberg = DefFeatIceberg,
+    parameter int unsigned Logs        = 6,
+    parameter int unsigned Pending     = 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -34,7 +36,6 @@ module ame_match_bulk_cancel
     input  qty_t       hidden_i,
     input  logic       ext_i,
     input  handle_t    ext_handle_i,
-    input  handle_t    last_i,
     input  logic       rec_valid_i,
     input  level_rec_t rec_i,
     input  handle_t    prev_i,
@@ -56,10 +57,12 @@ module ame_match_bulk_cancel
 
     // Writes left behind, taken whenever the channel is ready
     input  logic       store_ready_i,
+    output logic       write_due_o,
     output logic       store_write_o,
     output store_req_t store_write_req_o,
     input  logic       lx_ready_i,
     input  logic       lx_read_i,
+    output logic       lx_write_due_o,
     output logic       lx_write_o,
     output lx_req_t    lx_write_req_o,
     output logic       drained_o
@@ -97,23 +100,23 @@ module ame_match_bulk_cancel
   level_rec_t rec_q;
   handle_t prev_q;
   handle_t after_q;
-  handle_t last_q;
   logic gone_q;
   logic middle_q;
   price_t price_q;
   qty_t open_q;
   logic [1:0] pace_q;
 
-  // Store writes left over from the last cancel
-  logic op_free_q;
+  // Store writes left over from the last cancel. The free unit holds the frees, and the next
+  // link of the order in front goes out between them.
   logic op_next_q;
-  logic op_relink_q;
-  logic op_ext_q;
-  handle_t op_handle_q;
-  session_t op_session_q;
   handle_t op_before_q;
   handle_t op_after_q;
-  handle_t op_ext_handle_q;
+  logic free_busy;
+  logic free_last;
+  logic free_push;
+  store_req_t free_req;
+  logic free_main_due;
+  logic next_push;
 
   // Level writes not yet taken, the youngest log entries
   logic [PendW-1:0] pend_q;
@@ -143,7 +146,6 @@ module ame_match_bulk_cancel
       .push_prev_i  (prev_q),
       .push_after_i (after_q),
       .handle_i,
-      .last_i,
       .level_i,
       .rec_valid_i,
       .rec_i,
@@ -163,10 +165,12 @@ module ame_match_bulk_cancel
   assign link_logged_o = head_after != after_i;
 
   // Pace and drain
-  // $countones rather than $onehot, which the synthesis frontend does not take in design logic
-  assign op_clear = !(op_free_q || op_next_q || op_ext_q) || ($countones(
-      {op_free_q, op_next_q, op_ext_q}
-  ) == 1 && store_ready_i);
+  // The free unit shows the main record's free while that step is due, and the next link waits
+  // for it. Both selects come from registers, so the ready only gates the pushes.
+  assign free_main_due = free_busy && free_req.op == STORE_FREE;
+  assign next_push = store_ready_i && op_next_q && !free_main_due;
+  assign write_due_o = free_busy || op_next_q;
+  assign op_clear = (!free_busy || free_last) && (!op_next_q || next_push);
   assign lx_clear = pend_q != PendMax || lx_ready_i;
   assign emit_ready = pace_q == '0 && out_free_i && map_ready_i && op_clear && lx_clear;
   assign busy_o = state_q != CN_IDLE;
@@ -198,31 +202,52 @@ module ame_match_bulk_cancel
   assign map_push_o = pop_o;
   assign map_req_o  = '{op: MAP_DELETE_HANDLE, key: '0, handle: handle_q};
 
-  // Store writes in a fixed order
+  // Store writes in a fixed order: the free with the relink, the next link, the extension's free
+  ame_match_free #(
+      .FeatIceberg(FeatIceberg),
+      .Hold       (1'b1)
+  ) u_free (
+      .clk_i,
+      .rst_ni,
+      .start_i        (pop_o),
+      .go_i           (store_ready_i),
+      .keep_i         (1'b0),
+      .map_i          (1'b0),
+      .handle_i       (handle_q),
+      .session_i      (session_q),
+      .iceberg_i      (ext_q),
+      .extension_i    (ext_handle_q),
+      .relink_i       (middle_q),
+      .relink_handle_i(after_q),
+      .relink_prev_i  (prev_q),
+      .hold_ext_i     (op_next_q),
+      .busy_o         (free_busy),
+      .last_o         (free_last),
+      .store_push_o   (free_push),
+      .store_req_o    (free_req),
+      // The map delete goes out with the outcome
+      // verilator lint_off PINCONNECTEMPTY
+      .map_push_o     (),
+      .map_req_o      ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
   always_comb begin
-    store_write_o     = store_ready_i && (op_free_q || op_next_q || op_ext_q);
-    store_write_req_o = '0;
-    if (op_free_q) begin
-      store_write_req_o.op      = STORE_FREE;
-      store_write_req_o.handle  = op_handle_q;
-      store_write_req_o.session = op_session_q;
-      store_write_req_o.we_prev = op_relink_q;
-      store_write_req_o.next    = op_after_q;
-      store_write_req_o.prev    = op_before_q;
-    end else if (op_next_q) begin
+    store_write_o     = free_push || next_push;
+    store_write_req_o = free_req;
+    if (op_next_q && !free_main_due) begin
+      store_write_req_o         = '0;
       store_write_req_o.op      = STORE_WRITE;
       store_write_req_o.handle  = op_before_q;
       store_write_req_o.we_next = 1'b1;
       store_write_req_o.next    = op_after_q;
-    end else begin
-      store_write_req_o.op     = STORE_FREE_EXT;
-      store_write_req_o.handle = op_ext_handle_q;
     end
   end
 
   // Oldest level write or remove
   always_comb begin
-    commit               = lx_ready_i && pend_q != '0 && (!lx_read_i || pend_q == PendMax);
+    lx_write_due_o       = pend_q != '0 && (!lx_read_i || pend_q == PendMax);
+    commit               = lx_ready_i && lx_write_due_o;
     lx_write_o           = commit;
     lx_write_req_o       = '0;
     lx_write_req_o.level = pend_level;
@@ -238,13 +263,10 @@ module ame_match_bulk_cancel
   // Control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= CN_IDLE;
-      pace_q      <= '0;
-      op_free_q   <= 1'b0;
-      op_next_q   <= 1'b0;
-      op_relink_q <= 1'b0;
-      op_ext_q    <= 1'b0;
-      pend_q      <= '0;
+      state_q   <= CN_IDLE;
+      pace_q    <= '0;
+      op_next_q <= 1'b0;
+      pend_q    <= '0;
     end else begin
       unique case (state_q)
         CN_IDLE: if (take_i) state_q <= CN_CALC;
@@ -263,22 +285,11 @@ module ame_match_bulk_cancel
 
       pend_q <= pend_q + PendW'(pop_o) - PendW'(commit);
 
-      // Leftover writes, one a cycle
-      if (store_ready_i) begin
-        if (op_free_q) begin
-          op_free_q   <= 1'b0;
-          op_relink_q <= 1'b0;
-        end else if (op_next_q) begin
-          op_next_q <= 1'b0;
-        end else begin
-          op_ext_q <= 1'b0;
-        end
+      if (next_push) begin
+        op_next_q <= 1'b0;
       end
       if (pop_o) begin
-        op_free_q   <= 1'b1;
-        op_next_q   <= middle_q;
-        op_relink_q <= middle_q;
-        op_ext_q    <= ext_q;
+        op_next_q <= middle_q;
       end
     end
   end
@@ -295,30 +306,26 @@ module ame_match_bulk_cancel
       rec_q        <= head_rec;
       prev_q       <= head_prev;
       after_q      <= head_after;
-      last_q       <= last_i;
       open_q       <= display_i + hidden_i;
     end
 
     if (state_q == CN_CALC) begin
-      gone_q <= handle_q == rec_q.head && last_q == rec_q.tail;
-      middle_q <= handle_q != rec_q.head && last_q != rec_q.tail;
+      gone_q <= handle_q == rec_q.head && handle_q == rec_q.tail;
+      middle_q <= handle_q != rec_q.head && handle_q != rec_q.tail;
       price_q <= level_price(tc_base_i, rec_q.key.slot);
       rec_q.display_qty <= rec_q.display_qty - display_q;
       rec_q.total_qty <= rec_q.total_qty - open_q;
       if (handle_q == rec_q.head) begin
         rec_q.head <= after_q;
       end
-      if (last_q == rec_q.tail) begin
+      if (handle_q == rec_q.tail) begin
         rec_q.tail <= prev_q;
       end
     end
 
     if (pop_o) begin
-      op_handle_q     <= handle_q;
-      op_session_q    <= session_q;
-      op_before_q     <= prev_q;
-      op_after_q      <= after_q;
-      op_ext_handle_q <= ext_handle_q;
+      op_before_q <= prev_q;
+      op_after_q  <= after_q;
     end
   end
 

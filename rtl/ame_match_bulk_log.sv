@@ -26,7 +26,6 @@ module ame_match_bulk_log
     input handle_t    push_after_i,
 
     input  handle_t    handle_i,
-    input  handle_t    last_i,
     input  level_id_t  level_i,
     input  logic       rec_valid_i,
     input  level_rec_t rec_i,
@@ -69,7 +68,7 @@ module ame_match_bulk_log
       if (valid_q[k] && log_q[k].relink && log_q[k].after == handle_i) begin
         prev_o = log_q[k].prev;
       end
-      if (valid_q[k] && log_q[k].relink && log_q[k].prev == last_i) begin
+      if (valid_q[k] && log_q[k].relink && log_q[k].prev == handle_i) begin
         after_o = log_q[k].after;
       end
     end
