@@ -193,6 +193,9 @@ module ame_match_unlink
   );
 
   // One engine runs at a time
+  //
+  // The requests are chosen by which engine is busy, a register, because the bulk engine's push
+  // comes late in the cycle through a skip on a level read that lands in it.
   assign busy_o          = single_busy || bulk_busy;
   assign done_o          = single_done || bulk_done;
   assign emit_o          = single_emit || bulk_emit;
@@ -200,14 +203,17 @@ module ame_match_unlink
   assign tc_read_valid_o = single_tc_read_valid || bulk_tc_read_valid;
   assign tc_read_instr_o = bulk_tc_read_valid ? bulk_tc_read_instr : lx_rec_i.key.instrument;
   assign store_push_o    = single_store_push || bulk_store_push;
-  assign store_req_o     = bulk_store_push ? bulk_store_req : single_store_req;
+  assign store_req_o     = bulk_busy ? bulk_store_req : single_store_req;
   assign lx_push_o       = single_lx_push || bulk_lx_push;
-  assign lx_req_o        = bulk_lx_push ? bulk_lx_req : single_lx_req;
+  assign lx_req_o        = bulk_busy ? bulk_lx_req : single_lx_req;
 
   `AME_ASSERT(StartWhenIdle, cancel_i |-> !busy_o, clk_i, rst_ni)
   `AME_ASSERT(StartWhenIdle_Replace, replace_i |-> !busy_o, clk_i, rst_ni)
   `AME_ASSERT(StartWhenIdle_Bulk, (mass_i || kill_i || full_i) |-> !busy_o, clk_i, rst_ni)
   `AME_ASSERT(OneStart, $onehot0({cancel_i, replace_i, mass_i, kill_i, full_i}), clk_i, rst_ni)
   `AME_ASSERT(EnginesApart, !(single_busy && bulk_busy), clk_i, rst_ni)
+  `AME_ASSERT(BulkPushWhenBusy, (bulk_store_push || bulk_lx_push) |-> bulk_busy, clk_i, rst_ni)
+  `AME_ASSERT(SinglePushWhenBusy, (single_store_push || single_lx_push) |-> single_busy, clk_i,
+              rst_ni)
 
 endmodule
