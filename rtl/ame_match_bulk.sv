@@ -15,7 +15,7 @@ module ame_match_bulk
   import ame_pkg::*;
 #(
     parameter bit          FeatIceberg = DefFeatIceberg,
-    parameter int unsigned Slots       = 4
+    parameter int unsigned Slots       = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -364,9 +364,10 @@ module ame_match_bulk
   assign pop = skip_pop || cancel_pop;
 
   // Store requests: leftover writes, then extension reads, then the next word, then order reads.
-  // An order read ahead of a cancel that has not yet written misses that cancel's writes, and a
-  // slot is refilled in the cycle it empties. A level read can also pass up to Pending - 1 queued
-  // level writes, so the log holds Slots + Pending - 1 cancels.
+  // An order read ahead of a cancel that has not yet written misses that cancel's writes, and up
+  // to Slots orders are read ahead. A level read can also pass up to Pending - 1 queued level
+  // writes, so the log holds Slots + Pending - 1 cancels. A slot that empties is refilled from
+  // the next cycle on, so that a skip on a level landing late in the cycle stays off the push.
   //
   // The request is chosen by what is due, and the ready and the slot room only gate the push, so
   // that neither the store's ready nor a skip on arrival reaches the request itself.
@@ -408,7 +409,7 @@ module ame_match_bulk
       end else if (ext_arrival) begin
         store_read_push  = 1'b1;
         ext_arrival_push = 1'b1;
-      end else if (running && source_valid && (used_q < slot_count_t'(Slots) || pop)) begin
+      end else if (running && source_valid && used_q < slot_count_t'(Slots)) begin
         store_read_push = 1'b1;
         alloc           = 1'b1;
       end

@@ -14,6 +14,7 @@ START_END = 24
 SKIPPED = 2
 CANCELLED = 4
 ICEBERG_EXTRA = 2
+ICEBERG_SKIPPED = 1
 KILL_LEVEL = 2
 OWNED_WORD = 2
 
@@ -22,6 +23,8 @@ OTHERS = (2, 3)
 # A session with one order in each ownership word, among the orders of another
 THIN = 4
 FILLER = 5
+# A session of icebergs only
+ICEBERGS = 6
 INSTRUMENTS = tuple(range(40, 48))
 # The session has only a few orders on this one
 SPARSE = 47
@@ -62,6 +65,13 @@ def counts(env, session, instrument=None, side=None):
     return len(orders), len(match), icebergs
 
 
+def skipped_icebergs(env, session, instrument=None, side=None):
+    """Icebergs of the session that the filters skip."""
+    return sum(1 for o in env.model.orders.values() if o.session == session
+               and o.ext is not None and not ((instrument is None or o.instrument == instrument)
+                                              and (side is None or o.side == side)))
+
+
 def words(env, session):
     """Ownership words that hold an order of the session."""
     return len({o.handle // 64 for o in env.model.orders.values() if o.session == session})
@@ -78,7 +88,8 @@ class Pace:
         self.failures = []
         self.lines = []
 
-    async def timed(self, name, req, skipped, cancelled, icebergs, levels=0, owned=0):
+    async def timed(self, name, req, skipped, cancelled, icebergs, levels=0, owned=0,
+                    skipped_ice=0):
         env = self.env
         accepted, outs = await env.run([req], idle_limit=IDLE_LIMIT)
         if not accepted or not outs:
@@ -86,11 +97,11 @@ class Pace:
             return
         total = outs[-1][0] - accepted[0]
         bound = (START_END + SKIPPED * skipped + CANCELLED * cancelled + ICEBERG_EXTRA * icebergs
-                 + KILL_LEVEL * levels + OWNED_WORD * owned)
+                 + ICEBERG_SKIPPED * skipped_ice + KILL_LEVEL * levels + OWNED_WORD * owned)
         spaced = gaps(outs)
-        line = (f"{name}: {skipped} skipped, {cancelled} cancelled ({icebergs} icebergs, "
-                f"{levels} levels, {owned} words) in {total} cycles, bound {bound}, "
-                f"{bound - OWNED_WORD * owned} without the word term")
+        line = (f"{name}: {skipped} skipped ({skipped_ice} icebergs), {cancelled} cancelled "
+                f"({icebergs} icebergs, {levels} levels, {owned} words) in {total} cycles, "
+                f"bound {bound}, {bound - OWNED_WORD * owned} without the word term")
         if skipped and not cancelled:
             line += f", {(total - START_END) / skipped:.2f} cycles per skipped order"
         if cancelled and not skipped:
@@ -129,15 +140,18 @@ async def test_bulk_pace(dut):
     await pace.timed("empty session", s.mass(6), 0, 0, 0)
     total, match, ice = counts(env, SESSION, instrument=EMPTY)
     await pace.timed("mass cancel, instrument without orders", s.mass(SESSION, instrument=EMPTY),
-                     total - match, match, ice, owned=words(env, SESSION))
+                     total - match, match, ice, owned=words(env, SESSION),
+                     skipped_ice=skipped_icebergs(env, SESSION, instrument=EMPTY))
 
     total, match, ice = counts(env, SESSION, instrument=SPARSE, side=BUY)
     await pace.timed("mass cancel, instrument and side", s.mass(SESSION, instrument=SPARSE,
                                                                  side=BUY), total - match, match, ice,
-                     owned=words(env, SESSION))
+                     owned=words(env, SESSION),
+                     skipped_ice=skipped_icebergs(env, SESSION, instrument=SPARSE, side=BUY))
     total, match, ice = counts(env, SESSION, instrument=INSTRUMENTS[0])
     await pace.timed("mass cancel, instrument", s.mass(SESSION, instrument=INSTRUMENTS[0]),
-                     total - match, match, ice, owned=words(env, SESSION))
+                     total - match, match, ice, owned=words(env, SESSION),
+                     skipped_ice=skipped_icebergs(env, SESSION, instrument=INSTRUMENTS[0]))
 
     # Every order of the instrument, all sessions
     killed = [o for o in env.model.orders.values() if o.instrument == INSTRUMENTS[1]]
@@ -169,6 +183,26 @@ async def test_bulk_pace(dut):
     total, match, ice = counts(env, THIN)
     await pace.timed("mass cancel, one order a word, no filter", s.mass(THIN), 0, match, ice,
                      owned=words(env, THIN))
+
+    # A session of icebergs only, skipped by a filter and then cancelled whole, away from the
+    # killed instrument
+    reqs = []
+    live = [i for i in INSTRUMENTS[:-1] if i != INSTRUMENTS[1]]
+    for index in range(400):
+        instrument = live[index % len(live)]
+        side = BUY if index % 2 == 0 else SELL
+        price = 100 + index % 12 if side == BUY else 130 + index % 12
+        reqs.append(s.new(ICEBERGS, instrument, side, price, 10 + index % 7, orig=3))
+    await env.run(reqs)
+    total, match, ice = counts(env, ICEBERGS, instrument=EMPTY)
+    assert total == 400 and skipped_icebergs(env, ICEBERGS, instrument=EMPTY) == total, \
+        f"iceberg session of {total} orders, {ice} icebergs, not as planned"
+    await pace.timed("mass cancel, icebergs only, instrument without orders",
+                     s.mass(ICEBERGS, instrument=EMPTY), total - match, match, ice,
+                     owned=words(env, ICEBERGS), skipped_ice=total - match)
+    total, match, ice = counts(env, ICEBERGS)
+    await pace.timed("mass cancel, icebergs only, no filter", s.mass(ICEBERGS), 0, match, ice,
+                     owned=words(env, ICEBERGS))
 
     # What is left is cancelled order by order against the model, which checks the book
     left = [o for o in env.model.orders.values()]
