@@ -185,16 +185,14 @@ module ame_level_list_formal
   logic    at_head;
   logic    at_tail;
   logic    nonempty;
-  handle_t last;
-
-  assign last     = is_main_q ? second_q : first_q;
   assign at_head  = first_q == head_old_q;
-  assign at_tail  = last == tail_old_q;
+  assign at_tail  = first_q == tail_old_q;
   assign nonempty = count_old_q != '0;
 
   // Request steps
   // The steps follow the request order of the rest and unlink engines. An iceberg is written
-  // main first and its extension's previous link carries display bits.
+  // main first. Only the main record is linked into the list, and it names its extension in its
+  // body. The extension's next link carries the level id and its previous link display bits.
   store_req_t                step_req  [NumSteps];
   logic       [NumSteps-1:0] step_used;
 
@@ -231,19 +229,19 @@ module ame_level_list_formal
         step_req[1].session          = session_q;
         step_req[2].op               = STORE_WRITE;
         step_req[2].handle           = first_q;
-        step_req[2].we_next          = 1'b1;
         step_req[2].we_prev          = nonempty;
         step_req[2].we_body          = 1'b1;
-        step_req[2].next             = second_q;
         step_req[2].prev             = tail_old_q;
         step_req[2].body.kind        = KIND_ICEBERG_MAIN;
         step_req[2].body.display_qty = display_q;
         step_req[2].body.session     = session_q;
-        step_req[2].body.level       = level_id_t'(list_q);
+        step_req[2].body             = body_with_extension(step_req[2].body, second_q);
         step_req[3].op               = STORE_WRITE;
         step_req[3].handle           = second_q;
+        step_req[3].we_next          = 1'b1;
         step_req[3].we_prev          = 1'b1;
         step_req[3].we_body          = 1'b1;
+        step_req[3].next             = extension_next(level_id_t'(list_q));
         step_req[3].prev             = ext_link_q;
         step_req[3].body             = order_body_t'(ext_body_q);
         step_req[4].op               = STORE_WRITE;
@@ -288,7 +286,7 @@ module ame_level_list_formal
         step_req[2].body.kind        = KIND_ICEBERG_MAIN;
         step_req[2].body.display_qty = display_q;
         step_req[2].body.session     = owner_q[first_q[IndexW-1:0]];
-        step_req[2].body.level       = level_id_t'(list_q);
+        step_req[2].body             = body_with_extension(step_req[2].body, second_q);
         step_req[3].op               = STORE_WRITE;
         step_req[3].handle           = tail_old_q;
         step_req[3].we_next          = 1'b1;
@@ -353,7 +351,7 @@ module ame_level_list_formal
       ST_WAIT_FIRST: begin
         req_valid  = read_back && is_main_q;
         req.op     = STORE_READ;
-        req.handle = rsp.next;
+        req.handle = body_extension(rsp.body);
       end
       ST_READ_EXT: begin
         req_valid  = 1'b1;
@@ -393,17 +391,17 @@ module ame_level_list_formal
       end
       OP_ICEBERG: begin
         head_new  = nonempty ? head_old_q : first_q;
-        tail_new  = second_q;
-        count_new = count_old_q + count_t'(2);
+        tail_new  = first_q;
+        count_new = count_old_q + count_t'(1);
       end
       OP_UNLINK: begin
         head_new  = at_head ? after_q : head_old_q;
         tail_new  = at_tail ? before_q : tail_old_q;
-        count_new = count_old_q - (is_main_q ? count_t'(2) : count_t'(1));
+        count_new = count_old_q - count_t'(1);
       end
       OP_REFRESH: begin
         head_new = (at_head && !at_tail) ? after_q : head_old_q;
-        tail_new = last;
+        tail_new = first_q;
       end
     endcase
   end
@@ -507,10 +505,7 @@ module ame_level_list_formal
     if (state_q == ST_WAIT_FIRST && read_back) begin
       before_q <= rsp.prev;
       after_q  <= rsp.next;
-      second_q <= rsp.next;
-    end
-    if (state_q == ST_WAIT_EXT && read_back) begin
-      after_q <= rsp.next;
+      second_q <= body_extension(rsp.body);
     end
     if (step_alloc_first || (start && accept && !starts_with_read)) begin
       first_q <= free_head;

@@ -29,6 +29,7 @@ module ame_level_list_props
   logic [  NumLists-1:0] prev_mirrors;
   logic [  NumLists-1:0] extension_placed;
   logic [NumHandles-1:0] member           [NumLists];
+  logic [NumHandles-1:0] owned            [NumLists];
 
   // Whole-store verdicts
   logic                  disjoint;
@@ -36,51 +37,51 @@ module ame_level_list_props
   logic                  accounted;
 
   // Walk from the head
-  // A record directly behind an iceberg main record is its extension. The extension's previous
-  // link holds display bits, so it is never compared. The head's previous and the tail's next
-  // link are left stale, and the ends are known from the head, the tail and the count.
+  // Only main and plain records are in a list. A main record names its extension in its body,
+  // and the extension's next link names the list's level. The extension's previous link holds
+  // display bits and is never compared. The head's previous and the tail's next link are left
+  // stale, and the ends are known from the head, the tail and the count.
   always_comb begin
     for (int l = 0; l < NumLists; l++) begin
       handle_t walk;
       handle_t previous;
-      logic    behind_main;
-      logic    is_extension;
+      handle_t extension;
 
       in_range[l] = 1'b1;
       reaches_tail[l] = 1'b1;
       prev_mirrors[l] = 1'b1;
       extension_placed[l] = 1'b1;
       member[l] = '0;
+      owned[l] = '0;
 
       walk = head_i[l];
       previous = '0;
-      behind_main = 1'b0;
-      is_extension = 1'b0;
+      extension = '0;
       for (int i = 0; i < NumHandles; i++) begin
         if (32'(i) < 32'(count_i[l])) begin
-          is_extension = behind_main;
           if (32'(walk) >= NumHandles) begin
             in_range[l] = 1'b0;
           end
           if ((walk == tail_i[l]) != (32'(i) + 1 == 32'(count_i[l]))) begin
             reaches_tail[l] = 1'b0;
           end
-          if (i > 0 && !is_extension && prev_i[walk[IndexW-1:0]] != previous) begin
+          if (i > 0 && prev_i[walk[IndexW-1:0]] != previous) begin
             prev_mirrors[l] = 1'b0;
           end
-          if (extension_i[walk[IndexW-1:0]] != is_extension) begin
+          if (extension_i[walk[IndexW-1:0]] ||
+              main_i[walk[IndexW-1:0]] != (body_i[walk[IndexW-1:0]].kind == KIND_ICEBERG_MAIN)) begin
             extension_placed[l] = 1'b0;
           end
-          if (!is_extension && main_i[walk[IndexW-1:0]] !=
-              (body_i[walk[IndexW-1:0]].kind == KIND_ICEBERG_MAIN)) begin
-            extension_placed[l] = 1'b0;
-          end
-          if (!is_extension && body_i[walk[IndexW-1:0]].kind == KIND_ICEBERG_MAIN &&
-              32'(i) + 1 == 32'(count_i[l])) begin
-            extension_placed[l] = 1'b0;
+          if (body_i[walk[IndexW-1:0]].kind == KIND_ICEBERG_MAIN) begin
+            extension = body_extension(body_i[walk[IndexW-1:0]]);
+            if (32'(extension) >= NumHandles || !extension_i[extension[IndexW-1:0]] ||
+                owned[l][extension[IndexW-1:0]] ||
+                32'(extension_level(next_i[extension[IndexW-1:0]])) != l) begin
+              extension_placed[l] = 1'b0;
+            end
+            owned[l][extension[IndexW-1:0]] = 1'b1;
           end
           member[l][walk[IndexW-1:0]] = 1'b1;
-          behind_main = !is_extension && body_i[walk[IndexW-1:0]].kind == KIND_ICEBERG_MAIN;
           previous = walk;
           walk = next_i[walk[IndexW-1:0]];
         end
@@ -88,16 +89,16 @@ module ame_level_list_props
     end
   end
 
-  // Lists against each other and the free list
+  // Lists and their extensions against each other and the free list
   always_comb begin
     logic [NumHandles-1:0] seen;
     seen     = '0;
     disjoint = 1'b1;
     for (int l = 0; l < NumLists; l++) begin
-      if ((seen & member[l]) != '0) begin
+      if ((seen & (member[l] | owned[l])) != '0 || (member[l] & owned[l]) != '0) begin
         disjoint = 1'b0;
       end
-      seen = seen | member[l];
+      seen = seen | member[l] | owned[l];
     end
     apart_from_free = (seen & free_i) == '0;
     accounted       = seen == placed_i && (seen | free_i) == '1;
