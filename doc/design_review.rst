@@ -383,3 +383,14 @@ the specification alone, in the same way as the plan.
      - minor
      - The rule names the next outcome that takes a record of its own.
      - ``top::IocRateTest``
+   * - The filtered mass cancel skipping icebergs. With the extension out of
+       the level list, a main record's body holds its extension's handle and
+       not its level id, so a mass cancel filtered by instrument or side
+       would read the level named by those bits and skip or cancel an
+       iceberg by another level's instrument and side.
+     - serious
+     - The bulk engine reads an iceberg's level only when its extension is
+       back, by the level id in the extension's next link. The bound of a
+       bulk cancel gains a term for each iceberg a filter skips.
+     - ``unit/book::test_bulk_pace`` (a session of icebergs only, skipped
+       and then cancelled, and icebergs among the orders of every case)

@@ -736,6 +736,13 @@ A cancel names the order by the session's own ID and the original client
 order ID. An unknown ID, including an order that has already ended, is
 rejected with ``UNKNOWN_ORDER``. A cancel is taken in every instrument state.
 
+The unlink engine reads the order, then its level, takes the order out of the
+level list and frees its handles. An iceberg sits in the list by its main
+record alone, so only that record is unlinked. The engine reads the
+extension, which the main record's body names, for the hidden quantity and
+the level id before it reads the level, and frees the extension after the
+main record.
+
 A mass cancel cancels every resting order of the session, filtered by
 instrument and by side when the flags are set, in ascending handle order, and
 then reports the number cancelled. The same mass cancel runs without filters
@@ -751,18 +758,23 @@ store, 64 handles to a word, and reads the order and its level for every
 handle the session owns, because the instrument and side of an order are held
 by its level. A filtered mass cancel therefore visits all of the session's
 orders, also those it skips. It never walks the instrument's levels instead,
-even when they hold far fewer of the session's orders, because the levels
-give the orders by price and time and the cancels must come out in handle
-order, and because the engine keeps no count of resting orders per
-instrument that could choose the cheaper walk.
+even when they hold far fewer of the session's orders, because the levels give
+the orders by price and time and the cancels must come out in handle order,
+and because the engine keeps no count of resting orders per instrument that
+could choose the cheaper walk. The level id of an iceberg is in its extension,
+so its level read waits for the extension read, which costs an iceberg that is
+skipped a store request and a few cycles more than a plain order. An
+instrument kill follows each level's list from its head instead and reads an
+iceberg's extension only for the hidden quantity.
 
-The reads run ahead of the cancels. The engine asks for the next two
-ownership words while the handles of the current one are still being read,
-reads the owned handles back to back and drops the skipped orders as their
-levels return. The orders read wait in four slots, and those to be cancelled
-leave one every four cycles. The level write or remove of a cancel can wait behind up to two
-later cancels, so a remove that keeps the level index busy does not hold up
-the outcomes.
+The reads run ahead of the cancels. The engine asks for the next two ownership
+words while the handles of the current one are still being read, reads the
+owned handles back to back and drops the skipped orders as their levels
+return. The orders read wait in eight slots, enough to keep the store busy
+while an iceberg's three dependent reads (main record, extension, level) are
+in flight, and those to be cancelled leave one every four cycles. The level
+write or remove of a cancel can wait behind up to two later cancels, so a
+remove that keeps the level index busy does not hold up the outcomes.
 
 Mass cancels, session mass cancels and instrument kills are bulk cancels, and
 each takes at most the sum of the costs below, counted from the cycle in
@@ -778,6 +790,8 @@ leaves the engine, while the engine's output is always ready.
      - 24
    * - each order a filter skips
      - 2
+   * - each iceberg a filter skips, in addition
+     - 1
    * - each order cancelled
      - 4
    * - each iceberg cancelled, in addition
@@ -791,6 +805,10 @@ leaves the engine, while the engine's output is always ready.
 For example, a mass cancel filtered by instrument of a session with 1,170
 orders on other instruments and 30 plain orders on the named one, held in 32
 ownership words, takes at most 24 + 2 x 1,170 + 4 x 30 = 2,484 cycles.
+An iceberg costs a store read of its extension on top of its main record, and
+a cancelled one also the free of the extension, which the two iceberg terms
+pay for. A session of 400 icebergs that a filter skips whole therefore takes
+at most 24 + 3 x 400 = 1,224 cycles, not counting its ownership words.
 
 The word term covers a session spread thinly over the handles, with a few
 orders in each of its words, where the order store and not the pace sets the
@@ -845,8 +863,12 @@ quantity changed. For example, an iceberg displaying 5 with 15 hidden that is
 replaced to 12 at the same price displays 5 with 7 hidden and gives no level
 message, and replaced again to 3 it displays 3 with nothing hidden.
 
+An iceberg that keeps its place has its main record and its extension
+written in place.
+
 Otherwise the order loses its place. It is taken out of its level (with a
-level message), and then runs as a new limit day aggressor of the new
+level message), by its main record alone for an iceberg, and then runs as a
+new limit day aggressor of the new
 quantity at the new price: in continuous trading it matches, with
 self-trade prevention and the dynamic band as for a new order, and its
 remainder rests at the tail of its new level with a level message. An iceberg
@@ -2369,9 +2391,12 @@ Order free
 
 An order that leaves the book gives back its main record and, for an
 iceberg, its extension. The free unit (``ame_match_free``) sends these frees
-for the sweep, the unlink engine and the replace engine. The engine names the
-order and says in which cycles a step may go out, and it holds the order's
-fields until the last step. The unit only remembers which step comes next.
+for the sweep, the unlink engine, the replace engine and the bulk engine. The
+engine names the order and says in which cycles a step may go out. By default
+the engine holds the order's fields until the last step and the unit only
+remembers which step comes next. With the ``Hold`` parameter set, the unit
+registers the fields in the start cycle, so the engine may move on to the next
+order at once, and every step goes out from those registers in a later cycle.
 
 .. list-table:: Ports of the free unit
    :header-rows: 1
@@ -2398,7 +2423,16 @@ fields until the last step. The unit only remembers which step comes next.
      - the main record and its owner, for the ownership bitmap
    * - ``iceberg_i``, ``extension_i``
      - in
-     - the order has an extension, and its handle
+     - the order has an extension, and its handle (from the main record's
+       body, see Icebergs)
+   * - ``relink_i``, ``relink_handle_i``, ``relink_prev_i``
+     - in
+     - the main record's free also writes ``relink_prev_i`` into the prev
+       link of ``relink_handle_i`` (see Order store requests), low by default
+   * - ``hold_ext_i``
+     - in
+     - the extension's step waits, so that the engine can send its own
+       request first, low by default
    * - ``busy_o``
      - out
      - a step is still to go
@@ -2412,10 +2446,17 @@ fields until the last step. The unit only remembers which step comes next.
      - out
      - ``MAP_DELETE_HANDLE`` of the main record's handle
 
-The main record may go out in the cycle of ``start_i`` when ``go_i`` is
-high, and the extension goes out in a later cycle with ``go_i``. An engine
-may send its own requests between the two steps, as long as its ``go_i`` is
-low in those cycles.
+Without ``Hold`` the main record may go out in the cycle of ``start_i`` when
+``go_i`` is high, and the order starts only when no step is left. With
+``Hold`` the main record goes out at the earliest in the cycle after
+``start_i``, and the next order may start in the cycle in which the last step
+of the one before goes out. A step of the order before always goes ahead of
+the next main record. The extension goes out in a later cycle with ``go_i``.
+An engine may send its own requests between the two steps, as long as its
+``go_i`` or ``hold_ext_i`` keeps the extension back in those cycles. The
+store request shows the main record's free while that step is due and the
+extension's afterwards, whatever ``go_i`` is, so an engine can choose its own
+request from registers and leave ``go_i`` to gate the push.
 
 .. list-table:: Free steps of the engines
    :header-rows: 1
@@ -2445,10 +2486,9 @@ low in those cycles.
      - in the next such cycle
 
 The unlink and replace engines delete the map entry by key before the free,
-so they leave ``map_i`` low. The bulk engine and the uncross issue unit still
-form their own free requests. Either can take the unit over as above, the
-bulk engine with its next-link write between the two steps and the uncross
-with its link write after them.
+and the bulk engine sends the map delete with the cancelled outcome, so they
+leave ``map_i`` low. The uncross issue unit can take the unit over without
+``Hold``, with its link write after the two steps.
 
 Rest engine
 ~~~~~~~~~~~
@@ -2508,6 +2548,11 @@ the level message once the outcome port is free.
 Order store requests
 ~~~~~~~~~~~~~~~~~~~~
 
+   * - bulk engine, every cancel (``Hold``)
+     - in the first cycle after the cancelled outcome in which the store
+       takes a request, with the relink of a middle order
+     - after the next-link write of the order in front, held back with
+       ``hold_ext_i`` until that write is gone
 The order store (``ame_order_store``) keeps a next link, a prev link and a
 body for every handle, each in its own RAM, and an ownership bitmap for every
 session, 64 handles to a word. It takes at most one request a cycle and
