@@ -3,8 +3,10 @@
 // The match engine loads one request at a time into the register below and may name a capture
 // slot for its response. Responses come back in request order, so a small queue of slot marks
 // tells which response to keep and where. A kept response is shown in the cycle it arrives and
-// held after that, so the next request for the same slot may go out in that cycle. idle_o says
-// that every issued request has been answered.
+// held after that, so the next request for the same slot may go out in that cycle. A slot may
+// have up to InFlight requests out, and a response is only held once the last of them has come,
+// so each earlier one shows for its own cycle alone. idle_o says that every issued request has
+// been answered.
 
 `include "ame_assert.svh"
 
@@ -12,7 +14,8 @@ module ame_match_chan #(
     parameter type         req_t    = logic,
     parameter type         rsp_t    = logic,
     parameter int unsigned Depth    = 8,
-    parameter int unsigned Captures = 1
+    parameter int unsigned Captures = 1,
+    parameter int unsigned InFlight = 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -34,22 +37,23 @@ module ame_match_chan #(
 );
 
   localparam int unsigned PtrW = $clog2(Depth);
+  localparam int unsigned SlotCountW = $clog2(InFlight + 1);
 
   typedef logic [Captures-1:0] mark_t;
 
-  logic             valid_q;
-  req_t             req_q;
-  mark_t            capture_q;
-  mark_t            marks_q           [   Depth];
-  logic  [PtrW-1:0] write_ptr_q;
-  logic  [PtrW-1:0] read_ptr_q;
-  logic  [  PtrW:0] count_q;
-  rsp_t             capture_rsp_q     [Captures];
-  mark_t            capture_valid_q;
-  mark_t            capture_pending_q;
-  mark_t            arriving;
-  logic             fire;
-  logic             push;
+  logic                   valid_q;
+  req_t                   req_q;
+  mark_t                  capture_q;
+  mark_t                  marks_q         [   Depth];
+  logic  [      PtrW-1:0] write_ptr_q;
+  logic  [      PtrW-1:0] read_ptr_q;
+  logic  [        PtrW:0] count_q;
+  rsp_t                   capture_rsp_q   [Captures];
+  mark_t                  capture_valid_q;
+  logic  [SlotCountW-1:0] slot_count_q    [Captures];
+  mark_t                  arriving;
+  logic                   fire;
+  logic                   push;
 
   assign fire         = valid_q && req_ready_i;
   assign push         = push_i && push_ready_o;
@@ -103,14 +107,16 @@ module ame_match_chan #(
   for (genvar c = 0; c < Captures; c++) begin : g_capture
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        capture_valid_q[c]   <= 1'b0;
-        capture_pending_q[c] <= 1'b0;
-      end else if (push && push_capture_i[c]) begin
-        capture_valid_q[c]   <= 1'b0;
-        capture_pending_q[c] <= 1'b1;
-      end else if (arriving[c]) begin
-        capture_valid_q[c]   <= 1'b1;
-        capture_pending_q[c] <= 1'b0;
+        capture_valid_q[c] <= 1'b0;
+        slot_count_q[c]    <= '0;
+      end else begin
+        slot_count_q[c] <= slot_count_q[c] + SlotCountW'(push && push_capture_i[c]) -
+            SlotCountW'(arriving[c]);
+        if (push && push_capture_i[c]) begin
+          capture_valid_q[c] <= 1'b0;
+        end else if (arriving[c]) begin
+          capture_valid_q[c] <= slot_count_q[c] == SlotCountW'(1);
+        end
       end
     end
 
@@ -120,16 +126,18 @@ module ame_match_chan #(
       end
     end
 
-    assign capture_valid_o[c] = capture_valid_q[c] || arriving[c];
-    assign capture_o[c]       = capture_valid_q[c] ? capture_rsp_q[c] : rsp_i;
-  end
+    assign capture_valid_o[c]   = capture_valid_q[c] || arriving[c];
+    assign capture_o[c]         = capture_valid_q[c] ? capture_rsp_q[c] : rsp_i;
+    assign capture_pending_o[c] = slot_count_q[c] != '0;
 
-  assign capture_pending_o = capture_pending_q;
+    `AME_ASSERT(SlotInFlight,
+                push_i && push_capture_i[c] |-> slot_count_q[c] - SlotCountW'(arriving[c]) <
+                SlotCountW'(InFlight),
+                clk_i, rst_ni)
+  end
 
   `AME_ASSERT_HANDSHAKE(ReqHeld, req_valid_o, req_ready_i, req_o, clk_i, rst_ni)
   `AME_ASSERT(NoStrayResponse, rsp_valid_i |-> count_q != '0, clk_i, rst_ni)
-  `AME_ASSERT(OneCaptureInFlight,
-              push_i |-> (push_capture_i & capture_pending_q & ~arriving) == '0, clk_i, rst_ni)
   `AME_ASSERT(OneSlotPerRequest, $onehot0(push_capture_i), clk_i, rst_ni)
   `AME_ASSERT(PushAccepted, push_i |-> push_ready_o, clk_i, rst_ni)
 

@@ -190,7 +190,8 @@ module ame_match_share
       .req_t   (store_req_t),
       .rsp_t   (store_rsp_t),
       .Depth   (StoreChanDepth),
-      .Captures(2)
+      .Captures(2),
+      .InFlight(2)
   ) u_store_chan (
       .clk_i,
       .rst_ni,
