@@ -115,6 +115,7 @@ module ame_order_store
   logic                              accept;
   logic                              is_read;
   logic                              is_write;
+  logic                              is_pair;
   logic                              is_alloc;
   logic                              is_free;
   logic                              own_skip;
@@ -143,6 +144,7 @@ module ame_order_store
 
   assign is_read = req_i.op == STORE_READ;
   assign is_write = req_i.op == STORE_WRITE;
+  assign is_pair = req_i.op == STORE_WRITE_PAIR;
   assign is_alloc = req_i.op == STORE_ALLOC || req_i.op == STORE_ALLOC_EXT;
   assign is_free = req_i.op == STORE_FREE || req_i.op == STORE_FREE_EXT;
   // Iceberg extensions take a handle without an ownership bit
@@ -151,7 +153,8 @@ module ame_order_store
 
   // Request gating
   // The ownership write of the request ahead takes the ownership RAM port, and an allocation
-  // that finds the prefetch FIFO empty waits for the refill rather than read a link itself.
+  // that finds the prefetch FIFO empty waits for the refill rather than read a link itself. An
+  // extension's allocation or free leaves the ownership RAM alone, so it need not wait.
   assign own_write_busy = s1_valid_q && s1_found_q &&
       (s1_op_q == STORE_ALLOC || s1_op_q == STORE_FREE);
   assign alloc_wait = !bump_mode && !prefetch_valid && list_count_q != '0;
@@ -164,7 +167,7 @@ module ame_order_store
 
   always_comb begin
     req_ready_o = !init_busy_q && !find_busy;
-    if ((is_alloc || is_free || is_find) && own_write_busy) begin
+    if ((is_alloc || is_free || is_find) && !own_skip && own_write_busy) begin
       req_ready_o = 1'b0;
     end
     if (is_alloc && alloc_wait) begin
@@ -193,7 +196,7 @@ module ame_order_store
 
   // Refill
   // The refill only takes the next RAM port when the request of this cycle leaves it free.
-  assign next_busy = accept && (is_read || (is_write && req_i.we_next) || is_free);
+  assign next_busy = accept && (is_read || (is_write && req_i.we_next) || is_pair || is_free);
   assign refill_pop = list_count_q != '0 && !head_pending_q && prefetch_push_ready &&
       !free_direct && !(next_busy && list_count_q > count_t'(1));
   assign refill_read = refill_pop && list_count_q > count_t'(1);
@@ -257,6 +260,10 @@ module ame_order_store
     end else if (accept && is_write && req_i.we_next) begin
       next_req = 1'b1;
       next_we  = 1'b1;
+    end else if (accept && is_pair) begin
+      next_req  = 1'b1;
+      next_we   = 1'b1;
+      next_addr = req_i.prev;
     end else if (free_link_write) begin
       next_req = 1'b1;
       next_we = 1'b1;
@@ -282,7 +289,9 @@ module ame_order_store
 
   // Prev link and body RAMs
   // A free leaves the prev RAM idle, so a free with we_prev set writes the prev link of the
-  // handle in req_i.next. The bulk engine relinks the order behind a cancelled one this way.
+  // handle in req_i.next. The bulk engine relinks the order behind a cancelled one this way. A
+  // pair write likewise takes its next link address from req_i.prev, which it does not write.
+  // A sweep links the old tail to a refreshed iceberg with the extension's body this way.
   assign prev_req = accept && (is_read || ((is_write || is_free) && req_i.we_prev));
   assign prev_addr = is_free ? req_i.next : req_i.handle;
 
@@ -303,8 +312,8 @@ module ame_order_store
       .WIDTH(BodyW)
   ) u_body (
       .clk_i  (clk_i),
-      .req_i  (accept && (is_read || (is_write && req_i.we_body))),
-      .we_i   (is_write),
+      .req_i  (accept && (is_read || ((is_write || is_pair) && req_i.we_body))),
+      .we_i   (is_write || is_pair),
       .addr_i (req_i.handle[$clog2(NumHandles)-1:0]),
       .wdata_i(req_i.body),
       .rdata_o(body_rdata)
@@ -543,9 +552,12 @@ module ame_order_store
   `AME_ASSERT(AllocBitClear_A,
               !(s1_valid_q && s1_op_q == STORE_ALLOC && s1_found_q) || (own_rdata & own_bit(
               s1_handle_q[BitW-1:0])) == '0, clk_i, rst_ni)
+  `AME_ASSERT(PairOtherHandle_A, !(accept && is_pair) ||
+              (req_i.prev != req_i.handle && 32'(req_i.prev) < NumHandles), clk_i, rst_ni)
   `AME_ASSERT(RefillPortFree_A, !(refill_read && next_busy), clk_i, rst_ni)
 
   `AME_COVER(FindSecondRead_C, find_retry, clk_i, rst_ni)
   `AME_COVER(FreeRelink_C, accept && is_free && req_i.we_prev, clk_i, rst_ni)
+  `AME_COVER(PairWrite_C, accept && is_pair, clk_i, rst_ni)
 
 endmodule

@@ -391,7 +391,9 @@ package ame_pkg;
     STORE_OWN_FIND = 3'd4,
     // Iceberg extension records, which the ownership bitmaps leave out
     STORE_ALLOC_EXT = 3'd5,
-    STORE_FREE_EXT  = 3'd6
+    STORE_FREE_EXT  = 3'd6,
+    // Body of handle and next link of the handle in prev, for a refresh to the tail
+    STORE_WRITE_PAIR = 3'd7
   } store_op_e;
 
   typedef struct packed {

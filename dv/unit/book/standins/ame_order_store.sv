@@ -74,6 +74,13 @@ module ame_order_store
         if (req.we_body) body_mem[req.handle] = req.body;
         rsp.found = 1'b1;
       end
+      STORE_WRITE_PAIR: begin
+        if (!owned[req.handle] || !owned[req.prev] || req.prev == req.handle)
+          $error("store stand-in: pair write of free handle %0d or %0d", req.handle, req.prev);
+        next_mem[req.prev] = req.next;
+        if (req.we_body) body_mem[req.handle] = req.body;
+        rsp.found = 1'b1;
+      end
       STORE_ALLOC, STORE_ALLOC_EXT: begin
         if (free_avail_o) begin
           rsp.found = 1'b1;
