@@ -4,8 +4,8 @@
 // A mass cancel asks the store for ownership words at successive bounds without waiting for the
 // answers, two words ahead of the one being handed out, and drops an answer that repeats a word
 // because the words between were empty. Handles go out one a cycle from a priority encoder. A kill takes a level when
-// the one before it has been read to its tail, and follows the next links as the reads return,
-// through the extension of an iceberg, sending each read in the cycle its handle arrives.
+// the one before it has been read to its tail, and follows the next links of the main records as
+// the reads return, sending each read in the cycle its handle arrives.
 
 `include "ame_assert.svh"
 
