@@ -4,7 +4,8 @@
 // frees at the store's and pool's request ports. Whenever the back end is quiet, every level
 // written since the last check is walked from its head. Every FullPeriod cycles, at the next quiet
 // cycle, every live level is walked, so that the record counts and the free handles are checked
-// too. The verdicts are asserted in the cycle after the check.
+// too. The verdicts are asserted in the cycle after the check. An iceberg's extension is in no
+// list. Its main record names it, and its next link names the level.
 
 module ame_book_list_check
   import ame_pkg::*;
@@ -72,6 +73,16 @@ module ame_book_list_check
   assign full      = since_full_q >= FullPeriod;
   assign check_now = quiet_i && (dirty_q != '0 || full);
 
+  // Level of a record as the mirrors hold it, an iceberg's through its extension
+  function automatic level_id_t level_of(handle_t handle);
+    if (ext_q[handle]) begin
+      return extension_level(next_q[handle]);
+    end else if (body_q[handle].kind == KIND_ICEBERG_MAIN) begin
+      return extension_level(next_q[body_extension(body_q[handle])]);
+    end
+    return body_q[handle].level;
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int h = 0; h < NumOrders; h++) begin
@@ -88,13 +99,24 @@ module ame_book_list_check
       end
 
       // Store RAMs
-      if (next_we_i) next_q[next_addr_i] <= next_wdata_i;
+      // A write marks the level the record names before and after it. A main record's new body
+      // may name an extension whose level is written later, which that write marks.
+      if (next_we_i) begin
+        next_q[next_addr_i] <= next_wdata_i;
+        if (live_q[next_addr_i] && ext_q[next_addr_i]) begin
+          dirty_q[extension_level(next_q[next_addr_i])] <= 1'b1;
+          dirty_q[extension_level(next_wdata_i)]        <= 1'b1;
+        end
+      end
       if (prev_we_i) prev_q[prev_addr_i] <= prev_wdata_i;
       if (body_we_i) begin
         body_q[body_addr_i] <= body_wdata_i;
+        if (live_q[body_addr_i]) begin
+          dirty_q[level_of(body_addr_i)] <= 1'b1;
+        end
         if (live_q[body_addr_i] && !ext_q[body_addr_i]) begin
-          dirty_q[body_q[body_addr_i].level] <= 1'b1;
-          dirty_q[body_wdata_i.level]        <= 1'b1;
+          dirty_q[body_wdata_i.kind == KIND_ICEBERG_MAIN ?
+              extension_level(next_q[body_extension(body_wdata_i)]) : body_wdata_i.level] <= 1'b1;
         end
       end
 
@@ -105,9 +127,7 @@ module ame_book_list_check
       end
       if (store_take_i && store_op_i inside {STORE_FREE, STORE_FREE_EXT}) begin
         live_q[store_handle_i] <= 1'b0;
-        if (!ext_q[store_handle_i]) begin
-          dirty_q[body_q[store_handle_i].level] <= 1'b1;
-        end
+        dirty_q[level_of(store_handle_i)] <= 1'b1;
       end
 
       // Pool RAMs
@@ -176,7 +196,7 @@ module ame_book_list_check
         count_t      records[NumLevels];
         handle_t     walk;
         handle_t     previous;
-        logic        behind_main;
+        handle_t     extension_handle;
         qty_t        total;
         qty_t        shown;
         // Only the hidden quantity of an extension is summed
@@ -193,8 +213,7 @@ module ame_book_list_check
           end
           for (int h = 0; h < NumOrders; h++) begin
             if (live_q[h] && !ext_q[h]) begin
-              records[body_q[h].level] = records[body_q[h].level] + count_t'(1) +
-                  count_t'(body_q[h].kind == KIND_ICEBERG_MAIN);
+              records[level_of(handle_t'(h))] = records[level_of(handle_t'(h))] + count_t'(1);
             end
           end
         end
@@ -202,12 +221,11 @@ module ame_book_list_check
           if (level_live_q[l] && (full || dirty_q[l])) begin
             // Walk from the head
             // The head's previous link and the tail's next link are left stale by the engines,
-            // and an extension's previous link holds display bits, so none of these is compared.
+            // so neither is compared. An iceberg's extension is stamped with its main record.
             level_verdict = '1;
             stamp_q       = stamp_q + 1;
             walk          = head_q[l];
             previous      = '0;
-            behind_main   = 1'b0;
             total         = '0;
             shown         = '0;
             steps         = '0;
@@ -216,8 +234,7 @@ module ame_book_list_check
                 level_verdict.reaches_tail = 1'b0;
                 break;
               end
-              if (!live_q[walk] || ext_q[walk] != behind_main ||
-                  (!behind_main && 32'(body_q[walk].level) != l)) begin
+              if (!live_q[walk] || ext_q[walk] || 32'(level_of(walk)) != l) begin
                 level_verdict.own_records = 1'b0;
               end
               if (visit_q[walk] >= first_stamp) begin
@@ -225,22 +242,25 @@ module ame_book_list_check
                 break;
               end
               visit_q[walk] = stamp_q;
-              if (i > 0 && !behind_main && prev_q[walk] != previous) begin
+              if (i > 0 && prev_q[walk] != previous) begin
                 level_verdict.links_agree = 1'b0;
               end
-              if (behind_main) begin
-                extension = iceberg_ext_t'(body_q[walk]);
-                total     = total + extension.hidden_qty;
-              end else begin
-                total = total + body_q[walk].display_qty;
-                shown = shown + body_q[walk].display_qty;
-              end
-              steps       = steps + count_t'(1);
-              behind_main = !behind_main && body_q[walk].kind == KIND_ICEBERG_MAIN;
-              if (walk == tail_q[l]) begin
-                if (behind_main) begin
+              total = total + body_q[walk].display_qty;
+              shown = shown + body_q[walk].display_qty;
+              if (body_q[walk].kind == KIND_ICEBERG_MAIN) begin
+                extension_handle = body_extension(body_q[walk]);
+                if (!live_q[extension_handle] || !ext_q[extension_handle]) begin
                   level_verdict.own_records = 1'b0;
                 end
+                if (visit_q[extension_handle] >= first_stamp) begin
+                  level_verdict.no_repeat = 1'b0;
+                end
+                visit_q[extension_handle] = stamp_q;
+                extension = iceberg_ext_t'(body_q[extension_handle]);
+                total     = total + extension.hidden_qty;
+              end
+              steps = steps + count_t'(1);
+              if (walk == tail_q[l]) begin
                 break;
               end
               previous = walk;
