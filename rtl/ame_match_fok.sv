@@ -1,7 +1,8 @@
 // FOK pass of the sweep, which decides before any fill whether the opposite side holds the
 // order's quantity. Without an STP group we add up level totals as the walk gives them. With a
 // group we follow each level's FIFO through the order store and count what matching would fill,
-// one read per order and one more per iceberg extension. The next level is popped while the
+// one read per order and one more per iceberg extension, which the main record names. The main
+// record's next link and tail test are kept while its extension is read. The next level is popped while the
 // current one is read, so a level change starts its head read in the cycle the old tail arrives.
 
 `include "ame_assert.svh"
@@ -74,6 +75,10 @@ module ame_match_fok
   handle_t read_q, read_d;
   logic read_ext_q, read_ext_d;
   logic count_hidden_q, count_hidden_d;
+
+  // Link and tail test of an iceberg's main record, while its extension is read
+  handle_t behind_q, behind_d;
+  logic behind_last_q, behind_last_d;
   // verilator lint_on UNUSEDSIGNAL
 
   logic issue;
@@ -94,14 +99,8 @@ module ame_match_fok
   assign iceberg = FeatIceberg && store_rsp_i.body.kind == KIND_ICEBERG_MAIN;
   assign count_hidden = !same && !stop_q;
 
-  // The last record of a level is the extension when the tail order is an iceberg
-  always_comb begin
-    if (state_q == FK_ORDER && iceberg) begin
-      last = store_rsp_i.next == tail_q;
-    end else begin
-      last = store_rsp_i.handle == tail_q;
-    end
-  end
+  // The tail of a level is always an order's main record
+  assign last = state_q == FK_EXT ? behind_last_q : store_rsp_i.handle == tail_q;
 
   // The walk runs one level ahead and stops at the first level outside the limit or band
   assign walk_ready_o = walk_valid_i && !walk_end_q &&
@@ -118,6 +117,8 @@ module ame_match_fok
     read_d         = read_q;
     read_ext_d     = read_ext_q;
     count_hidden_d = count_hidden_q;
+    behind_d       = behind_q;
+    behind_last_d  = behind_last_q;
     issue          = 1'b0;
     issue_ext      = 1'b0;
     issue_handle   = store_rsp_i.next;
@@ -175,8 +176,11 @@ module ame_match_fok
               need_d = need_q - store_rsp_i.body.display_qty;
             end
             if (iceberg && !(last && !count_hidden)) begin
-              issue     = 1'b1;
-              issue_ext = 1'b1;
+              issue         = 1'b1;
+              issue_ext     = 1'b1;
+              issue_handle  = body_extension(store_rsp_i.body);
+              behind_d      = store_rsp_i.next;
+              behind_last_d = last;
             end else if (last) begin
               level_end = 1'b1;
             end else begin
@@ -199,7 +203,8 @@ module ame_match_fok
             if (last) begin
               level_end = 1'b1;
             end else begin
-              issue = 1'b1;
+              issue        = 1'b1;
+              issue_handle = behind_q;
             end
           end
         end
@@ -293,6 +298,8 @@ module ame_match_fok
       read_q         <= read_d;
       read_ext_q     <= read_ext_d;
       count_hidden_q <= count_hidden_d;
+      behind_q       <= behind_d;
+      behind_last_q  <= behind_last_d;
       // Whole-level count, settled long before the level's tail comes back
       covers_q       <= total_q >= level_need_q;
       rest_q         <= level_need_q - total_q;
@@ -320,6 +327,8 @@ module ame_match_fok
     assign read_q         = '0;
     assign read_ext_q     = 1'b0;
     assign count_hidden_q = 1'b0;
+    assign behind_q       = '0;
+    assign behind_last_q  = 1'b0;
 
     `AME_ASSERT(NoGroupPass_A, !(state_q inside {FK_READ, FK_ORDER, FK_EXT}), clk_i, rst_ni)
   end

@@ -5,8 +5,9 @@
 // step succeeded and report a cancel, or allocate the handle, update an existing level and send
 // the request's MAP_KICK. Then we write the order body and, on an existing level, link the old
 // tail to the new order. An iceberg also allocates its extension record, whose handle we only
-// learn from the store, so its level is written once that handle is back and the extension
-// becomes the level's tail. A replaced iceberg brings both of its handles along.
+// learn from the store and write into the main record's body. The extension's next link holds
+// the level id, and the main record is the level's tail. A replaced iceberg brings both of its
+// handles along.
 
 `include "ame_assert.svh"
 
@@ -227,14 +228,15 @@ module ame_match_rest
           store_req_o.op               = STORE_WRITE;
           store_req_o.handle           = handle_i;
           store_req_o.we_prev          = own_found_i;
-          store_req_o.we_next          = iceberg_q;
           store_req_o.we_body          = 1'b1;
           store_req_o.prev             = own_rec_q.tail;
-          store_req_o.next             = ext_q;
           store_req_o.body.kind        = iceberg_q ? KIND_ICEBERG_MAIN : KIND_PLAIN;
           store_req_o.body.display_qty = shown_q;
           store_req_o.body.session     = order_key_i.session;
           store_req_o.body.level       = level_q;
+          if (iceberg_q) begin
+            store_req_o.body = body_with_extension(store_req_o.body, ext_q);
+          end
           last_emit                    = !own_found_i && !iceberg_q;
           if (iceberg_q) begin
             state_d = RS_EXT_BODY;
@@ -260,13 +262,13 @@ module ame_match_rest
         end
       end
 
-      // A new level was created with the main record as its tail. The request does not wait on
-      // lx_ready_i, which would otherwise select every bit of it.
+      // The level takes the iceberg's displayed quantity, and a found level its new tail. The
+      // request does not wait on lx_ready_i, which would otherwise select every bit of it.
       RS_LEVEL: begin
         lx_req_o.op              = LX_WRITE;
         lx_req_o.level           = level_q;
         lx_req_o.rec             = own_rec_q;
-        lx_req_o.rec.tail        = ext_q;
+        lx_req_o.rec.tail        = handle_i;
         lx_req_o.rec.total_qty   = own_total_q[31:0];
         lx_req_o.rec.display_qty = own_display_q;
         if (!own_found_i) begin
@@ -285,8 +287,10 @@ module ame_match_rest
           store_push_o        = 1'b1;
           store_req_o.op      = STORE_WRITE;
           store_req_o.handle  = ext_q;
+          store_req_o.we_next = 1'b1;
           store_req_o.we_prev = 1'b1;
           store_req_o.we_body = 1'b1;
+          store_req_o.next    = extension_next(level_q);
           store_req_o.prev    = handle_t'(display_i[31:ExtDisplayLowW]);
           store_req_o.body    = order_body_t'(iceberg_ext_t'{
               display_low: display_i[ExtDisplayLowW-1:0],

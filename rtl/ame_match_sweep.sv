@@ -516,10 +516,11 @@ module ame_match_sweep
     end
   end
 
-  // Cycles since the last fill, counted to 4
+  // Cycles since the last fill or STP cancel, counted to 4. A cancel's frees take the port from
+  // the reads behind it, so the fill after a cancel is paced as after a fill.
   always_comb begin
     since_d = since_q == 3'd4 ? since_q : since_q + 3'd1;
-    if (emit_o && state_q == SW_EMIT) begin
+    if (emit_o) begin
       since_d = 3'd1;
     end else if (state_q == SW_IDLE) begin
       since_d = 3'd4;

@@ -1,12 +1,12 @@
 // Read-ahead of the orders of one level, in level order, on one capture slot of the store.
 //
-// We follow the links from a seed handle and keep up to two orders beyond the one the sweep is
-// filling, each with its extension when it is an iceberg. One read is out at a time, and the read
-// that a response makes possible goes out in the cycle it arrives, so a hop costs the store's
-// three cycles. We stop at the level's working tail and go on when a refresh moves the tail.
-// The link that a refresh writes into the old tail is forwarded into every copy we hold, and a
-// refreshed iceberg is taken from the kept copies rather than read, because its writes may still
-// be on their way.
+// We follow the next links from a seed handle and keep up to two orders beyond the one the sweep
+// is filling, each with its extension when it is an iceberg. A main record names both the order
+// behind it and its extension, so once it arrives both reads may go, and we keep up to two reads
+// out, the extension's first. A hop along the level costs the store's three cycles. We stop at
+// the level's working tail and go on when a refresh moves the tail. The link that a refresh
+// writes into the old tail is forwarded into every copy we hold, and a refreshed iceberg is taken
+// from the kept copies rather than read, because its writes may still be on their way.
 
 `include "ame_assert.svh"
 
@@ -52,46 +52,58 @@ module ame_match_sweep_chase
 );
 
   localparam int unsigned Depth = 2;
+  localparam int unsigned Reads = 2;
 
   typedef struct packed {
     logic       valid;
     logic       main_ok;
     logic       ext_ok;
+    logic       ext_sent;
     store_rsp_t main;
     store_rsp_t ext;
   } entry_t;
 
+  // A read out, in the order the store answers. A stale read was out when we restarted.
+  typedef struct packed {
+    logic stale;
+    logic ext;
+    logic index;
+  } read_t;
+
   entry_t entry_q[Depth], entry_d[Depth], entry_patched[Depth];
   entry_t entry_added[Depth+1];
-  logic [2:0] flags_q[Depth];
+  logic [3:0] flags_q[Depth];
   store_rsp_t main_q[Depth];
   store_rsp_t ext_q[Depth];
+  read_t read_q[Reads], read_d[Reads];
+  logic [$clog2(Reads+1)-1:0] reads_q, reads_d;
   logic active_q, active_d;
   logic start_q, start_d;
   handle_t start_handle_q, start_handle_d;
-  logic wait_q, wait_d;
-  logic wait_ext_q, wait_ext_d;
-  logic wait_index_q, wait_index_d;
   logic front_valid_q, front_valid_d;
-  logic front_main_q, front_main_d;
   store_rsp_t front_q, front_d;
 
   logic restart;
   logic arrive;
+  logic arrive_main;
+  logic arrive_ext;
+  logic arrive_head;
   store_rsp_t arrived;
-  logic arrived_main;
   store_rsp_t front;
   logic front_valid;
-  logic front_main;
-  logic want_ext;
-  logic want_main;
-  handle_t target;
-  logic free;
   logic [$clog2(Depth+1)-1:0] count;
   logic room;
+  logic slot_free;
+  logic [Depth-1:0] ext_due;
+  logic want_ext;
+  logic ext_index;
+  handle_t ext_handle;
+  logic want_main;
+  handle_t main_handle;
   logic take_cache;
-  logic alloc;
   logic push;
+  logic push_ext;
+  logic push_main;
   logic head_main_valid;
   logic head_ends;
 
@@ -110,40 +122,45 @@ module ame_match_sweep_chase
     return FeatIceberg && kind == KIND_ICEBERG_MAIN;
   endfunction
 
+  // Main record in, and the extension as well for an iceberg
+  function automatic logic complete(logic valid, logic main_ok, logic ext_ok, order_kind_e kind);
+    return valid && main_ok && (!is_main(kind) || ext_ok);
+  endfunction
+
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
       entry_q[i] = '{
-          valid: flags_q[i][2],
-          main_ok: flags_q[i][1],
-          ext_ok: flags_q[i][0],
+          valid: flags_q[i][3],
+          main_ok: flags_q[i][2],
+          ext_ok: flags_q[i][1],
+          ext_sent: flags_q[i][0],
           main: main_q[i],
           ext: ext_q[i]
       };
     end
   end
 
-  // The next read is worked out from our registers and the store alone. A seed or a clear only
-  // takes effect at the clock edge, because both come from the sweep's own decisions, which in
-  // turn wait for our reads.
+  // Our reads are answered in order, and while one is out the slot's answer is always ours. A
+  // seed or a clear only takes effect at the clock edge, because both come from the sweep's own
+  // decisions, which in turn wait for our reads.
   assign restart = seed_i || clear_i;
-  assign arrive = wait_q && store_got_i;
+  assign arrive = reads_q != '0 && store_got_i;
+  assign arrive_main = arrive && !read_q[0].stale && !read_q[0].ext;
+  assign arrive_ext = arrive && !read_q[0].stale && read_q[0].ext;
+  assign arrive_head = arrive_main && read_q[0].index == 1'b0;
   assign arrived = patch(store_rsp_i, forward_valid_i, forward_handle_i, forward_next_i);
-  assign arrived_main = !wait_ext_q && is_main(arrived.body.kind);
 
-  // Last record of the chain, which names the next read
-  assign front = arrive ? arrived : patch(
+  // Last order record of the chain, whose next link names the next read
+  assign front = arrive_main ? arrived : patch(
       front_q, forward_valid_i, forward_handle_i, forward_next_i
   );
-  assign front_valid = arrive || front_valid_q;
-  assign front_main = arrive ? arrived_main : front_main_q;
+  assign front_valid = arrive_main || front_valid_q;
 
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
       entry_patched[i] = entry_q[i];
       entry_patched[i].main =
           patch(entry_q[i].main, forward_valid_i, forward_handle_i, forward_next_i);
-      entry_patched[i].ext =
-          patch(entry_q[i].ext, forward_valid_i, forward_handle_i, forward_next_i);
     end
   end
 
@@ -154,25 +171,44 @@ module ame_match_sweep_chase
     end
   end
 
+  // Extensions still to read, with a main record that lands now counted in
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      if (arrive_main && read_q[0].index == 1'(i)) begin
+        ext_due[i] = is_main(arrived.body.kind);
+      end else begin
+        ext_due[i] = entry_q[i].valid && entry_q[i].main_ok && is_main(entry_q[i].main.body.kind) &&
+            !entry_q[i].ext_sent;
+      end
+    end
+  end
+
+  assign want_ext   = ext_due != '0;
+  assign ext_index  = !ext_due[0];
+  assign ext_handle = arrive_main && read_q[0].index == ext_index ? body_extension(arrived.body) :
+      body_extension(entry_q[ext_index].main.body);
+
   // The pop of this cycle makes room at once, and the pop waits on nothing of ours
   assign room = count < $bits(count)'(Depth) || pop_i;
-  assign free = active_q && (!wait_q || arrive);
-  assign want_ext = !start_q && front_valid && front_main;
-  assign want_main = start_q || (front_valid && !front_main && front.handle != tail_i);
-  assign target = start_q ? start_handle_q : front.next;
+  assign want_main = active_q && room && (start_q || (front_valid && front.handle != tail_i));
+  assign main_handle = start_q ? start_handle_q : front.next;
 
-  assign take_cache = free && want_main && room && cache_valid_i && cache_main_i.handle == target;
-  assign alloc = free && want_main && room;
-  assign store_want_o = free && !take_cache && (want_ext || alloc) &&
-      (!store_pending_i || store_got_i);
+  // A read from before a restart, or another engine's, must land before a first read goes out
+  assign slot_free = reads_q != '0 ? reads_q - $bits(reads_q)'(arrive) < $bits(reads_q)'(Reads) :
+      !store_pending_i || store_got_i;
+
+  assign take_cache = want_main && !start_q && cache_valid_i && cache_main_i.handle == main_handle;
+  assign push_ext = active_q && want_ext;
+  assign push_main = want_main && !take_cache && !push_ext;
+  assign store_want_o = (push_ext || push_main) && slot_free;
   assign store_push_o = store_want_o && store_ready_i && !restart;
+  assign store_handle_o = push_ext ? ext_handle : main_handle;
+  assign push = store_push_o;
+  assign cache_take_o = take_cache && !restart;
 
   // Only a read that the sweep is about to wait for goes ahead of its writes, which is any read
   // while we hold no complete order
   assign store_urgent_o = store_want_o && !head_valid_o;
-  assign store_handle_o = target;
-  assign push = store_push_o;
-  assign cache_take_o = take_cache && !restart;
 
   // Entries, with the arrival first and the pop last
   always_comb begin
@@ -180,22 +216,26 @@ module ame_match_sweep_chase
       entry_added[i] = entry_patched[i];
     end
     entry_added[Depth] = '0;
-    if (arrive && wait_ext_q) begin
-      entry_added[{1'b0, wait_index_q}].ext    = arrived;
-      entry_added[{1'b0, wait_index_q}].ext_ok = 1'b1;
-    end else if (arrive) begin
-      entry_added[{1'b0, wait_index_q}].main    = arrived;
-      entry_added[{1'b0, wait_index_q}].main_ok = 1'b1;
+    if (arrive_ext) begin
+      entry_added[{1'b0, read_q[0].index}].ext    = arrived;
+      entry_added[{1'b0, read_q[0].index}].ext_ok = 1'b1;
+    end else if (arrive_main) begin
+      entry_added[{1'b0, read_q[0].index}].main    = arrived;
+      entry_added[{1'b0, read_q[0].index}].main_ok = 1'b1;
     end
-    if (take_cache) begin
+    if (push && push_ext) begin
+      entry_added[{1'b0, ext_index}].ext_sent = 1'b1;
+    end
+    if (cache_take_o) begin
       entry_added[count] = '{
           valid: 1'b1,
           main_ok: 1'b1,
           ext_ok: 1'b1,
+          ext_sent: 1'b1,
           main: cache_main_i,
           ext: cache_ext_i
       };
-    end else if (push && !want_ext) begin
+    end else if (push && push_main) begin
       entry_added[count]       = '0;
       entry_added[count].valid = 1'b1;
     end
@@ -210,43 +250,52 @@ module ame_match_sweep_chase
     end
   end
 
-  // Read in flight and the chain's last record
+  // Reads out and the chain's last record
   always_comb begin
     active_d       = active_q;
     start_d        = start_q;
     start_handle_d = start_handle_q;
-    wait_d         = wait_q && !arrive;
-    wait_ext_d     = wait_ext_q;
-    wait_index_d   = wait_index_q;
     front_valid_d  = front_valid;
-    front_main_d   = front_main;
     front_d        = front;
+    read_d         = read_q;
+    reads_d        = reads_q;
 
-    // An extension goes into the last entry, a new order behind it, and a pop moves both down
-    if (push) begin
-      wait_d       = 1'b1;
-      wait_ext_d   = want_ext;
-      wait_index_d = 1'(count - $bits(count)'(want_ext) - $bits(count)'(pop_i));
-      start_d      = 1'b0;
-    end else begin
-      if (take_cache) begin
-        start_d       = 1'b0;
-        front_valid_d = 1'b1;
-        front_main_d  = 1'b0;
-        front_d       = cache_ext_i;
-      end
-      if (pop_i && wait_d) begin
-        wait_index_d = wait_index_q - 1'b1;
+    if (arrive) begin
+      read_d[0] = read_q[1];
+      reads_d   = reads_q - 1'b1;
+    end
+    if (pop_i) begin
+      for (int r = 0; r < Reads; r++) begin
+        read_d[r].index = read_d[r].index - 1'b1;
       end
     end
 
-    // A read still out when we restart is left to land, and the slot's pending flag holds our
-    // next read back until it has
+    // An extension goes into its order's entry, a new order behind the last one
+    if (push) begin
+      read_d[reads_d[0]] = '{
+          stale: 1'b0,
+          ext: push_ext,
+          index: 1'((push_ext ? {1'b0, ext_index} : count) - $bits(count)'(pop_i))
+      };
+      reads_d = reads_d + 1'b1;
+    end
+    if (push && push_main) begin
+      start_d       = 1'b0;
+      front_valid_d = 1'b0;
+    end
+    if (cache_take_o) begin
+      front_valid_d = 1'b1;
+      front_d       = cache_main_i;
+    end
+
+    // Reads still out when we restart are left to land and dropped
     if (restart) begin
       active_d      = seed_i;
       start_d       = seed_i;
-      wait_d        = 1'b0;
       front_valid_d = 1'b0;
+      for (int r = 0; r < Reads; r++) begin
+        read_d[r].stale = 1'b1;
+      end
     end
     if (seed_i) begin
       start_handle_d = seed_handle_i;
@@ -254,22 +303,20 @@ module ame_match_sweep_chase
   end
 
   assign head_main_valid = entry_q[0].valid && entry_q[0].main_ok;
-  assign head_main_coming_o = head_main_valid || (arrive && !wait_ext_q && wait_index_q == 1'b0);
-  assign head_valid_o = head_main_valid && (!is_main(
-      entry_q[0].main.body.kind
-  ) || entry_q[0].ext_ok);
+  assign head_main_coming_o = head_main_valid || arrive_head;
+  assign head_valid_o = complete(
+      entry_q[0].valid, entry_q[0].main_ok, entry_q[0].ext_ok, entry_q[0].main.body.kind
+  );
+  assign second_valid_o = complete(
+      entry_q[1].valid, entry_q[1].main_ok, entry_q[1].ext_ok, entry_q[1].main.body.kind
+  );
+
   // Both orders in, or the level ends before the second. A plain head that is the level's tail
   // settles the level in the cycle it arrives, so a one-order level costs no extra cycle.
-  assign head_ends = arrive && !wait_ext_q && wait_index_q == 1'b0 && !arrived_main &&
-      !entry_q[Depth-1].valid && arrived.handle == tail_i;
-  assign settled_o = head_ends || (head_valid_o && (entry_q[Depth-1].valid ?
-      entry_q[Depth-1].main_ok && (!is_main(
-      entry_q[Depth-1].main.body.kind
-  ) || entry_q[Depth-1].ext_ok) :
-      !wait_q && front_valid_q && !front_main_q && front_q.handle == tail_i));
-  assign second_valid_o = entry_q[1].valid && entry_q[1].main_ok && (!is_main(
-      entry_q[1].main.body.kind
-  ) || entry_q[1].ext_ok);
+  assign head_ends = arrive_head && !is_main(arrived.body.kind) && !entry_q[Depth-1].valid &&
+      arrived.handle == tail_i;
+  assign settled_o = head_ends || (head_valid_o && (entry_q[Depth-1].valid ? second_valid_o :
+      front_valid_q && front_q.handle == tail_i));
   assign head_display_o = head_main_valid ? entry_q[0].main.body.display_qty :
       store_rsp_i.body.display_qty;
   assign head_main_o = entry_patched[0].main;
@@ -279,7 +326,7 @@ module ame_match_sweep_chase
     if (!rst_ni) begin
       active_q      <= 1'b0;
       start_q       <= 1'b0;
-      wait_q        <= 1'b0;
+      reads_q       <= '0;
       front_valid_q <= 1'b0;
       for (int i = 0; i < Depth; i++) begin
         flags_q[i] <= '0;
@@ -287,20 +334,20 @@ module ame_match_sweep_chase
     end else begin
       active_q      <= active_d;
       start_q       <= start_d;
-      wait_q        <= wait_d;
+      reads_q       <= reads_d;
       front_valid_q <= front_valid_d;
       for (int i = 0; i < Depth; i++) begin
-        flags_q[i] <= {entry_d[i].valid, entry_d[i].main_ok, entry_d[i].ext_ok};
+        flags_q[i] <= {entry_d[i].valid, entry_d[i].main_ok, entry_d[i].ext_ok, entry_d[i].ext_sent};
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     start_handle_q <= start_handle_d;
-    wait_ext_q     <= wait_ext_d;
-    wait_index_q   <= wait_index_d;
-    front_main_q   <= front_main_d;
     front_q        <= front_d;
+    for (int r = 0; r < Reads; r++) begin
+      read_q[r] <= read_d[r];
+    end
     for (int i = 0; i < Depth; i++) begin
       main_q[i] <= entry_d[i].main;
       ext_q[i]  <= entry_d[i].ext;
@@ -308,10 +355,16 @@ module ame_match_sweep_chase
   end
 
   `AME_ASSERT(PopComplete_A, pop_i |-> head_valid_o, clk_i, rst_ni)
-  `AME_ASSERT(OneReadOut_A, store_push_o |-> !wait_q || arrive, clk_i, rst_ni)
-  `AME_ASSERT(ExtIntoEntry_A, arrive && wait_ext_q |-> entry_q[wait_index_q].main_ok, clk_i, rst_ni)
-  `AME_ASSERT(ExtBehindMain_A,
-              arrive && wait_ext_q |-> store_rsp_i.handle == entry_q[wait_index_q].main.next,
+  `AME_ASSERT(ReadsBound_A, reads_q <= $bits(reads_q)'(Reads), clk_i, rst_ni)
+  `AME_ASSERT(OneMainOut_A,
+              reads_q == 2'd2 |-> read_q[0].stale || read_q[0].ext || read_q[1].stale ||
+              read_q[1].ext, clk_i, rst_ni)
+  `AME_ASSERT(ExtIntoEntry_A, arrive_ext |-> entry_q[read_q[0].index].main_ok, clk_i, rst_ni)
+  `AME_ASSERT(ExtOfMain_A,
+              arrive_ext |-> store_rsp_i.handle == body_extension(
+                  entry_q[read_q[0].index].main.body
+              ), clk_i, rst_ni)
+  `AME_ASSERT(IntoLiveEntry_A, arrive && !read_q[0].stale |-> entry_q[read_q[0].index].valid,
               clk_i, rst_ni)
 
 endmodule

@@ -13,7 +13,7 @@ module ame_match_sweep_emit
     input qty_t       fill_i,
     input qty_t       remaining_i,
     input handle_t    handle_i,
-    // Of the passive order only the body and the extension link are read
+    // Of the passive order only the body is read
     // verilator lint_off UNUSEDSIGNAL
     input store_rsp_t order_i,
     // verilator lint_on UNUSEDSIGNAL

@@ -34,10 +34,7 @@ module ame_match_sweep_fill
 
     // Head of the level and the next level, from the lookahead
     input store_rsp_t head_main_i,
-    // Of the head's extension only the link is read here
-    // verilator lint_off UNUSEDSIGNAL
     input store_rsp_t head_ext_i,
-    // verilator lint_on UNUSEDSIGNAL
     input level_id_t  next_level_i,
     input level_rec_t next_rec_i,
     input price_t     next_price_i,
@@ -115,7 +112,6 @@ module ame_match_sweep_fill
   logic iceberg_q, iceberg_d;
   logic refresh_q, refresh_d;
   logic to_tail_q, to_tail_d;
-  handle_t ext_next_q, ext_next_d;
   qty_t passive_left_q, passive_left_d;
   handle_t old_tail_q, old_tail_d;
   logic stp_cancel_q, stp_cancel_d;
@@ -129,7 +125,7 @@ module ame_match_sweep_fill
   logic slice_cancel;
   logic slice_clear;
   logic slice_take;
-  logic ext_alone;
+  logic alone;
   qty_t main_display;
   logic keep_push;
   store_rsp_t keep_main;
@@ -151,7 +147,8 @@ module ame_match_sweep_fill
 
   assign back = back_size_i || back_level_i || back_free_i;
 
-  assign ext_alone = (iceberg_q ? order_rsp_q.next : order_q) == level_rec_q.tail;
+  // The order being filled is the head, so it is alone in its level when it is the tail as well
+  assign alone = order_q == level_rec_q.tail;
 
   // Display quantity of the iceberg being sized
   assign main_display = at_head_i ? head_main_i.body.display_qty : order_rsp_q.body.display_qty;
@@ -172,7 +169,6 @@ module ame_match_sweep_fill
     iceberg_d      = iceberg_q;
     refresh_d      = refresh_q;
     to_tail_d      = to_tail_q;
-    ext_next_d     = ext_next_q;
     passive_left_d = passive_left_q;
     old_tail_d     = old_tail_q;
     stp_cancel_d   = stp_cancel_q;
@@ -196,10 +192,8 @@ module ame_match_sweep_fill
       iceberg_d    = iceberg_i;
       if (stp_hit_i && iceberg_i) begin
         slice_cancel = 1'b1;
-        ext_next_d   = head_ext_i.next;
       end else if (stp_hit_i) begin
         slice_clear = 1'b1;
-        ext_next_d  = head_main_i.next;
       end else if (!iceberg_i) begin
         passive_done_d = head_main_i.body.display_qty <= remaining_q;
         level_gone_d   = passive_done_d && head_main_i.handle == level_rec_q.tail;
@@ -244,9 +238,6 @@ module ame_match_sweep_fill
 
     // Iceberg fill and refresh sizes
     if (size_i) begin
-      if (!again_i) begin
-        ext_next_d = head_ext_i.next;
-      end
       passive_done_d = slice_done;
       refresh_d      = slice_refresh;
       fill_d         = slice_fill;
@@ -293,7 +284,7 @@ module ame_match_sweep_fill
       .stp_cancel_i  (stp_cancel_q),
       .store_free_i  (store_free_i),
       .map_ready_i   (map_ready_i),
-      .ext_alone_i   (ext_alone),
+      .alone_i       (alone),
       .order_i       (order_q),
       .order_rsp_i   (order_rsp_q),
       .level_rec_i   (level_rec_q),
@@ -304,7 +295,6 @@ module ame_match_sweep_fill
       .refresh_i     (refresh_q),
       .to_tail_i     (to_tail_q),
       .old_tail_i    (old_tail_q),
-      .ext_next_i    (ext_next_q),
       .passive_left_i(passive_left_q),
       .slice_low_i   (slice_low),
       .slice_high_i  (slice_high),
@@ -343,7 +333,7 @@ module ame_match_sweep_fill
       .handle_i    (order_q),
       .session_i   (order_rsp_q.body.session),
       .iceberg_i   (iceberg_q),
-      .extension_i (order_rsp_q.next),
+      .extension_i (body_extension(order_rsp_q.body)),
       .busy_o      (),
       .last_o      (),
       .store_push_o(free_push_o),
@@ -363,14 +353,12 @@ module ame_match_sweep_fill
       .refresh_i       (refresh_d),
       .to_tail_i       (to_tail_d),
       .old_tail_i      (old_tail_d),
-      .ext_next_i      (ext_next_d),
       .passive_left_i  (passive_left_d),
       .stp_cancel_i    (stp_cancel_d),
       .iceberg_o       (iceberg_q),
       .refresh_o       (refresh_q),
       .to_tail_o       (to_tail_q),
       .old_tail_o      (old_tail_q),
-      .ext_next_o      (ext_next_q),
       .passive_left_o  (passive_left_q),
       .stp_cancel_o    (stp_cancel_q),
       .slice_load_i    (size_i),

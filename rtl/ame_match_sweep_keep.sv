@@ -5,8 +5,8 @@
 // follows the level in order, so it always meets the oldest one we hold first. We hold up to
 // four, and an iceberg refreshed while we are full is read from the store when it comes round,
 // which is safe because its writes went out long before. We also show the link that the last
-// refresh wrote into the old tail, until the next refresh or a level move. Each held extension is
-// the tail at the next refresh, so that link is written into our copies as well.
+// refresh wrote into the old tail, until the next refresh or a level move. Each held main record
+// is the tail at the next refresh, so that link is written into our copies as well.
 
 `include "ame_assert.svh"
 
@@ -51,12 +51,12 @@ module ame_match_sweep_keep
 
   assign keep    = push_i && count_q < (PtrW + 1)'(Depth);
   assign valid_o = count_q != '0;
-  assign main_o  = main_q[read_q];
+  assign ext_o   = ext_q[read_q];
 
   always_comb begin
-    ext_o = ext_q[read_q];
-    if (forward_valid_q && ext_o.handle == forward_handle_q) begin
-      ext_o.next = forward_next_q;
+    main_o = main_q[read_q];
+    if (forward_valid_q && main_o.handle == forward_handle_q) begin
+      main_o.next = forward_next_q;
     end
   end
 
@@ -96,11 +96,11 @@ module ame_match_sweep_keep
     end
   end
 
-  // Held extensions take the forwarded link while it is shown
+  // Held main records take the forwarded link while it is shown
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < Depth; i++) begin
-      if (forward_valid_q && ext_q[i].handle == forward_handle_q) begin
-        ext_q[i].next <= forward_next_q;
+      if (forward_valid_q && main_q[i].handle == forward_handle_q) begin
+        main_q[i].next <= forward_next_q;
       end
     end
     if (keep) begin

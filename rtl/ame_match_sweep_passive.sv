@@ -1,6 +1,5 @@
 // State of the passive order that only icebergs and STP cancels need: the iceberg's slice, the
-// refresh and the icebergs kept for the lookahead, and the link and size of an order taken off
-// whole. The sweep's datapath computes every next value, and each block is left out of a build
+// refresh and the icebergs kept for the lookahead, and the size of an order taken off whole. The sweep's datapath computes every next value, and each block is left out of a build
 // without its option.
 
 module ame_match_sweep_passive
@@ -16,14 +15,12 @@ module ame_match_sweep_passive
     input  logic       refresh_i,
     input  logic       to_tail_i,
     input  handle_t    old_tail_i,
-    input  handle_t    ext_next_i,
     input  qty_t       passive_left_i,
     input  logic       stp_cancel_i,
     output logic       iceberg_o,
     output logic       refresh_o,
     output logic       to_tail_o,
     output handle_t    old_tail_o,
-    output handle_t    ext_next_o,
     output qty_t       passive_left_o,
     output logic       stp_cancel_o,
 
@@ -136,18 +133,16 @@ module ame_match_sweep_passive
                               remaining_i};
   end
 
-  // Link and size of a passive order taken off whole
+  // Size of a passive order taken off whole
   if (FeatIceberg || FeatStp) begin : g_passive
     always_ff @(posedge clk_i) begin
-      ext_next_o     <= ext_next_i;
       passive_left_o <= passive_left_i;
     end
   end else begin : g_no_passive
     logic unused_passive;
 
-    assign ext_next_o     = '0;
     assign passive_left_o = '0;
-    assign unused_passive = ^{ext_next_i, passive_left_i, clk_i, rst_ni};
+    assign unused_passive = ^{passive_left_i, clk_i, rst_ni};
   end
 
   if (FeatStp) begin : g_stp

@@ -1,10 +1,11 @@
 // Write-back of an iceberg fill and of an order that STP takes off whole, in the three cycles
 // between sizing and the record.
 //
-// In the first cycle we settle the quantities and, for a refresh to the tail, write the old
-// tail's link. In the second the extension gets its new hidden quantity, or the main record of an
-// iceberg filled whole is freed, and a refresh to the tail moves the working tail, forwards the
-// link and keeps the iceberg for the lookahead. An STP cancel frees the main record in the third.
+// In the first cycle we settle the quantities. In the second the extension gets its new hidden
+// quantity, or the main record of an iceberg filled whole is freed. A refresh to the tail links
+// the old tail to the main record in the same request, moves the working tail to the main record,
+// forwards the link and keeps the iceberg for the lookahead. An STP cancel frees the main record
+// in the third.
 // The sweep owns the registers and its state, and takes our values while it is in these states.
 // A free is started on the sweep's free unit, which sends the requests.
 
@@ -17,7 +18,7 @@ module ame_match_sweep_writeback
     input logic stp_cancel_i,
     input logic store_free_i,
     input logic map_ready_i,
-    input logic ext_alone_i,
+    input logic alone_i,
 
     input handle_t                          order_i,
     input store_rsp_t                       order_rsp_i,
@@ -29,7 +30,6 @@ module ame_match_sweep_writeback
     input logic                             refresh_i,
     input logic                             to_tail_i,
     input handle_t                          old_tail_i,
-    input handle_t                          ext_next_i,
     input qty_t                             passive_left_i,
     input logic       [ ExtDisplayLowW-1:0] slice_low_i,
     input logic       [ExtDisplayHighW-1:0] slice_high_i,
@@ -58,10 +58,12 @@ module ame_match_sweep_writeback
 );
 
   order_body_t ext_body;
+  handle_t     extension;
 
   assign ext_body = order_body_t'(iceberg_ext_t
 '{display_low: slice_low_i, hidden_qty: slice_hidden_i}
       );
+  assign extension = body_extension(order_rsp_i.body);
 
   always_comb begin
     advance_o         = 1'b0;
@@ -82,7 +84,7 @@ module ame_match_sweep_writeback
     keep_main_o       = order_rsp_i;
     keep_main_o.prev  = old_tail_i;
     keep_ext_o        = '0;
-    keep_ext_o.handle = order_rsp_i.next;
+    keep_ext_o.handle = extension;
     keep_ext_o.prev   = handle_t'(slice_high_i);
     keep_ext_o.body   = ext_body;
 
@@ -91,12 +93,12 @@ module ame_match_sweep_writeback
       advance_o               = 1'b1;
       passive_left_o          = order_rsp_i.body.display_qty + slice_hidden_i;
       level_rec_o.display_qty = level_rec_i.display_qty - order_rsp_i.body.display_qty;
-      level_gone_o            = ext_alone_i;
+      level_gone_o            = alone_i;
       passive_done_o          = 1'b1;
       refresh_o               = 1'b0;
       to_tail_o               = 1'b0;
-      level_rec_o.head        = ext_next_i;
-    end else if (size_i && (!(refresh_i && !ext_alone_i) || store_free_i)) begin
+      level_rec_o.head        = order_rsp_i.next;
+    end else if (size_i) begin
       advance_o = 1'b1;
       remaining_o = remaining_i - fill_i;
       level_rec_o.total_qty = level_rec_i.total_qty - fill_i;
@@ -104,18 +106,11 @@ module ame_match_sweep_writeback
       order_rsp_o.body.display_qty = refresh_i ? slice_shown_i :
           order_rsp_i.body.display_qty - fill_i;
       slice_take_o = refresh_i;
-      level_gone_o = passive_done_i && ext_alone_i;
-      to_tail_o = refresh_i && !ext_alone_i;
+      level_gone_o = passive_done_i && alone_i;
+      to_tail_o = refresh_i && !alone_i;
       old_tail_o = level_rec_i.tail;
       if (passive_done_i || to_tail_o) begin
-        level_rec_o.head = ext_next_i;
-      end
-      if (to_tail_o) begin
-        store_push_o        = 1'b1;
-        store_req_o.op      = STORE_WRITE;
-        store_req_o.handle  = level_rec_i.tail;
-        store_req_o.we_next = 1'b1;
-        store_req_o.next    = order_i;
+        level_rec_o.head = order_rsp_i.next;
       end
     end
 
@@ -137,13 +132,15 @@ module ame_match_sweep_writeback
       if (refresh_i) begin
         level_rec_o.display_qty = level_rec_i.display_qty + slice_shown_i;
         store_push_o            = 1'b1;
-        store_req_o.op          = STORE_WRITE;
-        store_req_o.handle      = order_rsp_i.next;
+        store_req_o.op          = to_tail_i ? STORE_WRITE_PAIR : STORE_WRITE;
+        store_req_o.handle      = extension;
         store_req_o.we_body     = 1'b1;
         store_req_o.body        = ext_body;
+        store_req_o.prev        = old_tail_i;
+        store_req_o.next        = order_i;
       end
       if (to_tail_i) begin
-        level_rec_o.tail = order_rsp_i.next;
+        level_rec_o.tail = order_i;
         keep_o           = 1'b1;
       end
     end

@@ -144,6 +144,17 @@ async def alternating_stp(dut):
 
 
 @cocotb.test()
+async def iceberg_level(dut):
+    """Ten icebergs showing 2 of 6 on one level, each filled once and refreshed to the tail by one
+    buy, so that every fill needs both records of the next iceberg and two writes."""
+    env = await setup(dut, "iceberg_level", (13,))
+    s = env.stream
+    await env.run([s.event(CMD_SET_LIMITS, instrument=13, arg=3 << 32)])
+    resting = [s.new(1 + order % 7, 13, SELL, 300, 6, orig=2) for order in range(10)]
+    await sweep(env, resting, s.new(0, 13, BUY, 300, 20), 10)
+
+
+@cocotb.test()
 async def head_fills_whole(dut):
     """An order that the head of the first level fills whole does not wait for the order behind
     the head, which is read ahead only when a second fill may follow."""

@@ -11,12 +11,9 @@ import ame_sim  # noqa: E402
 OTHERS = ("ame_top", "ame_ingress", "ame_seq", "ame_session", "ame_report", "ame_egress",
           "ame_journal", "ame_regs", "ame_reset_sync")
 TESTS = ["thin_window", "deep_levels", "spread_words", "iceberg_refresh", "alternating_refresh",
-         "alternating_stp", "head_fills_whole", "stops"]
+         "alternating_stp", "iceberg_level", "head_fills_whole", "stops"]
 
-# Known failing, listed in the README: a level that alternates plain orders and refreshing
-# icebergs needs 9 cycles of dependent store reads for every two fills, so its first pass runs
-# at 5 cycles between fills
-KNOWN_FAILING = {"alternating_refresh", "alternating_stp"}
+KNOWN_FAILING = set()
 
 
 def cases():
