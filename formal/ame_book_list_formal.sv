@@ -926,7 +926,8 @@ module ame_book_list_formal
   // other one has never been used, and the same holds for the pool's level ids. The ownership
   // words and their summary bits agree with the bodies, as the store keeps them. Level 0 holds
   // the handles below split_i and level 1 the rest of the live ones, each in handle order, which
-  // keeps the first links concrete enough for the solver.
+  // keeps the first links concrete enough for the solver. An iceberg's extension takes the handle
+  // right after its main record and is skipped by the links.
 `ifdef FORMAL
   if (Preload) begin : g_preload
     logic [63:0] owned[NumPorts];
@@ -984,11 +985,22 @@ module ame_book_list_formal
         assume (32'(u_pool.bump_q) == (32'(u_store.bump_q) > 32'(split_i) ? 2 :
                                        (split_i != '0 ? 1 : 0)));
         assume (split_i != '0 || u_store.bump_q == '0);
+        assume (!ext_q[0] && !ext_q[split_i[IndexW-1:0]]);
         for (int h = 0; h < NumHandles; h++) begin
           if (32'(h) < 32'(u_store.bump_q)) begin
-            assume (32'(body[h].level) == (32'(h) < 32'(split_i) ? 0 : 1) || ext_q[h]);
-            if (32'(h) + 1 < 32'(u_store.bump_q) && 32'(h) + 1 != 32'(split_i)) begin
-              assume (32'(next_link[h]) == h + 1);
+            if (ext_q[h]) begin
+              assume (32'(extension_level(next_link[h])) == (32'(h) < 32'(split_i) ? 0 : 1));
+            end else if (body[h].kind == KIND_ICEBERG_MAIN) begin
+              assume (32'(body_extension(body[h])) == h + 1);
+              assume (32'(h) + 1 < 32'(u_store.bump_q) && ext_q[(h+1)%NumHandles]);
+              if (32'(h) + 2 < 32'(u_store.bump_q) && 32'(h) + 2 != 32'(split_i)) begin
+                assume (32'(next_link[h]) == h + 2);
+              end
+            end else begin
+              assume (32'(body[h].level) == (32'(h) < 32'(split_i) ? 0 : 1));
+              if (32'(h) + 1 < 32'(u_store.bump_q) && 32'(h) + 1 != 32'(split_i)) begin
+                assume (32'(next_link[h]) == h + 1);
+              end
             end
           end
         end
@@ -1037,8 +1049,8 @@ module ame_book_list_formal
       unlink_store_req.we_next;
 
   // A refresh writes the extension's body, and one to the tail links the old tail to the iceberg
-  assign refresh_tail = sweep_store_push && sweep_store_req.op == STORE_WRITE &&
-      sweep_store_req.we_next;
+  // in the same pair write
+  assign refresh_tail = sweep_store_push && sweep_store_req.op == STORE_WRITE_PAIR;
   logic ext_write, tail_linked_q;
 
   assign ext_write = sweep_store_push && sweep_store_req.op == STORE_WRITE &&

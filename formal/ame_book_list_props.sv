@@ -26,17 +26,51 @@ module ame_book_list_props
 
   typedef logic [CountW-1:0] count_t;
 
-  // Records of each level by their bodies
-  // A live order names its level in its body, and an iceberg adds its extension behind it.
+  // Level of every live record
+  // A plain order names its level in its body. An iceberg's main record names its extension
+  // instead, and the extension's next link names the level. An extension is found through the
+  // main record that names it, and a main record through an extension it names.
+  level_id_t             level_of   [NumHandles];
+  logic [NumHandles-1:0] owner_found;
+  logic [NumHandles-1:0] is_main;
+
+  always_comb begin
+    for (int h = 0; h < NumHandles; h++) begin
+      handle_t extension;
+      extension      = body_extension(body_i[h]);
+      is_main[h]     = !ext_i[h] && body_i[h].kind == KIND_ICEBERG_MAIN;
+      level_of[h]    = body_i[h].level;
+      owner_found[h] = !ext_i[h];
+      if (ext_i[h]) begin
+        level_of[h] = extension_level(next_i[h]);
+        owner_found[h] = 1'b0;
+        for (int m = 0; m < NumHandles; m++) begin
+          if (!free_i[m] && !ext_i[m] && body_i[m].kind == KIND_ICEBERG_MAIN &&
+              32'(body_extension(body_i[m])) == h) begin
+            owner_found[h] = 1'b1;
+          end
+        end
+      end else if (is_main[h]) begin
+        level_of[h] = '0;
+        owner_found[h] = 1'b0;
+        if (32'(extension) < NumHandles && ext_i[extension[IndexW-1:0]] &&
+            !free_i[extension[IndexW-1:0]]) begin
+          level_of[h] = extension_level(next_i[extension[IndexW-1:0]]);
+          owner_found[h] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Records of each level, one for every order
   count_t records[NumIds];
 
   always_comb begin
     for (int l = 0; l < NumIds; l++) begin
       records[l] = '0;
       for (int h = 0; h < NumHandles; h++) begin
-        if (!free_i[h] && !ext_i[h] && 32'(body_i[h].level) == l) begin
-          records[l] = records[l] + count_t'(1) +
-              count_t'(body_i[h].kind == KIND_ICEBERG_MAIN);
+        if (!free_i[h] && !ext_i[h] && 32'(level_of[h]) == l) begin
+          records[l] = records[l] + count_t'(1);
         end
       end
     end
@@ -56,21 +90,21 @@ module ame_book_list_props
   logic                  accounted;
 
   // Walk from the head
-  // The record behind an iceberg main record is its extension, whose previous link holds display
-  // bits, so that link is never compared. The head's previous and the tail's next link are left
-  // stale by the engines and are not read.
+  // Only main and plain records are in a list, and each main record brings its extension along
+  // as a member. The extension's previous link holds display bits and is never compared. The
+  // head's previous and the tail's next link are left stale by the engines and are not read.
   always_comb begin
     no_repeat    = 1'b1;
     totals_match = '1;
     for (int l = 0; l < NumIds; l++) begin
       handle_t walk;
       handle_t previous;
-      logic    behind_main;
+      handle_t extension;
       qty_t    total;
       qty_t    shown;
       // Only the hidden quantity of an extension is summed
       // verilator lint_off UNUSEDSIGNAL
-      iceberg_ext_t extension;
+      iceberg_ext_t part;
       // verilator lint_on UNUSEDSIGNAL
 
       not_empty[l] = !level_live_i[l] || records[l] != '0;
@@ -80,17 +114,13 @@ module ame_book_list_props
       member[l] = '0;
       total = '0;
       shown = '0;
-      extension = '0;
+      part = '0;
       walk = head_i[l];
       previous = '0;
-      behind_main = 1'b0;
       for (int i = 0; i < NumHandles; i++) begin
         if (level_live_i[l] && 32'(i) < 32'(records[l])) begin
-          if (32'(walk) >= NumHandles || free_i[walk[IndexW-1:0]] ||
-              ext_i[walk[IndexW-1:0]] != behind_main) begin
-            own_records[l] = 1'b0;
-          end
-          if (!behind_main && 32'(body_i[walk[IndexW-1:0]].level) != l) begin
+          if (32'(walk) >= NumHandles || free_i[walk[IndexW-1:0]] || ext_i[walk[IndexW-1:0]] ||
+              32'(level_of[walk[IndexW-1:0]]) != l) begin
             own_records[l] = 1'b0;
           end
           if (member[l][walk[IndexW-1:0]]) begin
@@ -99,18 +129,25 @@ module ame_book_list_props
           if ((walk == tail_i[l]) != (32'(i) + 1 == 32'(records[l]))) begin
             reaches_tail[l] = 1'b0;
           end
-          if (i > 0 && !behind_main && prev_i[walk[IndexW-1:0]] != previous) begin
+          if (i > 0 && prev_i[walk[IndexW-1:0]] != previous) begin
             links_agree[l] = 1'b0;
           end
-          if (behind_main) begin
-            extension = iceberg_ext_t'(body_i[walk[IndexW-1:0]]);
-            total = total + extension.hidden_qty;
-          end else begin
-            total = total + body_i[walk[IndexW-1:0]].display_qty;
-            shown = shown + body_i[walk[IndexW-1:0]].display_qty;
-          end
+          total = total + body_i[walk[IndexW-1:0]].display_qty;
+          shown = shown + body_i[walk[IndexW-1:0]].display_qty;
           member[l][walk[IndexW-1:0]] = 1'b1;
-          behind_main = !behind_main && body_i[walk[IndexW-1:0]].kind == KIND_ICEBERG_MAIN;
+          if (is_main[walk[IndexW-1:0]]) begin
+            extension = body_extension(body_i[walk[IndexW-1:0]]);
+            if (32'(extension) >= NumHandles || !owner_found[walk[IndexW-1:0]]) begin
+              own_records[l] = 1'b0;
+            end else begin
+              if (member[l][extension[IndexW-1:0]]) begin
+                no_repeat = 1'b0;
+              end
+              part = iceberg_ext_t'(body_i[extension[IndexW-1:0]]);
+              total = total + part.hidden_qty;
+              member[l][extension[IndexW-1:0]] = 1'b1;
+            end
+          end
           previous = walk;
           walk = next_i[walk[IndexW-1:0]];
         end
@@ -139,30 +176,10 @@ module ame_book_list_props
   // Neighbour checks
   // These read one link away from each handle, so a solver handles them far more easily than the
   // walks. They leave out only a ring of records that no head reaches, which the walks catch.
-  logic [NumHandles-1:0] owner_found;
   logic [NumHandles-1:0] forward_ok;
   logic [NumHandles-1:0] backward_ok;
   logic [    NumIds-1:0] ends_ok;
   logic [    NumIds-1:0] sums_ok;
-  level_id_t             level_of    [NumHandles];
-
-  // Level of every live record, an extension's through the main record that links to it
-  always_comb begin
-    for (int h = 0; h < NumHandles; h++) begin
-      level_of[h]    = body_i[h].level;
-      owner_found[h] = !ext_i[h];
-      if (ext_i[h]) begin
-        level_of[h] = '0;
-        for (int m = 0; m < NumHandles; m++) begin
-          if (!free_i[m] && !ext_i[m] && body_i[m].kind == KIND_ICEBERG_MAIN &&
-              32'(next_i[m]) == h) begin
-            level_of[h]    = body_i[m].level;
-            owner_found[h] = 1'b1;
-          end
-        end
-      end
-    end
-  end
 
   always_comb begin
     for (int h = 0; h < NumHandles; h++) begin
@@ -189,17 +206,17 @@ module ame_book_list_props
         if (!owner_found[h] || 32'(level) >= NumIds || !level_live_i[level[$clog2(NumIds)-1:0]]) begin
           forward_ok[h] = 1'b0;
         end
-        if (!is_tail && (32'(behind) >= NumHandles || free_i[behind[IndexW-1:0]] ||
-            level_of[behind[IndexW-1:0]] != level ||
-            ext_i[behind[IndexW-1:0]] != (!ext_i[h] && body_i[h].kind == KIND_ICEBERG_MAIN) ||
-            (!ext_i[behind[IndexW-1:0]] && prev_i[behind[IndexW-1:0]] != handle_t'(h)))) begin
+        if (!ext_i[h] && !is_tail && (32'(behind) >= NumHandles || free_i[behind[IndexW-1:0]] ||
+            level_of[behind[IndexW-1:0]] != level || ext_i[behind[IndexW-1:0]] ||
+            prev_i[behind[IndexW-1:0]] != handle_t'(h))) begin
           forward_ok[h] = 1'b0;
         end
-        if (is_tail && !ext_i[h] && body_i[h].kind == KIND_ICEBERG_MAIN) begin
+        if (ext_i[h] && is_tail) begin
           forward_ok[h] = 1'b0;
         end
         if (!ext_i[h] && !is_head && (32'(ahead) >= NumHandles || free_i[ahead[IndexW-1:0]] ||
-            level_of[ahead[IndexW-1:0]] != level || next_i[ahead[IndexW-1:0]] != handle_t'(h))) begin
+            level_of[ahead[IndexW-1:0]] != level || ext_i[ahead[IndexW-1:0]] ||
+            next_i[ahead[IndexW-1:0]] != handle_t'(h))) begin
           backward_ok[h] = 1'b0;
         end
         if (ext_i[h] && is_head) begin
@@ -235,6 +252,7 @@ module ame_book_list_props
       sums_ok[l] = !level_live_i[l] || (total == total_i[l] && shown == display_i[l]);
       ends_ok[l] = !level_live_i[l] || (32'(head_i[l]) < NumHandles && 32'(tail_i[l]) < NumHandles &&
           !free_i[head_i[l][IndexW-1:0]] && !free_i[tail_i[l][IndexW-1:0]] &&
+          !ext_i[head_i[l][IndexW-1:0]] && !ext_i[tail_i[l][IndexW-1:0]] &&
           32'(level_of[head_i[l][IndexW-1:0]]) == l && 32'(level_of[tail_i[l][IndexW-1:0]]) == l);
     end
   end
