@@ -394,3 +394,26 @@ the specification alone, in the same way as the plan.
        bulk cancel gains a term for each iceberg a filter skips.
      - ``unit/book::test_bulk_pace`` (a session of icebergs only, skipped
        and then cancelled, and icebergs among the orders of every case)
+   * - Three dependent reads per plain and iceberg pair. With the extension
+       linked behind its main record, a level that alternates plain orders
+       and refreshing icebergs takes three chained store reads for every two
+       fills, 9 cycles against the 8 that two fills allow. Fills came up to
+       5 cycles apart on six pairs, 7 on twenty and 6 with self-trade
+       cancels of refreshed slices.
+     - serious
+     - The extension leaves the level list, so the order behind an iceberg
+       and its extension are each one read behind the main record, and a
+       chase unit keeps two reads out on its capture slot. A plain fill after
+       an STP cancel is paced as after a fill.
+     - ``unit/book::alternating_refresh``, ``unit/book::alternating_stp``,
+       ``top::IcebergLevelRateTest``, ``top::LongIcebergLevelRateTest``
+   * - Five store requests per fill on a level of refreshing icebergs. Each
+       refresh to the tail read the main record and the extension and wrote
+       the old tail's link, the extension and the main record, five requests
+       on a port that takes four in the 4 cycles of a fill.
+     - serious
+     - The old tail's next link and the extension's hidden quantity go in
+       one pair write (``STORE_WRITE_PAIR``), which leaves four requests per
+       fill, two reads and two writes.
+     - ``unit/book::iceberg_level`` (ten icebergs on one level, each filled
+       once and refreshed)

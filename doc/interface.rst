@@ -719,7 +719,7 @@ The pass runs inside the FOK's own message and holds the sequence behind it
 for at most 16 cycles plus 4 cycles per level it visits, or, with an STP
 group, 4 cycles per order it visits and 2 more for each iceberg among them.
 An iceberg costs more because the pass reads its extension too, for the
-hidden quantity and for the link to the next order.
+hidden quantity, once the main record has named it.
 
 Post-only orders
 ~~~~~~~~~~~~~~~~
@@ -887,20 +887,22 @@ Icebergs
 An iceberg rests with displayed quantity ``min(display, open)`` and keeps the
 rest as hidden quantity. It takes two handles: its main record, which sits in
 the level FIFO like any order and is the only one in the session's ownership
-bitmap, and an extension record right behind it, which holds the hidden
-quantity in 32 bits of its body and the display quantity in the other 19
-bits of its body and 13 bits of its previous link, because the extension
-always follows its main record and needs no previous link. The extension is
-linked into the level FIFO right after its main record (the main record's
-next link names it, and the order behind the iceberg links back to the
-extension), so it is the level's tail when the iceberg is the last order
-there. It is never the head of a level and never seen by the ports.
+bitmap, and an extension record, which holds the hidden quantity in 32 bits
+of its body and the display quantity in the other 19 bits of its body and 13
+bits of its previous link. The extension sits in no list. The main record's
+body names it in place of a level id (its two spare bits and its 12-bit level
+field hold the extension's handle), and the extension's next link holds the
+iceberg's level id instead. The main record's next link names the order
+behind the iceberg, and that order's previous link names the main record, so
+the main record is the level's tail when the iceberg is the last order there.
+The extension is never the head or the tail of a level and never seen by the
+ports.
 
 A fill takes at most the displayed quantity. When the displayed quantity is
 used up and hidden quantity is left, the order refreshes: it displays
-``min(display, hidden)``, its hidden quantity drops by that amount, and it
-moves with its extension to the tail of its level, behind every order at that
-price. A refresh within a sweep counts as a fill of the sweep, and the
+``min(display, hidden)``, its hidden quantity drops by that amount, and its
+main record moves to the tail of its level, behind every order at that price.
+The extension stays where it is and only its hidden quantity is written. A refresh within a sweep counts as a fill of the sweep, and the
 refreshed slice is met again by the same aggressor when it reaches it in
 time order. An iceberg with nothing hidden left rests as a plain order until
 it is filled.
@@ -2087,9 +2089,16 @@ after the next.
 
 A store read takes 3 cycles from its push to the cycle in which its record
 can be used, and a chase unit pushes the read that a record names in the
-cycle the record arrives. Following the links therefore costs 3 cycles for a
-plain order and 6 for an iceberg, whose main record names its extension and
-whose extension names the next order. Each unit has one read out at a time.
+cycle the record arrives. Following the links therefore costs 3 cycles per
+order. An iceberg's main record names both the order behind it and its
+extension, so when it arrives the unit reads the extension first and the
+next order in the cycle after. A level of icebergs therefore costs at most 4
+cycles per iceberg to follow, as much as its fill. Each unit has up to two
+reads out,
+so the store channel lets a capture slot have two reads out and shows each
+answer in the cycle it arrives. A unit that was cleared with reads out drops
+their answers, and a unit with no read out waits for another engine's read
+on its slot to land before it reads.
 
 The store has one request port, which is given in this order of priority:
 
@@ -2101,8 +2110,8 @@ The store has one request port, which is given in this order of priority:
 
 A chase unit stops after the record whose handle equals the level's working
 tail, and goes on when a refresh moves the tail. The sweep ends a level only
-when the handle it has just consumed (a plain order, or the extension of an
-iceberg) equals the working tail, never on a link that was read earlier.
+when the handle it has just consumed (a plain order or an iceberg's main
+record) equals the working tail, never on a link that was read earlier.
 
 A level move is made in the cycle in which the main record of the next
 level's head arrives, or later. Before the first fill of a message, when the
@@ -2132,8 +2141,9 @@ free for the chase units.
      -
    * - iceberg refreshing to the tail
      - sizing, no request
-     - link write into the old tail
-     - extension write (hidden quantity)
+     - no request
+     - pair write of the extension's hidden quantity and the old tail's next
+       link
      - fill record with the main record write (display quantity and
        previous link)
    * - iceberg refreshing in place (alone in its level)
@@ -2147,18 +2157,73 @@ free for the chase units.
      - free of the main record
      - fill record with the free of the extension
 
-The worst shape for the port is a level that alternates plain orders and
-icebergs, each iceberg refreshing to the tail. A plain order and an iceberg
-then need 4 requests of the fill engine and 3 reads (the plain order, the
-iceberg's main record and its extension), which is 7 requests in the 8
-cycles that two fills of 4 cycles allow. The reads depend on one another,
-however, and the three records of such a pair take 9 cycles to follow. The
-two orders held ahead cover the difference only for the first pair or two of
-a level, so the first pass over a long level of that shape cannot hold 4
-cycles between fills, whatever the port schedule. A plain fill whose next
-order is still being read, or is an iceberg with nothing read behind it,
-therefore waits until 4 cycles after the fill before it, which spreads the
-time the reads need over the fills instead of leaving one long gap.
+The pair write (``STORE_WRITE_PAIR``) writes the extension's body and the
+old tail's next link, two handles in two RAMs, in one request. An STP cancel
+takes 5 cycles: sizing, two cycles without a request, the free of the main
+record, and the cancel record with the free of the extension. An iceberg
+kept from its refresh needs no read when the chase meets it again.
+
+The table counts the requests of each sweep shape on the port and on each
+RAM, with the reads of the chase units, which read all three RAMs. A free
+writes the next link of the free list's last handle unless the list is
+empty, which the table counts as one next-link write. The port bounds every
+shape, and the reads of each order depend only on its main record, so every
+shape holds 4 cycles between fills.
+
+.. list-table:: Store requests per fill of each sweep shape
+   :header-rows: 1
+
+   * - Shape
+     - Reads
+     - Fill engine
+     - Port
+     - Next RAM
+     - Prev RAM
+     - Body RAM
+   * - plain orders, each filled whole
+     - 1
+     - 1 (free with the record)
+     - 2
+     - 2
+     - 1
+     - 1
+   * - icebergs, each filled once and refreshed to the tail
+     - 2 (main record, extension)
+     - 2 (pair write, main record write)
+     - 4
+     - 3
+     - 3
+     - 4
+   * - plain orders and refreshing icebergs in turn, per pair of fills
+     - 3
+     - 3 (free, pair write, main record write)
+     - 6
+     - 5
+     - 4
+     - 5
+   * - refreshed icebergs filled whole, read from the store
+     - 2
+     - 2 (free of the main record and of the extension)
+     - 4
+     - 4
+     - 2
+     - 2
+   * - STP cancel of a refreshed slice, kept or read
+     - 0 or 2
+     - 2 (frees)
+     - 2 or 4 in 5 cycles
+     - 2 or 4
+     - 0 or 2
+     - 0 or 2
+
+In the alternating shape the chase follows a plain order, a main record and
+the next plain order in 6 cycles, and the extension read goes in the cycle
+after the main record's answer, so the two orders held ahead stay complete.
+A plain fill whose next order is still being read, or is an iceberg with
+nothing read behind it, waits until 4 cycles after the fill or STP cancel
+before it. An STP cancel's frees take the port from the reads behind it, and
+this spreads the time those reads need over the fills instead of leaving one
+long gap.
 
 A refreshed iceberg goes to the tail and is met again when the chase reaches
 the old tail's new link. Its own records are written by the same refresh, so
@@ -2179,14 +2244,14 @@ which no chase unit holds, or is resolved as below.
    * - Write
      - Copy read ahead
      - Action
-   * - refresh to the tail, link write into the old tail
+   * - refresh to the tail, the old tail's next link in the pair write
      - the old tail's record in the current unit (an order held, the last
        record of the chain, a read that lands later) and in the kept
        icebergs
      - the new link (the refreshed iceberg's main handle) is forwarded into
-       every copy, from the cycle after the extension write until the next
+       every copy, from the cycle after the pair write until the next
        refresh or level move
-   * - refresh to the tail, main record and extension writes
+   * - refresh to the tail, the extension's body and the main record write
      - the refreshed iceberg, met again behind the old tail
      - not read while kept, the chase unit takes the kept copy, which is
        shown in the same cycle as the forwarded link and the new working
@@ -2199,8 +2264,8 @@ which no chase unit holds, or is resolved as below.
      - none needed, the level stream keeps it exact
    * - FOK pass reads on capture slot 0, then the restart
      - both units, cleared at the start of the message
-     - a unit whose slot still has a read out waits for it to land before
-       it reads
+     - a unit whose slot still has another engine's read out waits for it
+       to land before it reads
    * - level move, end of the sweep
      - the old level's unit, or both
      - cleared, reads in flight land and are dropped, and the forwarded link
@@ -2599,6 +2664,11 @@ find is not taken in that cycle.
      - ``handle``, and the same relink fields
      - gives an extension's handle back, with the same relink
      - none
+   * - ``STORE_WRITE_PAIR``
+     - ``handle``, ``we_body``, ``body``, ``next`` and ``prev``
+     - writes the body of ``handle`` when ``we_body`` is set, and ``next``
+       into the next link of handle ``prev``
+     - none
    * - ``STORE_OWN_FIND``
      - ``session``, and ``handle`` as the bound
      - finds the session's lowest owned handle at or above the bound
@@ -2613,3 +2683,10 @@ level: the free of the cancelled order sets the prev link of the order behind
 it to the order in front, and a ``STORE_WRITE`` sets the next link of the
 order in front. The sweep, unlink, replace and uncross engines send their
 frees with ``we_prev`` low.
+
+A pair write likewise leaves the prev-link RAM idle and takes the address of
+its next-link write from ``prev``, which must be a live handle other than
+``handle``. The sweep uses it for a refresh to the tail, with the extension
+in ``handle`` and the old tail in ``prev``. An extension's allocation or free
+leaves the ownership bitmap alone, so it is taken in the cycle after an
+ownership write as well.
