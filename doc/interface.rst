@@ -2549,6 +2549,11 @@ request from registers and leave ``go_i`` to gate the push.
      - in the first cycle after the release in which the store takes a
        request
      - in the next such cycle
+   * - bulk engine, every cancel (``Hold``)
+     - in the first cycle after the cancelled outcome in which the store
+       takes a request, with the relink of a middle order
+     - after the next-link write of the order in front, held back with
+       ``hold_ext_i`` until that write is gone
 
 The unlink and replace engines delete the map entry by key before the free,
 and the bulk engine sends the map delete with the cancelled outcome, so they
@@ -2613,11 +2618,6 @@ the level message once the outcome port is free.
 Order store requests
 ~~~~~~~~~~~~~~~~~~~~
 
-   * - bulk engine, every cancel (``Hold``)
-     - in the first cycle after the cancelled outcome in which the store
-       takes a request, with the relink of a middle order
-     - after the next-link write of the order in front, held back with
-       ``hold_ext_i`` until that write is gone
 The order store (``ame_order_store``) keeps a next link, a prev link and a
 body for every handle, each in its own RAM, and an ownership bitmap for every
 session, 64 handles to a word. It takes at most one request a cycle and
