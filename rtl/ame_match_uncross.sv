@@ -4,9 +4,10 @@
 // Each side keeps its current level and the next one from its own walk (bids on walk 0, asks on
 // walk 1), and a head unit per side keeps the head order ready with the order behind it already
 // read. A fill is decided in one cycle once both heads are known, the level records and head
-// quantities are updated in the next, and the issue unit sends out the fill's writes, frees, map
+// quantities are updated in the next, and the issue unit sends out the fill's frees, links, map
 // deletes, level removes and outcomes. The next fill can be decided as soon as the issue unit has
-// sent the last request of the one before.
+// sent the last request of the one before. The head units hold the records that the fills change
+// and write them back at the end.
 
 `include "ame_assert.svh"
 
@@ -101,6 +102,7 @@ module ame_match_uncross
   logic done_q[NumSides], done_d[NumSides];
   logic refresh_q[NumSides], refresh_d[NumSides];
   logic to_tail_q[NumSides], to_tail_d[NumSides];
+  logic kept_q[NumSides], kept_d[NumSides];
   logic ext_op_q[NumSides], ext_op_d[NumSides];
   logic gone_q[NumSides], gone_d[NumSides];
   logic popped_q[NumSides], popped_d[NumSides];
@@ -122,6 +124,10 @@ module ame_match_uncross
   logic head_to_tail[NumSides];
   logic head_update[NumSides];
   logic head_level_valid[NumSides];
+  logic head_keep[NumSides];
+  logic keep_room[NumSides];
+  logic flush;
+  logic flushed;
 
   // Issue unit
   logic remove_load;
@@ -136,7 +142,7 @@ module ame_match_uncross
   logic [NumSides-1:0] link_issued;
   logic read_picked;
   logic read_pushed;
-  logic issue_store_want;
+  logic issue_store_first;
   logic issue_store_push;
   store_req_t issue_store_req;
   logic issue_lx_push;
@@ -165,6 +171,7 @@ module ame_match_uncross
 
   assign busy_o  = state_q != UX_IDLE;
   assign running = state_q == UX_RUN;
+  assign flush   = state_q inside {UX_END_BID, UX_END_ASK} && !issue_busy;
 
   // Walks over both sides
   always_comb begin
@@ -197,6 +204,8 @@ module ame_match_uncross
       .idle_i          (state_q == UX_IDLE),
       .running_i       (running),
       .post_i          (post_q),
+      .flush_i         (flush),
+      .flushed_o       (flushed),
       .level_valid_i   (head_level_valid),
       .level_rec_i     (lv_rec_q),
       .next_valid_i    (nl_valid_q),
@@ -210,6 +219,7 @@ module ame_match_uncross
       .pop_i           (head_pop),
       .move_level_i    (head_move),
       .to_tail_i       (head_to_tail),
+      .keep_i          (head_keep),
       .update_i        (head_update),
       .body_i          (new_body),
       .hidden_i        (new_hidden),
@@ -223,10 +233,11 @@ module ame_match_uncross
       .shown_o         (head_shown),
       .open_o          (head_open),
       .ext_low_o       (head_ext_low),
+      .keep_room_o     (keep_room),
       .store_ready_i,
       .store_got_i,
       .store_rsp_i,
-      .issue_want_i    (issue_store_want),
+      .issue_first_i   (issue_store_first),
       .issue_push_i    (issue_store_push),
       .issue_req_i     (issue_store_req),
       .read_picked_o   (read_picked),
@@ -258,7 +269,7 @@ module ame_match_uncross
     for (int s = 0; s < NumSides; s++) begin
       fill_done[s] = taken[s] && (!iceberg_head[s] || head_hidden[s] == '0);
       fill_refresh[s] = taken[s] && iceberg_head[s] && head_hidden[s] != '0;
-      at_tail[s] = (iceberg_head[s] ? head[s].next : head[s].handle) == lv_rec_q[s].tail;
+      at_tail[s] = head[s].handle == lv_rec_q[s].tail;
       fill_gone[s] = fill_done[s] && at_tail[s];
       moves_on[s] = fill_gone[s] && !fill_last && nl_ok_q[s];
       // The prepared order behind the head, whose handle is right also where the head's own
@@ -275,6 +286,7 @@ module ame_match_uncross
       head_pop[s]     = decide && (fill_done[s] || (fill_refresh[s] && !at_tail[s]));
       head_move[s]    = decide && moves_on[s];
       head_to_tail[s] = decide && fill_refresh[s] && !at_tail[s];
+      head_keep[s]    = head_to_tail[s] && keep_room[s];
       head_update[s]  = post_q && !popped_q[s];
     end
   end
@@ -312,6 +324,7 @@ module ame_match_uncross
     done_d       = done_q;
     refresh_d    = refresh_q;
     to_tail_d    = to_tail_q;
+    kept_d       = kept_q;
     ext_op_d     = ext_op_q;
     gone_d       = gone_q;
     popped_d     = popped_q;
@@ -341,6 +354,16 @@ module ame_match_uncross
       end
 
       UX_RUN: begin
+        // Iceberg display back onto the level, a cycle after the fill took it off. A fill decided
+        // in the same cycle may move the side to its next level, so that record goes in after.
+        if (adjust_q) begin
+          for (int s = 0; s < NumSides; s++) begin
+            if (refresh_q[s]) begin
+              lv_rec_d[s].display_qty = lv_rec_q[s].display_qty + shown_q[s];
+            end
+          end
+        end
+
         // Both heads known: size the fill, and move an emptied level on to the next one at once
         if (decide) begin
           post_d = 1'b1;
@@ -355,6 +378,7 @@ module ame_match_uncross
             done_d[s]       = fill_done[s];
             refresh_d[s]    = fill_refresh[s];
             to_tail_d[s]    = fill_refresh[s] && !at_tail[s];
+            kept_d[s]       = head_keep[s];
             ext_op_d[s]     = iceberg_head[s] && taken[s];
             gone_d[s]       = fill_gone[s];
             popped_d[s]     = head_pop[s];
@@ -389,21 +413,12 @@ module ame_match_uncross
               end
               if (to_tail_q[s]) begin
                 lv_rec_d[s].head = succ_q[s];
-                lv_rec_d[s].tail = hd_q[s].next;
+                lv_rec_d[s].tail = hd_q[s].handle;
               end
             end
           end
           if (last_q || stuck_q) begin
             state_d = UX_END_BID;
-          end
-        end
-
-        // Iceberg display back onto the level, a cycle after the fill took it off
-        if (adjust_q) begin
-          for (int s = 0; s < NumSides; s++) begin
-            if (refresh_q[s]) begin
-              lv_rec_d[s].display_qty = lv_rec_q[s].display_qty + shown_q[s];
-            end
           end
         end
       end
@@ -417,8 +432,8 @@ module ame_match_uncross
               lv_rec_d[s].display_qty = lv_rec_q[s].display_qty + shown_q[s];
             end
           end
-        end else if (issue_busy) begin
-          // wait for the last fill's requests
+        end else if (issue_busy || !flushed) begin
+          // wait for the last fill's requests and the write-back of the heads
         end else if (lv_gone_q[state_q==UX_END_ASK] || !lv_valid_q[state_q==UX_END_ASK]) begin
           state_d = state_q == UX_END_ASK ? UX_IDLE : UX_END_ASK;
           done_o  = state_q == UX_END_ASK;
@@ -510,6 +525,7 @@ module ame_match_uncross
     done_q       <= done_d;
     refresh_q    <= refresh_d;
     to_tail_q    <= to_tail_d;
+    kept_q       <= kept_d;
     ext_op_q     <= ext_op_d;
     gone_q       <= gone_d;
     popped_q     <= popped_d;
@@ -553,6 +569,7 @@ module ame_match_uncross
       .done_i        (done_q),
       .refresh_i     (refresh_q),
       .to_tail_i     (to_tail_q),
+      .kept_i        (kept_q),
       .ext_op_i      (ext_op_q),
       .gone_i        (gone_q),
       .old_tail_i    (old_tail_q),
@@ -576,7 +593,7 @@ module ame_match_uncross
       .link_issued_o (link_issued),
       .store_ready_i (store_ready_i && !read_picked),
       .store_wanted_i(read_picked),
-      .store_want_o  (issue_store_want),
+      .store_first_o (issue_store_first),
       .store_push_o  (issue_store_push),
       .store_req_o   (issue_store_req),
       .map_ready_i   (map_ready_i),

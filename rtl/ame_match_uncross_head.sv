@@ -2,8 +2,10 @@
 //
 // We keep the side's head order ready for the fill decision and read the order behind it ahead of
 // time: the next one in the level, or the head of the next level once the head is the level's last
-// order. An iceberg is read as its main record and then its extension, which sits behind it. One
-// read is in flight at a time, so one store capture slot serves the side.
+// order. An iceberg's main record names both the order behind it and its extension, so both reads
+// follow the main record's. Icebergs refreshed to the tail wait in a small keep until the head
+// comes round to them again, and the records we hold are written back only at the end of the
+// uncross, so a fill that leaves its heads in place writes nothing.
 
 `include "ame_assert.svh"
 
@@ -41,6 +43,13 @@ module ame_match_uncross_head
     input  logic       got_i,
     input  store_rsp_t rsp_i,
 
+    // Write-back of the records we hold, once the fills are done
+    input  logic       flush_i,
+    output logic       flush_want_o,
+    output store_req_t flush_req_o,
+    input  logic       flush_push_i,
+    output logic       flushed_o,
+
     // Head as the fill decision sees it
     output logic                            ready_o,
     output logic                            next_known_o,
@@ -50,12 +59,15 @@ module ame_match_uncross_head
     output qty_t                            shown_o,
     output qty_t                            open_o,
     output logic       [ExtDisplayLowW-1:0] ext_low_o,
+    output logic                            keep_room_o,
 
-    // Changes from the fill: the head leaves (done, or refreshed to the tail), or stays with new
-    // quantities, and the level moves on when it is gone
+    // Changes from the fill: the head leaves (done, or refreshed to the tail and then kept or
+    // written out), or stays with new quantities, and the level moves on when it is gone. The new
+    // quantities come in the cycle after the decision, also for a kept head.
     input logic        pop_i,
     input logic        move_level_i,
     input logic        to_tail_i,
+    input logic        keep_i,
     input handle_t     old_tail_i,
     input handle_t     refreshed_i,
     input logic        update_i,
@@ -77,6 +89,8 @@ module ame_match_uncross_head
 
   typedef struct packed {
     logic                      in_next;
+    logic                      main_dirty;
+    logic                      ext_dirty;
     handle_t                   handle;
     store_rsp_t                main;
     qty_t                      hidden;
@@ -84,8 +98,10 @@ module ame_match_uncross_head
     qty_t                      shown;
     qty_t                      open;
     logic [ExtDisplayLowW-1:0] ext_low;
-    handle_t                   ext_next;
   } entry_t;
+
+  localparam int unsigned KeepDepth = 4;
+  localparam int unsigned KeepPtrW = $clog2(KeepDepth);
 
   entry_state_e head_state_q, head_state_d;
   entry_state_e next_state_q, next_state_d;
@@ -101,6 +117,15 @@ module ame_match_uncross_head
   handle_t relink_next_q, relink_next_d;
   logic hold_q, hold_d;
 
+  // Kept icebergs, in refresh order, and the one leaving the head for the keep
+  logic keep_valid;
+  logic keep_full;
+  entry_t keep_front;
+  logic keep_take;
+  logic keep_drop;
+  logic leave_valid_q;
+  entry_t leave_q;
+
   // Store answer of the entry in flight
   iceberg_ext_t ext_in;
   qty_t         ext_display;
@@ -109,6 +134,10 @@ module ame_match_uncross_head
   assign ext_in      = iceberg_ext_t'(rsp_i.body);
   assign ext_display = {rsp_i.prev[ExtDisplayHighW-1:0], ext_in.display_low};
   assign iceberg_in  = FeatIceberg && rsp_i.body.kind == KIND_ICEBERG_MAIN;
+
+  function automatic qty_t smaller(qty_t a, qty_t b);
+    return a <= b ? a : b;
+  endfunction
 
   function automatic entry_t answered(entry_t entry, entry_state_e state, store_rsp_t rsp,
                                       iceberg_ext_t ext, qty_t display);
@@ -119,12 +148,11 @@ module ame_match_uncross_head
       result.open = rsp.body.display_qty;
     end
     if (state == ENT_EXT_WAIT) begin
-      result.ext_next = rsp.next;
-      result.ext_low  = ext.display_low;
-      result.hidden   = ext.hidden_qty;
-      result.peak     = display;
-      result.shown    = display <= ext.hidden_qty ? display : ext.hidden_qty;
-      result.open     = entry.main.body.display_qty + ext.hidden_qty;
+      result.ext_low = ext.display_low;
+      result.hidden  = ext.hidden_qty;
+      result.peak    = display;
+      result.shown   = smaller(display, ext.hidden_qty);
+      result.open    = entry.main.body.display_qty + ext.hidden_qty;
     end
     return result;
   endfunction
@@ -150,6 +178,10 @@ module ame_match_uncross_head
     return result;
   endfunction
 
+  function automatic logic main_known(entry_state_e state);
+    return state inside {ENT_EXT_READ, ENT_EXT_WAIT, ENT_READY};
+  endfunction
+
   // The order behind the head. When the head leaves in this cycle, the prepared order becomes the
   // head and we look for the order behind it at once. Its read goes out from the next cycle, so
   // that the store port of the decision cycle is left to the fill's own requests.
@@ -160,41 +192,27 @@ module ame_match_uncross_head
     handle_t handle;
   } succ_t;
 
-  // Only the links, kind and level of the entry are read
+  // Only the links and the handle of the entry are read
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic succ_t successor(
-      entry_t base, logic moving, handle_t level_tail, handle_t next_tail, logic beyond_valid,
-      logic beyond_ok, handle_t beyond_head, logic after_valid, logic after_ok, handle_t after_head,
-      logic relink, handle_t relink_tail, handle_t relink_next, logic ready);
+      entry_t base, logic known, logic moving, handle_t level_tail, handle_t next_tail,
+      logic beyond_valid, logic beyond_ok, handle_t beyond_head, logic after_valid, logic after_ok,
+      handle_t after_head, logic relink, handle_t relink_tail, handle_t relink_next);
     succ_t   result;
-    logic    iceberg;
-    handle_t last;
     handle_t tail;
     logic    valid;
     logic    ok;
     handle_t head;
-    iceberg = FeatIceberg && base.main.body.kind == KIND_ICEBERG_MAIN;
-    last = iceberg ? base.main.next : base.handle;
     tail = base.in_next ? next_tail : level_tail;
     valid = base.in_next ? after_valid : beyond_valid;
     ok = base.in_next ? after_ok : beyond_ok;
     head = base.in_next ? after_head : beyond_head;
-    result = '{
-        found: 1'b0,
-        none: 1'b0,
-        in_next: 1'b0,
-        handle: iceberg ? base.ext_next : base.main.next
-    };
-    // Before its record is back, an order is known to end the level when its own handle is the
-    // tail, because an iceberg's tail is its extension.
-    if (!ready) begin
-      last = base.handle;
-    end
-    if (relink && last == relink_tail) begin
+    result = '{found: 1'b0, none: 1'b0, in_next: 1'b0, handle: base.main.next};
+    if (relink && base.handle == relink_tail) begin
       result.found  = 1'b1;
       result.handle = relink_next;
-    end else if (last != tail) begin
-      result.found = ready;
+    end else if (base.handle != tail) begin
+      result.found = known;
     end else if (base.in_next && !moving) begin
       result.none = 1'b1;
     end else if (valid) begin
@@ -211,6 +229,10 @@ module ame_match_uncross_head
   succ_t next_succ;
   logic  head_seek;
   logic  next_seek;
+  logic  head_hit;
+  logic  next_hit;
+  logic  head_wait;
+  logic  next_wait;
   logic  head_wants;
   logic  next_wants;
   logic  succ_wants;
@@ -220,6 +242,7 @@ module ame_match_uncross_head
 
   assign head_succ = successor(
       head_q,
+      main_known(head_state_q),
       1'b0,
       level_tail_i,
       next_tail_i,
@@ -231,11 +254,11 @@ module ame_match_uncross_head
       '0,
       relink_q,
       relink_tail_q,
-      relink_next_q,
-      head_state_q == ENT_READY
+      relink_next_q
   );
   assign next_succ = successor(
       next_q,
+      main_known(next_state_q),
       move_level_i,
       level_tail_i,
       next_tail_i,
@@ -247,13 +270,19 @@ module ame_match_uncross_head
       after_head_i,
       to_tail_i,
       old_tail_i,
-      refreshed_i,
-      next_state_q == ENT_READY
+      refreshed_i
   );
-  assign head_seek = head_state_q inside {ENT_MAIN_READ, ENT_MAIN_WAIT, ENT_EXT_READ, ENT_EXT_WAIT,
-                                          ENT_READY} && next_state_q == ENT_EMPTY;
-  assign next_seek = pop_i && next_state_q inside {ENT_MAIN_READ, ENT_MAIN_WAIT, ENT_EXT_READ,
-                                                   ENT_EXT_WAIT, ENT_READY};
+  assign head_seek = !flush_i && head_state_q != ENT_EMPTY && next_state_q == ENT_EMPTY;
+  assign next_seek = pop_i && next_state_q != ENT_EMPTY && next_state_q != ENT_NONE;
+
+  // A successor that is the front of the keep comes from there. One that is on its way into the
+  // keep is waited for, because its new quantities arrive a cycle after the decision. The head
+  // looks for its successor only while no prepared order is known, which is never in a decision
+  // cycle, so only the prepared order's search sees a head kept in this cycle.
+  assign head_hit = keep_valid && !head_succ.in_next && head_succ.handle == keep_front.handle;
+  assign next_hit = keep_valid && !next_succ.in_next && next_succ.handle == keep_front.handle;
+  assign head_wait = leave_valid_q && !head_succ.in_next && head_succ.handle == leave_q.handle;
+  assign next_wait = keep_i && !next_succ.in_next && next_succ.handle == refreshed_i;
 
   // One read in flight per side, because the side has one capture slot. A read is answered
   // ReadLatency cycles after its push when the store takes it at once, and we count the cycles so
@@ -270,9 +299,12 @@ module ame_match_uncross_head
   assign slot_free = !slot_busy || got_i;
 
   // Read port: the head in flight first, then the prepared order, then a new one
-  assign head_wants = (head_state_q == ENT_MAIN_READ && !hold_q) || head_state_q == ENT_EXT_READ;
-  assign next_wants = (next_state_q == ENT_MAIN_READ && !hold_q) || next_state_q == ENT_EXT_READ;
-  assign succ_wants = head_seek && head_succ.found && !hold_q && !head_wants && !next_wants;
+  assign head_wants = !flush_i && ((head_state_q == ENT_MAIN_READ && !hold_q) ||
+                                   head_state_q == ENT_EXT_READ);
+  assign next_wants = !flush_i && ((next_state_q == ENT_MAIN_READ && !hold_q) ||
+                                   next_state_q == ENT_EXT_READ);
+  assign succ_wants = head_seek && head_succ.found && !head_hit && !head_wait && !hold_q &&
+      !head_wants && !next_wants;
   assign head_reads = slot_free && head_wants;
   assign next_reads = slot_free && next_wants;
   assign succ_want  = slot_free && succ_wants;
@@ -285,11 +317,54 @@ module ame_match_uncross_head
     if (head_state_q == ENT_MAIN_READ && head_wants) begin
       read_handle_o = head_q.handle;
     end else if (head_wants) begin
-      read_handle_o = head_q.main.next;
+      read_handle_o = body_extension(head_q.main.body);
     end else if (next_state_q == ENT_MAIN_READ && next_wants) begin
       read_handle_o = next_q.handle;
     end else if (next_wants) begin
-      read_handle_o = next_q.main.next;
+      read_handle_o = body_extension(next_q.main.body);
+    end
+  end
+
+  // Write-back: the head, the prepared order and then the keep in order, each main record before
+  // its extension. A kept iceberg leaves the keep with its last write.
+  logic head_held;
+  logic next_held;
+  logic flush_head;
+  logic flush_next;
+  logic flush_keep;
+  // Only the fields written back are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_t flush_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic flush_ext;
+
+  assign head_held = head_state_q == ENT_READY && (head_q.main_dirty || head_q.ext_dirty);
+  assign next_held = next_state_q == ENT_READY && (next_q.main_dirty || next_q.ext_dirty);
+  assign flush_head = head_held;
+  assign flush_next = !head_held && next_held;
+  assign flush_keep = !head_held && !next_held && keep_valid;
+  assign flush_entry = flush_head ? head_q : flush_next ? next_q : keep_front;
+  assign flush_ext = !flush_entry.main_dirty;
+  assign flush_want_o = flush_i && (head_held || next_held || keep_valid);
+  assign flushed_o = !head_held && !next_held && !keep_valid && !leave_valid_q;
+  assign keep_drop = flush_push_i && flush_keep && (flush_ext || !keep_front.ext_dirty);
+
+  always_comb begin
+    flush_req_o    = '0;
+    flush_req_o.op = STORE_WRITE;
+    if (flush_ext) begin
+      flush_req_o.handle  = body_extension(flush_entry.main.body);
+      flush_req_o.we_body = 1'b1;
+      flush_req_o.body    = order_body_t'(iceberg_ext_t'{
+          display_low: flush_entry.ext_low,
+          hidden_qty: flush_entry.hidden
+      });
+    end else begin
+      flush_req_o.handle  = flush_entry.handle;
+      flush_req_o.we_body = 1'b1;
+      flush_req_o.body    = flush_entry.main.body;
+      flush_req_o.we_prev = 1'b1;
+      flush_req_o.prev    = flush_entry.main.prev;
     end
   end
 
@@ -302,6 +377,7 @@ module ame_match_uncross_head
     relink_tail_d = relink_tail_q;
     relink_next_d = relink_next_q;
     hold_d        = hold_q && !writes_done_i;
+    keep_take     = 1'b0;
 
     // Answers and pushed reads
     if (got_i) begin
@@ -316,6 +392,16 @@ module ame_match_uncross_head
       next_state_d = pushed_state(next_state_q);
     end
 
+    // Written back
+    if (flush_push_i && flush_head) begin
+      head_d.main_dirty = 1'b0;
+      head_d.ext_dirty  = head_q.ext_dirty && !flush_ext;
+    end
+    if (flush_push_i && flush_next) begin
+      next_d.main_dirty = 1'b0;
+      next_d.ext_dirty  = next_q.ext_dirty && !flush_ext;
+    end
+
     // The first head of the uncross comes from the level record
     if (head_state_q == ENT_EMPTY && level_valid_i) begin
       head_d       = to_read(level_head_i, 1'b0);
@@ -324,10 +410,13 @@ module ame_match_uncross_head
 
     // Fill changes, which the decision makes only with the head and its successor known
     if (update_i) begin
-      head_d.main.body = body_i;
-      head_d.hidden    = hidden_i;
-      head_d.open      = open_i;
-      head_d.shown     = head_q.peak <= hidden_i ? head_q.peak : hidden_i;
+      head_d.main.body  = body_i;
+      head_d.hidden     = hidden_i;
+      head_d.open       = open_i;
+      head_d.shown      = smaller(head_q.peak, hidden_i);
+      head_d.main_dirty = 1'b1;
+      head_d.ext_dirty  = head_q.ext_dirty || (FeatIceberg &&
+                                               head_q.main.body.kind == KIND_ICEBERG_MAIN);
     end
     if (pop_i) begin
       head_d       = next_d;
@@ -335,8 +424,10 @@ module ame_match_uncross_head
       if (move_level_i) begin
         head_d.in_next = 1'b0;
       end
-      next_state_d = ENT_EMPTY;
-      relink_d     = 1'b0;
+      next_state_d      = ENT_EMPTY;
+      next_d.main_dirty = 1'b0;
+      next_d.ext_dirty  = 1'b0;
+      relink_d          = 1'b0;
     end
     if (to_tail_i) begin
       relink_d      = 1'b1;
@@ -346,11 +437,25 @@ module ame_match_uncross_head
     end
 
     // The order behind the head
-    if (next_seek && next_succ.found) begin
+    if (next_seek && next_succ.found && next_wait) begin
+      next_state_d = ENT_EMPTY;
+    end else if (next_seek && next_succ.found && next_hit) begin
+      next_d         = keep_front;
+      next_d.in_next = 1'b0;
+      next_state_d   = ENT_READY;
+      keep_take      = 1'b1;
+    end else if (next_seek && next_succ.found) begin
       next_d       = to_read(next_succ.handle, next_succ.in_next);
       next_state_d = ENT_MAIN_READ;
     end else if (next_seek && next_succ.none) begin
       next_state_d = ENT_NONE;
+    end else if (head_seek && head_succ.found && head_wait) begin
+      next_state_d = ENT_EMPTY;
+    end else if (head_seek && head_succ.found && head_hit) begin
+      next_d         = keep_front;
+      next_d.in_next = 1'b0;
+      next_state_d   = ENT_READY;
+      keep_take      = 1'b1;
     end else if (head_seek && head_succ.found) begin
       next_d       = to_read(head_succ.handle, head_succ.in_next);
       next_state_d = read_push_i && succ_want ? ENT_MAIN_WAIT : ENT_MAIN_READ;
@@ -391,43 +496,125 @@ module ame_match_uncross_head
   end
 
   always_ff @(posedge clk_i) begin
-    head_q.in_next <= head_d.in_next;
-    head_q.handle  <= head_d.handle;
-    head_q.main    <= head_d.main;
-    head_q.open    <= head_d.open;
-    next_q.in_next <= next_d.in_next;
-    next_q.handle  <= next_d.handle;
-    next_q.main    <= next_d.main;
-    next_q.open    <= next_d.open;
-    relink_tail_q  <= relink_tail_d;
-    relink_next_q  <= relink_next_d;
+    head_q.in_next    <= head_d.in_next;
+    head_q.main_dirty <= head_d.main_dirty;
+    head_q.handle     <= head_d.handle;
+    head_q.main       <= head_d.main;
+    head_q.open       <= head_d.open;
+    next_q.in_next    <= next_d.in_next;
+    next_q.main_dirty <= next_d.main_dirty;
+    next_q.handle     <= next_d.handle;
+    next_q.main       <= next_d.main;
+    next_q.open       <= next_d.open;
+    relink_tail_q     <= relink_tail_d;
+    relink_next_q     <= relink_next_d;
   end
 
-  // Iceberg fields
+  // Iceberg fields and the keep
   if (FeatIceberg) begin : g_iceberg
+    entry_t keep_q[KeepDepth];
+    logic [KeepPtrW-1:0] keep_read_q;
+    logic [KeepPtrW-1:0] keep_write_q;
+    logic [KeepPtrW:0] keep_count_q;
+    logic [KeepPtrW-1:0] keep_back;
+    entry_t kept;
+
     always_ff @(posedge clk_i) begin
-      head_q.hidden   <= head_d.hidden;
-      head_q.peak     <= head_d.peak;
-      head_q.shown    <= head_d.shown;
-      head_q.ext_low  <= head_d.ext_low;
-      head_q.ext_next <= head_d.ext_next;
-      next_q.hidden   <= next_d.hidden;
-      next_q.peak     <= next_d.peak;
-      next_q.shown    <= next_d.shown;
-      next_q.ext_low  <= next_d.ext_low;
-      next_q.ext_next <= next_d.ext_next;
+      head_q.ext_dirty <= head_d.ext_dirty;
+      head_q.hidden    <= head_d.hidden;
+      head_q.peak      <= head_d.peak;
+      head_q.shown     <= head_d.shown;
+      head_q.ext_low   <= head_d.ext_low;
+      next_q.ext_dirty <= next_d.ext_dirty;
+      next_q.hidden    <= next_d.hidden;
+      next_q.peak      <= next_d.peak;
+      next_q.shown     <= next_d.shown;
+      next_q.ext_low   <= next_d.ext_low;
     end
+
+    assign keep_valid  = keep_count_q != '0;
+    assign keep_full   = keep_count_q == (KeepPtrW + 1)'(KeepDepth);
+    assign keep_back   = keep_write_q - 1'b1;
+    assign keep_front  = keep_q[keep_read_q];
+    assign keep_room_o = !keep_full;
+
+    // The refreshed head as it enters the keep, with the quantities of its fill and the old tail
+    // as its previous order
+    always_comb begin
+      kept                 = leave_q;
+      kept.main.body       = body_i;
+      kept.hidden          = hidden_i;
+      kept.open            = open_i;
+      kept.shown           = smaller(leave_q.peak, hidden_i);
+      kept.main_dirty      = 1'b1;
+      kept.ext_dirty       = 1'b1;
+      kept.in_next         = 1'b0;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        leave_valid_q <= 1'b0;
+        keep_read_q   <= '0;
+        keep_write_q  <= '0;
+        keep_count_q  <= '0;
+      end else if (clear_i) begin
+        leave_valid_q <= 1'b0;
+        keep_read_q   <= '0;
+        keep_write_q  <= '0;
+        keep_count_q  <= '0;
+      end else begin
+        leave_valid_q <= keep_i;
+        if (leave_valid_q) begin
+          keep_write_q <= keep_write_q + 1'b1;
+        end
+        if (keep_take || keep_drop) begin
+          keep_read_q <= keep_read_q + 1'b1;
+        end
+        keep_count_q <= keep_count_q + (KeepPtrW + 1)'(leave_valid_q) -
+            (KeepPtrW + 1)'(keep_take || keep_drop);
+      end
+    end
+
+    // A refresh behind the last kept iceberg links it to the new tail in our copy as well
+    always_ff @(posedge clk_i) begin
+      if (keep_i) begin
+        leave_q           <= head_q;
+        leave_q.main.prev <= old_tail_i;
+      end
+      if (to_tail_i && keep_valid && keep_q[keep_back].handle == old_tail_i) begin
+        keep_q[keep_back].main.next <= refreshed_i;
+      end
+      if (flush_push_i && flush_keep && !flush_ext) begin
+        keep_q[keep_read_q].main_dirty <= 1'b0;
+      end
+      if (leave_valid_q) begin
+        keep_q[keep_write_q] <= kept;
+      end
+    end
+
+    `AME_ASSERT(KeepWithRoom_A, keep_i |-> !keep_full && to_tail_i, clk_i, rst_ni)
+    `AME_ASSERT(KeepTakeHeld_A, keep_take |-> keep_valid, clk_i, rst_ni)
+    `AME_ASSERT(KeepTakeNotFlushed_A, !(keep_take && keep_drop), clk_i, rst_ni)
+    `AME_ASSERT(KeepCount_A, keep_count_q <= (KeepPtrW + 1)'(KeepDepth), clk_i, rst_ni)
+    `AME_COVER(KeepTaken_C, keep_take, clk_i, rst_ni)
+    `AME_COVER(KeepFull_C, to_tail_i && keep_full, clk_i, rst_ni)
   end else begin : g_no_iceberg
-    assign head_q.hidden   = '0;
-    assign head_q.peak     = '0;
-    assign head_q.shown    = '0;
-    assign head_q.ext_low  = '0;
-    assign head_q.ext_next = '0;
-    assign next_q.hidden   = '0;
-    assign next_q.peak     = '0;
-    assign next_q.shown    = '0;
-    assign next_q.ext_low  = '0;
-    assign next_q.ext_next = '0;
+    assign head_q.ext_dirty = 1'b0;
+    assign head_q.hidden    = '0;
+    assign head_q.peak      = '0;
+    assign head_q.shown     = '0;
+    assign head_q.ext_low   = '0;
+    assign next_q.ext_dirty = 1'b0;
+    assign next_q.hidden    = '0;
+    assign next_q.peak      = '0;
+    assign next_q.shown     = '0;
+    assign next_q.ext_low   = '0;
+    assign keep_valid       = 1'b0;
+    assign keep_full        = 1'b1;
+    assign keep_front       = '0;
+    assign keep_room_o      = 1'b0;
+    assign leave_valid_q    = 1'b0;
+    assign leave_q          = '0;
   end
 
   assign ready_o       = head_state_q == ENT_READY;
@@ -449,5 +636,7 @@ module ame_match_uncross_head
   `AME_ASSERT(PushWhenWanted_A, read_push_i |-> read_want_o, clk_i, rst_ni)
   `AME_ASSERT(PopWithSuccessor_A, pop_i |-> ready_o && next_known_o, clk_i, rst_ni)
   `AME_ASSERT(ReadHandleKnown_A, read_want_o |-> !$isunknown(read_handle_o), clk_i, rst_ni)
+  `AME_ASSERT(FlushWhenWanted_A, flush_push_i |-> flush_want_o, clk_i, rst_ni)
+  `AME_ASSERT(NoReadInFlush_A, !(flush_i && read_push_i), clk_i, rst_ni)
 
 endmodule

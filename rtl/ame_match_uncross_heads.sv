@@ -1,10 +1,12 @@
 // Head units of both sides of the uncross, bids on capture slot 0 and asks on slot 1, and the
 // store port that their reads share with the issue unit.
 //
-// Head reads go first, bids before asks, and the issue unit next. When both want the port they
-// take turns, which also keeps two frees apart, because the store takes a free only every other
-// cycle. The request on the port is chosen from registers alone, and a capture slot's answer,
-// which arrives late in the cycle, only decides whether a read that waits for it is pushed.
+// The issue unit goes first while it has more than one request left, and the head reads, bids
+// before asks, take the other cycles. The store takes no free in the cycle after a main record's
+// free, and the reads fill those gaps, so the frees and reads of a fill interleave. The request on the port is chosen from
+// registers alone, and a capture slot's answer, which arrives late in the cycle, only decides
+// whether a read that waits for it is pushed. Once the fills are done, the heads write back the
+// records they hold, bids first.
 
 `include "ame_assert.svh"
 
@@ -20,6 +22,8 @@ module ame_match_uncross_heads
     input logic idle_i,
     input logic running_i,
     input logic post_i,
+    input logic flush_i,
+    output logic flushed_o,
 
     // Levels of each side, the current one, the next one and the one the walk offers
     input logic                       level_valid_i[NumSides],
@@ -37,6 +41,7 @@ module ame_match_uncross_heads
     input logic        pop_i           [NumSides],
     input logic        move_level_i    [NumSides],
     input logic        to_tail_i       [NumSides],
+    input logic        keep_i          [NumSides],
     input logic        update_i        [NumSides],
     input order_body_t body_i          [NumSides],
     input qty_t        hidden_i        [NumSides],
@@ -51,11 +56,12 @@ module ame_match_uncross_heads
     output qty_t                            shown_o      [NumSides],
     output qty_t                            open_o       [NumSides],
     output logic       [ExtDisplayLowW-1:0] ext_low_o    [NumSides],
+    output logic                            keep_room_o  [NumSides],
 
     input  logic             store_ready_i,
     input  logic       [1:0] store_got_i,
     input  store_rsp_t       store_rsp_i        [2],
-    input  logic             issue_want_i,
+    input  logic             issue_first_i,
     input  logic             issue_push_i,
     input  store_req_t       issue_req_i,
     output logic             read_picked_o,
@@ -73,7 +79,10 @@ module ame_match_uncross_heads
   logic    read_due   [NumSides];
   handle_t read_handle[NumSides];
   logic    read_push  [NumSides];
-  logic    read_turn_q;
+  logic       flush_want[NumSides];
+  store_req_t flush_req [NumSides];
+  logic       flush_push[NumSides];
+  logic       flushed   [NumSides];
 
   for (genvar s = 0; s < NumSides; s++) begin : g_head
     ame_match_uncross_head #(
@@ -84,7 +93,7 @@ module ame_match_uncross_heads
         .clear_i      (idle_i),
         .level_valid_i(level_valid_i[s]),
         .level_head_i (level_rec_i[s].head),
-        .level_tail_i (post_i && posted_to_tail_i[s] ? posted_head_i[s].next : level_rec_i[s].tail),
+        .level_tail_i (post_i && posted_to_tail_i[s] ? posted_head_i[s].handle : level_rec_i[s].tail),
         .next_valid_i (next_valid_i[s]),
         .next_ok_i    (next_ok_i[s]),
         .next_head_i  (next_rec_i[s].head),
@@ -99,6 +108,11 @@ module ame_match_uncross_heads
         .read_push_i  (read_push[s]),
         .got_i        (store_got_i[s]),
         .rsp_i        (store_rsp_i[s]),
+        .flush_i      (flush_i),
+        .flush_want_o (flush_want[s]),
+        .flush_req_o  (flush_req[s]),
+        .flush_push_i (flush_push[s]),
+        .flushed_o    (flushed[s]),
         .ready_o      (ready_o[s]),
         .next_known_o (next_known_o[s]),
         .next_handle_o(next_handle_o[s]),
@@ -107,9 +121,11 @@ module ame_match_uncross_heads
         .shown_o      (shown_o[s]),
         .open_o       (open_o[s]),
         .ext_low_o    (ext_low_o[s]),
+        .keep_room_o  (keep_room_o[s]),
         .pop_i        (pop_i[s]),
         .move_level_i (move_level_i[s]),
         .to_tail_i    (to_tail_i[s]),
+        .keep_i       (keep_i[s]),
         .old_tail_i   (level_rec_i[s].tail),
         .refreshed_i  (head_o[s].handle),
         .update_i     (update_i[s]),
@@ -126,7 +142,7 @@ module ame_match_uncross_heads
   // read goes out if the slot is free by then. An answer that comes later than due leaves the port
   // unused for the cycle, and one that comes earlier lets the read wait a cycle.
   logic offer[NumSides];
-  logic turn_ok;
+  logic port_ok;
   logic pick;
   logic pick_ask;
   logic read_go;
@@ -135,8 +151,8 @@ module ame_match_uncross_heads
     assign offer[s] = read_want[s] && (!read_busy[s] || read_due[s]);
   end
 
-  assign turn_ok  = !idle_i && (!issue_want_i || read_turn_q);
-  assign pick     = turn_ok && (offer[Bid] || offer[Ask]);
+  assign port_ok  = !idle_i && !flush_i && !issue_first_i;
+  assign pick     = port_ok && (offer[Bid] || offer[Ask]);
   assign pick_ask = !offer[Bid];
 
   assign read_go = store_ready_i && pick &&
@@ -146,27 +162,25 @@ module ame_match_uncross_heads
   assign read_picked_o = pick;
   assign read_pushed_o = read_go;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_turn_q <= 1'b1;
-    end else if (read_pushed_o) begin
-      read_turn_q <= 1'b0;
-    end else if (issue_push_i) begin
-      read_turn_q <= 1'b1;
-    end
-  end
+  // Write-back, while the issue unit is idle and no read goes out
+  assign flush_push[Bid] = store_ready_i && flush_want[Bid];
+  assign flush_push[Ask] = store_ready_i && flush_want[Ask] && !flush_want[Bid];
+  assign flushed_o       = flushed[Bid] && flushed[Ask];
 
   // A read carries the issue unit's other fields, which the store does not look at for a read
   always_comb begin
-    store_push_o    = issue_push_i || read_go;
+    store_push_o    = issue_push_i || read_go || flush_push[Bid] || flush_push[Ask];
     store_capture_o = {read_push[Ask], read_push[Bid]};
     store_req_o     = issue_req_i;
-    if (pick) begin
+    if (flush_i) begin
+      store_req_o = flush_want[Bid] ? flush_req[Bid] : flush_req[Ask];
+    end else if (pick) begin
       store_req_o.op     = STORE_READ;
       store_req_o.handle = pick_ask ? read_handle[Ask] : read_handle[Bid];
     end
   end
 
   `AME_ASSERT(IssueNotPicked_A, issue_push_i |-> !pick, clk_i, rst_ni)
+  `AME_ASSERT(IssueIdleInFlush_A, flush_i |-> !issue_first_i && !issue_push_i, clk_i, rst_ni)
 
 endmodule

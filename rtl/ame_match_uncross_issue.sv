@@ -1,8 +1,10 @@
 // Request issue of the uncross execution. In the cycle after a fill's decision we form its store
-// writes and frees, map deletes and outcomes from the two heads and load them, and then send them
-// out as the channels take them. The first store request goes out in the load cycle already when
-// no head read takes the store then. The level removes are loaded in the decision cycle itself,
-// so that they are on their way to the level index's remove queue one cycle earlier.
+// frees and links, map deletes and outcomes from the two heads and load them, and then send them
+// out as the channels take them. A head that stays, or an iceberg kept by its head unit, is
+// written back by the head unit at the end, so only an iceberg refreshed while its keep is full
+// is written here. The first store request goes out in the load cycle already when no head read
+// takes the store then. The level removes are loaded in the decision cycle itself, so that they
+// are on their way to the level index's remove queue one cycle earlier.
 
 `include "ame_assert.svh"
 
@@ -22,6 +24,7 @@ module ame_match_uncross_issue
     input logic                            done_i      [NumSides],
     input logic                            refresh_i   [NumSides],
     input logic                            to_tail_i   [NumSides],
+    input logic                            kept_i      [NumSides],
     input logic                            ext_op_i    [NumSides],
     input logic                            gone_i      [NumSides],
     input handle_t                         old_tail_i  [NumSides],
@@ -51,7 +54,7 @@ module ame_match_uncross_issue
 
     input  logic       store_ready_i,
     input  logic       store_wanted_i,
-    output logic       store_want_o,
+    output logic       store_first_o,
     output logic       store_push_o,
     output store_req_t store_req_o,
 
@@ -75,6 +78,9 @@ module ame_match_uncross_issue
   localparam int unsigned OpLink = 2;
 
   logic [NumOps-1:0] ops_q, ops_d;
+  logic [NumOps-1:0] free_ops_q;
+  logic free_gap_q;
+  logic free_pushed;
   logic [NumSides-1:0] map_q, map_d;
   logic [NumSides-1:0] remove_q, remove_d;
   logic [NumSides-1:0] remove_left;
@@ -90,15 +96,22 @@ module ame_match_uncross_issue
   qty_t fill_q;
 
   logic [NumOps-1:0] ops;
+  logic [NumOps-1:0] free_ops;
+  logic [NumOps-1:0] ready_ops;
   store_req_t op_req[NumOps];
   logic picked;
+  logic written[NumSides];
 
   // Requests of the fill
   always_comb begin
     for (int s = 0; s < NumSides; s++) begin
-      ops[s*OpsPerSide+OpMain] = 1'b1;
-      ops[s*OpsPerSide+OpExt]  = ext_op_i[s];
+      written[s]               = to_tail_i[s] && !kept_i[s];
+      ops[s*OpsPerSide+OpMain] = done_i[s] || written[s];
+      ops[s*OpsPerSide+OpExt]  = ext_op_i[s] && (done_i[s] || written[s]);
       ops[s*OpsPerSide+OpLink] = to_tail_i[s];
+      free_ops[s*OpsPerSide+OpMain] = done_i[s];
+      free_ops[s*OpsPerSide+OpExt]  = done_i[s];
+      free_ops[s*OpsPerSide+OpLink] = 1'b0;
       body_o[s]                = head_i[s].body;
       for (int op = 0; op < OpsPerSide; op++) begin
         op_req[s*OpsPerSide+op] = '0;
@@ -127,7 +140,7 @@ module ame_match_uncross_issue
         op_req[s*OpsPerSide+OpMain].prev    = old_tail_i[s];
       end
 
-      op_req[s*OpsPerSide+OpExt].handle = head_i[s].next;
+      op_req[s*OpsPerSide+OpExt].handle = body_extension(head_i[s].body);
       if (done_i[s]) begin
         op_req[s*OpsPerSide+OpExt].op = STORE_FREE_EXT;
       end else begin
@@ -167,23 +180,30 @@ module ame_match_uncross_issue
     end
 
     // One store request a cycle, in the order main record, extension, link, bid side first. In
-    // the load cycle that is the bid's main record, straight from the fill, when no head read
-    // wants the store. A request is only read with store_push_o, so ready and wanted gate the
-    // push and stay off the request mux, and the head subtract meets a single select.
-    picked = 1'b0;
+    // the load cycle that is the bid's main record, straight from the fill, when the bid has one
+    // and no head read wants the store. A request is only read with store_push_o, so ready and
+    // wanted gate the push and stay off the request mux, and the head subtract meets a single
+    // select. No free follows a main record's free in the next cycle, because the store takes it
+    // a cycle late and would hold up the reads behind it, so a later request may go first. An
+    // extension's free leaves the ownership bitmap alone, so anything may follow it.
+    picked      = 1'b0;
+    free_pushed = 1'b0;
     if (load_i) begin
       store_req_o = op_req[Bid*OpsPerSide+OpMain];
-      if (store_ready_i && !store_wanted_i) begin
+      if (ops[Bid*OpsPerSide+OpMain] && !(free_gap_q && done_i[Bid]) && store_ready_i &&
+          !store_wanted_i) begin
         store_push_o                 = 1'b1;
+        free_pushed                  = done_i[Bid];
         ops_d[Bid*OpsPerSide+OpMain] = 1'b0;
       end
     end else begin
       for (int op = 0; op < NumOps; op++) begin
-        if (ops_q[op] && !picked) begin
+        if (ready_ops[op] && !picked) begin
           picked      = 1'b1;
           store_req_o = op_req_q[op];
           if (store_ready_i) begin
             store_push_o = 1'b1;
+            free_pushed  = free_ops_q[op] && op % OpsPerSide == OpMain;
             ops_d[op]    = 1'b0;
             if (op % OpsPerSide == OpLink) begin
               link_issued_o[op/OpsPerSide] = 1'b1;
@@ -254,14 +274,21 @@ module ame_match_uncross_issue
   assign remove_d = remove_load_i ? {remove_i[Ask], remove_i[Bid]} : remove_left;
 
   assign busy_o = ops_q != '0 || map_q != '0 || remove_q != '0 || emit_q != '0;
-  assign store_want_o = load_i ? ops != '0 : ops_q != '0;
+  // The issue unit goes ahead of the head reads while it has two or more requests left, so that
+  // its frees spread out, and lets the reads go first for its last one, which may then go out in
+  // the cycle of the next decision.
+  assign store_first_o = load_i ?
+      ops[Bid*OpsPerSide+OpMain] && !(free_gap_q && done_i[Bid]) && (ops & (ops - 1'b1)) != '0 :
+      ready_ops != '0 && (ops_q & (ops_q - 1'b1)) != '0;
 
   // Drained after this cycle: at most one request left of each kind, and its channel ready. We
   // form it from the registers so that each ready input only meets the last gates. A load never
-  // drains, because it sets the ask's main record.
+  // drains, because it always sets the fill's outcome.
   logic store_drained, map_drained, remove_drained, emit_drained;
 
-  assign store_drained = (ops_q & (ops_q - 1'b1)) == '0 && (ops_q == '0 || store_ready_i);
+  assign ready_ops = ops_q & ~(free_gap_q ? free_ops_q : '0);
+  assign store_drained = (ops_q & (ops_q - 1'b1)) == '0 &&
+      (ops_q == '0 || (store_ready_i && ready_ops != '0));
   assign map_drained = (map_q & (map_q - 1'b1)) == '0 && (map_q == '0 || map_ready_i);
   assign remove_drained = (remove_q & (remove_q - 1'b1)) == '0 && (remove_q == '0 || lx_ready_i);
   assign emit_drained = (emit_q & (emit_q - 1'b1)) == '0 && (emit_q == '0 || out_free_i);
@@ -271,11 +298,13 @@ module ame_match_uncross_issue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ops_q    <= '0;
+      free_gap_q <= 1'b0;
       map_q    <= '0;
       remove_q <= '0;
       emit_q   <= '0;
     end else begin
       ops_q    <= ops_d;
+      free_gap_q <= free_pushed;
       map_q    <= map_d;
       remove_q <= remove_d;
       emit_q   <= emit_d;
@@ -285,6 +314,7 @@ module ame_match_uncross_issue
   always_ff @(posedge clk_i) begin
     if (load_i) begin
       op_req_q   <= op_req;
+      free_ops_q <= free_ops;
       leaves_q   <= leaves_o;
       md_price_q <= md_price_i;
       gone_q     <= gone_i;
