@@ -417,3 +417,26 @@ the specification alone, in the same way as the plan.
        fill, two reads and two writes.
      - ``unit/book::iceberg_level`` (ten icebergs on one level, each filled
        once and refreshed)
+   * - The uncross with icebergs heading both sides. Each refresh wrote the
+       main record, the extension and, when the iceberg moved, the old tail's
+       link, and the refreshed iceberg was read back when it came round, so
+       two refreshes and the two heads' reads took about 8 store requests
+       where 4 cycles allow 4. Fills came 8 to 9 cycles apart.
+     - serious
+     - The head units hold the records that fills change and write them back
+       after the last fill, and keep up to four icebergs refreshed to the
+       tail, so a refresh costs at most the old tail's link. Frees are spread
+       and the issue unit yields the port to the head reads for its last
+       request. Fills now come at most 5 cycles apart, when an iceberg not
+       yet read becomes the head at once and its two chained reads take 8
+       cycles. Listed as a known issue with the measured figure.
+     - ``unit/book::test_uncross_fill_rate`` (``bid_icebergs``,
+       ``ask_icebergs``), known failing
+   * - The display an iceberg refresh gives back to its level was added in
+       the cycle after the fill, also when the next fill, decided in that
+       cycle, moved the side to its next level. The new level then took the
+       old level's display, and its level message went negative.
+     - serious
+     - The refresh's display is added before the decision's level move, so
+       the move wins.
+     - ``unit/book::test_uncross_units`` (``random_books``)

@@ -2279,27 +2279,114 @@ next one of each side, taken from its own walk (bids on walk 0, asks on walk
 1). A head unit per side holds the head order of the current level and reads
 the order behind it ahead of time, that is the next order of the level, or the
 head of the next level when the head is the level's last order. An iceberg is
-read as its main record and then its extension. Bids use store capture slot 0
-and asks slot 1, and each side has one read out at a time.
+read as its main record and then its extension, whose handle is in the main
+body. The order behind an iceberg is named by the main record's next link, so
+it is read once the main record is back, like the order behind a plain one.
+Bids use store capture slot 0 and asks slot 1, and each side has one read out
+at a time.
 
 A fill is decided in one cycle once both heads, the orders behind them and
-both next levels are known and the last request of the fill before has gone
-out. The level records and head quantities are updated in the next cycle,
-in which the issue unit also loads the fill's store writes and frees, map
-deletes and outcomes. Its level removes are loaded in the decision cycle. A
-fill that empties a level moves the side to the next level at once, and the
-head unit takes the head of the level after it from the walk. The walk's
-entry is taken as the new next level in the cycle after the move.
+both next levels are known and the last request of the fill before goes out
+in that cycle at the latest. The level records and head quantities are
+updated in the next cycle, in which the issue unit also loads the fill's
+frees, links, map deletes and outcomes. Its level removes are loaded in the
+decision cycle. A fill that empties a level moves the side to the next level
+at once, and the head unit takes the head of the level after it from the
+walk. The walk's entry is taken as the new next level in the cycle after the
+move.
 
-The head reads and the issue unit share the store port. A head read goes
-first, bids before asks, and when the issue unit also wants the port the two
-take turns. A read whose slot still waits for its answer is offered the port
-in the cycle in which that answer is due, 3 cycles after the read's push, and
-goes out in that cycle if the answer has arrived. The request on the port is
-therefore chosen from registers, and the answer only decides the push. A
-later answer leaves the port unused for a cycle. A read carries the issue
-unit's pending fields besides its operation and handle, which the store does
-not read for a read.
+The head units keep every record that a fill changes and write nothing while
+the fills run. A head that is partly filled, or an iceberg refreshed at the
+tail of its level, stays in its head unit with its new quantities. An iceberg
+refreshed in front of other orders moves to the tail: the issue unit writes
+the old tail's next link, and the head unit puts the iceberg, with the old
+tail as its previous order, into a keep of four entries. The level is
+followed in order and refreshed icebergs reach the tail in refresh order, so
+the head meets the oldest kept iceberg first and takes it from the keep
+without a read. A refresh behind the last kept iceberg also sets that copy's
+next link. When the keep is full, the issue unit writes the iceberg's main
+record and extension at once and the iceberg is read again when the head
+comes round to it. A done head is freed, main record first, and any copy of
+it is dropped. After the last fill the head units write back the held
+records, bids first, each main record (body and previous link) before its
+extension (hidden quantity), and only then are the two level records written
+and shown.
+
+The head reads and the issue unit share the store port. The issue unit goes
+first while it has two or more requests left, and the reads, bids before
+asks, take the other cycles, so a fill's last request may go out in the
+decision cycle of the next fill while the reads it needs have gone out
+before. The store takes no free in the cycle after a main record's free, so
+the issue unit holds a free back for that cycle and lets a later request or a
+read have it. A read whose slot still waits for its answer is offered the
+port in the cycle in which that answer is due, 3 cycles after the read's
+push, and goes out in that cycle if the answer has arrived. The request on
+the port is therefore chosen from registers, and the answer only decides the
+push. A later answer leaves the port unused for a cycle. A read carries the
+issue unit's pending fields besides its operation and handle, which the store
+does not read for a read.
+
+The store requests of one side in one fill are the following. A fill needs
+both sides' requests, and 4 cycles a fill leave room for 4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Head of the side in the fill
+     - Issue requests
+     - Head reads
+   * - partly filled, or an iceberg refreshed at the tail of its level
+     - 0
+     - 0
+   * - iceberg refreshed to the tail and kept
+     - 1 (old tail's next link)
+     - 0 to 2 for the order behind
+   * - iceberg refreshed to the tail with the keep full
+     - 3 (main record, extension, link)
+     - 0 to 2, and 2 when it comes round
+   * - plain order done
+     - 1 (free)
+     - 0 to 2 for the order behind
+   * - iceberg done
+     - 2 (main record's free, extension's free)
+     - 0 to 2 for the order behind
+
+The order behind the new head takes no read when it comes from the keep or
+when the side has none left, one read when it is a plain order and two when
+it is an iceberg. The extension read is only needed before that order
+becomes the head, so it may fall into a later fill. The shapes of the unit
+tests give these worst gaps between fills (``test_uncross_fill_rate``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Case
+     - Requests per fill
+     - Worst gap
+   * - ``one_order_levels``, every fill ends one order on each side
+     - 2 frees and 2 reads
+     - 4
+   * - ``deep_levels``, fills end inside levels
+     - 2 to 4
+     - 4
+   * - ``bid_icebergs`` and ``ask_icebergs``, one side refreshes
+     - 1 to 4
+     - 5
+   * - ``ask_icebergs``, icebergs refreshing on both sides
+     - 0 to 4
+     - 5
+   * - ``whole_window``, every fill empties a level on each side
+     - 2 frees and 2 reads
+     - 9
+
+The iceberg cases still miss 4 by a cycle when an iceberg that has not been
+read yet becomes the head right after the order in front of it leaves. Its
+main record and extension are two dependent reads on the side's one read out
+at a time, 8 cycles from the first push to a ready head. The whole-window
+case waits for the level index, which takes its level removes slower than
+two every 4 cycles.
 
 Order pipeline
 ~~~~~~~~~~~~~~

@@ -26,10 +26,12 @@ def test_uncross_units():
     run(check_rate=False)
 
 
-# Known failing, listed in the README: the uncross misses 4 cycles per fill while
-# icebergs refresh, and when a long run of fills empties a level on both sides
+# Known failing: fills come 5 cycles apart in bid_icebergs and ask_icebergs when an
+# iceberg not yet read becomes the head at once, and 9 apart on the whole window,
+# where every fill empties a level on each side faster than the level index takes
+# the removes
 @pytest.mark.xdist_group("uncross_units")
-@pytest.mark.xfail(reason="the uncross fill rate is above 4 cycles with icebergs refreshing and on "
-                          "the whole window", strict=False)
+@pytest.mark.xfail(reason="the uncross fill rate is 5 cycles when an unread iceberg becomes the head "
+                          "at once, and 9 on the whole window", strict=False)
 def test_uncross_fill_rate():
     run(check_rate=True)
