@@ -2,6 +2,7 @@
 
 import hashlib
 import os
+import re
 import sys
 import uuid
 from pathlib import Path
@@ -168,6 +169,10 @@ def run(test_module, toplevel, sources, *, parameters=None, defines=None,
             test_module=test_module,
             hdl_toplevel=toplevel,
             testcase=testcase,
+            # The runner's filter takes every test whose name ends in the
+            # testcase, which would run LongIcebergLevelRateTest with
+            # IcebergLevelRateTest, so the name is anchored at its dot
+            test_filter=rf"\.{re.escape(testcase)}$" if testcase else None,
             seed=seed,
             plusargs=plusargs,
             extra_env=env,
