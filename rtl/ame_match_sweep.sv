@@ -176,6 +176,14 @@ module ame_match_sweep
   // verilator lint_on UNUSEDSIGNAL
   sweep_end_e        end_cause;
 
+  // End of the sweep and its answer
+  logic              emit_go;
+  logic              cancel_go;
+  logic              level_end;
+  logic              filling;
+  price_t            answer_last_fill_q;
+  logic        [45:0] answer_volume_q;
+
   // Options this engine does not use yet
   logic              unused_options;
 
@@ -370,8 +378,6 @@ module ame_match_sweep
     fok_restart     = 1'b0;
     ahead_pop       = 1'b0;
 
-    done_o          = 1'b0;
-    end_cause       = SWEEP_FILLED;
     emit_o          = 1'b0;
     emit_oc_o       = record_oc;
     free_start      = 1'b0;
@@ -399,9 +405,7 @@ module ame_match_sweep
           fok_restart = 1'b1;
           state_d     = SW_MOVE;
         end else if (fok_done) begin
-          done_o    = 1'b1;
-          end_cause = SWEEP_FOK_KILL;
-          state_d   = SW_IDLE;
+          state_d = SW_IDLE;
         end
       end
 
@@ -431,7 +435,6 @@ module ame_match_sweep
           lx_push_o       = record_lx_push;
 
           if (remaining_q == '0) begin
-            done_o  = 1'b1;
             state_d = SW_IDLE;
           end else if (level_gone_q) begin
             state_d   = SW_MOVE;
@@ -472,9 +475,7 @@ module ame_match_sweep
           lx_push_o       = record_lx_push;
 
           if (cancel_both) begin
-            done_o    = 1'b1;
-            end_cause = SWEEP_STP;
-            state_d   = SW_IDLE;
+            state_d = SW_IDLE;
           end else if (level_gone_q) begin
             state_d   = SW_MOVE;
             move_fire = move;
@@ -491,8 +492,6 @@ module ame_match_sweep
           lx_req_o.op    = LX_WRITE;
           lx_req_o.level = level_q;
           lx_req_o.rec   = level_rec_q;
-          done_o         = 1'b1;
-          end_cause      = SWEEP_STP;
           state_d        = SW_IDLE;
         end
       end
@@ -507,9 +506,7 @@ module ame_match_sweep
     // Level move, straight from the last fill of a level when the next one is ready
     if (move_fire) begin
       if (next_end) begin
-        done_o    = 1'b1;
-        end_cause = next_end_cause;
-        state_d   = SW_IDLE;
+        state_d = SW_IDLE;
       end else begin
         state_d = SW_ORDER;
       end
@@ -545,13 +542,62 @@ module ame_match_sweep
 
   assign store_push_o = fill_push || ahead_push;
 
+  // End of the sweep
+  // The end is known from registers before the last record goes out: the aggressor's remaining
+  // quantity, the level emptied by that record and the lookahead's news that no level follows.
+  // Only the go of the last record is of this cycle, so the store's answer reaches done_o through
+  // the urgent read alone and never through the fill datapath.
+  assign emit_go = out_free_i && map_ready_i && store_free && lx_ready_i;
+  assign cancel_go = out_free_i && store_free && lx_ready_i;
+  assign level_end = level_gone_q && next_end;
+
+  always_comb begin
+    unique case (state_q)
+      SW_EMIT: done_o = emit_go && (remaining_q == '0 || level_end);
+      SW_STP_EMIT: done_o = cancel_go && (cancel_both || level_end);
+      SW_MOVE: done_o = next_end;
+      SW_STP_STOP: done_o = lx_ready_i;
+      SW_FOK: done_o = fok_done && !fok_enough;
+      default: done_o = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    end_cause = next_end_cause;
+    if (state_q == SW_FOK) begin
+      end_cause = SWEEP_FOK_KILL;
+    end else if (state_q == SW_STP_STOP || (state_q == SW_STP_EMIT && cancel_both)) begin
+      end_cause = SWEEP_STP;
+    end else if (state_q == SW_EMIT && remaining_q == '0) begin
+      end_cause = SWEEP_FILLED;
+    end
+  end
+
+  // Answer to the order unit
+  // It is formed from registers and the record going out, because the datapath's next values
+  // also carry the sizing of the next order from the store's answer. A sweep that ends in SW_EMIT
+  // ends with a fill at the working level's price.
+  assign filling = state_q == SW_EMIT;
+
   assign rsp_o = '{
           end_cause: end_cause,
-          remaining: remaining_d,
-          filled: filled_d,
-          last_fill: last_fill_d,
-          volume: volume_d
+          remaining: remaining_q,
+          filled: filled_q || filling,
+          last_fill: filling ? level_price_q : answer_last_fill_q,
+          volume: answer_volume_q + (filling ? 46'(record_oc.quantity) : '0)
       };
+
+  always_ff @(posedge clk_i) begin
+    answer_last_fill_q <= last_fill_d;
+  end
+
+  if (FeatAuction) begin : g_volume
+    always_ff @(posedge clk_i) begin
+      answer_volume_q <= volume_d;
+    end
+  end else begin : g_no_volume
+    assign answer_volume_q = '0;
+  end
 
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -583,6 +629,11 @@ module ame_match_sweep
   `AME_ASSERT(OrderIsHead_A,
               state_q == SW_ORDER && head_valid |-> head_main.handle == level_rec_q.head, clk_i,
               rst_ni)
+
+  `AME_ASSERT(DoneWhenIdle_A, done_o == (state_q != SW_IDLE && state_d == SW_IDLE), clk_i, rst_ni)
+  `AME_ASSERT(AnswerAsDatapath_A,
+              done_o |-> rsp_o.remaining == remaining_d && rsp_o.filled == filled_d &&
+              rsp_o.last_fill == last_fill_d && rsp_o.volume == volume_d, clk_i, rst_ni)
 
   `AME_COVER(LevelMove_C, move_fire && !next_end, clk_i, rst_ni)
   `AME_ASSERT(
