@@ -73,6 +73,7 @@ module ame_match_order
     output logic       sweep_start_o,
     input  logic       sweep_busy_i,
     input  logic       sweep_done_i,
+    input  logic       sweep_done_filled_i,
     // The executed volume is for the uncross
     // verilator lint_off UNUSEDSIGNAL
     input  sweep_rsp_t sweep_rsp_i,
@@ -417,21 +418,20 @@ module ame_match_order
         end
       end
 
-      // A band breach starts the interruption, in which only a limit day remainder rests
+      // The answer comes from the sweep's registers and is taken in every cycle, so that the end
+      // of a new order filled whole reaches done_o through sweep_done_filled_i alone. The other
+      // ends only move our registers, and their done may come late in the cycle. A band breach
+      // starts the interruption, in which only a limit day remainder rests.
       S_SWEEP: begin
-        if (sweep_done_i) begin
-          remaining_d = sweep_rsp_i.remaining;
-          filled_d    = sweep_rsp_i.filled;
-          last_fill_d = sweep_rsp_i.last_fill;
-          vi_d        = sweep_rsp_i.end_cause == SWEEP_BREACH;
+        remaining_d = sweep_rsp_i.remaining;
+        filled_d    = sweep_rsp_i.filled;
+        last_fill_d = sweep_rsp_i.last_fill;
+        if (sweep_done_filled_i && !is_replace) begin
+          finish = 1'b1;
+        end else if (sweep_done_i) begin
+          vi_d = sweep_rsp_i.end_cause == SWEEP_BREACH;
           unique case (sweep_rsp_i.end_cause)
-            SWEEP_FILLED: begin
-              if (is_replace) begin
-                state_d = S_RELEASE;
-              end else begin
-                finish = 1'b1;
-              end
-            end
+            SWEEP_FILLED: state_d = S_RELEASE;
             SWEEP_NO_CROSS, SWEEP_BREACH: begin
               if (end_reason != RSN_NONE && sweep_rsp_i.end_cause == SWEEP_NO_CROSS) begin
                 reason_d = end_reason;
@@ -594,6 +594,8 @@ module ame_match_order
 
   `AME_ASSERT(StartWhenIdle, start_i |-> state_q == S_IDLE, clk_i, rst_ni)
   `AME_ASSERT(SweepOnlyInSweep, sweep_busy_i |-> state_q == S_SWEEP, clk_i, rst_ni)
+  `AME_ASSERT(FilledEndIsEnd, sweep_done_filled_i == (sweep_done_i &&
+              sweep_rsp_i.end_cause == SWEEP_FILLED), clk_i, rst_ni)
   `AME_ASSERT(RestOnlyInRest, rest_busy_i |-> state_q == S_REST, clk_i, rst_ni)
   `AME_ASSERT(ReplaceOnlyInReplace, replace_busy_i |-> state_q inside {S_REPLACE, S_RELEASE},
               clk_i, rst_ni)

@@ -141,7 +141,7 @@ module ame_match_orders
   logic       early_hold_d;
 
   // Sweep
-  logic       sweep_start, sweep_done;
+  logic       sweep_start, sweep_done, sweep_done_filled;
   sweep_req_t sweep_req;
   sweep_rsp_t sweep_rsp;
 
@@ -223,6 +223,7 @@ module ame_match_orders
       .sweep_start_o    (sweep_start),
       .sweep_busy_i     (sweep_busy_o),
       .sweep_done_i     (sweep_done),
+      .sweep_done_filled_i(sweep_done_filled),
       .sweep_rsp_i      (sweep_rsp),
       .replace_start_o    (replace_start),
       .replace_busy_i     (replace_busy_o),
@@ -301,6 +302,7 @@ module ame_match_orders
       .stp_group_i,
       .busy_o         (sweep_busy_o),
       .done_o         (sweep_done),
+      .done_filled_o  (sweep_done_filled),
       .rsp_o          (sweep_rsp),
       .out_free_i,
       .emit_o         (path_emit_o[PathSweep]),

@@ -25,6 +25,7 @@ module ame_match_sweep
     input  logic       [7:0] stp_group_i[NumPorts],
     output logic             busy_o,
     output logic             done_o,
+    output logic             done_filled_o,
     output sweep_rsp_t       rsp_o,
 
     input  logic     out_free_i,
@@ -177,6 +178,11 @@ module ame_match_sweep
   sweep_end_e        end_cause;
 
   // End of the sweep and its answer
+  logic              last_take;
+  logic              finishing;
+  logic              ahead_stop;
+  logic              done_other;
+  logic              filled_go;
   logic              emit_go;
   logic              cancel_go;
   logic              level_end;
@@ -260,8 +266,8 @@ module ame_match_sweep
       .req_i           (req_q),
       .band_low_i      (band_low_q),
       .band_high_i     (band_high_q),
-      .active_i        (!(state_q inside {SW_IDLE, SW_FOK}) && !done_o),
-      .clear_i         (done_o),
+      .active_i        (!(state_q inside {SW_IDLE, SW_FOK}) && !ahead_stop),
+      .clear_i         (ahead_stop),
       .move_fire_i     (move_fire),
       .fill_push_i     (fill_push),
       .first_i         (!filled_q),
@@ -545,22 +551,36 @@ module ame_match_sweep
   // End of the sweep
   // The end is known from registers before the last record goes out: the aggressor's remaining
   // quantity, the level emptied by that record and the lookahead's news that no level follows.
-  // Only the go of the last record is of this cycle, so the store's answer reaches done_o through
-  // the urgent read alone and never through the fill datapath.
+  // Only the go of the last record is of this cycle.
   assign emit_go = out_free_i && map_ready_i && store_free && lx_ready_i;
   assign cancel_go = out_free_i && store_free && lx_ready_i;
   assign level_end = level_gone_q && next_end;
 
+  // We clear the lookahead once the order that fills the aggressor is taken, or once an iceberg's
+  // sizing has used the aggressor up, and keep it off the walk until the end. It then wants no
+  // urgent read when the last fill goes out, so done_filled_o waits on the channels alone and
+  // never on the store's answer. The other ends still wait on that answer through the urgent
+  // read, and only the order unit's registers take them.
+  assign last_take = state_q == SW_ORDER && head_valid && !stp_hit && !head_iceberg &&
+      head_main.body.display_qty >= remaining_q;
+  assign finishing = remaining_q == '0 &&
+      (state_q == SW_EMIT || (state_q == SW_ICE_LEVEL && !stp_cancel_q));
+  assign ahead_stop = done_other || last_take || finishing;
+  assign filled_go = out_free_i && map_ready_i && store_ready_i && lx_ready_i;
+  assign done_filled_o = state_q == SW_EMIT && remaining_q == '0 && filled_go;
+
   always_comb begin
     unique case (state_q)
-      SW_EMIT: done_o = emit_go && (remaining_q == '0 || level_end);
-      SW_STP_EMIT: done_o = cancel_go && (cancel_both || level_end);
-      SW_MOVE: done_o = next_end;
-      SW_STP_STOP: done_o = lx_ready_i;
-      SW_FOK: done_o = fok_done && !fok_enough;
-      default: done_o = 1'b0;
+      SW_EMIT: done_other = remaining_q != '0 && emit_go && level_end;
+      SW_STP_EMIT: done_other = cancel_go && (cancel_both || level_end);
+      SW_MOVE: done_other = next_end;
+      SW_STP_STOP: done_other = lx_ready_i;
+      SW_FOK: done_other = fok_done && !fok_enough;
+      default: done_other = 1'b0;
     endcase
   end
+
+  assign done_o = done_filled_o || done_other;
 
   always_comb begin
     end_cause = next_end_cause;
@@ -631,6 +651,9 @@ module ame_match_sweep
               rst_ni)
 
   `AME_ASSERT(DoneWhenIdle_A, done_o == (state_q != SW_IDLE && state_d == SW_IDLE), clk_i, rst_ni)
+  `AME_ASSERT(LastFillNotUrgent_A, state_q == SW_EMIT && remaining_q == '0 |-> !ahead_urgent, clk_i,
+              rst_ni)
+  `AME_ASSERT(DoneFilled_A, done_filled_o == (done_o && end_cause == SWEEP_FILLED), clk_i, rst_ni)
   `AME_ASSERT(AnswerAsDatapath_A,
               done_o |-> rsp_o.remaining == remaining_d && rsp_o.filled == filled_d &&
               rsp_o.last_fill == last_fill_d && rsp_o.volume == volume_d, clk_i, rst_ni)
