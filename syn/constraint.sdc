@@ -51,10 +51,15 @@ set_output_delay -min $io_min_output_delay -clock core_clock {*}$reference [all_
 # from the head register of the match engine's level channel, and the top of
 # book of every pair straight from the summary unit's registers. The sweep's
 # self-trade groups are the control unit's stp_group_q, wired to every engine.
+# The order unit reads the sweep's remaining quantity straight from the fill
+# datapath's remaining_q, and its last fill price from level_price_q or the
+# sweep's answer_last_fill_q through the select of the fill cycle, since the
+# sweep no longer forms its answer from the datapath's next values.
 set registered_inputs {
   ame_level_summary {tob_instr_i* tob_side_i*}
   ame_level_entry {req_i* tob_valid_i* tob_slot_i*}
   ame_match_sweep {stp_group_i*}
+  ame_match_order {sweep_rsp_i[110:79] sweep_rsp_i[77:46]}
 }
 if {[dict exists $registered_inputs [current_design]]} {
   set ports [get_ports [dict get $registered_inputs [current_design]]]
