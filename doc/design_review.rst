@@ -383,3 +383,36 @@ the specification alone, in the same way as the plan.
      - minor
      - The rule names the next outcome that takes a record of its own.
      - ``top::IocRateTest``
+
+Later findings
+--------------
+
+These rows come from the timing of the layout units, after the reviews above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The sweep's answer to the order engine was formed from the fill
+       datapath's next values, which also size the next order from the
+       store's answer. From the share's capture register through the sweep,
+       the order engine's end decision and into the request control's
+       registers this took 2,668.7 ps before any wire, and the same done
+       stopped the level stream's walk 33.8 ps late.
+     - serious
+     - The sweep decides its end from registers (remaining quantity, a level
+       emptied by the last record, no level following) and forms its answer
+       from registers and the record going out. It clears the lookahead when
+       it takes the order that fills the aggressor, so that fill waits on no
+       urgent read, and gives the order engine a separate done for an order
+       filled whole, which depends on the channels' readiness alone. The
+       other ends only move the order engine's registers. No cycle figure
+       changed.
+     - ``top::PerfTest``, ``top::IocRateTest``, ``top::OneLevelRateTest``,
+       the sweep's ``DoneWhenIdle_A``, ``DoneFilled_A``,
+       ``LastFillNotUrgent_A`` and ``AnswerAsDatapath_A`` and the order
+       engine's ``FilledEndIsEnd`` in every test that sweeps

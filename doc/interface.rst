@@ -2183,6 +2183,49 @@ which no chase unit holds, or is resolved as below.
      - the old level's unit, or both
      - cleared, reads in flight land and are dropped, and the forwarded link
        and the kept icebergs are cleared
+   * - the fill that uses up the aggressor
+     - both units
+     - cleared when that order is taken, or in the level write-back cycle of
+       an iceberg, and no level is popped from then to the end
+
+End of a sweep
+~~~~~~~~~~~~~~
+
+The sweep knows that a record is its last before the record goes out, from
+its own registers. The aggressor's remaining quantity tells it that a fill
+ends the order, and a level emptied by the record together with the
+lookahead's news that no level follows tells it that matching stops there.
+The order that fills the aggressor is held ahead with its displayed
+quantity, so the sweep sees this when it takes that order and clears the
+lookahead in the same cycle. The last fill then goes out as soon as the
+output, the map, the store and the level index can take it, because no
+urgent read of the lookahead is left to go first.
+
+The sweep answers the order engine with the end, its cause, the remaining
+quantity, whether the order filled and the last fill price, all formed from
+registers and the record going out. The order engine takes the answer as
+below.
+
+.. list-table:: Ends of a sweep in the order engine
+   :header-rows: 1
+
+   * - End
+     - Order engine
+   * - a new order filled whole
+     - done in the cycle of the last fill, on a done that depends only on
+       the sweep's state and the readiness of the four channels
+   * - a cancel-replace filled whole
+     - releases its handles from the next cycle
+   * - no further level crosses, or a band breach
+     - rests the remainder or cancels it from the next cycle
+   * - self-trade prevention stops the aggressor, or the FOK pass finds too
+       little
+     - cancels the remainder from the next cycle
+
+For example, a limit IOC order that fills one resting order of 1 lot and has
+1 lot left ends its sweep in the cycle of that fill when the level stream has
+already said that no level follows, and its remainder cancel goes out in the
+next cycle. The same order for 1 lot is done in the cycle of its fill.
 
 Uncross execution
 ~~~~~~~~~~~~~~~~~
