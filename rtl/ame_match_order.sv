@@ -594,8 +594,9 @@ module ame_match_order
 
   `AME_ASSERT(StartWhenIdle, start_i |-> state_q == S_IDLE, clk_i, rst_ni)
   `AME_ASSERT(SweepOnlyInSweep, sweep_busy_i |-> state_q == S_SWEEP, clk_i, rst_ni)
-  `AME_ASSERT(FilledEndIsEnd, sweep_done_filled_i == (sweep_done_i &&
-              sweep_rsp_i.end_cause == SWEEP_FILLED), clk_i, rst_ni)
+  `AME_ASSERT(FilledEndIsEnd,
+              sweep_done_filled_i == (sweep_done_i && sweep_rsp_i.end_cause == SWEEP_FILLED),
+              clk_i, rst_ni)
   `AME_ASSERT(RestOnlyInRest, rest_busy_i |-> state_q == S_REST, clk_i, rst_ni)
   `AME_ASSERT(ReplaceOnlyInReplace, replace_busy_i |-> state_q inside {S_REPLACE, S_RELEASE},
               clk_i, rst_ni)

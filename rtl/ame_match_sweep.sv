@@ -188,7 +188,7 @@ module ame_match_sweep
   logic              level_end;
   logic              filling;
   price_t            answer_last_fill_q;
-  logic        [45:0] answer_volume_q;
+  logic       [45:0] answer_volume_q;
 
   // Options this engine does not use yet
   logic              unused_options;
@@ -651,8 +651,8 @@ module ame_match_sweep
               rst_ni)
 
   `AME_ASSERT(DoneWhenIdle_A, done_o == (state_q != SW_IDLE && state_d == SW_IDLE), clk_i, rst_ni)
-  `AME_ASSERT(LastFillNotUrgent_A, state_q == SW_EMIT && remaining_q == '0 |-> !ahead_urgent, clk_i,
-              rst_ni)
+  `AME_ASSERT(LastFillNotUrgent_A, state_q == SW_EMIT && remaining_q == '0 |-> !ahead_urgent,
+              clk_i, rst_ni)
   `AME_ASSERT(DoneFilled_A, done_filled_o == (done_o && end_cause == SWEEP_FILLED), clk_i, rst_ni)
   `AME_ASSERT(AnswerAsDatapath_A,
               done_o |-> rsp_o.remaining == remaining_d && rsp_o.filled == filled_d &&
