@@ -481,10 +481,11 @@ class BookModel:
             order.qty = msg.quantity
             order.shown = min(order.shown, msg.quantity)
             order.clordid = msg.clordid
+            # The map is asked after the old ID has left it. A new ID without room cancels
+            # the whole order, whose cancel then carries the only level message
+            full = msg.clordid != msg.orig and self.map_full(msg.clordid)
             self.map[(port, msg.clordid)] = handle
-            # A new ID without room in the map cancels the whole order, whose cancel then
-            # carries the only level message
-            if msg.clordid != msg.orig and self.map_full(msg.clordid):
+            if full:
                 out.append(dict(replaced, md_valid=0, md_side=0, md_price=0, md_qty=0))
                 out.append(self.cancel_record(order, RSN_MAP_FULL, msg.clordid))
             elif order.shown != shown:
