@@ -50,6 +50,7 @@ SUITES = {
     ("tb_top_spec2", "default"): ["ReportLatencyTest", "StaleHeartbeatTest", "KillReconnectTest", "TimerRulesTest"],
     ("tb_top_soak", "default"): ["SessionMixRandomTest"],
     ("tb_top_soak", "reduced"): ["SessionMixRandomTest"],
+    ("tb_top_rates", "default"): ["MixedLevelRateTest", "IcebergOnlyLevelRateTest", "UncrossIcebergRateTest"],
 }
 
 # Tests that fail today. Each is a known issue of the README, and stays in the
@@ -58,11 +59,21 @@ ALTERNATING_LEVEL = ("a level that alternates plain orders and refreshing iceber
                      "per pair, so its fills come up to 5 cycles apart on the first pass, and more on a long level")
 UNCROSS_PACE = ("uncross fills that empty a level on each side come more than 4 cycles apart, because the level index "
                 "drains its remove queue one remove every 3 cycles")
+MIXED_LEVEL = ("a level mixing plain orders, refreshing icebergs and orders of the aggressor's STP group is followed "
+               "through each iceberg's main record and then its extension, so its further fills come up to 8 cycles "
+               "apart at the book output and 9 on the journal port")
+ICEBERG_ONLY = ("each iceberg of a level of icebergs only is followed through its main record and then its extension, "
+                "so its further fills come up to 7 cycles apart at the book output and on the journal port")
+UNCROSS_ICEBERG = ("uncross fills whose heads refresh to the tail on both sides come up to 10 cycles apart on the "
+                   "journal port")
 KNOWN_FAILING = {
     ("default", "IcebergLevelRateTest"): ALTERNATING_LEVEL,
     ("default", "LongIcebergLevelRateTest"): ALTERNATING_LEVEL,
     ("default", "UncrossEmptyLevelsRateTest"): UNCROSS_PACE,
     ("default", "WindowUncrossTest"): UNCROSS_PACE,
+    ("default", "MixedLevelRateTest"): MIXED_LEVEL,
+    ("default", "IcebergOnlyLevelRateTest"): ICEBERG_ONLY,
+    ("default", "UncrossIcebergRateTest"): UNCROSS_ICEBERG,
 }
 
 
