@@ -423,6 +423,8 @@ Features and rules
        ``top::MessageRateTest``, ``top::IcebergLevelRateTest``,
        ``top::LongIcebergLevelRateTest``, ``top::BulkCancelRateTest``,
        ``top::FullSessionBulkRateTest``, ``top::UncrossEmptyLevelsRateTest``,
+       ``top::MixedLevelRateTest``, ``top::IcebergOnlyLevelRateTest``,
+       ``top::UncrossIcebergRateTest``,
        ``top::FokPassTimeTest``, ``top::SnapshotTimeTest``,
        ``top::ReportLatencyTest``
    * - Storage of the state that sizes a partition
@@ -463,6 +465,8 @@ it checks beyond the model comparison that every top-level test makes.
        (limit, IOC and market aggressors). Both tests run the FOK pass over
        the same layouts, ``top::StpRefreshTest`` and ``top::FokStpSliceTest``,
        and the pass must give exactly the quantity that matching fills.
+       ``top::MixedLevelRateTest`` meets refreshed slices and orders of the
+       group, icebergs among them, in a random order on one long level.
    * - A cancel-replace races a fill of the same order
      - ``top::ReplaceRaceTest`` sends the replace and the aggressor from two
        ports one nanosecond apart, so they arrive within a cycle or two, in
@@ -551,7 +555,10 @@ and ``unit/book::test_sweep_units[alternating_stp]`` (a level alternating
 plain orders and refreshing icebergs), and ``unit/book::test_uncross_fill_rate``,
 ``top::UncrossEmptyLevelsRateTest`` and ``top::WindowUncrossTest`` (the uncross
 fill spacing, with the whole-window search checked against the
-specification's bound of ``9 * NA / 4 + NB + 60`` cycles). The outcomes of the same cases are checked against the
+specification's bound of ``9 * NA / 4 + NB + 60`` cycles),
+``top::MixedLevelRateTest`` and ``top::IcebergOnlyLevelRateTest`` (levels
+with icebergs refreshing to the tail) and ``top::UncrossIcebergRateTest``
+(uncross heads refreshing to the tail). The outcomes of the same cases are checked against the
 model by the same tests and by tests that pass.
 
 Every top-level test also checks that no execution report or market data
@@ -808,7 +815,9 @@ edge, where an access may complete).
        traffic is checked in full
 
 The rate tests write their figures into ``build/PerfTest/perf.txt``, one row
-a figure, and each test replaces only its own rows. A figure with a target is
+a figure, and each test replaces only its own rows. The tests of
+``dv/top/tb_top_rates.py`` run in a build of their own, so they write to
+``build/PerfTest/rates.txt`` instead. A figure with a target is
 written as ``<measured> target<=<limit>`` and the test fails when any is above
 its limit. The journal and every other output are always ready. The rate at
 the sequencer output is taken over the middle 80 % of the releases while
@@ -868,6 +877,27 @@ eight ports send back to back.
    * - ``FullSessionBulkRateTest``
      - the same bulk cancels on four sessions of 1,101 to 1,400 orders, each
        session's orders on consecutive handles, with the same targets
+   * - ``MixedLevelRateTest``
+     - one level of 48 asks drawn on the run seed from plain orders,
+       icebergs of two to four slices and orders (some of them icebergs) of
+       a session in the aggressor's STP group, swept whole by one buy whose
+       session cancels resting orders of the group. The order of fills and
+       self-trade cancels must be the one that price-time priority with
+       refresh to the tail gives, and every further fill must come at most
+       4 cycles after the fill before it, at the book output and on the
+       journal port. A self-trade cancel between two fills adds 4 cycles to
+       that gap, the time a fill is given
+   * - ``IcebergOnlyLevelRateTest``
+     - a level of ten icebergs of two slices, each filled once, refreshed to
+       the tail and met again, and a level of eight icebergs of three
+       slices, each swept whole by one buy, with the same targets
+   * - ``UncrossIcebergRateTest``
+     - a call book of four bid and four ask levels, each headed by an
+       iceberg with a second iceberg further back, so that both sides
+       refresh to the tail during the uncross (price 100, 44 lots in 37
+       fills). The fills must match our own execution of the book, and the
+       uncross trade records must be at most 4 cycles apart on the journal
+       port
    * - ``ReconnectHeldJournalTest``
      - with ``HIGH_WATER`` at 8 and the report port of session 1 held, the
        journal port is held while six more reports queue, then the port is
