@@ -193,6 +193,8 @@ class SweepRateTest(PerfTest):
             worst = max(spacing)
             figures += [(f"sweep_{name}_{where}_cycles_per_fill_worst", f"{worst} target<={FILL_BUDGET}"),
                         (f"sweep_{name}_{where}_cycles_per_fill_mean", f"{sum(spacing) / len(spacing):.2f}"),
+                        (f"sweep_{name}_{where}_cycles_per_outcome_worst",
+                         str(max(b - a for (_, a), (_, b) in zip(outcomes, outcomes[1:])))),
                         (f"sweep_{name}_{where}_fills_late", str(sum(gap > FILL_BUDGET for gap in spacing))),
                         (f"sweep_{name}_{where}_first_late_fill",
                          str(next((i + 2 for i, gap in enumerate(spacing) if gap > FILL_BUDGET), 0)))]
