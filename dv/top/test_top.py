@@ -57,18 +57,15 @@ SUITES = {
 # suite so that a fix shows up as a pass.
 UNCROSS_PACE = ("uncross fills that empty a level on each side come more than 4 cycles apart, because the level index "
                 "drains its remove queue one remove every 3 cycles")
-MIXED_LEVEL = ("a level mixing plain orders, refreshing icebergs and orders of the aggressor's STP group is followed "
-               "through each iceberg's main record and then its extension, so its further fills come up to 8 cycles "
-               "apart at the book output and 9 on the journal port")
-ICEBERG_ONLY = ("each iceberg of a level of icebergs only is followed through its main record and then its extension, "
-                "so its further fills come up to 7 cycles apart at the book output and on the journal port")
-UNCROSS_ICEBERG = ("uncross fills whose heads refresh to the tail on both sides come up to 10 cycles apart on the "
-                   "journal port")
+MIXED_LEVEL = ("a level mixing plain orders, refreshing icebergs and orders of the aggressor's STP group has further "
+               "fills 5 cycles apart where a plain order is followed by an iceberg and where a fill follows an STP "
+               "cancel")
+UNCROSS_ICEBERG = ("uncross fills whose heads refresh to the tail on both sides come up to 7 cycles apart on the "
+                   "journal port, where a fill ends one side's plain head and refreshes the other side's iceberg head")
 KNOWN_FAILING = {
     ("default", "UncrossEmptyLevelsRateTest"): UNCROSS_PACE,
     ("default", "WindowUncrossTest"): UNCROSS_PACE,
     ("default", "MixedLevelRateTest"): MIXED_LEVEL,
-    ("default", "IcebergOnlyLevelRateTest"): ICEBERG_ONLY,
     ("default", "UncrossIcebergRateTest"): UNCROSS_ICEBERG,
 }
 
