@@ -36,3 +36,5 @@ foreach net [[ord::get_db_block] getNets] {
 puts $report "unrouted nets $unrouted"
 
 close $report
+
+source [file join [file dirname [info script]] timing_model.tcl]
