@@ -15,7 +15,8 @@ MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
 
 export TMPDIR := /tmp
 
-.PHONY: venv lint test coverage elab mutants synth synth-unit synth-glue pnr pnr-report netlist-reset netlist-test formal clean
+.PHONY: venv lint test coverage elab mutants synth synth-unit synth-glue pnr pnr-report timing-model sta-top \
+  netlist-reset netlist-test formal clean
 
 venv: $(VENV)/.installed
 
@@ -155,6 +156,42 @@ pnr:
 
 pnr-report:
 	$(PYTHON) syn/pnr_report.py --work $(BUILD)/orfs $(PNR_UNITS)
+
+# Timing models and the timing of the whole block from them, outside CI.
+# PNR_WORK lists the flow work folders that hold layouts, and a unit's layout
+# is taken from the first that has it. Models are always written to this
+# build's own results folder of the unit, so another clone's work folder is
+# only read.
+PNR_WORK ?= $(BUILD)/orfs
+MODEL_HOME = $(abspath $(BUILD))/orfs/results/asap7/arberth_me
+STA_WIRE_MARGIN ?= 100
+ALL_PNR_UNITS = $(shell $(MAKE) -s --no-print-directory -f syn/config.mk \
+  --eval 'pnr-units: ; @echo $$(AME_PNR_UNITS)' pnr-units)
+flow_variable = $(shell $(MAKE) -s --no-print-directory -C $(FLOW_HOME) \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk print-$(1) | sed 's/^$(1): //')
+
+timing-model:
+	@test -n "$(AME_UNIT)" || { echo "timing-model: name the unit with AME_UNIT="; exit 1; }
+	@results=$$(for work in $(PNR_WORK); do \
+	  test -f $$work/results/asap7/arberth_me/$(AME_UNIT)/6_final.odb && \
+	    { realpath $$work/results/asap7/arberth_me/$(AME_UNIT); break; }; \
+	done); \
+	test -n "$$results" || { echo "timing-model: no layout of $(AME_UNIT) in $(PNR_WORK)"; exit 1; }; \
+	echo "timing-model $(AME_UNIT) from $$results"; \
+	UNIT_ODB=$$results/6_final.odb UNIT_SDC=$$results/6_final.sdc UNIT_SPEF=$$results/6_final.spef \
+	MODEL_DIR=$(MODEL_HOME)/$(AME_UNIT) $(MAKE) -j1 -C $(FLOW_HOME) \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(BUILD))/orfs \
+	  FLOW_VARIANT=$(AME_UNIT) AME_UNIT=$(AME_UNIT) \
+	  RUN_SCRIPT=$(CURDIR)/syn/timing_model.tcl RUN_LOG_NAME_STEM=timing_model run
+	@ls $(MODEL_HOME)/$(AME_UNIT)/$(AME_UNIT)_WC.lib $(MODEL_HOME)/$(AME_UNIT)/$(AME_UNIT)_BC.lib
+
+sta-top:
+	$(MAKE) synth-glue AME_UNIT=ame_top
+	@echo "sta-top with the flow's WC and BC libraries"
+	@STA_WC_LIBS="$(call flow_variable,WC_LIB_FILES)" STA_BC_LIBS="$(call flow_variable,BC_LIB_FILES)" \
+	  $(PYTHON) syn/sta_top.py --netlist $(SYNTH_RESULTS)/ame_top_glue/1_2_yosys.v \
+	  --sdc syn/constraint.sdc --work $(PNR_WORK) --models $(MODEL_HOME) \
+	  --margin $(STA_WIRE_MARGIN) --out $(BUILD)/sta_top $(ALL_PNR_UNITS)
 
 # Gate-level checks of the default netlist from make synth, outside CI
 NETLIST ?= $(SYNTH_RESULTS)/base/1_2_yosys.v

@@ -34,6 +34,9 @@ AME_PARTS_ame_level_index = ame_level_dir ame_level_pool ame_level_stream ame_le
 AME_PARTS_ame_match = ame_match_front ame_match_sweep ame_match_unlink ame_match_uncross \
   ame_match_cmd ame_match_order ame_match_replace ame_match_rest ame_match_ctrl \
   ame_match_snapshot ame_auction ame_match_share
+# The glue of the whole block is ame_top with every layout unit as a black
+# box, which make sta-top times against the units' timing models.
+AME_PARTS_ame_top = $(AME_PNR_UNITS)
 ifneq ($(AME_GLUE),)
 export SYNTH_BLACKBOXES = $(AME_PARTS_$(AME_UNIT))
 endif

@@ -1,0 +1,149 @@
+#!/usr/bin/env python3
+"""Time the whole block from the glue of ame_top and the units' timing models."""
+
+import argparse
+import os
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+PLATFORM = "asap7"
+NICKNAME = "arberth_me"
+CORNERS = ("WC", "BC")
+NAMED_PATHS = ("level_walk", "port_enabled", "link_loop")
+
+
+def find_layout(works, unit):
+    """Return the results folder of the first work folder holding the unit's layout."""
+    for work in works:
+        results = work / "results" / PLATFORM / NICKNAME / unit
+        if (results / "6_final.odb").exists():
+            return results
+    return None
+
+
+def find_models(folders, unit, layout):
+    """Return the unit's WC and BC models, if both exist and are newer than its layout."""
+    built = (layout / "6_final.odb").stat().st_mtime
+    for folder in folders:
+        models = [folder / f"{unit}_{corner}.lib" for corner in CORNERS]
+        if all(model.exists() and model.stat().st_mtime >= built for model in models):
+            return models
+    return None
+
+
+def strip_parameters(source, target):
+    """Write the glue netlist without the parameter overrides of the unit instances.
+
+    OpenSTA's Verilog reader stops on an instance with parameters (STA-0171),
+    and a unit's model already holds the timing of its own parameters.
+    """
+    text = source.read_text()
+    text, count = re.subn(r"(\n\s+ame_\w+) #\(\n(?:\s+\.\w+\([^()\n]*\),?\n)+\s+\)", r"\1", text)
+    target.write_text(text)
+    return count
+
+
+def read_report(path):
+    """Read the figures that syn/sta_top.tcl writes, failing on any line it cannot read."""
+    slacks, named, worst = {}, {}, []
+    for line in path.read_text().splitlines():
+        slack = re.fullmatch(r"(WC|BC) (setup|hold) (-?[0-9.]+)", line)
+        path_line = re.fullmatch(r"path (\w+) (WC|BC) setup (none|-?[0-9.]+)(?: (.*))?", line)
+        worst_line = re.fullmatch(r"worst (\d+) (WC|BC) (-?[0-9.]+) (.*)", line)
+        if slack:
+            slacks[(slack.group(1), slack.group(2))] = float(slack.group(3))
+        elif path_line:
+            value = path_line.group(3)
+            named[(path_line.group(1), path_line.group(2))] = (
+                None if value == "none" else float(value), path_line.group(4) or "")
+        elif worst_line:
+            worst.append((worst_line.group(2), float(worst_line.group(3)), worst_line.group(4)))
+        elif not re.fullmatch(r"margin arcs \d+", line):
+            raise ValueError(f"{path.name}: cannot read '{line}'")
+    missing = [f"{c} {k}" for c in CORNERS for k in ("setup", "hold") if (c, k) not in slacks]
+    missing += [f"path {n} {c}" for n in NAMED_PATHS for c in CORNERS if (n, c) not in named]
+    if missing:
+        raise ValueError(f"{path.name} has no {', '.join(missing)}")
+    return slacks, named, worst
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--netlist", type=Path, required=True, help="glue netlist of make synth-glue")
+    parser.add_argument("--sdc", type=Path, required=True)
+    parser.add_argument("--work", type=Path, nargs="+", required=True, help="flow work folders")
+    parser.add_argument("--models", type=Path, required=True,
+                        help="results folder of this build, where make timing-model writes")
+    parser.add_argument("--margin", type=float, default=100.0, help="wire margin in ps")
+    parser.add_argument("--out", type=Path, required=True)
+    parser.add_argument("units", nargs="+")
+    args = parser.parse_args()
+
+    # Layouts and models
+    faults = []
+    models = []
+    print(f"{'Unit':<22} Layout")
+    for unit in args.units:
+        layout = find_layout(args.work, unit)
+        found = layout and find_models([args.models / unit, layout], unit, layout)
+        if layout is None:
+            state = "none"
+            faults.append(f"{unit} has no layout")
+        elif not found:
+            state = f"{layout}, no timing model as new as it"
+            faults.append(f"{unit} has no timing model")
+        else:
+            state = str(layout)
+            models += [unit, *map(str, found)]
+        print(f"{unit:<22} {state}")
+
+    # OpenSTA run
+    args.out.mkdir(parents=True, exist_ok=True)
+    netlist = args.out / "glue.v"
+    if strip_parameters(args.netlist, netlist) == 0:
+        sys.exit(f"sta-top: no unit instance found in {args.netlist}")
+    report = args.out / "sta_top.rpt"
+    report.unlink(missing_ok=True)
+    environment = dict(os.environ, STA_MODELS=" ".join(models), STA_NETLIST=str(netlist),
+                       STA_SDC=str(args.sdc), STA_WIRE_MARGIN=str(args.margin),
+                       STA_REPORT=str(report))
+    script = Path(__file__).with_name("sta_top.tcl")
+    with open(args.out / "sta_top.log", "w") as log:
+        run = subprocess.run(["sta", "-no_init", "-no_splash", "-exit", str(script)],
+                             env=environment, stdout=log, stderr=subprocess.STDOUT)
+    if run.returncode:
+        sys.exit(f"sta-top: OpenSTA failed, see {args.out / 'sta_top.log'}")
+    try:
+        slacks, named, worst = read_report(report)
+    except (OSError, ValueError) as error:
+        sys.exit(f"sta-top: {error}")
+
+    # Figures
+    print(f"\nWire margin {args.margin:.0f} ps per top-level net at a unit pin, slack in ps")
+    for corner in CORNERS:
+        print(f"{corner} setup {slacks[(corner, 'setup')]:+.1f}  hold {slacks[(corner, 'hold')]:+.1f}")
+        faults += [f"{corner} {check} slack" for check in ("setup", "hold")
+                   if slacks[(corner, check)] < 0]
+    print()
+    for name in NAMED_PATHS:
+        for corner in CORNERS:
+            slack, text = named[(name, corner)]
+            shown = "not timed" if slack is None else f"{slack:+.1f}"
+            print(f"{name} {corner} setup {shown} {text}".rstrip())
+            if slack is None:
+                faults.append(f"{name} not timed at {corner}")
+            elif slack < 0:
+                faults.append(f"{name} {corner} setup slack")
+    print("\nTen worst setup paths across units")
+    for rank, (corner, slack, text) in enumerate(worst, 1):
+        print(f"{rank:>2} {corner} {slack:+.1f} {text}")
+
+    if faults:
+        print("\nsta-top failed: " + "; ".join(dict.fromkeys(faults)))
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()

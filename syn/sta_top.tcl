@@ -1,0 +1,162 @@
+# Timing of the whole block from the glue netlist and the units' timing models
+#
+# Run by syn/sta_top.py in OpenSTA with the environment it sets. The report
+# has one line per figure, which the script reads back.
+
+set report [open $env(STA_REPORT) w]
+set margin $env(STA_WIRE_MARGIN)
+
+# Libraries and models
+define_corners WC BC
+foreach corner {WC BC} {
+  foreach lib $env(STA_${corner}_LIBS) {
+    read_liberty -corner $corner $lib
+  }
+}
+set units {}
+foreach {unit wc_model bc_model} $env(STA_MODELS) {
+  read_liberty -corner WC $wc_model
+  read_liberty -corner BC $bc_model
+  lappend units $unit
+}
+
+read_verilog $env(STA_NETLIST)
+link_design ame_top
+read_sdc $env(STA_SDC)
+
+# Wire margin
+# Every top-level net that touches a unit pin gets the margin from its
+# driver to each load, for setup only, because a longer wire helps hold. A
+# path from one unit through glue gates to another therefore has two
+# margins, one on each side of the glue. The clock net is left ideal, as the
+# models hold each unit's own tree.
+proc add_margin {from to} {
+  global margin arcs
+  foreach corner {WC BC} {
+    set_assigned_delay -net -max -scene $corner -from $from -to $to $margin
+  }
+  incr arcs
+}
+
+set modelled [dict create]
+set arcs 0
+foreach cell [get_cells -quiet -filter "ref_name =~ ame_*"] {
+  if {[get_property $cell ref_name] in $units} {
+    dict set modelled [get_full_name $cell] [get_property $cell ref_name]
+  }
+}
+dict for {name unit} $modelled {
+  foreach pin [get_pins -of_objects [get_cells $name]] {
+    if {[get_property $pin lib_pin_name] eq "clk_i"} {
+      continue
+    }
+    set net [get_nets -quiet -of_objects $pin]
+    if {$net in {{} NULL}} {
+      continue
+    }
+    if {[get_property $pin direction] eq "input"} {
+      foreach driver [concat [get_pins -quiet -of_objects $net -filter "direction == output"] \
+                        [get_ports -quiet -of_objects $net -filter "direction == input"]] {
+        add_margin $driver $pin
+      }
+    } else {
+      foreach load [get_pins -quiet -of_objects $net -filter "direction == input"] {
+        if {![dict exists $modelled [get_full_name [get_cells -of_objects $load]]]} {
+          add_margin $pin $load
+        }
+      }
+      foreach load [get_ports -quiet -of_objects $net -filter "direction == output"] {
+        add_margin $pin $load
+      }
+    }
+  }
+}
+puts $report "margin arcs $arcs"
+
+# Worst slack
+proc ps {seconds} {
+  format %.1f [sta::time_sta_ui $seconds]
+}
+
+foreach corner {WC BC} {
+  set scene [sta::find_scene $corner]
+  puts $report "$corner setup [ps [sta::worst_slack_scene $scene max]]"
+  puts $report "$corner hold [ps [sta::worst_slack_scene $scene min]]"
+}
+
+# Units along a path, in order, each named once per visit. The glue is
+# flat, so a pin name holds its cell's name before the one slash.
+proc path_units {pins} {
+  global modelled
+  set chain {}
+  foreach pin [lreverse $pins] {
+    set cell [file dirname [get_full_name $pin]]
+    if {[dict exists $modelled $cell] && [lindex $chain end] ne $cell} {
+      lappend chain $cell
+    }
+  }
+  return $chain
+}
+
+proc describe {end} {
+  set pins [[$end path] pins]
+  set chain [lmap name [path_units $pins] {dict get $::modelled $name}]
+  return "from [get_full_name [lindex $pins end]] to [get_full_name [lindex $pins 0]]\
+    units [join $chain >]"
+}
+
+# Named paths
+# The level walk runs from the stream's request register through the
+# sweep's pop of the walk output back to the stream's walk limit. The link
+# loop runs from the order store's response register through the share's
+# capture select and the sweep's next read back to the share's request
+# register.
+proc unit_pins {unit pattern} {
+  get_pins -quiet -of_objects [get_cells -quiet -filter "ref_name == $unit"] \
+    -filter "lib_pin_name =~ $pattern"
+}
+
+set named [dict create \
+  level_walk [list -from [unit_pins ame_level_stream clk_i] \
+    -through [unit_pins ame_match_sweep walk_ready_o*] \
+    -to [unit_pins ame_level_stream walk_ready_i*]] \
+  port_enabled [list -through [unit_pins ame_sequencer port_enabled_o*]] \
+  link_loop [list -from [unit_pins ame_order_store clk_i] \
+    -through [unit_pins ame_match_share store_rsp_o*] \
+    -through [unit_pins ame_match_sweep store_req_o*] \
+    -to [unit_pins ame_match_share path_store_req_i*]]]
+
+dict for {name options} $named {
+  foreach corner {WC BC} {
+    set ends {}
+    if {[lsearch -exact $options {}] < 0} {
+      set ends [find_timing_paths -path_delay max -scenes $corner {*}$options]
+    }
+    if {$ends eq {}} {
+      puts $report "path $name $corner setup none"
+    } else {
+      set end [lindex $ends 0]
+      puts $report "path $name $corner setup [ps [$end slack]] [describe $end]"
+    }
+  }
+}
+
+# Worst paths across units
+# A search frees the path ends of the one before, so each path is described
+# as soon as it is found.
+set across {}
+foreach corner {WC BC} {
+  foreach end [find_timing_paths -path_delay max -scenes $corner -group_path_count 200 \
+                 -endpoint_path_count 1 -sort_by_slack] {
+    if {[path_units [[$end path] pins]] ne {}} {
+      lappend across [list [sta::time_sta_ui [$end slack]] $corner [describe $end]]
+    }
+  }
+}
+set rank 0
+foreach entry [lrange [lsort -real -index 0 $across] 0 9] {
+  lassign $entry slack corner text
+  puts $report "worst [incr rank] $corner [format %.1f $slack] $text"
+}
+
+close $report
