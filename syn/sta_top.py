@@ -82,7 +82,7 @@ def main():
     args = parser.parse_args()
 
     # Layouts and models
-    faults = []
+    faults = {}
     models = []
     print(f"{'Unit':<22} Layout")
     for unit in args.units:
@@ -90,10 +90,10 @@ def main():
         found = layout and find_models([args.models / unit, layout], unit, layout)
         if layout is None:
             state = "none"
-            faults.append(f"{unit} has no layout")
+            faults.setdefault("units without a layout", []).append(unit)
         elif not found:
             state = f"{layout}, no timing model as new as it"
-            faults.append(f"{unit} has no timing model")
+            faults.setdefault("units without a timing model", []).append(unit)
         else:
             state = str(layout)
             models += [unit, *map(str, found)]
@@ -124,8 +124,9 @@ def main():
     print(f"\nWire margin {args.margin:.0f} ps per top-level net at a unit pin, slack in ps")
     for corner in CORNERS:
         print(f"{corner} setup {slacks[(corner, 'setup')]:+.1f}  hold {slacks[(corner, 'hold')]:+.1f}")
-        faults += [f"{corner} {check} slack" for check in ("setup", "hold")
-                   if slacks[(corner, check)] < 0]
+        for check in ("setup", "hold"):
+            if slacks[(corner, check)] < 0:
+                faults.setdefault("negative slack", []).append(f"{corner} {check}")
     print()
     for name in NAMED_PATHS:
         for corner in CORNERS:
@@ -133,15 +134,17 @@ def main():
             shown = "not timed" if slack is None else f"{slack:+.1f}"
             print(f"{name} {corner} setup {shown} {text}".rstrip())
             if slack is None:
-                faults.append(f"{name} not timed at {corner}")
+                faults.setdefault("named paths not timed", []).append(f"{name} {corner}")
             elif slack < 0:
-                faults.append(f"{name} {corner} setup slack")
+                faults.setdefault("negative slack", []).append(f"{name} {corner}")
     print("\nTen worst setup paths across units")
     for rank, (corner, slack, text) in enumerate(worst, 1):
         print(f"{rank:>2} {corner} {slack:+.1f} {text}")
 
     if faults:
-        print("\nsta-top failed: " + "; ".join(dict.fromkeys(faults)))
+        print("\nsta-top failed")
+        for fault, items in faults.items():
+            print(f"{fault}: {', '.join(dict.fromkeys(items))}")
         sys.exit(1)
 
 

@@ -98,11 +98,16 @@ proc path_units {pins} {
   return $chain
 }
 
+# A path launched by a flop or a unit starts at the clock port, so it is
+# named by the clock pin that follows.
 proc describe {end} {
   set pins [[$end path] pins]
+  set start [lindex $pins end]
+  if {[get_full_name $start] eq "clk_i" && [llength $pins] > 1} {
+    set start [lindex $pins end-1]
+  }
   set chain [lmap name [path_units $pins] {dict get $::modelled $name}]
-  return "from [get_full_name [lindex $pins end]] to [get_full_name [lindex $pins 0]]\
-    units [join $chain >]"
+  return "from [get_full_name $start] to [get_full_name [lindex $pins 0]] units [join $chain >]"
 }
 
 # Named paths

@@ -1,0 +1,79 @@
+Physical design
+===============
+
+Top-level timing from the units' models
+---------------------------------------
+
+The block is laid out unit by unit, so no layout holds a path from one unit
+to the next. We time those paths with ``make sta-top``, which reads the logic
+that no unit holds (the glue of ``ame_top``, ``ame_book``, ``ame_match`` and
+``ame_level_index``) together with a Liberty timing model of every laid-out
+unit, and times the whole block in OpenSTA at the slow (WC) and fast (BC)
+corners against ``syn/constraint.sdc``.
+
+A unit's model is written from its routed database with the extracted
+parasitics by OpenSTA's ``write_timing_model``. The flow's final step writes
+it for every new layout (``syn/timing_model.tcl``, sourced from
+``syn/pnr_corners.tcl``) as ``<unit>_WC.lib`` and ``<unit>_BC.lib`` in the
+unit's results folder. The model has the clock-to-output delay of every
+output, the setup and hold of every input against ``clk_i``, the arcs from
+port to port, and the insertion delay of the unit's own clock tree in all of
+these. The top's clock therefore reaches every unit's ``clk_i`` as an ideal
+clock, which assumes a top-level tree balanced to the units' clock pins.
+
+A unit laid out before the final step wrote models gets them with
+``make timing-model AME_UNIT=<unit>``, which reads ``6_final.odb``,
+``6_final.sdc`` and ``6_final.spef`` and gives the same models as the final
+step. ``PNR_WORK`` lists the flow work folders to take layouts from (default
+``$(BUILD)/orfs``), and the first that holds the unit is used. Models are
+always written to this build's own results folder of the unit, so a work
+folder of another clone is only read::
+
+  make timing-model AME_UNIT=ame_order_map PNR_WORK=/work/pnr_a/build/orfs
+  make sta-top PNR_WORK="build/orfs /work/pnr_a/build/orfs /work/pnr_b/build/orfs"
+
+The glue netlist comes from ``make synth-glue AME_UNIT=ame_top``, which
+synthesizes ``ame_top`` with every unit of ``AME_PNR_UNITS`` as a black box.
+Its unit instances keep their plain module names, which match the cell names
+of the models, but they carry parameter overrides, and OpenSTA's Verilog
+reader stops on those (STA-0171). ``syn/sta_top.py`` removes them before the
+run, because each model already holds the timing of its own parameters.
+
+Every top-level net that touches a unit pin gets a wire margin of 100 ps
+(``STA_WIRE_MARGIN``) from its driver to each load, the figure that the port
+budgets use. A path from one unit through glue gates to another therefore
+has two margins, one on each side of the glue. The margin applies to setup
+only, because a longer wire helps hold. The glue cells are as synthesized,
+with no wire beyond the margin.
+
+Report
+------
+
+The run prints the layout that each unit was taken from, the worst setup
+and hold slack at each corner, three named paths and the ten worst setup
+paths that start or end in a unit, each with the units it passes. The
+report is written to ``$(BUILD)/sta_top/sta_top.rpt`` and the OpenSTA log
+beside it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Path
+   * - ``level_walk``
+     - From the level stream's clock through the sweep's pop
+       (``walk_ready_o``) back to the stream's ``walk_ready_i``, which
+       reaches the walk limit (``limit_q``)
+   * - ``port_enabled``
+     - Through the sequencer's ``port_enabled_o``, from the ingress heads to
+       the register file
+   * - ``link_loop``
+     - From the order store's clock through the share's capture select
+       (``store_rsp_o``) and the sweep's next read (``store_req_o``) to the
+       share's request register (``path_store_req_i``)
+
+The target fails on negative slack at either corner, on a named path that
+could not be timed, on a unit without a layout, on a layout without models
+as new as its database, and on a report line it cannot read. A unit without
+a model is linked as a black box, whose pins OpenSTA cannot time, so every
+path into or out of it is missing from the figures until its model exists.
