@@ -134,7 +134,7 @@ set named [dict create \
 dict for {name options} $named {
   foreach corner {WC BC} {
     set ends {}
-    if {[lsearch -exact $options {}] < 0} {
+    if {{} ni $options} {
       set ends [find_timing_paths -path_delay max -scenes $corner {*}$options]
     }
     if {$ends eq {}} {
