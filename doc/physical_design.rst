@@ -18,8 +18,13 @@ it for every new layout (``syn/timing_model.tcl``, sourced from
 unit's results folder. The model has the clock-to-output delay of every
 output, the setup and hold of every input against ``clk_i``, the arcs from
 port to port, and the insertion delay of the unit's own clock tree in all of
-these. The top's clock therefore reaches every unit's ``clk_i`` as an ideal
-clock, which assumes a top-level tree balanced to the units' clock pins.
+these. The top times its clock as propagated with no tree of its own, so
+every unit's ``clk_i`` sees the clock at the same time and each model keeps
+its own insertion delay. An ideal clock would not do, because OpenSTA then
+backs each model's insertion delay out of its arcs. The few flip-flops of
+the glue (the reset synchronizer among them) sit at the clock root, about
+one unit tree earlier than the units' flops, which is pessimistic for hold
+from them and optimistic for setup from them.
 
 A unit laid out before the final step wrote models gets them with
 ``make timing-model AME_UNIT=<unit>``, which reads ``6_final.odb``,
@@ -29,8 +34,8 @@ step. ``PNR_WORK`` lists the flow work folders to take layouts from (default
 always written to this build's own results folder of the unit, so a work
 folder of another clone is only read::
 
-  make timing-model AME_UNIT=ame_order_map PNR_WORK=/work/pnr_a/build/orfs
-  make sta-top PNR_WORK="build/orfs /work/pnr_a/build/orfs /work/pnr_b/build/orfs"
+  make timing-model AME_UNIT=ame_order_map PNR_WORK=../layout/build/orfs
+  make sta-top PNR_WORK="build/orfs ../layout/build/orfs"
 
 The glue netlist comes from ``make synth-glue AME_UNIT=ame_top``, which
 synthesizes ``ame_top`` with every unit of ``AME_PNR_UNITS`` as a black box.

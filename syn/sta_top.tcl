@@ -24,11 +24,18 @@ read_verilog $env(STA_NETLIST)
 link_design ame_top
 read_sdc $env(STA_SDC)
 
+# The clock is propagated so that each model keeps its own tree's insertion
+# delay. With an ideal clock OpenSTA backs that delay out of every model arc,
+# which took about 90 ps off each unit's launch and put it on its capture.
+# The top has no tree of its own, so this assumes a top-level tree balanced
+# to the units' clock pins.
+set_propagated_clock [all_clocks]
+
 # Wire margin
 # Every top-level net that touches a unit pin gets the margin from its
 # driver to each load, for setup only, because a longer wire helps hold. A
 # path from one unit through glue gates to another therefore has two
-# margins, one on each side of the glue. The clock net is left ideal, as the
+# margins, one on each side of the glue. The clock net has no margin, as the
 # models hold each unit's own tree.
 proc add_margin {from to} {
   global margin arcs

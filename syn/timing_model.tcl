@@ -18,9 +18,9 @@ set model_dir [expr {[info exists ::env(MODEL_DIR)] ? $::env(MODEL_DIR) : $::env
 set unit [current_design]
 file mkdir $model_dir
 
-# The model takes the clock tree's insertion delay into its arcs, as the
-# flow's own abstract step does. The source latency is cleared because the
-# top's clock reaches every unit's clk_i as an ideal clock.
+# The model takes the unit's clock tree into its arcs, as the flow's own
+# abstract step does, and the source latency is cleared so that the top does
+# not count it twice.
 set_propagated_clock [all_clocks]
 set_clock_latency -source 0 [all_clocks]
 
