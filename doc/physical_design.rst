@@ -79,6 +79,7 @@ beside it.
 
 The target fails on negative slack at either corner, on a named path that
 could not be timed, on a unit without a layout, on a layout without models
-as new as its database, and on a report line it cannot read. A unit without
+as new as its database, on a pin of the glue that a model lacks (a layout
+of other RTL), and on a report line it cannot read. A unit without
 a model is linked as a black box, whose pins OpenSTA cannot time, so every
 path into or out of it is missing from the figures until its model exists.

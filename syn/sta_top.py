@@ -115,6 +115,12 @@ def main():
                              env=environment, stdout=log, stderr=subprocess.STDOUT)
     if run.returncode:
         sys.exit(f"sta-top: OpenSTA failed, see {args.out / 'sta_top.log'}")
+
+    # A layout from other RTL can lack a port that the glue connects, which
+    # OpenSTA only warns about (STA-0201) before leaving the pin unconnected.
+    log_text = (args.out / "sta_top.log").read_text()
+    for instance, port in re.findall(r"Warning 201: .*instance (\S+)\s+port (\S+) not found", log_text):
+        faults.setdefault("glue pins missing from a model", []).append(f"{instance}/{port}")
     try:
         slacks, named, worst = read_report(report)
     except (OSError, ValueError) as error:
