@@ -66,12 +66,12 @@ beside it.
    * - Name
      - Path
    * - ``level_walk``
-     - From the level stream's clock through the sweep's pop
-       (``walk_ready_o``) back to the stream's ``walk_ready_i``, which
-       reaches the walk limit (``limit_q``)
+     - From the level stream's request register through the sweep's pop
+       (``walk_ready_o``) and the share back to the stream's
+       ``walk_ready_i``, which reaches the walk limit (``limit_q``)
    * - ``port_enabled``
-     - Through the sequencer's ``port_enabled_o``, from the ingress heads to
-       the register file
+     - The worst path through the sequencer's ``port_enabled_o``, which
+       carries the ingress heads on to the register file
    * - ``link_loop``
      - From the order store's clock through the share's capture select
        (``store_rsp_o``) and the sweep's next read (``store_req_o``) to the
