@@ -83,3 +83,44 @@ as new as its database, on a pin of the glue that a model lacks (a layout
 of other RTL), and on a report line it cannot read. A unit without
 a model is linked as a black box, whose pins OpenSTA cannot time, so every
 path into or out of it is missing from the figures until its model exists.
+
+Status
+------
+
+``make sta-top`` was brought up on four small units laid out for it, whose
+boundaries with each other are timed. The other 26 units of
+``AME_PNR_UNITS`` had no layout with models, so the run fails on them and
+none of the named paths has been timed on layouts yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - WC
+     - BC
+   * - Worst setup slack
+     - +1,255.9 ps
+     - +1,444.5 ps
+   * - Worst hold slack
+     - +16.9 ps
+     - -14.2 ps
+   * - Worst setup path across units
+     - ``ame_level_pipeline`` to ``ame_level_leaf`` ``write_i``
+     - ``ame_level_leaf`` to ``ame_level_best`` ``leaf_rdata_i``
+
+The units were ``ame_level_best``, ``ame_level_leaf``,
+``ame_level_pipeline`` and ``ame_match_snapshot``, and 407 net arcs got the
+wire margin. The hold miss at the fast corner is the reset synchronizer,
+which launches from the clock root, against ``ame_level_leaf``'s
+``rst_ni``, whose hold check carries that unit's clock tree (73.1 ps
+required against 58.9 ps of arrival). Each unit's own layout assumed that
+its neighbours share its clock tree, so the top must place the
+synchronizer's flip-flops on the tree at the units' insertion delay, or pad
+the reset net.
+
+In a trial run with models written from the synthesized netlists of the
+level stream, sweep, share, order store, register file and sequencer (no
+wires and no clock tree, so their slacks mean nothing), all three named
+paths were found. ``level_walk`` passed the stream, the sweep and the share,
+``link_loop`` the order store, the share, the sweep and the share again,
+and ``port_enabled`` the sequencer and the register file.
