@@ -47,12 +47,15 @@ def strip_parameters(source, target):
 
 def read_report(path):
     """Read the figures that syn/sta_top.tcl writes, failing on any line it cannot read."""
-    slacks, named, worst = {}, {}, []
+    slacks, named, worst, arcs = {}, {}, [], None
     for line in path.read_text().splitlines():
+        margin = re.fullmatch(r"margin arcs (\d+)", line)
         slack = re.fullmatch(r"(WC|BC) (setup|hold) (-?[0-9.]+)", line)
         path_line = re.fullmatch(r"path (\w+) (WC|BC) setup (none|-?[0-9.]+)(?: (.*))?", line)
         worst_line = re.fullmatch(r"worst (\d+) (WC|BC) (-?[0-9.]+) (.*)", line)
-        if slack:
+        if margin:
+            arcs = int(margin.group(1))
+        elif slack:
             slacks[(slack.group(1), slack.group(2))] = float(slack.group(3))
         elif path_line:
             value = path_line.group(3)
@@ -60,13 +63,14 @@ def read_report(path):
                 None if value == "none" else float(value), path_line.group(4) or "")
         elif worst_line:
             worst.append((worst_line.group(2), float(worst_line.group(3)), worst_line.group(4)))
-        elif not re.fullmatch(r"margin arcs \d+", line):
+        else:
             raise ValueError(f"{path.name}: cannot read '{line}'")
-    missing = [f"{c} {k}" for c in CORNERS for k in ("setup", "hold") if (c, k) not in slacks]
+    missing = ["margin arcs"] if arcs is None else []
+    missing += [f"{c} {k}" for c in CORNERS for k in ("setup", "hold") if (c, k) not in slacks]
     missing += [f"path {n} {c}" for n in NAMED_PATHS for c in CORNERS if (n, c) not in named]
     if missing:
         raise ValueError(f"{path.name} has no {', '.join(missing)}")
-    return slacks, named, worst
+    return slacks, named, worst, arcs
 
 
 def main():
@@ -122,12 +126,12 @@ def main():
     for instance, port in re.findall(r"Warning 201: .*instance (\S+)\s+port (\S+) not found", log_text):
         faults.setdefault("glue pins missing from a model", []).append(f"{instance}/{port}")
     try:
-        slacks, named, worst = read_report(report)
+        slacks, named, worst, arcs = read_report(report)
     except (OSError, ValueError) as error:
         sys.exit(f"sta-top: {error}")
 
     # Figures
-    print(f"\nWire margin {args.margin:.0f} ps per top-level net at a unit pin, slack in ps")
+    print(f"\nWire margin {args.margin:.0f} ps on {arcs} net arcs at unit pins, slack in ps")
     for corner in CORNERS:
         print(f"{corner} setup {slacks[(corner, 'setup')]:+.1f}  hold {slacks[(corner, 'hold')]:+.1f}")
         for check in ("setup", "hold"):
