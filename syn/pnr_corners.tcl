@@ -37,4 +37,5 @@ puts $report "unrouted nets $unrouted"
 
 close $report
 
+# Timing models for make sta-top
 source [file join [file dirname [info script]] timing_model.tcl]
