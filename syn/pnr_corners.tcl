@@ -36,3 +36,6 @@ foreach net [[ord::get_db_block] getNets] {
 puts $report "unrouted nets $unrouted"
 
 close $report
+
+# Timing models for make sta-top
+source [file join [file dirname [info script]] timing_model.tcl]
