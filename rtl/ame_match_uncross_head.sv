@@ -121,6 +121,7 @@ module ame_match_uncross_head
   logic keep_valid;
   logic keep_full;
   entry_t keep_front;
+  entry_t keep_taken;
   logic keep_take;
   logic keep_drop;
   logic leave_valid_q;
@@ -440,7 +441,7 @@ module ame_match_uncross_head
     if (next_seek && next_succ.found && next_wait) begin
       next_state_d = ENT_EMPTY;
     end else if (next_seek && next_succ.found && next_hit) begin
-      next_d         = keep_front;
+      next_d         = keep_taken;
       next_d.in_next = 1'b0;
       next_state_d   = ENT_READY;
       keep_take      = 1'b1;
@@ -452,7 +453,7 @@ module ame_match_uncross_head
     end else if (head_seek && head_succ.found && head_wait) begin
       next_state_d = ENT_EMPTY;
     end else if (head_seek && head_succ.found && head_hit) begin
-      next_d         = keep_front;
+      next_d         = keep_taken;
       next_d.in_next = 1'b0;
       next_state_d   = ENT_READY;
       keep_take      = 1'b1;
@@ -538,6 +539,15 @@ module ame_match_uncross_head
     assign keep_front  = keep_q[keep_read_q];
     assign keep_room_o = !keep_full;
 
+    // A refresh behind the kept tail in the cycle that takes the tail from the keep sets the link
+    // only in the keep, after the copy has left, so we pass the new link to the copy taken.
+    always_comb begin
+      keep_taken = keep_front;
+      if (to_tail_i && keep_front.handle == old_tail_i) begin
+        keep_taken.main.next = refreshed_i;
+      end
+    end
+
     // The refreshed head as it enters the keep, with the quantities of its fill and the old tail
     // as its previous order
     always_comb begin
@@ -612,6 +622,7 @@ module ame_match_uncross_head
     assign keep_valid       = 1'b0;
     assign keep_full        = 1'b1;
     assign keep_front       = '0;
+    assign keep_taken       = '0;
     assign keep_room_o      = 1'b0;
     assign leave_valid_q    = 1'b0;
     assign leave_q          = '0;

@@ -8,7 +8,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
 import ame_sim  # noqa: E402
 
-TESTS = 8
+TESTS = 9
 OTHERS = ("ame_top", "ame_ingress", "ame_seq", "ame_session", "ame_report", "ame_egress",
           "ame_journal", "ame_regs", "ame_reset_sync")
 
@@ -27,11 +27,12 @@ def test_uncross_units():
 
 
 # Known failing: fills come 5 cycles apart in bid_icebergs and ask_icebergs when an
-# iceberg not yet read becomes the head at once, and 9 apart on the whole window,
-# where every fill empties a level on each side faster than the level index takes
-# the removes
+# iceberg not yet read becomes the head at once, 7 apart on the first pass over the
+# level of unread icebergs in kept_tail_taken, and 9 apart on the whole window, where
+# every fill empties a level on each side faster than the level index takes the removes
 @pytest.mark.xdist_group("uncross_units")
 @pytest.mark.xfail(reason="the uncross fill rate is 5 cycles when an unread iceberg becomes the head "
-                          "at once, and 9 on the whole window", strict=False)
+                          "at once, 7 on a level of unread icebergs, and 9 on the whole window",
+                   strict=False)
 def test_uncross_fill_rate():
     run(check_rate=True)

@@ -115,6 +115,22 @@ async def ask_icebergs(dut):
 
 
 @cocotb.test()
+async def kept_tail_taken(dut):
+    """An iceberg refreshes behind the kept tail in the fill that takes that tail from the keep."""
+    env = await setup(dut, "kept_tail_taken", (10,))
+    s = env.stream
+
+    # Four bid icebergs take turns at the head, and the second one is done on its second turn.
+    # In the next fill the third refreshes behind the first while the search for the fourth's
+    # successor takes the first from the keep, and that copy still names the second as next.
+    resting = [s.new(0, 10, BUY, 205, 20, orig=2), s.new(1, 10, BUY, 205, 4, orig=2),
+               s.new(2, 10, BUY, 205, 20, orig=2), s.new(3, 10, BUY, 205, 20, orig=2)]
+    resting += [s.new(4, 10, SELL, 200, 64)]
+    await uncross(env, 10, resting, fills=32)
+    check_rate(env)
+
+
+@cocotb.test()
 async def self_fill(dut):
     """Orders of one session on both sides trade as self-fills."""
     env = await setup(dut, "self_fill", (5,))
