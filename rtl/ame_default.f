@@ -14,6 +14,7 @@ rtl/ame_map_stash.sv
 rtl/ame_map_decide.sv
 rtl/ame_order_map.sv
 rtl/ame_order_store.sv
+rtl/ame_level_dir_table.sv
 rtl/ame_level_dir.sv
 rtl/ame_level_pool.sv
 rtl/ame_level_stream.sv

@@ -4,9 +4,9 @@
 // and a 6-bit tag, so bucket and tag name the key exactly and no key is stored in the RAM. A new
 // level goes into the less loaded of its two buckets, else it evicts entries for at most
 // DirKickSteps steps, and what is still homeless goes to an eight-entry stash in flops. A command
-// reads both buckets in its accept cycle and its answer is on rsp_* two cycles later. A FIND may
-// go in while a REMOVE waits for its write, because it reads the buckets as they were and a live
-// key keeps its level id.
+// reads both buckets in its accept cycle and its answer is on rsp_* two cycles later. A REMOVE
+// whose place a walk found skips the read and only writes its way. Writes wait in each table's
+// buffer while the table is read, so a FIND or a REMOVE may go in while a REMOVE writes.
 
 `include "ame_assert.svh"
 
@@ -20,14 +20,19 @@ module ame_level_dir
     output logic             init_done_o,
     output logic             busy_o,
     output logic             find_busy_o,
+    output logic             drain_due_o,
     input  logic             cmd_valid_i,
     input  lx_op_e           cmd_op_i,
+    output logic             remove_busy_o,
     input  level_key_t       cmd_key_i,
     input  level_id_t        cmd_level_i,
+    input  lx_loc_t          cmd_loc_i,
     output logic             rsp_valid_o,
     output logic             rsp_hit_o,
     output logic             rsp_full_o,
     output level_id_t        rsp_level_o,
+    output lx_loc_t          rsp_loc_o,
+    output logic             moved_o,
     output logic       [3:0] stash_count_o
 );
 
@@ -135,6 +140,7 @@ module ame_level_dir
   logic                          s1_valid_q;
   lx_op_e                        s1_op_q;
   level_id_t                     s1_level_q;
+  lx_loc_t                       s1_loc_q;
   hash_t                         s1_hash_q        [ NumTables];
   logic         [StashDepth-1:0] s1_stash_hit_q;
   logic         [StashDepth-1:0] s1_drain_q       [ NumTables];
@@ -142,6 +148,7 @@ module ame_level_dir
   logic                          s2_valid_q;
   lx_op_e                        s2_op_q;
   level_id_t                     s2_level_q;
+  lx_loc_t                       s2_loc_q;
   hash_t                         s2_hash_q        [ NumTables];
   logic         [StashDepth-1:0] s2_stash_hit_q;
   logic         [StashDepth-1:0] s2_drain_q       [ NumTables];
@@ -159,39 +166,74 @@ module ame_level_dir
   logic         [     StepW-1:0] kick_steps_q;
   bucket_word_t                  kick_bucket_q;
 
-  // RAM ports
-  logic                          ram_req          [ NumTables];
-  logic                          ram_we           [ NumTables];
-  bucket_t                       ram_addr         [ NumTables];
-  bucket_word_t                  ram_wdata        [ NumTables];
+  // Tables
+  logic         [ NumTables-1:0] table_read;
+  bucket_t                       table_read_addr  [ NumTables];
+  logic         [ NumTables-1:0] table_write;
+  bucket_t                       table_write_addr [ NumTables];
+  logic         [           1:0] table_write_way  [ NumTables];
+  entry_t                        table_write_entry[ NumTables];
   bucket_word_t                  ram_rdata        [ NumTables];
+  logic         [ NumTables-1:0] table_dirty;
 
   for (genvar t = 0; t < NumTables; t++) begin : g_table
-    ame_ram_sp #(
-        .DEPTH(NumBuckets),
-        .WIDTH($bits(bucket_word_t))
-    ) u_ram (
-        .clk_i  (clk_i),
-        .req_i  (ram_req[t]),
-        .we_i   (ram_we[t]),
-        .addr_i (ram_addr[t]),
-        .wdata_i(ram_wdata[t]),
-        .rdata_o(ram_rdata[t])
+    ame_level_dir_table #(
+        .NumBuckets(NumBuckets),
+        .NumWays   (NumWays),
+        .EntryW    ($bits(entry_t))
+    ) u_table (
+        .clk_i,
+        .rst_ni,
+        .init_i       (init_busy_q),
+        .init_addr_i  (init_addr_q),
+        .read_i       (table_read[t]),
+        .read_addr_i  (table_read_addr[t]),
+        .write_i      (table_write[t]),
+        .write_addr_i (table_write_addr[t]),
+        .write_way_i  (table_write_way[t]),
+        .write_entry_i(table_write_entry[t]),
+        .rdata_o      (ram_rdata[t]),
+        .dirty_o      (table_dirty[t])
     );
   end
 
   // Command intake
+  // A REMOVE in the RAM-data stage drains the buffer of the table it will write while nothing
+  // reads, because its decide may meet a read. A REMOVE with a known place reads nothing, so it
+  // may follow a REMOVE into the decide stage.
   logic                   accept;
+  logic                   cmd_reads;
   logic                   write_op_pending;
+  logic                   create_pending;
+  logic                   kick_busy;
+  logic                   drain_due;
   hash_t                  cmd_hash         [NumTables];
   logic  [StashDepth-1:0] cmd_stash_hit;
   logic  [StashDepth-1:0] cmd_drain        [NumTables];
+  logic  [StashDepth-1:0] stash_clear;
 
+  assign kick_busy = kick_state_q != KICK_IDLE;
   assign write_op_pending = (s1_valid_q && s1_op_q != LX_FIND) || (s2_valid_q && s2_op_q != LX_FIND);
-  assign busy_o = init_busy_q || write_op_pending || kick_state_q != KICK_IDLE;
-  assign find_busy_o = init_busy_q || (s1_valid_q && s1_op_q != LX_FIND && s1_op_q != LX_REMOVE) ||
-      (s2_valid_q && s2_op_q != LX_FIND) || kick_state_q != KICK_IDLE;
-  assign accept = cmd_valid_i && (cmd_op_i == LX_FIND ? !find_busy_o : !busy_o);
+  assign create_pending = (s1_valid_q && s1_op_q == LX_CREATE) ||
+      (s2_valid_q && s2_op_q == LX_CREATE);
+  assign drain_due = s1_valid_q && s1_op_q == LX_REMOVE &&
+      (s1_loc_q.valid ? table_dirty[s1_loc_q.upper] : |table_dirty);
+  assign busy_o = init_busy_q || write_op_pending || kick_busy;
+  assign find_busy_o = init_busy_q || create_pending || kick_busy;
+  assign drain_due_o = drain_due;
+  assign remove_busy_o = init_busy_q || (s1_valid_q && s1_op_q != LX_FIND) || create_pending ||
+      kick_busy;
+  assign cmd_reads = !(cmd_op_i == LX_REMOVE && cmd_loc_i.valid);
+
+  always_comb begin
+    unique case (cmd_op_i)
+      LX_FIND: accept = cmd_valid_i && !find_busy_o && !drain_due;
+      LX_REMOVE:
+      accept = cmd_valid_i && !remove_busy_o && !(cmd_reads && (find_busy_o || drain_due));
+      default: accept = cmd_valid_i && !busy_o;
+    endcase
+  end
+
   assign init_done_o = !init_busy_q;
 
   always_comb begin
@@ -216,17 +258,23 @@ module ame_level_dir
     end
   end
 
+  // A stash entry that the decide of this cycle takes out is no longer there for the command
+  // behind it.
   always_ff @(posedge clk_i) begin
     if (accept) begin
       s1_op_q        <= cmd_op_i;
       s1_level_q     <= cmd_level_i;
+      s1_loc_q       <= cmd_op_i == LX_REMOVE ? cmd_loc_i : '0;
       s1_hash_q      <= cmd_hash;
-      s1_stash_hit_q <= cmd_stash_hit;
-      s1_drain_q     <= cmd_drain;
+      s1_stash_hit_q <= cmd_stash_hit & ~stash_clear;
+      for (int t = 0; t < NumTables; t++) begin
+        s1_drain_q[t] <= cmd_drain[t] & ~stash_clear;
+      end
     end
     if (s1_valid_q) begin
       s2_op_q        <= s1_op_q;
       s2_level_q     <= s1_level_q;
+      s2_loc_q       <= s1_loc_q;
       s2_hash_q      <= s1_hash_q;
       s2_stash_hit_q <= s1_stash_hit_q;
       s2_drain_q     <= s1_drain_q;
@@ -304,46 +352,60 @@ module ame_level_dir
   end
 
   // Decide stage
+  // A REMOVE with a known place takes its table and way from the walk, and its bucket words were
+  // not read.
   logic         decide_create;
   logic         decide_remove;
+  logic         decide_known;
   logic         create_room;
   logic         create_table;
   logic         create_kick;
   logic         create_full;
   logic         remove_table;
+  logic   [1:0] remove_way;
   logic         remove_in_table;
   entry_t       new_entry       [NumTables];
-  bucket_word_t decide_word     [NumTables];
   logic         decide_write    [NumTables];
+  logic   [1:0] decide_way      [NumTables];
+  entry_t       decide_entry    [NumTables];
 
   assign decide_create = s2_valid_q && s2_op_q == LX_CREATE;
   assign decide_remove = s2_valid_q && s2_op_q == LX_REMOVE;
+  assign decide_known  = decide_remove && s2_loc_q.valid;
 
   always_comb begin
     create_room = |way_free[0] || |way_free[1];
     create_table = load[1] < load[0];
     create_kick = !create_room && stash_room;
     create_full = !create_room && !stash_room;
-    remove_in_table = |tag_hit[0] || |tag_hit[1];
-    remove_table = !(|tag_hit[0]);
+    if (s2_loc_q.valid) begin
+      remove_in_table = 1'b1;
+      remove_table = s2_loc_q.upper;
+      remove_way = s2_loc_q.way;
+    end else begin
+      remove_in_table = |tag_hit[0] || |tag_hit[1];
+      remove_table = !(|tag_hit[0]);
+      remove_way = hit_way[remove_table];
+    end
 
     for (int t = 0; t < NumTables; t++) begin
       new_entry[t].valid = 1'b1;
       new_entry[t].tag = s2_hash_q[t][HashW-1:BucketW];
       new_entry[t].level = s2_level_q;
-      decide_word[t] = s2_bucket_q[t];
       decide_write[t] = 1'b0;
+      decide_way[t] = free_way[t];
+      decide_entry[t] = new_entry[t];
     end
 
     if (decide_create && create_room) begin
       decide_write[create_table] = 1'b1;
-      decide_word[create_table][free_way[create_table]] = new_entry[create_table];
     end else if (decide_create && create_kick) begin
       decide_write[0] = 1'b1;
-      decide_word[0][kick_way_q] = new_entry[0];
+      decide_way[0] = kick_way_q;
     end else if (decide_remove && remove_in_table) begin
       decide_write[remove_table] = 1'b1;
-      decide_word[remove_table][hit_way[remove_table]] = drain_entry[remove_table];
+      decide_way[remove_table] = remove_way;
+      decide_entry[remove_table] = drain_entry[remove_table];
     end
   end
 
@@ -354,7 +416,7 @@ module ame_level_dir
   logic               kick_stash;
   logic         [1:0] kick_free_way;
   entry_t             kick_entry;
-  bucket_word_t       kick_word;
+  logic         [1:0] kick_write_way;
   entry_t             victim;
   logic               victim_table;
   hash_t              victim_hash;
@@ -378,12 +440,7 @@ module ame_level_dir
     kick_entry.valid = 1'b1;
     kick_entry.tag = kick_hash_q[HashW-1:BucketW];
     kick_entry.level = kick_level_q;
-    kick_word = kick_bucket_q;
-    if (kick_place) begin
-      kick_word[kick_free_way] = kick_entry;
-    end else begin
-      kick_word[kick_way_q] = kick_entry;
-    end
+    kick_write_way = kick_place ? kick_free_way : kick_way_q;
 
     // The victim comes from table 0 at the first step and from the kicked table after that.
     if (kick_decide) begin
@@ -453,21 +510,26 @@ module ame_level_dir
     stash_new.hash1 = kick_table_q ? kick_hash_q : kick_from_hash_q;
   end
 
+  // A refill from the stash is written like any other entry, so reads of its bucket see it
+  // through the table's buffer.
+  always_comb begin
+    stash_clear = '0;
+    if (decide_remove && !remove_in_table && stash_hit) begin
+      stash_clear[stash_hit_index] = 1'b1;
+    end
+    if (decide_remove && remove_in_table && drain_valid[remove_table]) begin
+      stash_clear[drain_index[remove_table]] = 1'b1;
+    end
+  end
+
   // Only the valid bits are reset. Keeping the reset out of the payload
   // flops keeps it out of their data path as well.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stash_valid_q <= '0;
     end else begin
-      if (kick_stash) begin
-        stash_valid_q[stash_free_index] <= 1'b1;
-      end
-      if (decide_remove && !remove_in_table && stash_hit) begin
-        stash_valid_q[stash_hit_index] <= 1'b0;
-      end
-      if (decide_remove && remove_in_table && drain_valid[remove_table]) begin
-        stash_valid_q[drain_index[remove_table]] <= 1'b0;
-      end
+      stash_valid_q <= (stash_valid_q | (StashDepth'(kick_stash) << stash_free_index)) &
+          ~stash_clear;
     end
   end
 
@@ -490,32 +552,32 @@ module ame_level_dir
     end
   end
 
-  // RAM port schedule
+  // Table port schedule
+  // Reads come from an accepted command or a kick step, writes from the decide stage or a kick
+  // step, and a kick never overlaps a command.
   always_comb begin
     for (int t = 0; t < NumTables; t++) begin
-      ram_req[t] = 1'b0;
-      ram_we[t] = 1'b0;
-      ram_addr[t] = cmd_hash[t][BucketW-1:0];
-      ram_wdata[t] = decide_word[t];
-      if (init_busy_q) begin
-        ram_req[t] = 1'b1;
-        ram_we[t] = 1'b1;
-        ram_addr[t] = init_addr_q;
-        ram_wdata[t] = '0;
-      end else if (accept) begin
-        ram_req[t] = 1'b1;
-      end else if (decide_write[t]) begin
-        ram_req[t]  = 1'b1;
-        ram_we[t]   = 1'b1;
-        ram_addr[t] = s2_hash_q[t][BucketW-1:0];
-      end else if (kick_table_q == 1'(t) && kick_state_q == KICK_READ) begin
-        ram_req[t]  = 1'b1;
-        ram_addr[t] = kick_hash_q[BucketW-1:0];
-      end else if (kick_table_q == 1'(t) && (kick_place || kick_evict)) begin
-        ram_req[t] = 1'b1;
-        ram_we[t] = 1'b1;
-        ram_addr[t] = kick_hash_q[BucketW-1:0];
-        ram_wdata[t] = kick_word;
+      table_read[t] = 1'b0;
+      table_read_addr[t] = cmd_hash[t][BucketW-1:0];
+      table_write[t] = 1'b0;
+      table_write_addr[t] = s2_hash_q[t][BucketW-1:0];
+      table_write_way[t] = decide_way[t];
+      table_write_entry[t] = decide_entry[t];
+      if (!init_busy_q) begin
+        if (accept && cmd_reads) begin
+          table_read[t] = 1'b1;
+        end else if (kick_table_q == 1'(t) && kick_state_q == KICK_READ) begin
+          table_read[t] = 1'b1;
+          table_read_addr[t] = kick_hash_q[BucketW-1:0];
+        end
+        if (decide_write[t]) begin
+          table_write[t] = 1'b1;
+        end else if (kick_table_q == 1'(t) && (kick_place || kick_evict)) begin
+          table_write[t] = 1'b1;
+          table_write_addr[t] = kick_hash_q[BucketW-1:0];
+          table_write_way[t] = kick_write_way;
+          table_write_entry[t] = kick_entry;
+        end
       end
     end
   end
@@ -525,10 +587,13 @@ module ame_level_dir
     rsp_valid_o = s2_valid_q;
     rsp_full_o  = decide_create && create_full;
     rsp_level_o = stash_q[stash_hit_index].level;
+    rsp_loc_o   = '0;
     if (|tag_hit[0]) begin
       rsp_level_o = s2_bucket_q[0][hit_way[0]].level;
+      rsp_loc_o   = '{valid: 1'b1, upper: 1'b0, way: hit_way[0]};
     end else if (|tag_hit[1]) begin
       rsp_level_o = s2_bucket_q[1][hit_way[1]].level;
+      rsp_loc_o   = '{valid: 1'b1, upper: 1'b1, way: hit_way[1]};
     end
     unique case (s2_op_q)
       LX_CREATE: rsp_hit_o = !create_full;
@@ -536,17 +601,27 @@ module ame_level_dir
     endcase
   end
 
+  // A stash refill written while a command reads the same bucket, which takes it from the buffer
+  logic refill_read;
+
+  assign refill_read = decide_remove && remove_in_table && drain_valid[remove_table] && accept &&
+      cmd_reads && cmd_hash[remove_table][BucketW-1:0] == s2_hash_q[remove_table][BucketW-1:0];
+
+  // Every place that a walk has found is stale once a kick moves an entry
+  assign moved_o = (decide_create && create_kick) || kick_evict;
+
   assign stash_count_o = stash_count;
 
   // Checks
   `AME_ASSERT(StashBound_A, stash_count <= 4'(StashDepth), clk_i, rst_ni)
   `AME_ASSERT(StashInsertRoom_A, kick_stash |-> !stash_valid_q[stash_free_index], clk_i, rst_ni)
   `AME_ASSERT(KickStartsWithRoom_A, (decide_create && create_kick) |-> stash_room, clk_i, rst_ni)
-  `AME_ASSERT(NoCommandWhileBusy_A, cmd_valid_i |-> cmd_op_i == LX_FIND ? !find_busy_o : !busy_o,
-              clk_i, rst_ni)
+  `AME_ASSERT(NoCommandWhileBusy_A, cmd_valid_i |-> accept, clk_i, rst_ni)
   `AME_ASSERT(RemoveFindsKey_A, decide_remove |-> (remove_in_table || stash_hit), clk_i, rst_ni)
-  `AME_ASSERT(KeyInOnePlace_A, (s2_valid_q && s2_op_q != LX_CREATE) |-> $onehot0
+  `AME_ASSERT(KeyInOnePlace_A, (s2_valid_q && s2_op_q != LX_CREATE && !decide_known) |-> $onehot0
                                ({|tag_hit[0], |tag_hit[1], stash_hit}), clk_i, rst_ni)
+  `AME_ASSERT(KnownNotInStash_A, decide_known |-> !stash_hit, clk_i, rst_ni)
+
   `AME_ASSERT(CreateKeyAbsent_A, decide_create |-> !(|tag_hit[0] || |tag_hit[1] || stash_hit),
               clk_i, rst_ni)
   `AME_ASSERT(VictimValid_A, ((decide_create && create_kick) || kick_evict) |-> victim.valid,
@@ -554,5 +629,8 @@ module ame_level_dir
   `AME_ASSERT(StashCountOut_A, stash_count_o == stash_count, clk_i, rst_ni)
 
   `AME_COVER(KickIntoStash_C, kick_stash, clk_i, rst_ni)
+  `AME_COVER(KnownRemove_C, decide_known, clk_i, rst_ni)
+  `AME_COVER(DrainDue_C, drain_due, clk_i, rst_ni)
+  `AME_COVER(StashRefillRead_C, refill_read, clk_i, rst_ni)
 
 endmodule

@@ -4,10 +4,12 @@
 // A remove goes straight into the pipeline when the queue is empty and the pipeline can take it
 // now, and into the queue otherwise. Other requests wait until the queue has drained, so the
 // pipeline still sees every request in the order it was taken. A request enters only when nothing
-// modifies the book ahead of it and the RAMs it uses in its entry cycle are free, except that a
-// READ or WRITE may follow a remove that cannot start the best-level search. The best-level search
-// owns the directory until its answer is back, and the level stream takes the RAMs in cycles where
-// the entering request does not need them. It only asks while a walk's queue has room.
+// modifies the book ahead of it and the RAMs it uses in its entry cycle are free, with two
+// exceptions. A remove may enter while the remove ahead of it decides, because that one's writes
+// wait in the RAM buffers, and a READ or WRITE may follow a remove that cannot start the best-level
+// search. The best-level search owns the directory until its answer is back, and the level stream
+// takes the RAMs in cycles where the entering request does not need them. It only asks while a
+// walk's queue has room.
 
 `include "ame_assert.svh"
 
@@ -27,6 +29,8 @@ module ame_level_entry
     output logic    accept_o,
     output logic    issue_o,
     output lx_req_t issue_req_o,
+    input  lx_loc_t locate_i,
+    input  logic    moved_i,
 
     // Remove queue
     output logic                         queue_valid_o,
@@ -38,10 +42,16 @@ module ame_level_entry
     input lx_op_e     s1_op_i,
     input logic       s2_valid_i,
     input lx_op_e     s2_op_i,
+    input instr_t     s2_instrument_i,
+    input side_e      s2_side_i,
     input level_id_t  s2_level_i,
     input logic       create_done_i,
     input logic       s2_remove_i,
     input level_rec_t create_rec_i,
+    input logic       remove_known_i,
+    input logic       known_found_i,
+    input slot_t      known_slot_i,
+    input logic       search_start_i,
     input logic       best_busy_i,
     input logic       best_find_i,
     input level_key_t best_find_key_i,
@@ -62,9 +72,13 @@ module ame_level_entry
     // Directory and level pool
     input  logic       dir_busy_i,
     input  logic       dir_find_busy_i,
+    input  logic       dir_remove_busy_i,
+    input  logic       dir_drain_due_i,
     output logic       dir_cmd_valid_o,
     output lx_op_e     dir_cmd_op_o,
     output level_key_t dir_cmd_key_o,
+    output lx_loc_t    dir_cmd_loc_o,
+    input  logic       leaf_drain_due_i,
     input  logic       pool_avail_i,
     output logic       pool_read_o,
     output logic       pool_write_o,
@@ -80,6 +94,7 @@ module ame_level_entry
   logic       queue_full;
   level_key_t queue_key;
   level_id_t  queue_level;
+  lx_loc_t    queue_loc;
 
   ame_level_remove_queue #(
       .Depth(RemoveDepth)
@@ -89,9 +104,12 @@ module ame_level_entry
       .push_i       (queue_push),
       .push_key_i   (req_i.key),
       .push_level_i (req_i.level),
+      .locate_i,
+      .moved_i,
       .head_valid_o (queue_valid_o),
       .head_key_o   (queue_key),
       .head_level_o (queue_level),
+      .head_loc_o   (queue_loc),
       .pop_i        (queue_pop),
       .full_o       (queue_full),
       .entry_valid_o(queue_entry_valid_o),
@@ -99,12 +117,14 @@ module ame_level_entry
   );
 
   // Pipeline entry
-  logic issue_valid;
-  logic issue_ok;
-  logic modify_pending;
-  logic block;
-  logic stream_conflict;
-  logic stream_take;
+  logic    issue_valid;
+  logic    issue_ok;
+  lx_loc_t issue_loc;
+  logic    modify_pending;
+  logic    remove_block;
+  logic    block;
+  logic    stream_conflict;
+  logic    stream_take;
 
   function automatic logic modifies(lx_op_e op);
     return op == LX_CREATE || op == LX_REMOVE || op == LX_RECENTER;
@@ -113,32 +133,45 @@ module ame_level_entry
   always_comb begin
     issue_req_o = req_i;
     issue_valid = req_valid_i;
+    issue_loc   = '0;
     if (queue_valid_o) begin
       issue_req_o       = '0;
       issue_req_o.op    = LX_REMOVE;
       issue_req_o.key   = queue_key;
       issue_req_o.level = queue_level;
       issue_valid       = 1'b1;
+      issue_loc         = queue_loc;
     end
   end
 
   // Record access behind a remove
   // A remove starts the best-level search only when it takes away the top of book, and that search
   // answers after anything entered behind the remove. We read the top of book as the request
-  // enters, which gives what the pipeline reads a cycle later because no create, remove or search
-  // can change it in between. A READ or WRITE only uses the level pool, whose free for the remove
-  // comes a cycle after the READ or WRITE has used it.
+  // enters, which gives what the pipeline reads a cycle later unless a change on the same side
+  // decides in the entry cycle. A remove beside the decide of a remove of the best level with the
+  // walk's answer takes the top from that answer, and beside any other change on its side it counts
+  // as the top. A READ or WRITE only uses the level pool, whose free for the remove comes a cycle
+  // after the READ or WRITE has used it.
   logic issue_top;
+  logic same_side_decide;
   logic s1_top_q;
   logic record_op;
   logic follow_remove;
 
   assign issue_top = tob_valid_i[{issue_req_o.key.instrument, issue_req_o.key.side}] &&
       tob_slot_i[{issue_req_o.key.instrument, issue_req_o.key.side}] == issue_req_o.key.slot;
+  assign same_side_decide = s2_valid_i && modifies(s2_op_i) &&
+      s2_instrument_i == issue_req_o.key.instrument && s2_side_i == issue_req_o.key.side;
 
   always_ff @(posedge clk_i) begin
     if (issue_o) begin
-      s1_top_q <= issue_top;
+      if (!same_side_decide) begin
+        s1_top_q <= issue_top;
+      end else if (remove_known_i) begin
+        s1_top_q <= known_found_i && known_slot_i == issue_req_o.key.slot;
+      end else begin
+        s1_top_q <= issue_top || s2_op_i != LX_REMOVE;
+      end
     end
   end
 
@@ -147,7 +180,23 @@ module ame_level_entry
       !(s2_valid_i && modifies(s2_op_i)) && !dir_find_busy_i;
 
   assign modify_pending = (s1_valid_i && modifies(s1_op_i)) || (s2_valid_i && modifies(s2_op_i));
-  assign block = ((modify_pending || dir_busy_i) && !follow_remove) || best_busy_i;
+
+  // Removes two cycles apart
+  // A remove in the decide stage writes into the RAM buffers, so the next remove may read beside
+  // it. The search that a remove of the best level may start holds the next remove, because the
+  // search answers late and owns the leaf RAM and the directory.
+  assign remove_block = (s1_valid_i && modifies(s1_op_i)) ||
+      (s2_valid_i && (s2_op_i == LX_CREATE || s2_op_i == LX_RECENTER)) || search_start_i ||
+      dir_remove_busy_i || (!issue_loc.valid && (dir_find_busy_i || dir_drain_due_i));
+
+  always_comb begin
+    if (issue_req_o.op == LX_REMOVE) begin
+      block = remove_block || best_busy_i;
+    end else begin
+      block = ((modify_pending || dir_busy_i) && !follow_remove) || best_busy_i;
+    end
+  end
+
   assign issue_ok = init_done_i && !block && !stream_conflict;
   assign issue_o = issue_valid && issue_ok;
 
@@ -164,8 +213,9 @@ module ame_level_entry
   assign queue_pop  = queue_valid_o && issue_o;
 
   // Stream grants
-  assign stream_leaf_grant_o = init_done_i && !best_busy_i && !(create_done_i || s2_remove_i);
-  assign stream_find_grant_o = init_done_i && !best_busy_i && !dir_find_busy_i;
+  assign stream_leaf_grant_o = init_done_i && !best_busy_i && !leaf_drain_due_i;
+  assign stream_find_grant_o = init_done_i && !best_busy_i && !dir_find_busy_i &&
+      !dir_drain_due_i;
   assign stream_take = (stream_leaf_req_i && stream_leaf_grant_o) ||
       (stream_find_req_i && stream_find_grant_o) || stream_pool_read_i;
 
@@ -186,6 +236,7 @@ module ame_level_entry
     dir_cmd_valid_o = 1'b0;
     dir_cmd_op_o = issue_req_o.op;
     dir_cmd_key_o = issue_req_o.key;
+    dir_cmd_loc_o = issue_loc;
     if (best_find_i) begin
       dir_cmd_valid_o = 1'b1;
       dir_cmd_op_o = LX_FIND;
@@ -225,6 +276,11 @@ module ame_level_entry
   `AME_ASSERT(StreamApart_A, !(issue_o && stream_conflict), clk_i, rst_ni)
   `AME_ASSERT(FollowOnlyRecords_A, issue_o && follow_remove |-> !queue_valid_o && record_op, clk_i,
               rst_ni)
+  `AME_ASSERT(RemoveApart_A, issue_o && issue_req_o.op == LX_REMOVE |->
+              !(s1_valid_i && s1_op_i == LX_REMOVE), clk_i, rst_ni)
   `AME_COVER(RecordBehindRemove_C, issue_o && follow_remove, clk_i, rst_ni)
+  `AME_COVER(RemoveBesideDecide_C,
+             issue_o && issue_req_o.op == LX_REMOVE && s2_valid_i && s2_op_i == LX_REMOVE, clk_i,
+             rst_ni)
 
 endmodule

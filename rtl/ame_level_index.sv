@@ -3,11 +3,14 @@
 // Requests run down a three-stage pipeline (RAM issue, RAM data, decide) and answer in order three
 // cycles after they enter it. FIND, READ and WRITE go back to back. CREATE, REMOVE and RECENTER
 // modify state, so nothing enters behind them until their writes have issued, except a READ or
-// WRITE behind a REMOVE that cannot start the best-level search. Removes are taken every cycle
-// into a small queue in front of the pipeline, and the other requests wait for that queue to
-// empty. The level stream borrows the leaf RAM, directory and pool in cycles where the
-// pipeline does not need them. A REMOVE of the best level takes the new best from a best-first
-// walk over that side when one has it, and otherwise searches the summary and leaf words for it.
+// WRITE behind a REMOVE that cannot start the best-level search and a REMOVE behind a REMOVE in
+// the decide stage, whose writes wait in the buffers of the leaf RAM and directory tables. Removes
+// are taken every cycle into a small queue in front of the pipeline and leave it one every two
+// cycles, and the other requests wait for that queue to empty. A queued remove of a level that a
+// walk popped carries the directory place the walk found, so it only writes its way. The level
+// stream borrows the leaf RAM, directory and pool in cycles where the pipeline does not need them.
+// A REMOVE of the best level takes the new best from a best-first walk over that side when one has
+// it, and otherwise searches the summary and leaf words for it.
 
 `include "ame_assert.svh"
 
@@ -97,13 +100,18 @@ module ame_level_index
   logic                         dir_init_done;
   logic                         dir_busy;
   logic                         dir_find_busy;
+  logic                         dir_remove_busy;
+  logic                         dir_drain_due;
   logic                         dir_cmd_valid;
   lx_op_e                       dir_cmd_op;
   level_key_t                   dir_cmd_key;
+  lx_loc_t                      dir_cmd_loc;
   logic                         dir_rsp_valid;
   logic                         dir_rsp_hit;
   logic                         dir_rsp_full;
   level_id_t                    dir_rsp_level;
+  lx_loc_t                      dir_rsp_loc;
+  logic                         dir_moved;
   logic       [            3:0] dir_stash_count;
 
   logic                         pool_read;
@@ -120,6 +128,7 @@ module ame_level_index
 
   logic                         leaf_init_busy;
   leaf_word_t                   leaf_rdata;
+  logic                         leaf_drain_due;
 
   level_key_t                   walk_pair         [   NumWalks];
   summary_t                     walk_summary      [   NumWalks];
@@ -135,6 +144,7 @@ module ame_level_index
   logic                         known_found;
   slot_t                        known_slot;
   level_id_t                    known_level;
+  lx_loc_t                      locate;
 
   logic                         best_busy;
   logic                         best_leaf_req;
@@ -163,14 +173,19 @@ module ame_level_index
       .init_done_o  (dir_init_done),
       .busy_o       (dir_busy),
       .find_busy_o  (dir_find_busy),
+      .drain_due_o  (dir_drain_due),
       .cmd_valid_i  (dir_cmd_valid),
       .cmd_op_i     (dir_cmd_op),
+      .remove_busy_o(dir_remove_busy),
       .cmd_key_i    (dir_cmd_key),
       .cmd_level_i  (pool_alloc_level),
+      .cmd_loc_i    (dir_cmd_loc),
       .rsp_valid_o  (dir_rsp_valid),
       .rsp_hit_o    (dir_rsp_hit),
       .rsp_full_o   (dir_rsp_full),
       .rsp_level_o  (dir_rsp_level),
+      .rsp_loc_o    (dir_rsp_loc),
+      .moved_o      (dir_moved),
       .stash_count_o(dir_stash_count)
   );
 
@@ -203,6 +218,8 @@ module ame_level_index
       .accept_o           (accept),
       .issue_o            (issue),
       .issue_req_o        (issue_req),
+      .locate_i           (locate),
+      .moved_i            (dir_moved),
       .queue_valid_o      (queue_valid),
       .queue_entry_valid_o(queue_entry_valid),
       .queue_entry_key_o  (queue_entry_key),
@@ -210,10 +227,16 @@ module ame_level_index
       .s1_op_i            (s1_op),
       .s2_valid_i         (s2_valid),
       .s2_op_i            (s2_op),
+      .s2_instrument_i    (s2_key.instrument),
+      .s2_side_i          (s2_key.side),
       .s2_level_i         (s2_level),
       .create_done_i      (create_done),
       .s2_remove_i        (s2_remove),
       .create_rec_i       (create_rec),
+      .remove_known_i     (remove_known),
+      .known_found_i      (s2_known_found),
+      .known_slot_i       (s2_known_slot),
+      .search_start_i     (search_start),
       .best_busy_i        (best_busy),
       .best_find_i        (best_find),
       .best_find_key_i    (best_find_key),
@@ -228,9 +251,13 @@ module ame_level_index
       .stream_pool_level_i(stream_pool_level),
       .dir_busy_i         (dir_busy),
       .dir_find_busy_i    (dir_find_busy),
+      .dir_remove_busy_i  (dir_remove_busy),
+      .dir_drain_due_i    (dir_drain_due),
       .dir_cmd_valid_o    (dir_cmd_valid),
       .dir_cmd_op_o       (dir_cmd_op),
       .dir_cmd_key_o      (dir_cmd_key),
+      .dir_cmd_loc_o      (dir_cmd_loc),
+      .leaf_drain_due_i   (leaf_drain_due),
       .pool_avail_i       (pool_avail),
       .pool_read_o        (pool_read),
       .pool_write_o       (pool_write),
@@ -355,6 +382,8 @@ module ame_level_index
       .find_key_o     (stream_find_key),
       .find_grant_i   (stream_find_grant),
       .dir_level_i    (dir_rsp_level),
+      .dir_loc_i      (dir_rsp_loc),
+      .moved_i        (dir_moved),
       .pool_read_o    (stream_pool_read),
       .pool_level_o   (stream_pool_level),
       .pool_rec_i     (pool_rrec),
@@ -366,11 +395,13 @@ module ame_level_index
       .write_valid_i  (issue_write),
       .write_level_i  (issue_req.level),
       .write_rec_i    (issue_req.rec),
-      .known_key_i    (s1_key),
+      .known_key_i    (issue_req.key),
       .known_o        (known),
       .known_found_o  (known_found),
       .known_slot_o   (known_slot),
-      .known_level_o  (known_level)
+      .known_level_o  (known_level),
+      .locate_key_i   (req_i.key),
+      .locate_o       (locate)
   );
 
   // Summary, top of book and window start
@@ -423,6 +454,9 @@ module ame_level_index
       .write_i      (leaf_write),
       .write_addr_i (leaf_addr_of(s2_key)),
       .write_word_i (leaf_write_word),
+      .next_write_i (s1_valid && (s1_op == LX_CREATE || s1_op == LX_REMOVE)),
+      .next_addr_i  (leaf_addr_of(s1_key)),
+      .drain_due_o  (leaf_drain_due),
       .search_read_i(best_leaf_req),
       .search_addr_i({best_instrument, best_side, best_leaf_word}),
       .stream_read_i(stream_leaf_req && stream_leaf_grant),
@@ -451,6 +485,8 @@ module ame_level_index
   `AME_ASSERT(OutstandingBound_A, outstanding_q <= OutstandingW'(RemoveDepth + 3), clk_i, rst_ni)
   `AME_ASSERT(QueueFirst_A, issue && queue_valid |-> issue_req.op == LX_REMOVE, clk_i, rst_ni)
   `AME_ASSERT(OthersBehindQueue_A, accept && req_i.op != LX_REMOVE |-> !queue_valid, clk_i, rst_ni)
+  `AME_ASSERT(TopSeenAtEntry_A, s2_valid && s2_op == LX_REMOVE && top |-> $past(u_entry.s1_top_q),
+              clk_i, rst_ni)
   `AME_ASSERT(StreamDirQuiet_A, $past(best_find) |-> !$past(stream_find_req && stream_find_grant),
               clk_i, rst_ni)
   `AME_ASSERT(PoolBound_A, pool_in_use <= (LevelW + 1)'(NumLevels), clk_i, rst_ni)

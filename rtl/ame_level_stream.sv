@@ -42,6 +42,8 @@ module ame_level_stream
     output level_key_t find_key_o,
     input  logic       find_grant_i,
     input  level_id_t  dir_level_i,
+    input  lx_loc_t    dir_loc_i,
+    input  logic       moved_i,
     output logic       pool_read_o,
     output level_id_t  pool_level_o,
     input  level_rec_t pool_rec_i,
@@ -56,12 +58,17 @@ module ame_level_stream
     input level_id_t  write_level_i,
     input level_rec_t write_rec_i,
 
-    // Best level after a removal of the given best slot, when a walk knows it
+    // Best level after a removal of the given best slot, when a walk knows it, asked with the key
+    // of the request entering the pipeline and answered in the cycle after
     input  level_key_t known_key_i,
     output logic       known_o,
     output logic       known_found_o,
     output slot_t      known_slot_o,
-    output level_id_t  known_level_o
+    output level_id_t  known_level_o,
+
+    // Directory place of a level that a walk popped, for a remove taken in the cycle before
+    input  level_key_t locate_key_i,
+    output lx_loc_t    locate_o
 );
 
   localparam int unsigned WordW = $clog2(WindowWords);
@@ -92,6 +99,7 @@ module ame_level_stream
     slot_t slot;
     price_t price;
     level_id_t level;
+    lx_loc_t loc;
   } lookup_t;
 
   // Price of a slot in a window, without a carry chain behind the subtract
@@ -132,8 +140,10 @@ module ame_level_stream
   logic        [    Kept-1:0] kept_gone_q    [NumWalks];
   slot_t                      kept_slot_q    [NumWalks] [Kept];
   level_id_t                  kept_level_q   [NumWalks] [Kept];
+  lx_loc_t                    kept_loc_q     [NumWalks] [Kept];
 
   walk_level_t                queue_q        [NumWalks] [Depth];
+  lx_loc_t                    queue_loc_q    [NumWalks] [Depth];
   logic        [    PtrW-1:0] read_ptr_q     [NumWalks];
   logic        [    PtrW-1:0] write_ptr_q    [NumWalks];
   count_t                     count_q        [NumWalks];
@@ -307,9 +317,12 @@ module ame_level_stream
       stage1_q.slot <= find_key_o.slot;
       stage1_q.price <= level_price(req_q[find_walk].base, find_key_o.slot);
       stage1_q.level <= '0;
+      stage1_q.loc <= '0;
       stage2_q <= stage1_q;
       stage3_q <= stage2_q;
       stage3_q.level <= dir_level_i;
+      stage3_q.loc <= dir_loc_i;
+      stage3_q.loc.valid <= dir_loc_i.valid && !moved_i;
     end
   end
 
@@ -549,9 +562,18 @@ module ame_level_stream
         for (int k = Kept - 1; k > 0; k--) begin
           kept_slot_q[w][k]  <= kept_slot_q[w][k-1];
           kept_level_q[w][k] <= kept_level_q[w][k-1];
+          kept_loc_q[w][k]   <= kept_loc_q[w][k-1];
         end
         kept_slot_q[w][0]  <= walk_o[w].slot;
         kept_level_q[w][0] <= walk_o[w].level;
+        kept_loc_q[w][0]   <= queue_loc_q[w][read_ptr_q[w]];
+      end
+
+      // A kick may have moved any entry, so no place found before it is used
+      if (moved_i) begin
+        for (int k = 0; k < Kept; k++) begin
+          kept_loc_q[w][k].valid <= 1'b0;
+        end
       end
 
       // Writes land in every queued copy
@@ -562,8 +584,15 @@ module ame_level_stream
       end
       if (landing) begin
         queue_q[w][write_ptr_q[w]] <= landed;
+        queue_loc_q[w][write_ptr_q[w]] <= stage3_q.loc;
       end else if (last_want[w]) begin
         queue_q[w][write_ptr_q[w]] <= ending;
+        queue_loc_q[w][write_ptr_q[w]] <= '0;
+      end
+      if (moved_i) begin
+        for (int i = 0; i < Depth; i++) begin
+          queue_loc_q[w][i].valid <= 1'b0;
+        end
       end
     end
 
@@ -596,10 +625,6 @@ module ame_level_stream
   // Best level after removing the best slot of a best-first walk's pair: the entry popped after
   // it, or the queue head when it was the newest popped
   logic [Kept-1:0] removed[NumWalks];
-  logic            newer_found;
-  slot_t           newer_slot;
-  level_id_t       newer_level;
-  logic            newer_end;
 
   always_comb begin
     for (int w = 0; w < NumWalks; w++) begin
@@ -610,40 +635,104 @@ module ame_level_stream
     end
   end
 
+  // The key is registered as the request enters, so the compares start from flops
+  level_key_t known_key_q;
+
+  always_ff @(posedge clk_i) begin
+    known_key_q <= known_key_i;
+  end
+
+  // The answer for each kept entry, the nearest newer entry still in the book or else the queue
+  // head, depends only on flops. We work it out for every entry ahead of the key compare, which
+  // then only selects one of them. The queue head counts even while a pending request holds the
+  // walk, because every request ahead of the asking remove has already decided and restarted the
+  // walk if it had to, and the removes queued behind it do not change its answer. This keeps the
+  // pending keys at the ports off the answer.
+  logic      [Kept-1:0] kept_before [NumWalks];
+  logic      [Kept-1:0] newer_end   [NumWalks];
+  slot_t                newer_slot  [NumWalks] [Kept];
+  level_id_t            newer_level [NumWalks] [Kept];
+  logic      [Kept-1:0] kept_live   [NumWalks];
+  logic      [Kept-1:0] known_match [NumWalks];
+  logic      [NumWalks-1:0] known_walk;
+  logic      [NumWalks-1:0] known_kept;
+  logic      [NumWalks-1:0] known_head;
+  logic      [NumWalks-1:0] head_ready;
+
   always_comb begin
-    newer_found = 1'b0;
-    newer_end = 1'b0;
-    newer_slot = '0;
-    newer_level = '0;
-    known_o = 1'b0;
+    for (int w = 0; w < NumWalks; w++) begin
+      kept_before[w][0] = 1'b0;
+      newer_end[w][0]   = walk_o[w].last;
+      newer_slot[w][0]  = walk_o[w].slot;
+      newer_level[w][0] = walk_o[w].level;
+      for (int k = 1; k < Kept; k++) begin
+        if (kept_valid_q[w][k-1] && !kept_gone_q[w][k-1]) begin
+          kept_before[w][k] = 1'b1;
+          newer_end[w][k]   = kept_end_q[w][k-1];
+          newer_slot[w][k]  = kept_slot_q[w][k-1];
+          newer_level[w][k] = kept_level_q[w][k-1];
+        end else begin
+          kept_before[w][k] = kept_before[w][k-1];
+          newer_end[w][k]   = newer_end[w][k-1];
+          newer_slot[w][k]  = newer_slot[w][k-1];
+          newer_level[w][k] = newer_level[w][k-1];
+        end
+      end
+      for (int k = 0; k < Kept; k++) begin
+        kept_live[w][k] = kept_valid_q[w][k] && !kept_end_q[w][k] && !kept_gone_q[w][k];
+        known_match[w][k] = kept_live[w][k] && kept_slot_q[w][k] == known_key_q.slot;
+      end
+      known_walk[w] = active_q[w] && history_q[w] && !walk_reverse[w] &&
+          req_q[w].instrument == known_key_q.instrument && req_q[w].side == known_key_q.side;
+      known_kept[w] = known_walk[w] && |(known_match[w] & kept_before[w]);
+      known_head[w] = known_walk[w] && |known_match[w];
+      head_ready[w] = active_q[w] && count_q[w] != '0;
+    end
+  end
+
+  // A walk that answers from its kept entries goes first, and otherwise the later walk that has
+  // popped the slot answers from its queue head
+  logic known_sel;
+
+  always_comb begin
+    known_sel = known_kept[1] || (!known_kept[0] && known_head[1]);
+    known_o = |known_kept || (known_head[known_sel] && head_ready[known_sel]);
     known_found_o = 1'b0;
     known_slot_o = '0;
     known_level_o = '0;
+    for (int k = 0; k < Kept; k++) begin
+      if (known_match[known_sel][k]) begin
+        known_found_o = known_found_o | !newer_end[known_sel][k];
+        known_slot_o  = known_slot_o | newer_slot[known_sel][k];
+        known_level_o = known_level_o | newer_level[known_sel][k];
+      end
+    end
+  end
+
+  // Directory place of a popped level for the remove queue
+  level_key_t locate_key_q;
+
+  always_ff @(posedge clk_i) begin
+    locate_key_q <= locate_key_i;
+  end
+
+  always_comb begin
+    locate_o = '0;
     for (int w = 0; w < NumWalks; w++) begin
-      if (active_q[w] && history_q[w] && !walk_reverse[w] &&
-          req_q[w].instrument == known_key_i.instrument && req_q[w].side == known_key_i.side) begin
-        // The nearest newer entry still in the book, else the queue head
-        newer_found = walk_valid_o[w];
-        newer_end   = walk_o[w].last;
-        newer_slot  = walk_o[w].slot;
-        newer_level = walk_o[w].level;
+      if (req_q[w].instrument == locate_key_q.instrument &&
+          req_q[w].side == locate_key_q.side) begin
         for (int k = 0; k < Kept; k++) begin
-          if (kept_valid_q[w][k] && !kept_end_q[w][k] && !kept_gone_q[w][k] &&
-              kept_slot_q[w][k] == known_key_i.slot && newer_found) begin
-            known_o = 1'b1;
-            known_found_o = !newer_end;
-            known_slot_o = newer_slot;
-            known_level_o = newer_level;
-          end
-          if (kept_valid_q[w][k] && !kept_gone_q[w][k]) begin
-            newer_found = 1'b1;
-            newer_end   = kept_end_q[w][k];
-            newer_slot  = kept_slot_q[w][k];
-            newer_level = kept_level_q[w][k];
+          if (kept_live[w][k] && kept_loc_q[w][k].valid &&
+              kept_slot_q[w][k] == locate_key_q.slot && !moved_i) begin
+            locate_o = kept_loc_q[w][k];
           end
         end
       end
     end
+  end
+
+  for (genvar w = 0; w < NumWalks; w++) begin : g_kept_check
+    `AME_ASSERT(KeptOnce_A, known_walk[w] |-> $onehot0(known_match[w]), clk_i, rst_ni)
   end
 
 endmodule

@@ -414,6 +414,13 @@ package ame_pkg;
     level_rec_t rec;    // READ
   } lx_rsp_t;
 
+  // Where a level sits in the level directory, as a walk's lookup found it
+  typedef struct packed {
+    logic       valid;  // in a table, not in the stash
+    logic       upper;  // in table 1
+    logic [1:0] way;
+  } lx_loc_t;
+
   // Requests in flight on the book engine's store and level-index channels.
   // The level index queues removes, so more of its requests can be outstanding.
   localparam int unsigned StoreChanDepth = 8;

@@ -8,7 +8,7 @@ from cocotb.triggers import FallingEdge, Timer
 import ame_tb
 from lx_model import (BUY, NUM_INSTR, NUM_LEVELS, OP_CREATE, OP_FIND, OP_NAMES, OP_READ,
                       OP_RECENTER, OP_REMOVE, OP_WRITE, SELL, WINDOW, LevelIndex, bucket_of,
-                      dir_hash, key_of, rec_pack, rec_with_key, split_key, walk_next)
+                      dir_hash, dir_key, key_of, rec_pack, rec_with_key, split_key, walk_next)
 
 INIT_BOUND = 1100
 NUM_WALKS = 2
@@ -937,3 +937,180 @@ async def record_behind_remove(dut):
 
     await h.run(best_first())
     await h.sweep_tob()
+
+
+# Forwarding paths of the RAM buffers, as signals of the design sampled every cycle
+FORWARD_PATHS = {
+    "leaf word held beside a read": lambda d: int(d.u_leaf.read.value) and int(d.u_leaf.write_i.value),
+    "leaf read from a side buffer": lambda d: int(d.u_leaf.forward_q.value),
+    "leaf read from the side not written last": lambda d: int(d.u_leaf.forward_q.value) and int(
+        d.u_leaf.forward_side_q.value) != int(d.u_leaf.written_side_q.value),
+    "leaf buffer drained before its next write": lambda d: int(d.u_leaf.drain_due_o.value),
+    "directory entry held beside a read": lambda d: any(
+        int(d.u_dir.table_read.value) >> t & 1 and int(d.u_dir.table_write.value) >> t & 1
+        for t in range(2)),
+    "directory read from a table buffer": lambda d: any(
+        int(t.u_table.forward_q.value) for t in (d.u_dir.g_table[0], d.u_dir.g_table[1])),
+    "directory buffer drained before its next write": lambda d: int(d.u_dir.drain_due.value),
+    "stash refill read beside its write": lambda d: int(d.u_dir.refill_read.value),
+    "remove at its walk's place": lambda d: int(d.u_dir.decide_known.value),
+    "remove beside the decide of a remove": lambda d: int(d.u_dir.accept.value) and int(
+        d.u_dir.cmd_op_i.value) == OP_REMOVE and int(d.u_dir.decide_remove.value),
+}
+
+
+def count_paths(counts):
+    def hook(h):
+        for name, probe in FORWARD_PATHS.items():
+            if probe(h.dut):
+                counts[name] = counts.get(name, 0) + 1
+    return hook
+
+
+def dir_keys_of(h, table, bucket):
+    """Live keys held in one bucket of one directory table, from the model."""
+    keys = []
+    for entry in h.model.dir.tables[table][bucket]:
+        if entry is not None:
+            keys.append(dir_key(table, entry[0] << 10 | bucket))
+    return keys
+
+
+@cocotb.test()
+async def forwarding_paths(dut):
+    """Removes, finds, reads and writes aimed back to back at one leaf word, at the two sides of
+    one pair, at one directory bucket and at a bucket that a stash entry refills, with and without
+    walks that know the removed levels."""
+    h = await setup(dut, "forwarding_paths")
+    r = h.rng
+    counts = {}
+    h.on_cycle = count_paths(counts)
+    instrument = 12
+    base = 64 * 3
+    words = [range(64 * 3, 64 * 3 + 64), range(64 * 4, 64 * 4 + 64)]
+
+    def build():
+        yield h.recenter(instrument, base)
+        for side in (BUY, SELL):
+            for word in words:
+                for slot in word[::2]:
+                    yield h.create(key_of(instrument, side, slot))
+
+    await h.run(build())
+
+    def live_slots(side, word):
+        return [s for s in word if key_of(instrument, side, s) in h.model.levels]
+
+    def worst(side, word):
+        slots = live_slots(side, word)
+        return key_of(instrument, side, slots[0] if side == BUY else slots[-1])
+
+    # One leaf word, then the two sides of the pair in turn, then two words of one side in turn,
+    # each remove followed at times by a level read or write of the pair
+    def leaf_words():
+        plans = [[(BUY, 1)] * 6, [(BUY, 1), (SELL, 1)] * 5, [(SELL, 0), (SELL, 1)] * 5,
+                 [(BUY, 0), (SELL, 0), (BUY, 1), (SELL, 1)] * 3]
+        for plan in plans:
+            for side, word in plan:
+                key = worst(side, words[word])
+                yield h.remove(key)
+                if r.random() < 0.3:
+                    other = r.choice(h.live())
+                    yield h.read(other[1]) if r.random() < 0.5 else h.write(other[1])
+
+    await h.run(leaf_words())
+    await h.sweep_tob()
+
+    # The best levels of both sides removed as the walks pop them, so each remove knows its place
+    h.walks_on = True
+    h.walker.ready_chance = 1.0
+    h.walker.popped = [[] for _ in range(NUM_WALKS)]
+    h.walker.start(0, instrument, BUY, 0, None, base)
+    h.walker.start(1, instrument, SELL, 0, None, base)
+
+    def popped_live(index, side):
+        return [s for s in h.walker.popped[index]
+                if s is not None and key_of(instrument, side, s) in h.model.levels]
+
+    h.walker.gate = lambda index: len(popped_live(index, (BUY, SELL)[index])) < 6
+    for _ in range(30):
+        await h.run(iter(()))
+
+    def known_places():
+        for side in [BUY, SELL] * 10:
+            index = 0 if side == BUY else 1
+            while not popped_live(index, side):
+                yield h.find(key_of(instrument, side, 0))
+            yield h.remove(key_of(instrument, side, popped_live(index, side)[0]))
+
+    await h.run(known_places())
+    h.walker.gate = None
+    h.walker.stop(0)
+    h.walker.stop(1)
+    await h.run(iter(()))
+    h.walks_on = False
+    await h.sweep_tob()
+
+    # Keys of one table-0 bucket: removes back to back, each followed by a find in the bucket
+    target = bucket_of(dir_hash(0, key_of(13, BUY, 50)))
+    bucket_keys = [k for k in range(1 << 16) if bucket_of(dir_hash(0, k)) == target]
+    bucket_keys = [k for k in bucket_keys if split_key(k)[0] != instrument][:12]
+
+    def one_bucket():
+        for key in bucket_keys:
+            yield h.create(key)
+        for _ in range(3):
+            live = [k for k in bucket_keys if k in h.model.levels]
+            for key in r.sample(live, len(live)):
+                yield h.remove(key)
+                if r.random() < 0.5:
+                    yield h.find(r.choice(bucket_keys))
+            for key in bucket_keys:
+                if key not in h.model.levels:
+                    yield h.create(key)
+
+    await h.run(one_bucket())
+    await h.sweep_tob()
+
+    # Confined keys until the stash holds entries, then removes that refill a bucket from the
+    # stash, each followed by a remove of another key of that bucket or of the refilled key
+    keys = [k for k in range(1 << 16)
+            if bucket_of(dir_hash(0, k)) < 128 and bucket_of(dir_hash(1, k)) < 128]
+    keys = [k for k in keys if split_key(k)[0] != instrument]
+
+    def fill():
+        for key in r.sample(keys, len(keys)):
+            if h.model.dir.stash_count() >= 6:
+                return
+            if key not in h.model.levels and h.model.dir.can_insert(key):
+                yield h.create(key)
+
+    refills = 0
+    for _ in range(6):
+        await h.run(fill())
+
+        def refill_pairs():
+            nonlocal refills
+            for entry in list(h.model.dir.stash):
+                if entry is None or entry[0] not in h.model.levels:
+                    continue
+                stashed = entry[0]
+                table = r.randrange(2)
+                bucket = bucket_of(dir_hash(table, stashed))
+                held = dir_keys_of(h, table, bucket)
+                if len(held) < 2:
+                    continue
+                first = held[0]
+                yield h.remove(first)
+                refills += 1
+                second = stashed if r.random() < 0.5 else held[1]
+                yield h.remove(second)
+
+        await h.run(refill_pairs())
+    await h.sweep_tob()
+
+    dut._log.info("stash refills aimed %d, forwarding paths hit %s", refills,
+                  sorted(counts.items()))
+    missed = [name for name in FORWARD_PATHS if not counts.get(name)]
+    assert not missed, f"forwarding paths never used: {missed}"
+    assert refills > 10
