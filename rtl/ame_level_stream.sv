@@ -239,19 +239,16 @@ module ame_level_stream
     for (int w = 0; w < NumWalks; w++) begin
       // Summary in offset order, and the nearest word at or beyond the cursor
       summary_rel[w] = summary_t'({summary_i[w], summary_i[w]} >> req_q[w].base[SlotW-1:BitW]);
-      pick_found[w] = 1'b0;
       pick_word[w] = '0;
       if (descending_q[w]) begin
         for (int i = 0; i < WindowWords; i++) begin
           if (summary_rel[w][i] && word_t'(i) <= cursor_q[w]) begin
-            pick_found[w] = 1'b1;
             pick_word[w] = word_t'(i);
           end
         end
       end else begin
         for (int i = WindowWords - 1; i >= 0; i--) begin
           if (summary_rel[w][i] && word_t'(i) >= cursor_q[w]) begin
-            pick_found[w] = 1'b1;
             pick_word[w] = word_t'(i);
           end
         end
@@ -271,6 +268,38 @@ module ame_level_stream
     end
   end
 
+  // The same pick in window words, for the leaf RAM address
+  // The summary arrives late from the summary unit, so the rotation into offset order and the add
+  // back to a window word stay off this path. Which words lie beyond the cursor and which of two
+  // words comes first depend on flops only, and the summary bits just select among them.
+  word_t    pick_window [NumWalks];
+  summary_t beyond      [NumWalks];
+  summary_t candidate   [NumWalks];
+  summary_t picked      [NumWalks];
+  summary_t ahead_of    [NumWalks] [WindowWords];
+
+  always_comb begin
+    for (int w = 0; w < NumWalks; w++) begin
+      for (int j = 0; j < WindowWords; j++) begin
+        beyond[w][j] = descending_q[w] ?
+            word_t'(j) - req_q[w].base[SlotW-1:BitW] <= cursor_q[w] :
+            word_t'(j) - req_q[w].base[SlotW-1:BitW] >= cursor_q[w];
+        for (int i = 0; i < WindowWords; i++) begin
+          ahead_of[w][j][i] = descending_q[w] ?
+              word_t'(i) - req_q[w].base[SlotW-1:BitW] > word_t'(j) - req_q[w].base[SlotW-1:BitW] :
+              word_t'(i) - req_q[w].base[SlotW-1:BitW] < word_t'(j) - req_q[w].base[SlotW-1:BitW];
+        end
+      end
+      candidate[w] = summary_i[w] & beyond[w];
+      pick_found[w] = |candidate[w];
+      pick_window[w] = '0;
+      for (int j = 0; j < WindowWords; j++) begin
+        picked[w][j] = candidate[w][j] && !(|(candidate[w] & ahead_of[w][j]));
+        pick_window[w] = pick_window[w] | (picked[w][j] ? word_t'(j) : '0);
+      end
+    end
+  end
+
   // Shared ports, the walks taking turns
   always_comb begin
     leaf_walk = leaf_want[turn_q] ? turn_q : !turn_q;
@@ -280,7 +309,7 @@ module ame_level_stream
     leaf_key_o = '{
         instrument: req_q[leaf_walk].instrument,
         side: req_q[leaf_walk].side,
-        slot: {pick_word[leaf_walk] + req_q[leaf_walk].base[SlotW-1:BitW], {BitW{1'b0}}}
+        slot: {pick_window[leaf_walk], {BitW{1'b0}}}
     };
     find_key_o = '{
         instrument: req_q[find_walk].instrument,
@@ -616,6 +645,9 @@ module ame_level_stream
       waiting_slot_q <= walk_o[w].slot;
     end
 
+    `AME_ASSERT(PickInWindow_A,
+                pick_found[w] |-> pick_window[w] == pick_word[w] + req_q[w].base[SlotW-1:BitW],
+                clk_i, rst_ni)
     `AME_ASSERT(WalkHeld_A, waiting_q && walk_valid_o[w] |-> walk_o[w].slot == waiting_slot_q,
                 clk_i, rst_ni)
     `AME_ASSERT(QueueBound_A, count_q[w] <= count_t'(Depth), clk_i, rst_ni)
