@@ -334,10 +334,10 @@ the specification alone, in the same way as the plan.
        one every 3 cycles. The remove queue fills after about 23 fills and
        later fills wait 6 cycles.
      - serious
-     - Not fixed. A remove reads its directory buckets and its leaf word as
-       it enters the pipeline and writes them back 2 cycles later, in
-       single-port RAMs without a write mask, so the next remove enters 3
-       cycles after it. Listed as a known issue with the measured figure.
+     - First not fixed, then fixed in the level index (see the row on removes
+       and walks sharing the directory and leaf RAMs below). Removes now leave
+       the queue one every 2 cycles, and the fills of this book come 5 cycles
+       apart, set by the order reads of the uncross heads.
      - ``top::UncrossEmptyLevelsRateTest`` and
        ``unit/book::test_uncross_fill_rate``, both known failing
    * - A long level alternating plain orders and icebergs needs three
@@ -383,3 +383,29 @@ the specification alone, in the same way as the plan.
      - minor
      - The rule names the next outcome that takes a record of its own.
      - ``top::IocRateTest``
+   * - Removes and walks share the directory and leaf RAMs. An uncross fill
+       that empties a level on each side needs two removes and two walk
+       lookups, and a remove reads both buckets and its leaf word and writes
+       them back, which is more than the single-port RAMs give in 4 cycles.
+       The whole-window uncross fills came 9 cycles apart (mean 7.82).
+     - serious
+     - The leaf RAM has a one-word write buffer per side and each directory
+       table one per table, with read forwarding, so a remove reads while the
+       one ahead of it writes back. Each table keeps every way in a RAM of its
+       own, and a queued remove of a level that a walk popped carries the
+       table and way the walk found, so it only writes that way. Removes leave
+       the queue one every 2 cycles. The whole-window fills now come 5 cycles
+       apart (mean 4.99), set by the order reads of the uncross heads, so the
+       rate tests stay known failing.
+     - ``unit/level_index::forwarding_paths``,
+       ``unit/level_index::back_to_back_removes``,
+       ``unit/book::test_uncross_fill_rate`` and ``top::WindowUncrossTest``,
+       both known failing
+   * - A remove that enters while the remove ahead of it decides read the top
+       of book before that decide, so a record access could follow a remove
+       that then became the best level and started the search.
+     - serious
+     - The entry takes the top from the walk's answer of the remove ahead on
+       the same side, and counts any other change on that side as making it
+       the top.
+     - ``unit/level_index::forwarding_paths``, ``unit/level_index::record_behind_remove``

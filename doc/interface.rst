@@ -1960,8 +1960,8 @@ the side's summary marks when the word runs out. Every slot is looked up in
 the directory and its level record read from the pool, and the result joins a
 queue of four entries per walk that runs ahead of the consumer. The stream
 uses the leaf RAM, the directory and the pool only in cycles where the
-request channel does not need them for the request it is offering, and it
-asks only while a queue has room.
+request channel does not need them for the request it is offering and no RAM
+buffer must be written back, and it asks only while a queue has room.
 
 The sweep, the auction price search, the uncross execution, the depth
 snapshot and the instrument kill share the two walks in time. The match engine routes the walk ports to
@@ -2020,8 +2020,17 @@ costs 2 more cycles. A restart costs the same as a start.
 The level index takes a ``LX_REMOVE`` in every cycle while its remove queue of
 sixteen entries has room, also right behind another remove on either side.
 Removes leave the queue for the request pipeline in the order they were taken,
-at most one every 3 cycles, and a remove that finds the queue empty and the
-pipeline free enters the pipeline at once. Every other request waits until the
+one every 2 cycles, and a remove that finds the queue empty and the pipeline
+free enters the pipeline at once. A remove enters while the remove ahead of it
+decides, because the leaf RAM and each directory table keep the write of the
+decide in a one-word buffer while the next request reads, and every read takes
+the buffered word in place of the RAM's. The leaf RAM has one buffer for each
+side, so removes that alternate between the best bid and the best ask each
+find their own leaf word still buffered. A buffer is written to its RAM in a
+cycle without a read, and the cycle before a write that would meet a dirty
+buffer of another word is kept free of reads for it. A remove of the best level
+that starts the search for the new best holds the next remove until the search
+has answered. Every other request waits until the
 queue has drained, so requests still take effect and are answered in the order
 they were taken. Behind a remove in the pipeline, other requests wait until
 its writes have issued, with one exception. A ``LX_READ`` or ``LX_WRITE`` may
@@ -2033,6 +2042,19 @@ waits. A cancel that removes its level and the level read of the next order
 therefore take 3 cycles together in the level index. A queued remove counts as
 taken for the walks. It holds a walk whose consumer has not yet popped its
 level, and a remove of a level behind the consumer changes nothing.
+
+Each directory table keeps every way of its buckets in a RAM of its own, and
+the walks note the table and way of every level they look up. In the cycle
+after a remove is taken into the queue, it is matched against the levels that
+the walks have popped, and when the removed level is one of them the queued
+remove carries that table and way. It then reads no bucket and writes only its
+own way, so two removes and two walk lookups fit in the 4 cycles of an uncross
+fill that empties a level on each side. A remove that skips the queue, or whose
+level no walk has popped, reads both buckets as before. A kick moves directory
+entries, so it drops every table and way noted before it. For example, an
+uncross that has popped bids down to 120 and asks up to 100 removes the bid at
+121 with the place that the bid walk found for it, while the ask walk looks up
+the ask at 101 in the next cycle.
 
 The level index also uses the walks to find the new best level when the
 best level is removed. When a best-first walk on that side has popped the

@@ -376,6 +376,13 @@ Features and rules
    * - Level directory, kicks, stash and ``LEVEL_FULL``
      - ``unit/level_index::directory_stress``,
        ``unit/level_index::same_bucket_and_word``, ``top::DirectoryFullTest``
+   * - RAM buffers of the leaf words and directory tables, and removes at the
+       place a walk found
+     - ``unit/level_index::forwarding_paths``, which aims removes, finds,
+       reads and writes back to back at one leaf word, at both sides of a
+       pair, at one directory bucket and at a bucket refilled from the stash,
+       and fails when one of its forwarding paths is never used;
+       ``unit/level_index::back_to_back_removes``
    * - Level pool, 4,096 ids
      - ``unit/level_index::pool_fill``
    * - Leaf bitmaps, best price and recenter
@@ -1117,6 +1124,48 @@ with the real structure units, is named by its pytest function
      - a level read or write enters right behind a remove that cannot start
        the best-level search
      - ``unit/level_index::record_behind_remove``
+   * - ``ame_level_entry``
+     - ``RemoveBesideDecide_C``
+     - a remove enters while the remove ahead of it decides
+     - ``unit/level_index::forwarding_paths``, ``unit/book::test_uncross_units``
+   * - ``ame_level_leaf``
+     - ``WordBuffered_C``
+     - a decide's leaf word waits in its side's buffer because the RAM is read
+     - ``unit/level_index::forwarding_paths``
+   * - ``ame_level_leaf``
+     - ``WordForwarded_C``
+     - a leaf read takes its word from a side buffer
+     - ``unit/level_index::forwarding_paths``
+   * - ``ame_level_leaf``
+     - ``OtherSideKept_C``
+     - a leaf read takes its word from the buffer of the side not written last
+     - ``unit/level_index::forwarding_paths``
+   * - ``ame_level_leaf``
+     - ``DrainDue_C``
+     - a dirty side buffer is written back in the cycle before a write of
+       another word of that side
+     - ``unit/level_index::forwarding_paths``
+   * - ``ame_level_dir_table``
+     - ``WriteBuffered_C``
+     - a directory write waits in its table's buffer because the table is read
+     - ``unit/level_index::forwarding_paths``
+   * - ``ame_level_dir_table``
+     - ``ReadForwarded_C``
+     - a bucket read takes one way from its table's buffer
+     - ``unit/level_index::forwarding_paths``
+   * - ``ame_level_dir``
+     - ``KnownRemove_C``
+     - a remove writes the table and way that a walk found, with no read
+     - ``unit/level_index::forwarding_paths``, ``unit/book::test_uncross_units``
+   * - ``ame_level_dir``
+     - ``DrainDue_C``
+     - a dirty table buffer is written back in the RAM-data cycle of a remove
+       that writes its table
+     - ``unit/level_index::forwarding_paths``
+   * - ``ame_level_dir``
+     - ``StashRefillRead_C``
+     - a stash entry refills a bucket in the cycle a command reads that bucket
+     - ``unit/level_index::forwarding_paths``
    * - ``ame_level_index``
      - ``RemovesBackToBack_C``
      - a level remove is taken in the cycle after another remove

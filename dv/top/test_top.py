@@ -56,8 +56,8 @@ SUITES = {
 # suite so that a fix shows up as a pass.
 ALTERNATING_LEVEL = ("a level that alternates plain orders and refreshing icebergs needs three dependent store reads "
                      "per pair, so its fills come up to 5 cycles apart on the first pass, and more on a long level")
-UNCROSS_PACE = ("uncross fills that empty a level on each side come more than 4 cycles apart, because the level index "
-                "drains its remove queue one remove every 3 cycles")
+UNCROSS_PACE = ("uncross fills that empty a level on each side come 5 cycles apart, because the uncross heads wait for "
+                "the order store's reads of the next order on each side, one after the other")
 KNOWN_FAILING = {
     ("default", "IcebergLevelRateTest"): ALTERNATING_LEVEL,
     ("default", "LongIcebergLevelRateTest"): ALTERNATING_LEVEL,

@@ -27,9 +27,10 @@ def test_uncross_units():
 
 
 # Known failing, listed in the README: the uncross misses 4 cycles per fill while
-# icebergs refresh, and when a long run of fills empties a level on both sides
+# icebergs refresh, and takes 5 cycles a fill when every fill empties a level on both
+# sides, where the uncross heads wait for the order reads of both sides
 @pytest.mark.xdist_group("uncross_units")
-@pytest.mark.xfail(reason="the uncross fill rate is above 4 cycles with icebergs refreshing and on "
-                          "the whole window", strict=False)
+@pytest.mark.xfail(reason="the uncross fill rate is above 4 cycles with icebergs refreshing and 5 "
+                          "cycles where every fill empties a level on both sides", strict=False)
 def test_uncross_fill_rate():
     run(check_rate=True)
