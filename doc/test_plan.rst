@@ -1127,7 +1127,7 @@ with the real structure units, is named by its pytest function
    * - ``ame_level_entry``
      - ``RemoveBesideDecide_C``
      - a remove enters while the remove ahead of it decides
-     - ``unit/level_index::forwarding_paths``, ``unit/book::test_uncross_units``
+     - ``unit/level_index::forwarding_paths``
    * - ``ame_level_leaf``
      - ``WordBuffered_C``
      - a decide's leaf word waits in its side's buffer because the RAM is read
@@ -1156,7 +1156,7 @@ with the real structure units, is named by its pytest function
    * - ``ame_level_dir``
      - ``KnownRemove_C``
      - a remove writes the table and way that a walk found, with no read
-     - ``unit/level_index::forwarding_paths``, ``unit/book::test_uncross_units``
+     - ``unit/level_index::forwarding_paths``
    * - ``ame_level_dir``
      - ``DrainDue_C``
      - a dirty table buffer is written back in the RAM-data cycle of a remove
@@ -1174,7 +1174,7 @@ with the real structure units, is named by its pytest function
    * - ``ame_level_remove_queue``
      - ``QueueFull_C``
      - the remove queue is full
-     - ``unit/book::test_uncross_units``
+     - ``unit/level_index::test_level_index``
    * - ``ame_order_store``
      - ``FindSecondRead_C``
      - an ownership find reads a second word

@@ -390,18 +390,63 @@ module ame_level_stream
     end
   end
 
+  // The pending keys arrive late from the entry and the pipeline, so the hold compares them in
+  // window words against a per-word answer worked out from flops, with no subtract on their path.
+  // Only the word of a slot moves with the window start.
+  slot_t                      resume_offset [NumWalks];
+  summary_t                   word_ahead    [NumWalks];
+  summary_t                   word_resume   [NumWalks];
+  logic     [   NumPending-1:0] pending_ahead [NumWalks];
+
   always_comb begin
     for (int w = 0; w < NumWalks; w++) begin
-      hold[w] = 1'b0;
+      resume_offset[w] = offset_of(resume_slot_q[w], req_q[w].base[SlotW-1:BitW]);
+      for (int j = 0; j < WindowWords; j++) begin
+        word_resume[w][j] = word_t'(j) - req_q[w].base[SlotW-1:BitW] ==
+            resume_offset[w][SlotW-1:BitW];
+        word_ahead[w][j] = descending_q[w] ?
+            word_t'(j) - req_q[w].base[SlotW-1:BitW] < resume_offset[w][SlotW-1:BitW] :
+            word_t'(j) - req_q[w].base[SlotW-1:BitW] > resume_offset[w][SlotW-1:BitW];
+      end
+      for (int p = 0; p < NumPending; p++) begin
+        logic [BitW-1:0] bit_index;
+        logic            bit_ahead;
+        bit_index = pending_key_i[p].slot[BitW-1:0];
+        if (bit_index == resume_offset[w][BitW-1:0]) begin
+          bit_ahead = resume_inclusive_q[w];
+        end else begin
+          bit_ahead = descending_q[w] ? bit_index < resume_offset[w][BitW-1:0] :
+              bit_index > resume_offset[w][BitW-1:0];
+        end
+        pending_ahead[w][p] = pending_valid_i[p] &&
+            pending_key_i[p].instrument == req_q[w].instrument &&
+            pending_key_i[p].side == req_q[w].side &&
+            (resume_all_q[w] || word_ahead[w][pending_key_i[p].slot[SlotW-1:BitW]] ||
+             (word_resume[w][pending_key_i[p].slot[SlotW-1:BitW]] && bit_ahead));
+      end
+      hold[w] = |pending_ahead[w];
+    end
+  end
+
+`ifndef SYNTHESIS
+  // The same hold through the slot offsets, as the restart works it out
+  logic [NumWalks-1:0] hold_by_offset;
+
+  always_comb begin
+    for (int w = 0; w < NumWalks; w++) begin
+      hold_by_offset[w] = 1'b0;
       for (int p = 0; p < NumPending; p++) begin
         if (pending_valid_i[p] && ahead(resume_all_q[w], resume_inclusive_q[w], descending_q[w],
                                         req_q[w].base[SlotW-1:BitW], resume_slot_q[w],
                                         pending_key_i[p], walk_pair_o[w])) begin
-          hold[w] = 1'b1;
+          hold_by_offset[w] = 1'b1;
         end
       end
     end
   end
+
+  `AME_ASSERT(HoldByWord_A, hold == hold_by_offset, clk_i, rst_ni)
+`endif
 
   // Walks
   for (genvar w = 0; w < NumWalks; w++) begin : g_walk
@@ -755,7 +800,7 @@ module ame_level_stream
           req_q[w].side == locate_key_q.side) begin
         for (int k = 0; k < Kept; k++) begin
           if (kept_live[w][k] && kept_loc_q[w][k].valid &&
-              kept_slot_q[w][k] == locate_key_q.slot && !moved_i) begin
+              kept_slot_q[w][k] == locate_key_q.slot) begin
             locate_o = kept_loc_q[w][k];
           end
         end
