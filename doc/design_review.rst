@@ -398,6 +398,7 @@ the specification alone, in the same way as the plan.
        apart (mean 4.99), set by the order reads of the uncross heads, so the
        rate tests stay known failing.
      - ``unit/level_index::forwarding_paths``,
+       ``unit/level_index::places_after_kicks``,
        ``unit/level_index::back_to_back_removes``,
        ``unit/book::test_uncross_fill_rate`` and ``top::WindowUncrossTest``,
        both known failing

@@ -2030,10 +2030,10 @@ find their own leaf word still buffered. A buffer is written to its RAM in a
 cycle without a read, and the cycle before a write that would meet a dirty
 buffer of another word is kept free of reads for it. A remove of the best level
 that starts the search for the new best holds the next remove until the search
-has answered. Every other request waits until the
-queue has drained, so requests still take effect and are answered in the order
-they were taken. Behind a remove in the pipeline, other requests wait until
-its writes have issued, with one exception. A ``LX_READ`` or ``LX_WRITE`` may
+has answered. Every other request waits until the queue has drained, so
+requests still take effect and are answered in the order they were taken.
+Behind a remove in the pipeline, requests other than removes wait until its
+writes have issued, with one exception. A ``LX_READ`` or ``LX_WRITE`` may
 enter in the cycle after a remove of a level that is not the best level of its
 side, because it uses only the level pool and such a remove answers 3 cycles
 after it enters, ahead of the read or write. A remove of the best level may

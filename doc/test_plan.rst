@@ -382,6 +382,8 @@ Features and rules
        reads and writes back to back at one leaf word, at both sides of a
        pair, at one directory bucket and at a bucket refilled from the stash,
        and fails when one of its forwarding paths is never used;
+       ``unit/level_index::places_after_kicks``, which removes levels that
+       two walks popped after creates whose kicks moved directory entries;
        ``unit/level_index::back_to_back_removes``
    * - Level pool, 4,096 ids
      - ``unit/level_index::pool_fill``

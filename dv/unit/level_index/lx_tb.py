@@ -1114,3 +1114,80 @@ async def forwarding_paths(dut):
     missed = [name for name in FORWARD_PATHS if not counts.get(name)]
     assert not missed, f"forwarding paths never used: {missed}"
     assert refills > 10
+
+
+@cocotb.test()
+async def places_after_kicks(dut):
+    """Levels popped by a walk, then creates whose kicks move directory entries, with removes of the
+    popped levels queued behind them and after them, which must not use the places the walk found
+    before the kicks."""
+    h = await setup(dut, "places_after_kicks")
+    r = h.rng
+    keys = [k for k in range(1 << 16)
+            if bucket_of(dir_hash(0, k)) < 128 and bucket_of(dir_hash(1, k)) < 128]
+    by_pair = {}
+    for key in keys:
+        by_pair.setdefault(split_key(key)[:2], []).append(key)
+    pairs = sorted(by_pair, key=lambda pair: -len(by_pair[pair]))[:2]
+    walked = [key for pair in pairs for key in by_pair[pair]]
+    others = [key for key in keys if key not in walked]
+    moved = 0
+    for round_index in range(8):
+        def build():
+            for key in walked:
+                if key not in h.model.levels and h.model.dir.can_insert(key):
+                    yield h.create(key)
+
+        await h.run(build())
+
+        # Both walks pop every level of their pair, so each remove below finds its place
+        h.walks_on = True
+        h.walker.ready_chance = 1.0
+        h.walker.popped = [[] for _ in range(NUM_WALKS)]
+        for index, (instrument, side) in enumerate(pairs):
+            h.walker.start(index, instrument, side, 0, None, 0)
+        await idle_until(h, lambda: all(
+            w is not None and w["done"] for w in h.walker.walks))
+
+        kicks = h.model.dir.kicks
+
+        def kick():
+            for key in r.sample(others, len(others)):
+                if h.model.dir.kicks >= kicks + 40 or h.model.dir.stash_count() >= 7:
+                    return
+                if key not in h.model.levels and h.model.dir.can_insert(key):
+                    yield h.create(key)
+                    live = [k for k in walked if k in h.model.levels]
+                    if live and round_index % 2 and r.random() < 0.3:
+                        yield h.remove(r.choice(live))
+
+        await h.run(kick())
+        moved += h.model.dir.kicks - kicks
+
+        def remove_walked():
+            for key in r.sample(walked, len(walked)):
+                if key in h.model.levels:
+                    yield h.remove(key)
+
+        await h.run(remove_walked())
+        h.walker.stop(0)
+        h.walker.stop(1)
+        await h.run(iter(()))
+        h.walks_on = False
+
+        def clear_others():
+            for key in r.sample(others, len(others)):
+                if key in h.model.levels and r.random() < 0.7:
+                    yield h.remove(key)
+
+        await h.run(clear_others())
+
+    def check():
+        for key in walked + others:
+            yield h.find(key)
+
+    await h.run(check())
+    await h.sweep_tob()
+    dut._log.info("%d levels walked on %s, %d kicks between the walks and the removes",
+                  len(walked), pairs, moved)
+    assert moved > 100

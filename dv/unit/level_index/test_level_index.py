@@ -4,7 +4,8 @@ import ame_sim
 
 TESTS = ["random_mix", "wrap_around", "recenter_cases", "pool_fill", "same_bucket_and_word",
          "walk_order_cases", "walk_coherence",
-         "directory_stress", "back_to_back_removes", "record_behind_remove", "forwarding_paths"]
+         "directory_stress", "back_to_back_removes", "record_behind_remove", "forwarding_paths",
+         "places_after_kicks"]
 
 
 def test_level_index():
