@@ -55,8 +55,8 @@ SUITES = {
 
 # Tests that fail today. Each is a known issue of the README, and stays in the
 # suite so that a fix shows up as a pass.
-UNCROSS_PACE = ("uncross fills that empty a level on each side come more than 4 cycles apart, because the level index "
-                "drains its remove queue one remove every 3 cycles")
+UNCROSS_PACE = ("uncross fills that empty a level on each side come 5 cycles apart, because the uncross heads wait for "
+                "the order store's reads of the next order on each side, one after the other")
 MIXED_LEVEL = ("a level mixing plain orders, refreshing icebergs and orders of the aggressor's STP group has further "
                "fills 5 cycles apart where a plain order is followed by an iceberg and where a fill follows an STP "
                "cancel")

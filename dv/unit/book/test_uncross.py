@@ -28,11 +28,11 @@ def test_uncross_units():
 
 # Known failing: fills come 5 cycles apart in bid_icebergs and ask_icebergs when an
 # iceberg not yet read becomes the head at once, 7 apart on the first pass over the
-# level of unread icebergs in kept_tail_taken, and 9 apart on the whole window, where
-# every fill empties a level on each side faster than the level index takes the removes
+# level of unread icebergs in kept_tail_taken, and 5 apart where every fill empties a
+# level on each side, because the uncross heads wait for the order reads of both sides
 @pytest.mark.xdist_group("uncross_units")
 @pytest.mark.xfail(reason="the uncross fill rate is 5 cycles when an unread iceberg becomes the head "
-                          "at once, 7 on a level of unread icebergs, and 9 on the whole window",
-                   strict=False)
+                          "at once, 7 on a level of unread icebergs, and 5 where every fill empties a "
+                          "level on both sides", strict=False)
 def test_uncross_fill_rate():
     run(check_rate=True)
