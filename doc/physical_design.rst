@@ -1,8 +1,178 @@
-Physical design
-===============
+Arberth-ME physical design and timing closure
+=============================================
+
+The block has about 400,000 cells after synthesis, far more than one layout
+run of the stock OpenROAD flow can take on a build machine, so we lay it out
+unit by unit. Every unit is synthesized flat from the same sources and defines
+as the top, with the parameters that the default build gives it, and is laid
+out in its own flow variant from one configuration (``syn/config.mk``) and one
+SDC (``syn/constraint.sdc``). ``ame_level_index`` and ``ame_match`` are too
+large for one run, so they are laid out as their parts. This document explains
+how the units are cut and constrained, how the paths between them are
+budgeted, and what the gate-level checks show. The figures themselves are in
+the README, each with the make target that measured it.
+
+Layout units
+------------
+
+The units are listed in ``AME_PNR_UNITS`` of ``syn/config.mk``, and the parts
+of the two split units in ``AME_PARTS_ame_level_index`` and
+``AME_PARTS_ame_match``. The remove queue of the level index is laid out
+inside ``ame_level_entry``. ``ame_match_orders`` and ``ame_match_command`` are
+not parts themselves, because their own parts are listed, so their logic
+counts with the glue.
+
+The logic placed directly in ``ame_top``, ``ame_level_index`` and
+``ame_match`` around the laid-out parts is the glue. In the level index it is
+one AND gate, which grants the level stream its leaf read. In the book engine
+it is the muxes of ``ame_match``, ``ame_match_orders`` and
+``ame_match_command`` that combine their parts' outputs, and the early start
+of a new order's walk in ``ame_match_orders`` with its one flip-flop.
+``make synth-glue`` synthesizes it with the parts as black boxes (9 cells in
+the level index and 731 in the book engine). The glue is not laid out.
+
+Port budgets
+------------
+
+Every port of a unit has a minimum and a maximum delay against the 2,500 ps
+clock. The maximum is the share of the period left to the neighbouring unit
+and the wire, and the minimum is the neighbour's clock-to-output. Both are
+taken from the clock pin of one of the unit's own standard-cell flip-flops, so
+they follow the clock tree at each corner. The reference pin is never a
+macro's, because a macro at the end of a long clock branch would charge its
+insertion delay to every port.
+
+.. list-table:: Port budgets in ``syn/constraint.sdc``
+   :header-rows: 1
+
+   * - Budget
+     - Maximum delay
+     - Used for
+   * - default
+     - 40 % of the period at each side
+     - every port not named below
+   * - ``registered_inputs``
+     - 15 % of the period
+     - an input that the neighbour drives from a flip-flop through a few
+       gates, each listed with its source
+   * - ``path_arrival``
+     - the driver's measured delay to the port plus 100 ps of wire
+     - the ports of the order store answer path, where 40 % at each side
+       leaves too little for the logic between
+
+For example, a signal that leaves ``ame_order_store`` 103.7 ps after the clock
+has an input delay of 203.7 ps at ``ame_match_share``, and the store has the
+other 2,296.3 ps as its output delay.
+
+The store answer path
+~~~~~~~~~~~~~~~~~~~~~
+
+The order store's answer reaches the request register of the store channel in
+``ame_match_share`` with no register on the way. It passes the channel's
+capture select, and the sweep compares its handles and chooses the next read
+from it. This is the link-following loop of a sweep. A register anywhere on it
+would cost a cycle for every order followed, and so a cycle per fill, so the
+loop keeps one crossing from register to register and gets its budgets from
+measured delays instead.
+
+.. list-table:: Measured budgets of the store answer path
+   :header-rows: 1
+
+   * - Boundary (driver to consumer)
+     - Driver's delay (ps)
+     - Input delay (ps)
+     - Output delay (ps)
+   * - ``ame_order_store`` ``rsp_o`` to share ``store_rsp_i``
+     - 103.7
+     - 203.7
+     - 2,296.3
+   * - ``ame_order_store`` ``rsp_valid_o`` to share ``store_rsp_valid_i``
+     - 89.1
+     - 189.1
+     - 2,310.9
+   * - share ``store_rsp_o`` to sweep ``store_rsp_i``
+     - 278.7, from its capture valid flag
+     - 378.7
+     - 2,121.3
+   * - share ``store_got_o`` to sweep ``store_got_i``
+     - 377.9, from its read pointer
+     - 477.9
+     - 2,022.1
+   * - share ``store_pending_o`` to sweep ``store_pending_i``
+     - 92.2
+     - 192.2
+     - 2,307.8
+   * - ``ame_level_stream`` ``walk_o`` to sweep ``walk_i``
+     - 570.2
+     - 670.2
+     - 1,829.8
+   * - sweep ``store_req_o``, ``store_push_o`` and ``store_capture_o`` to the
+       share's engine 0 request, push and capture
+     - 1,771.3, of which 1,101.1 from ``walk_i``
+     - 1,871.3
+     - 628.7
+   * - share ``store_push_o`` to ``ame_match_unlink`` ``store_push_i``
+     - 1,946.7, of which 75.4 in the share
+     - 2,046.7
+     - 453.3
+
+The order store, share and level stream delays were measured with
+``syn/port_delays.tcl`` on the netlists of ``make synth-unit``, and the
+sweep's on its routed layout, where they came out 60 to 172 ps longer than in
+its netlist. The 100 ps wire margin at the outputs of the units measured on
+their netlists must therefore also cover what their delays grow by in layout.
+The sweep's self-trade groups come straight from the control unit's
+``stp_group_q``, so they have the 15 % budget. The whole loop leaves 543.0 ps
+at the share's request register.
+
+Layout settings
+---------------
+
+.. list-table:: Settings of ``syn/config.mk`` beyond the stock flow
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``HOLD_SLACK_MARGIN``
+     - 30 ps
+     - hold is repaired on estimated wires, and the routed ``ame_ingress``
+       missed fast-corner hold by 10.4 ps without a margin
+   * - ``AME_DENSE_PIN_UNITS``
+     - a pin on every track of M4 to M7
+     - a unit cut out of the block has far more port bits for its area than a
+       chip has pins, and ``ame_match_snapshot``'s 1,128 did not fit at two
+       tracks apart around its die
+   * - ``AME_MAX_BUFFER_PERCENT``
+     - 50 % of the instances, 60 % in ``ame_level_leaf``
+     - the resizer stops at 20 %, which ``ame_match_rest`` reached padding
+       hundreds of output ports to the hold margin, and the leaf unit drives
+       the data pins of eight macros straight from its ports
+   * - utilisation of ``ame_match_share`` and ``ame_level_pool``
+     - 30 %
+     - the share overflowed the pin layers in global routing at 54 %, and two
+       clock buffers found no place between the pool's 16 macros
+   * - reset paths before placement
+     - left out of the floorplan's repair (``syn/reset_paths.tcl``)
+     - a unit's ``rst_ni`` gets its buffer tree only after global placement
+
+A unit of about 30,000 cells routes in an hour, and the largest take up to
+11 GB while routing, so at most two or three layouts run at once on one
+machine.
+
+Timing between units
+--------------------
+
+Every signal between two layout units is timed at both ports, but a path that
+runs through a unit from port to port without a register must fit the period
+as one chain across every unit that it crosses. A chain that cannot fit with
+its wires is cut by a register, or its decision is made a cycle earlier from
+registered state, and the cycle that a register costs is won back so that
+every cycle target still holds. The link-following loop above is the one chain
+that takes no register.
 
 Top-level timing from the units' models
----------------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The block is laid out unit by unit, so no layout holds a path from one unit
 to the next. We time those paths with ``make sta-top``, which reads the logic
@@ -51,8 +221,8 @@ has two margins, one on each side of the glue. The margin applies to setup
 only, because a longer wire helps hold. The glue cells are as synthesized,
 with no wire beyond the margin.
 
-Report
-------
+The sta-top report
+~~~~~~~~~~~~~~~~~~
 
 The run prints the layout that each unit was taken from, the worst setup
 and hold slack at each corner, three named paths and the ten worst setup
@@ -84,8 +254,8 @@ of other RTL), and on a report line it cannot read. A unit without
 a model is linked as a black box, whose pins OpenSTA cannot time, so every
 path into or out of it is missing from the figures until its model exists.
 
-Status
-------
+Status of sta-top
+~~~~~~~~~~~~~~~~~
 
 ``make sta-top`` was brought up on four small units laid out for it, whose
 boundaries with each other are timed. The other 26 units of
@@ -124,3 +294,187 @@ wires and no clock tree, so their slacks mean nothing), all three named
 paths were found. ``level_walk`` passed the stream, the sweep and the share,
 ``link_loop`` the order store, the share, the sweep and the share again,
 and ``port_enabled`` the sequencer and the register file.
+
+The sweep's end decision
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sweep's response to the order unit was once formed from the same store
+answer as its next request. From the share's capture register through the
+sweep, the order unit's end decision and into the registers of
+``ame_match_ctrl`` that took 2,668.7 ps before any wire, and the same
+``done_o`` stopped the level stream's walk, so no split of the period could
+meet it. The sweep now decides its end from registered state: the remaining
+quantity, a level emptied by the last record, and the lookahead's news that no
+level follows. It forms ``rsp_o`` from registers and the record going out,
+and gives the order unit a separate done for an order filled whole
+(``done_filled_o``), which depends only on its state and the readiness of the
+channels. The order unit's ``done_o``, ``kick_o`` and the last outcome flags
+follow that signal alone, and the sweep's other ends move only the order
+unit's registers. The remaining quantity and last fill price of the answer
+are therefore registered inputs of ``ame_match_order``. No cycle figure
+changed.
+
+Summed with ``syn/port_delays.tcl`` on the netlists of ``make synth-unit``
+and 100 ps per wire, the chain into the control unit's registers is now
+1,158.2 ps (1,644.2 ps with the control unit's delay from its earlier
+layout), and the walk-stop branch 1,209.3 ps. The longest new chain ends in
+the order unit's registers, 1,561.0 ps from the share's capture register.
+
+The top-of-book read
+~~~~~~~~~~~~~~~~~~~~
+
+The top-of-book read of ``ame_level_summary`` (``tob_instr_i`` and
+``tob_side_i`` to ``tob_valid_o``, ``tob_slot_o`` and ``tob_level_o``) is a
+128-way selection from port to port, because the match engine gives the
+instrument and side in the cycle in which it uses the answer. The match engine
+drives both from its held messages through the opposite-side inversion and the
+front's select, so they have the 15 % budget of registered inputs. A select
+registered in the summary unit would need the match engine to give the
+instrument side one cycle ahead.
+
+The per-pair arrays of the level index (summary bits, top of book and window
+start) are read inside ``ame_level_summary``, which keeps 4,135 port bits off
+``ame_level_pipeline``. The reads for the request in the RAM-data stage are
+registered there as the results that the decide stage uses, and the summaries
+of the searched and walked sides are read through copies of the search's and
+the stream's pair registers, so these reads start from a register.
+
+The entry check of a remove
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A level read or write enters the level index right behind a remove of a level
+that is not the best of its side, and ``ame_level_entry`` checks this against
+the top of book as the remove enters, reading the registers of every pair from
+``ame_level_summary``. That lookup, a 128-way select keyed by the entering
+request, takes the unit from 3,130 to 5,595 cells. Its request input comes
+from the head register of the match engine's level channel and the top of book
+from the summary unit's registers, so these inputs have the 15 % budget.
+
+The sequencer's port view
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer's ``port_enabled_o`` is a combinational path from
+``head_valid_i``, because a port's death and a ``PORT_ENABLE`` write in the
+same cycle must show in the view at once. A ``keep`` attribute makes
+``head_valid_i`` pick the view in the last gate. Without it synthesis folds the
+head into earlier gates, and the path missed by up to 77 ps.
+
+The uncross issue unit
+~~~~~~~~~~~~~~~~~~~~~~
+
+``ame_match_uncross_issue`` is not a layout unit. It forms the new display,
+hidden and open quantities of both heads, and its first store request, from
+the uncross registers in the cycle after the fill's decision. Its ports are
+not unit boundaries, so the port budget does not apply to them, and it misses
+alone from port to port. Timed within ``ame_match_uncross`` these subtracts
+fit, and the unit's row in the layout table is that of ``ame_match_uncross``.
+
+Gate-level checks
+-----------------
+
+Both checks run on the default netlist of ``make synth`` with the ASAP7 RVT
+cell models of the platform and the fakeram models in ``rtl/fakeram``. Icarus
+ignores the cells' path delays, so both runs are zero-delay and say nothing of
+timing.
+
+The reset check (``make netlist-reset``) starts every flip-flop and every RAM
+word unknown, holds the inputs at zero, resets for 8 cycles and then reads
+``STATUS`` over APB every 64 cycles until ``init_done`` is set, and 200 cycles
+more. From the second cycle of reset it checks ``in*_tready_o``, every
+``tvalid`` and ``tlast``, ``apb_pready_o`` and ``apb_pslverr_o`` for unknown
+values, and in reset and the first cycle after it that ``tready``, ``tvalid``
+and ``tlast`` are low. It leaves ``tdata``, ``tkeep`` and ``prdata``
+unchecked.
+
+The random test (``make netlist-test``) runs ``RandomTest`` with 20 messages
+per port against the model, and starts the way the RTL tests do. The macro
+models start from random contents (``AME_RAM_RANDOM_INIT``), and
+``dv/netlist/random_start.py`` writes a module that forces a random value,
+drawn from the test's seed, onto the output of every flip-flop without an
+asynchronous reset for the first 6 ns of reset and then releases it. A
+flip-flop that holds its value takes the forced value in through its own
+feedback, so it keeps it after the release.
+
+Started with those flip-flops unknown (``NETLIST_START=unknown``), the random
+test stops on an unknown ``tvalid``. The first control state to go unknown is
+the sweep's remaining quantity, which has no reset and has not been written
+when the first aggressor starts. Each unknown bit comes out of an ``AO21x1``
+or ``AO22x1`` whose two product inputs carry the same register bit in opposite
+senses, which is 0 for either value of the bit while the cell model gives X.
+Evaluated with random values for their 114 unknown register bits 300 times,
+all seven bits came out 0 every time. This is the usual pessimism of
+gate-level unknowns over reconvergent logic, not a dependence of the design on
+an unwritten value, so ``make netlist-test`` starts those flip-flops from
+random values.
+
+The monitors of the output streams stamp their frames in simulator steps,
+which the testbench converts to cycles. A step is 1 ps in Verilator and 10 ps
+in the Icarus build.
+
+Register arrays of 256 bits or more
+-----------------------------------
+
+Every array of 256 bits or more that stays in flip-flops, with its reason.
+Arrays under the RAM wrapper's threshold of 4,096 bits would be built from
+flip-flops by the wrapper anyway, so moving them saves no area. The instrument
+settings (64 x 173 bits) are in one ``fakeram7_64x256``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Array
+     - Bits
+     - Why in flip-flops
+   * - ame_trading_ctrl
+     - last trade price, 64 x 32
+     - 2,048
+     - written by trades while commands use the RAM port
+   * - ame_trading_ctrl
+     - interruption marks, 64 x 9
+     - 576
+     - every counted tick compares all of them
+   * - ame_trading_ctrl
+     - interruption lengths, 64 x 8
+     - 512
+     - read at a band breach in the cycle the state is written
+   * - ame_sequencer
+     - join stamps, 8 x 64
+     - 512
+     - each ingress port compares its own with every message
+   * - ame_seq_event_queue
+     - event FIFO, 16 x 144
+     - 2,304
+     - its head is compared every cycle
+   * - ame_session
+     - windows, configuration and expected numbers
+     - 1,280
+     - read at two stages in one cycle
+   * - ame_regs
+     - session configuration and counters, command FIFO 8 x 88
+     - 768 and 704
+     - read by every port at once, counters move in parallel
+   * - ame_order_store
+     - ownership summary, 8 x 256
+     - 2,048
+     - a whole word is searched in one cycle
+   * - ame_order_map
+     - stash keys, 8 x 35
+     - 280
+     - searched in parallel
+   * - ame_level_index
+     - top of book, 128 x 22
+     - 2,816
+     - read by two engines and written in one cycle
+   * - ame_level_index
+     - leaf summaries
+     - 1,024
+     - two entries read at once
+   * - ame_level_index
+     - directory stash, stream queues, remove queue
+     - 480, 1,296 and 448
+     - searched or read in parallel
+   * - ame_report
+     - release queue positions and market data queue
+     - under 4,096
+     - every entry compared every cycle
