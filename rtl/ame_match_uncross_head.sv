@@ -89,6 +89,7 @@ module ame_match_uncross_head
 
   typedef struct packed {
     logic                      in_next;
+    logic                      link_fixed;
     logic                      main_dirty;
     logic                      ext_dirty;
     handle_t                   handle;
@@ -110,8 +111,9 @@ module ame_match_uncross_head
 
   // A head that was the level's tail when an iceberg moved behind it has a stale next link in
   // its copy, because the link write came after its read, so its successor is taken from the
-  // relink registers instead. Reads of the side then wait until the fill's writes have gone out,
-  // so that every later copy is fresh.
+  // relink registers instead. Until the fill's writes have gone out, a read of the old tail takes
+  // the new link from these registers as well, and a read of an iceberg that the issue unit
+  // rewrites waits.
   logic relink_q, relink_d;
   handle_t relink_tail_q, relink_tail_d;
   handle_t relink_next_q, relink_next_d;
@@ -147,6 +149,9 @@ module ame_match_uncross_head
     if (state == ENT_MAIN_WAIT) begin
       result.main = rsp;
       result.open = rsp.body.display_qty;
+      if (entry.link_fixed) begin
+        result.main.next = entry.main.next;
+      end
     end
     if (state == ENT_EXT_WAIT) begin
       result.ext_low = ext.display_low;
@@ -176,6 +181,19 @@ module ame_match_uncross_head
     result         = '0;
     result.handle  = handle;
     result.in_next = in_next;
+    return result;
+  endfunction
+
+  // A main record read while the link write behind an old tail is still on its way would come
+  // back with the old next link, so we note the new link at the push and keep it over the answer.
+  function automatic entry_t fixed_link(entry_t entry, entry_state_e state, logic hold,
+                                        handle_t tail, handle_t refreshed);
+    entry_t result;
+    result = entry;
+    if (state == ENT_MAIN_READ && hold && entry.handle == tail) begin
+      result.link_fixed = 1'b1;
+      result.main.next  = refreshed;
+    end
     return result;
   endfunction
 
@@ -300,12 +318,14 @@ module ame_match_uncross_head
   assign slot_free = !slot_busy || got_i;
 
   // Read port: the head in flight first, then the prepared order, then a new one
-  assign head_wants = !flush_i && ((head_state_q == ENT_MAIN_READ && !hold_q) ||
+  assign head_wants = !flush_i && ((head_state_q == ENT_MAIN_READ &&
+                                    !(hold_q && head_q.handle == relink_next_q)) ||
                                    head_state_q == ENT_EXT_READ);
-  assign next_wants = !flush_i && ((next_state_q == ENT_MAIN_READ && !hold_q) ||
+  assign next_wants = !flush_i && ((next_state_q == ENT_MAIN_READ &&
+                                    !(hold_q && next_q.handle == relink_next_q)) ||
                                    next_state_q == ENT_EXT_READ);
-  assign succ_wants = head_seek && head_succ.found && !head_hit && !head_wait && !hold_q &&
-      !head_wants && !next_wants;
+  assign succ_wants = head_seek && head_succ.found && !head_hit && !head_wait &&
+      !(hold_q && head_succ.handle == relink_next_q) && !head_wants && !next_wants;
   assign head_reads = slot_free && head_wants;
   assign next_reads = slot_free && next_wants;
   assign succ_want  = slot_free && succ_wants;
@@ -389,8 +409,10 @@ module ame_match_uncross_head
     end
     if (read_push_i && head_reads) begin
       head_state_d = pushed_state(head_state_q);
+      head_d       = fixed_link(head_d, head_state_q, hold_q, relink_tail_q, relink_next_q);
     end else if (read_push_i && next_reads) begin
       next_state_d = pushed_state(next_state_q);
+      next_d       = fixed_link(next_d, next_state_q, hold_q, relink_tail_q, relink_next_q);
     end
 
     // Written back
@@ -460,6 +482,9 @@ module ame_match_uncross_head
     end else if (head_seek && head_succ.found) begin
       next_d       = to_read(head_succ.handle, head_succ.in_next);
       next_state_d = read_push_i && succ_want ? ENT_MAIN_WAIT : ENT_MAIN_READ;
+      if (read_push_i && succ_want) begin
+        next_d = fixed_link(next_d, ENT_MAIN_READ, hold_q, relink_tail_q, relink_next_q);
+      end
     end else if (head_seek && head_succ.none) begin
       next_state_d = ENT_NONE;
     end
@@ -498,11 +523,13 @@ module ame_match_uncross_head
 
   always_ff @(posedge clk_i) begin
     head_q.in_next    <= head_d.in_next;
+    head_q.link_fixed <= head_d.link_fixed;
     head_q.main_dirty <= head_d.main_dirty;
     head_q.handle     <= head_d.handle;
     head_q.main       <= head_d.main;
     head_q.open       <= head_d.open;
     next_q.in_next    <= next_d.in_next;
+    next_q.link_fixed <= next_d.link_fixed;
     next_q.main_dirty <= next_d.main_dirty;
     next_q.handle     <= next_d.handle;
     next_q.main       <= next_d.main;
