@@ -2355,6 +2355,13 @@ records, bids first, each main record (body and previous link) before its
 extension (hidden quantity), and only then are the two level records written
 and shown.
 
+The side's reads go on while the link write of a refresh waits in the issue
+unit. A read of the old tail that goes out before that write would bring back
+the old next link, so the head unit notes the new link at the read's push and
+keeps it over the answer. Only a read of an iceberg that the issue unit
+rewrites, because the keep was full, waits until the fill's writes have gone
+out.
+
 The head reads and the issue unit share the store port. The issue unit goes
 first while it has two or more requests left, and the reads, bids before
 asks, take the other cycles, so a fill's last request may go out in the
@@ -2420,14 +2427,22 @@ tests give these worst gaps between fills (``test_uncross_fill_rate``):
    * - ``ask_icebergs``, icebergs refreshing on both sides
      - 0 to 4
      - 5
+   * - ``kept_tail_taken``, a level of unread icebergs refreshing in every fill
+     - 1 link and 2 reads
+     - 7
    * - ``whole_window``, every fill empties a level on each side
      - 2 frees and 2 reads
      - 9
 
-The iceberg cases still miss 4 by a cycle when an iceberg that has not been
-read yet becomes the head right after the order in front of it leaves. Its
-main record and extension are two dependent reads on the side's one read out
-at a time, 8 cycles from the first push to a ready head. The whole-window
+The ``bid_icebergs`` and ``ask_icebergs`` cases still miss 4 by a cycle when
+an iceberg that has not been read yet becomes the head right after the order
+in front of it leaves. Its main record and extension are two dependent reads
+on the side's one read out at a time, 8 cycles from the first push to a ready
+head, and the head unit
+looks for an order only once the order in front of it is the head and its
+main record is back. On a level of unread icebergs that refresh in every
+fill this gives 7 cycles a fill (``kept_tail_taken``). Hiding it takes a
+read-ahead of two orders per side with two reads out. The whole-window
 case waits for the level index, which takes its level removes slower than
 two every 4 cycles.
 
