@@ -281,28 +281,44 @@ module ame_book_list_check
   end
   // verilator lint_on BLKSEQ
 
+  // Held off until the first reset
+  // In simulation the reset can power up deasserted like any flop, so the checks wait for a
+  // clock edge with the reset asserted before they read the state.
+  bit   reset_seen;
+  logic held_off;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign held_off = !rst_ni || !reset_seen;
+
   // verilator lint_off SYNCASYNCNET
   LevelReachesTail_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) checked_q |-> reaches_tail_q)
+  assert property (@(posedge clk_i) disable iff (held_off) checked_q |-> reaches_tail_q)
   else $error("level %0d does not reach its tail in its record count", bad_level_q);
   LevelLinksAgree_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) checked_q |-> links_agree_q)
+  assert property (@(posedge clk_i) disable iff (held_off) checked_q |-> links_agree_q)
   else $error("level %0d has a previous link that disagrees with a next link", bad_level_q);
   LevelOwnRecords_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) checked_q |-> own_records_q)
+  assert property (@(posedge clk_i) disable iff (held_off) checked_q |-> own_records_q)
   else $error("level %0d holds a free handle, another level's order or a misplaced extension",
               bad_level_q);
   LevelTotals_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) checked_q |-> totals_match_q)
+  assert property (@(posedge clk_i) disable iff (held_off) checked_q |-> totals_match_q)
   else $error("level %0d totals differ from the sum of its orders", bad_level_q);
   LevelNotEmpty_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) checked_q |-> not_empty_q)
+  assert property (@(posedge clk_i) disable iff (held_off) checked_q |-> not_empty_q)
   else $error("level %0d is live with no order", bad_level_q);
   LevelNoRepeat_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) checked_q |-> no_repeat_q)
+  assert property (@(posedge clk_i) disable iff (held_off) checked_q |-> no_repeat_q)
   else $error("level %0d meets a handle twice", bad_level_q);
   LevelAccounted_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) checked_q |-> accounted_q)
+  assert property (@(posedge clk_i) disable iff (held_off) checked_q |-> accounted_q)
   else $error("a live handle is on no level's list");
   // verilator lint_on SYNCASYNCNET
 

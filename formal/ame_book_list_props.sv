@@ -264,31 +264,47 @@ module ame_book_list_props
     end
   end
 `else
+  // Held off until the first reset
+  // In simulation the reset can power up deasserted like any flop, so the checks wait for a
+  // clock edge with the reset asserted before they read the state.
+  bit   reset_seen;
+  logic held_off;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign held_off = !rst_ni || !reset_seen;
+
   // verilator lint_off SYNCASYNCNET
   LevelForward_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_i |-> &forward_ok);
+  assert property (@(posedge clk_i) disable iff (held_off) quiet_i |-> &forward_ok);
   LevelBackward_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_i |-> &backward_ok);
+  assert property (@(posedge clk_i) disable iff (held_off) quiet_i |-> &backward_ok);
   LevelEnds_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_i |-> &ends_ok);
+  assert property (@(posedge clk_i) disable iff (held_off) quiet_i |-> &ends_ok);
   LevelSums_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_i |-> &sums_ok);
+  assert property (@(posedge clk_i) disable iff (held_off) quiet_i |-> &sums_ok);
   LevelNotEmpty_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_i |-> &not_empty);
+  assert property (@(posedge clk_i) disable iff (held_off) quiet_i |-> &not_empty);
   LevelReachesTail_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_i |-> &reaches_tail);
+  assert property (@(posedge clk_i) disable iff (held_off) quiet_i |-> &reaches_tail);
   LevelLinksAgree_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_i |-> &links_agree);
+  assert property (@(posedge clk_i) disable iff (held_off) quiet_i |-> &links_agree);
   LevelOwnRecords_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_i |-> &own_records);
+  assert property (@(posedge clk_i) disable iff (held_off) quiet_i |-> &own_records);
   LevelTotals_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_i |-> &totals_match);
+  assert property (@(posedge clk_i) disable iff (held_off) quiet_i |-> &totals_match);
   LevelNoRepeat_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_i |-> no_repeat);
+  assert property (@(posedge clk_i) disable iff (held_off) quiet_i |-> no_repeat);
   LevelApartFromFree_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_i |-> apart_from_free);
+  assert property (@(posedge clk_i) disable iff (held_off) quiet_i |-> apart_from_free);
   LevelAccounted_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_i |-> accounted);
+  assert property (@(posedge clk_i) disable iff (held_off) quiet_i |-> accounted);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -120,22 +120,38 @@ module ame_level_list_props
     end
   end
 `else
+  // Held off until the first reset
+  // In simulation the reset can power up deasserted like any flop, so the checks wait for a
+  // clock edge with the reset asserted before they read the state.
+  bit   reset_seen;
+  logic held_off;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign held_off = !rst_ni || !reset_seen;
+
   // verilator lint_off SYNCASYNCNET
   ListInRange_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_i |-> &in_range);
+  assert property (@(posedge clk_i) disable iff (held_off) quiet_i |-> &in_range);
   ListReachesTail_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_i |-> &reaches_tail);
+  assert property (@(posedge clk_i) disable iff (held_off) quiet_i |-> &reaches_tail);
   ListPrevMirrors_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_i |-> &prev_mirrors);
+  assert property (@(posedge clk_i) disable iff (held_off) quiet_i |-> &prev_mirrors);
   ListExtensionPlaced_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_i |-> &extension_placed);
+  assert property (@(posedge clk_i) disable iff (held_off) quiet_i |-> &extension_placed);
   ListsDisjoint_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_i |-> disjoint);
+  assert property (@(posedge clk_i) disable iff (held_off) quiet_i |-> disjoint);
   ListApartFromFree_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (held_off)
       (quiet_i && free_known_i) |-> apart_from_free);
   ListAccounted_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (quiet_i && free_known_i) |-> accounted);
+  assert property (@(posedge clk_i) disable iff (held_off) (quiet_i && free_known_i) |-> accounted);
   // verilator lint_on SYNCASYNCNET
 `endif
 
