@@ -94,12 +94,14 @@ def _build(runner, build_dir, sources, toplevel, defines, parameters):
 
 def run(test_module, toplevel, sources, *, parameters=None, defines=None,
         name=None, max_cycles=MAX_CYCLES, seed=SEED, testcase=None,
-        extra_env=None, expect_tests=None, share_build=False, sim_seed=None):
+        extra_env=None, expect_tests=None, share_build=False, sim_seed=None, run_name=None):
     """Build toplevel from sources and run the cocotb tests in test_module.
 
-    The test module is looked up next to the calling pytest file. Raises
-    AssertionError when the build or a test fails, the simulator stops
-    early, or the results file is missing or holds no test.
+    The test module is looked up next to the calling pytest file. The
+    power-up values follow sim_seed, or the run seed if it is not given, and
+    a shared build runs in the folder run_name, run_<testcase> if not given.
+    Raises AssertionError when the build or a test fails, the simulator
+    stops early, or the results file is missing or holds no test.
     """
     parameters = dict(parameters or {})
     defines = dict(defines or {})
@@ -131,7 +133,7 @@ def run(test_module, toplevel, sources, *, parameters=None, defines=None,
     # (pytest-xdist groups), so two processes never build the same folder.
     test_dir = build_dir
     if share_build:
-        test_dir = build_dir / f"run_{testcase}"
+        test_dir = build_dir / (run_name or f"run_{testcase}")
         test_dir.mkdir(parents=True, exist_ok=True)
 
     runner = _BUILT.get(build_dir) if share_build else None

@@ -66,14 +66,28 @@ KNOWN_FAILING = {
 }
 
 
+# Tests whose stimulus is drawn from the run seed. Besides the suite's own
+# power-up seed they run on two more, 2 and 3, whose power-up states stopped
+# the top-level runs before the assertions waited for the first reset.
+RANDOM_TESTS = ["RandomTest", "LongRandomTest", "CallRandomTest", "DeepUncrossRandomTest", "FeatureRandomTest",
+                "SnapshotRandomTest", "OneInstrumentRandomTest", "StateRandomTest", "SessionMixRandomTest"]
+POWER_UP_SEEDS = [2, 3]
+
+
 # Level-list checks bound into the book engine
 LIST_CHECKS = [ame_sim.ROOT / "formal" / "ame_book_list_check.sv", ame_sim.ROOT / "formal" / "ame_book_list_bind.sv"]
 
 
-def run(build, test, module):
+def group(build, module, sim_seed):
+    """Build folder and worker group of a run. The runs on another power-up seed share one build of their own."""
+    return f"top_{build}_{module}" if sim_seed is None else f"top_{build}_power_up_{sim_seed}"
+
+
+def run(build, test, module, sim_seed=None):
     file_list, defines, features = BUILDS[build]
-    ame_sim.run(module, "ame_top", ame_sim.file_list(file_list) + LIST_CHECKS, defines=defines, name=f"top_{build}_{module}",
-                testcase=test, max_cycles=400_000, expect_tests=1, share_build=True,
+    ame_sim.run(module, "ame_top", ame_sim.file_list(file_list) + LIST_CHECKS, defines=defines,
+                name=group(build, module, sim_seed), testcase=test, max_cycles=400_000, expect_tests=1,
+                share_build=True, sim_seed=sim_seed,
                 extra_env={"AME_FEATURES": features, "AME_BUILD": str(ame_sim.BUILD)})
 
 
@@ -81,14 +95,16 @@ def cases():
     params = []
     for (module, build), tests in SUITES.items():
         for test in tests:
-            marks = [pytest.mark.xdist_group(f"top_{build}_{module}")]
             reason = KNOWN_FAILING.get((build, test))
-            if reason:
-                marks.append(pytest.mark.xfail(reason=reason, strict=False))
-            params.append(pytest.param(module, build, test, marks=marks, id=f"{build}-{test}"))
+            for sim_seed in [None] + (POWER_UP_SEEDS if test in RANDOM_TESTS else []):
+                marks = [pytest.mark.xdist_group(group(build, module, sim_seed))]
+                if reason:
+                    marks.append(pytest.mark.xfail(reason=reason, strict=False))
+                name = f"{build}-{test}" if sim_seed is None else f"{build}-{test}-power-up-{sim_seed}"
+                params.append(pytest.param(module, build, test, sim_seed, marks=marks, id=name))
     return params
 
 
-@pytest.mark.parametrize(("module", "build", "test"), cases())
-def test_top(module, build, test):
-    run(build, test, module)
+@pytest.mark.parametrize(("module", "build", "test", "sim_seed"), cases())
+def test_top(module, build, test, sim_seed):
+    run(build, test, module, sim_seed)
