@@ -38,13 +38,32 @@ lint:
 	  $(SLANG) -Werror -Irtl -DAME_SYNTH_MACROS -DSYNTHESIS -f $$list $(MACRO_MODELS) --top $(TOP); \
 	done
 
+# The suite runs once, on coverage builds, and gives both the verdict of make
+# test and the data of make coverage. The data is marked complete only when
+# pytest ran to the end, so make coverage refuses an interrupted run's data.
+# The coverage builds waive UNOPTFLAT, so both tops are also converted plain,
+# which fails on it as the plain builds do. COVERAGE=0 runs the plain builds
+# and leaves no data.
+COVERAGE ?= 1
+COVERAGE_DATA = $(BUILD)/coverage/data
+
 test: venv
-	$(VENV)/bin/pytest -n $(JOBS) --dist loadgroup -p no:cacheprovider dv
+	rm -rf $(COVERAGE_DATA)
+	@mkdir -p $(BUILD)/plain
+	@set -e; if [ "$(COVERAGE)" != 0 ]; then for list in $(BUILDS); do \
+	  echo "plain conversion of $$list"; \
+	  $(VERILATOR) --cc --assert --x-initial unique --x-assign unique -O3 -Irtl -f $$list \
+	    formal/ame_book_list_check.sv formal/ame_book_list_bind.sv --top-module $(TOP) \
+	    -Mdir $(BUILD)/plain/$$(basename $$list .f) > /dev/null; \
+	done; fi
+	@status=0; AME_COVERAGE=$(COVERAGE) AME_BUILD=$(abspath $(BUILD)) \
+	  $(VENV)/bin/pytest -n $(JOBS) --dist loadgroup -p no:cacheprovider dv || status=$$?; \
+	if [ "$(COVERAGE)" != 0 ] && [ $$status -le 1 ]; then \
+	  mkdir -p $(COVERAGE_DATA) && echo "pytest exit $$status" > $(COVERAGE_DATA)/complete; \
+	fi; \
+	exit $$status
 
 coverage: venv
-	rm -rf $(BUILD)/coverage/data
-	AME_COVERAGE=1 AME_BUILD=$(abspath $(BUILD)) \
-	  $(VENV)/bin/pytest -n $(JOBS) --dist loadgroup -p no:cacheprovider dv
 	AME_BUILD=$(abspath $(BUILD)) $(VENV)/bin/python dv/coverage_report.py --min 90
 
 # Elaboration fails on any latch, logic loop, undriven or multiply driven net
@@ -71,7 +90,7 @@ elab:
 	done
 
 mutants: venv
-	bash dv/mutants/run.sh
+	MUTANT_OUT=$(abspath $(BUILD))/mutants PYTEST=$(abspath $(VENV))/bin/pytest bash dv/mutants/run.sh
 
 # Each build list is synthesized in its own flow variant, the default one in
 # the flow's own base variant so that make pnr continues from it. The flow is

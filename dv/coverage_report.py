@@ -251,7 +251,9 @@ def main():
     # Merge and parse
     data_files = sorted(args.data.glob("*.dat")) if args.data.is_dir() else []
     if not data_files:
-        raise ReportError(f"no coverage data in {args.data}")
+        raise ReportError(f"no coverage data in {args.data}, run make test")
+    if not (args.data / "complete").is_file():
+        raise ReportError(f"the coverage data in {args.data} is not from a whole run of make test")
     simulated = set()
     for path in data_files:
         sources = path.with_suffix(".sources")
