@@ -69,6 +69,7 @@ def _build_name(toplevel, parameters, defines, sources):
 
 
 _BUILT = {}
+_READ = {}
 
 
 def _build(runner, build_dir, sources, toplevel, defines, parameters):
@@ -83,6 +84,13 @@ def _build(runner, build_dir, sources, toplevel, defines, parameters):
         always=True,
         log_file=build_dir / "build.log",
     )
+
+    # Verilator also reads modules from the include folder that the source
+    # list does not name, so its own dependency list tells what a model holds
+    depend = build_dir / "Vtop__ver.d"
+    if depend.is_file():
+        words = depend.read_text().split()
+        _READ[build_dir] = {Path(word).resolve() for word in words if word.endswith((".sv", ".svh", ".v"))}
 
     # The model runs from its executable alone. The precompiled headers and
     # objects are about 200 MB a build, and a full run makes over a hundred
@@ -145,6 +153,13 @@ def run(test_module, toplevel, sources, *, parameters=None, defines=None,
     except (SystemExit, Exception) as error:
         raise AssertionError(
             f"build of {toplevel} failed, see {build_dir / 'build.log'}") from error
+
+    # A mutant run of a model without the mutated file would repeat its
+    # baseline run, which the mutant table has already seen pass
+    mutated = os.environ.get("AME_MUTANT_FILE")
+    if mutated and build_dir in _READ and Path(mutated).resolve() not in _READ[build_dir]:
+        print(f"{toplevel}: the model does not read the mutated {Path(mutated).name}, so this run equals the baseline")
+        return None
 
     results = test_dir / "results.xml"
 

@@ -2,32 +2,45 @@
 # Run the mutants of dv/mutants/mutants.tsv against copies of rtl/
 #
 # Usage: dv/mutants/run.sh [ID...]
-# Each mutant is applied to build/mutants/ID/rtl and its test runs against
-# that copy, never against rtl/ itself. MUTANT_JOBS rows run at once.
+# Each mutant is applied to a copy of rtl/ in MUTANT_OUT/ID (build/mutants if
+# not given) and its test runs against that copy, never against rtl/ itself.
+# MUTANT_JOBS rows run at once, one per core if not given.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
 export root=$PWD
 export table=dv/mutants/mutants.tsv
-export out=build/mutants
+export out
+out=$(realpath -m "${MUTANT_OUT:-$root/build/mutants}")
 export pytest=${PYTEST:-$root/.venv/bin/pytest}
 export wall_limit=${MUTANT_WALL_LIMIT:-3600}
 export max_cycles=${MUTANT_MAX_CYCLES:-}
-jobs=${MUTANT_JOBS:-4}
+jobs=${MUTANT_JOBS:-$(nproc)}
 
 [ -f "$table" ] || { echo "mutants: $table is missing" >&2; exit 1; }
 [ -x "$pytest" ] || { echo "mutants: no pytest at $pytest" >&2; exit 1; }
 [[ $jobs =~ ^[1-9][0-9]*$ ]] || { echo "mutants: MUTANT_JOBS must be a positive count" >&2; exit 1; }
 
+# Compiler cache
+# Every copy generates the same C++ for the modules that its mutant leaves
+# alone, so one cache serves the baselines and all rows. The folder a copy
+# builds in is kept out of the hash.
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=$out/ccache CCACHE_BASEDIR=$out CCACHE_NOHASHDIR=1
+else
+  echo "mutants: no ccache, so every copy compiles in full" >&2
+fi
+
 # Run one test folder against a copy of the RTL and name the outcome. Only a
 # failing test is a failure; a build error, a time-out or a pytest that could
 # not collect or run its tests gives no verdict.
 run_test() {
-  local work=$1 test=$2 status=0 pid
+  local work=$1 test=$2 mutated=${3:-} status=0 pid
 
   # timeout runs in a process group of its own, which an interrupt of the
   # whole run must stop through the recorded id
-  env AME_RTL=$root/$work/rtl AME_BUILD=$root/$work/build ${max_cycles:+AME_MAX_CYCLES=$max_cycles} \
+  env AME_RTL=$work/rtl AME_BUILD=$work/build ${max_cycles:+AME_MAX_CYCLES=$max_cycles} \
+    ${mutated:+AME_MUTANT_FILE=$work/$mutated} \
     timeout -k 60 "$wall_limit" "$pytest" -x -q -p no:cacheprovider "$test" > "$work/pytest.log" 2>&1 &
   pid=$!
   echo "$pid" > "$work/timeout.pid"
@@ -53,11 +66,22 @@ prune_build() {
   return 0
 }
 
+# Folder of the baseline that covers a test path: the path itself, or a
+# folder above it that is also a row's test, because a folder's baseline
+# runs every file in it
+baseline_of() {
+  local test=$1 other best=$1
+  for other in $baseline_paths; do
+    case $test/ in "$other"/*) [ "${#other}" -lt "${#best}" ] && best=$other ;; esac
+  done
+  echo "$out/baseline/${best//\//_}"
+}
+
 # The unmutated copy must pass under the same limits, or a failure of the
 # mutant says nothing about the mutant
 run_baseline() {
   local test=$1 work result start
-  work=$out/baseline/$(basename "$test")
+  work=$(baseline_of "$test")
   rm -rf "$work"
   mkdir -p "$work"
   cp -r rtl "$work/rtl"
@@ -92,7 +116,7 @@ run_row() {
   if ! python3 -c "$apply_script" "$work/$file" "$line" "$old" "$new"; then
     result="stale row"
   else
-    result=$(run_test "$work" "$test")
+    result=$(run_test "$work" "$test" "$file")
     case $result in
       failed) result=killed ;;
       passed) result=survived ;;
@@ -105,7 +129,7 @@ run_row() {
   # gigabyte and are never used again
   prune_build "$work/build"
 }
-export -f run_test prune_build run_baseline run_row
+export -f run_test prune_build baseline_of run_baseline run_row
 
 # Rows asked for, or every row
 mapfile -t ids < <(awk -F'\t' 'NR > 1 { print $1 }' "$table")
@@ -128,9 +152,14 @@ mapfile -t tests < <(for id in "${ids[@]}"; do
   awk -F'\t' -v id="$id" 'NR > 1 && $1 == id { print $6 }' "$table"
 done | sort -u)
 
+export baseline_paths="${tests[*]}"
+mapfile -t baselines < <(for test in "${tests[@]}"; do
+  [ "$(baseline_of "$test")" = "$out/baseline/${test//\//_}" ] && echo "$test"
+done)
+
 mkdir -p "$out"
 for id in "${ids[@]}"; do rm -f "$out/$id/result"; done
-for test in "${tests[@]}"; do rm -f "$out/baseline/$(basename "$test")/result"; done
+for test in "${baselines[@]}"; do rm -f "$(baseline_of "$test")/result"; done
 
 stop_rows() {
   trap - INT TERM
@@ -145,7 +174,7 @@ trap stop_rows INT TERM
 
 # Baselines go first because every verdict of their rows waits on them
 {
-  for test in "${tests[@]}"; do echo "run_baseline $test"; done
+  for test in "${baselines[@]}"; do echo "run_baseline $test"; done
   for id in "${ids[@]}"; do echo "run_row $id"; done
 } | xargs -P "$jobs" -L 1 bash -c '"$@"' _ &
 launcher=$!
@@ -160,8 +189,7 @@ for id in "${ids[@]}"; do
   result="no result" seconds=""
   [ -f "$out/$id/result" ] && IFS=$'\t' read -r result seconds < "$out/$id/result"
   baseline="no result"
-  [ -f "$out/baseline/$(basename "$test")/result" ] &&
-    IFS=$'\t' read -r baseline _ < "$out/baseline/$(basename "$test")/result"
+  [ -f "$(baseline_of "$test")/result" ] && IFS=$'\t' read -r baseline _ < "$(baseline_of "$test")/result"
   if [ "$baseline" != passed ] && { [ "$result" = killed ] || [ "$result" = survived ]; }; then
     result="baseline $baseline"
   fi
@@ -179,10 +207,9 @@ for id in "${ids[@]}"; do
   printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$test" "$result" "$seconds" >> "$summary"
 done
 
-for test in "${tests[@]}"; do
+for test in "${baselines[@]}"; do
   baseline="no result"
-  [ -f "$out/baseline/$(basename "$test")/result" ] &&
-    IFS=$'\t' read -r baseline _ < "$out/baseline/$(basename "$test")/result"
+  [ -f "$(baseline_of "$test")/result" ] && IFS=$'\t' read -r baseline _ < "$(baseline_of "$test")/result"
   [ "$baseline" = passed ] || echo "mutants: $test fails on the shipped RTL ($baseline), so its rows have no verdict"
 done
 
