@@ -13,7 +13,19 @@ RTL the tests really check.
 Tests are named as ``folder::test`` under ``dv/``, and ``top::X`` is test class
 ``X`` of the top-level suite. Every simulation runs on Verilator with
 assertions on, ``--x-initial unique`` and ``+verilator+rand+reset+2``, on a
-fixed seed (``AME_SEED``).
+fixed seed (``AME_SEED``) that also draws the random power-up values
+(``+verilator+seed``). The top-level random tests (``RandomTest``,
+``LongRandomTest``, ``CallRandomTest``, ``DeepUncrossRandomTest``,
+``FeatureRandomTest``, ``SnapshotRandomTest``, ``OneInstrumentRandomTest``,
+``StateRandomTest`` and ``SessionMixRandomTest``) run on power-up seeds 2 and
+3 as well, in every build that has them.
+
+Every assertion and cover point of ``rtl/ame_assert.svh`` stays off until its
+clock has seen the unit's reset asserted, and so do the level-list checks in
+``formal/``. The synchronized reset powers up random like every other flop,
+so without this an assertion could fire at the first clock edge on state that
+no reset has reached. The flag exists only in simulation, and under
+``SYNTHESIS`` the macros are empty as before.
 
 Verification flow
 -----------------
@@ -251,10 +263,13 @@ book engine of every top-level build.
 Coverage
 ~~~~~~~~
 
-``make coverage`` runs the whole suite with line and user coverage and merges
-the data with ``dv/coverage_report.py``. The gate is 90 % of lines and of
-branch arms in ``rtl/``, and every ``AME_COVER`` point must be hit at least
-once. Code that cannot run in simulation is waived by line range in
+``make test`` runs the whole suite on builds with line and user coverage, so
+the suite runs once for its verdict and its coverage. ``make coverage`` then
+only merges that data with ``dv/coverage_report.py`` and fails if the data is
+missing, not from a whole run of ``make test``, or older than an RTL file.
+``make test COVERAGE=0`` runs the plain builds and leaves no data. The gate
+is 90 % of lines and of branch arms in ``rtl/``, and every ``AME_COVER`` point
+must be hit at least once. Code that cannot run in simulation is waived by line range in
 ``dv/coverage_waivers.txt`` with a reason, and a waived line that is hit
 fails the report.
 
@@ -265,6 +280,11 @@ Mutants
 ``make mutants`` applies each one to a copy of ``rtl/`` and runs the unit
 test named in its row. A fault must be caught by a check, an assertion or the
 cycle watchdog, and a build error or a time-out never counts as a catch.
+Every row first needs a passing run of its test on the unmutated copy, and a
+folder's run also serves the rows that name a file inside it. The copies
+share one compiler cache (``ccache``), so a row compiles only the C++ that
+its mutant changes. A build of a row's test that does not read the mutated
+file would repeat the unmutated run, so it is not run again.
 
 Features and rules
 ------------------
@@ -966,24 +986,28 @@ tests from ``AME_STORE_ICEBERGS`` and ``AME_LEVEL_ORDERS``. The defaults keep
 each test to a few minutes.
 
 Before a release we run the random and stress tests over many seeds and with
-longer streams than CI does, using ``dv/top/soak.py``. It builds the top once
-and runs the named test classes of the suite over a range of seeds, for
+longer streams than CI does, using ``dv/top/soak.py``. It builds the top of
+each named build once and runs test classes of the suite over a range of
+seeds, by default every random test in both builds on seeds 1 to 60, for
 example::
 
-  .venv/bin/python dv/top/soak.py --build reduced --seeds 100-139 --sim-seed 20240611 \
+  .venv/bin/python dv/top/soak.py -j 2
+  .venv/bin/python dv/top/soak.py --builds reduced --seeds 100-139 --sim-seed 20240611 \
       --tests RandomTest,StateRandomTest:AME_STATE_MESSAGES=5500 --max-cycles 2000000
 
 Every run adds a line to ``build/soak/soak.txt`` with its seed, the cycles it
 simulated and its result, and the log of a failing run is kept beside it. The
 run seed drives the stimulus and, unless ``--sim-seed`` is given, also the
-random power-up values. ``--max-cycles`` raises the cycle watchdog above the
+random power-up values. ``-j`` runs that many simulations at once, each in a
+folder of its own that is removed when it passes, and ``--set`` gives a
+setting to every run. ``--max-cycles`` raises the cycle watchdog above the
 400,000 cycles of the suite, and with it the 200,000 cycles that a test waits
 for its gateways to send their messages and the 20,000 it waits for the
 outputs to drain (``AME_SENT_LIMIT``). A setting after
-a test name is passed to that test's runs only. Every process builds before
+a test name is passed to that test's runs only. Every sweep builds before
 its first run, so two sweeps that run at the same time need their own build
-folders (``--name``), and ``--reuse`` runs the executable already in the
-folder without checking it against the sources. The script is not part of
+folders (``--name``), and ``--reuse`` runs the executables already in the
+folders without checking them against the sources. The script is not part of
 ``make test``.
 
 Cover points
