@@ -157,13 +157,24 @@ class RandomFeatureTest(BookTest):
 
     async def commands(self, env, rng, instruments):
         """Halts, kills, session kills and a pre-open and open cycle, each undone a little later."""
+        opening = True
         while True:
             await env.cycles(rng.randint(600, 1500))
             instrument = rng.choice(instruments)
             roll = rng.random() if self.CALLS else 0
+
+            # The first command is an instrument kill, because the check wants
+            # orders cancelled by one and a short run can draw none
+            if self.CALLS and opening:
+                roll = 0.3
+            opening = False
+
             if roll < 0.3:
                 first, then = (StateCmd.HALT,), (StateCmd.RESUME,)
             elif roll < 0.45:
+                # A kill cancels only what rests, so we aim it at a book that
+                # market data shows with a level
+                instrument = self.book_with_levels(env, rng, instrument)
                 first, then = ("kill",), (StateCmd.RESUME,)
             elif roll < 0.65:
                 first, then = (StateCmd.CLOSE, StateCmd.PREOPEN), (StateCmd.OPEN,)
@@ -183,6 +194,16 @@ class RandomFeatureTest(BookTest):
             await env.cycles(rng.randint(200, 900))
             for step in then:
                 await self.paced_command(env, Ev.CMD_INSTR_STATE, instrument=instrument, arg=step)
+
+    @staticmethod
+    def book_with_levels(env, rng, fallback):
+        """An instrument whose last level updates left a displayed quantity, or fallback if none has."""
+        levels = {}
+        for message in md_messages(env):
+            if message.mtype == Md.LEVEL:
+                levels[(message.instrument, message.side, message.price)] = message.quantity
+        shown = sorted({key[0] for key, quantity in levels.items() if quantity})
+        return rng.choice(shown) if shown else fallback
 
     async def tidy(self, env, instruments):
         """Open every instrument, so the final books are in continuous trading."""
