@@ -70,6 +70,7 @@ def _build_name(toplevel, parameters, defines, sources):
 
 
 _BUILT = {}
+_READ = {}
 
 
 def _build(runner, build_dir, sources, toplevel, defines, parameters):
@@ -85,6 +86,13 @@ def _build(runner, build_dir, sources, toplevel, defines, parameters):
         log_file=build_dir / "build.log",
     )
 
+    # Verilator also reads modules from the include folder that the source
+    # list does not name, so its own dependency list tells what a model holds
+    depend = build_dir / "Vtop__ver.d"
+    if depend.is_file():
+        words = depend.read_text().split()
+        _READ[build_dir] = {Path(word).resolve() for word in words if word.endswith((".sv", ".svh", ".v"))}
+
     # The model runs from its executable alone. The precompiled headers and
     # objects are about 200 MB a build, and a full run makes over a hundred
     # builds, so they go once the executable is linked.
@@ -95,12 +103,14 @@ def _build(runner, build_dir, sources, toplevel, defines, parameters):
 
 def run(test_module, toplevel, sources, *, parameters=None, defines=None,
         name=None, max_cycles=MAX_CYCLES, seed=SEED, testcase=None,
-        extra_env=None, expect_tests=None, share_build=False, sim_seed=None):
+        extra_env=None, expect_tests=None, share_build=False, sim_seed=None, run_name=None):
     """Build toplevel from sources and run the cocotb tests in test_module.
 
-    The test module is looked up next to the calling pytest file. Raises
-    AssertionError when the build or a test fails, the simulator stops
-    early, or the results file is missing or holds no test.
+    The test module is looked up next to the calling pytest file. The
+    power-up values follow sim_seed, or the run seed if it is not given, and
+    a shared build runs in the folder run_name, run_<testcase> if not given.
+    Raises AssertionError when the build or a test fails, the simulator
+    stops early, or the results file is missing or holds no test.
     """
     parameters = dict(parameters or {})
     defines = dict(defines or {})
@@ -132,7 +142,7 @@ def run(test_module, toplevel, sources, *, parameters=None, defines=None,
     # (pytest-xdist groups), so two processes never build the same folder.
     test_dir = build_dir
     if share_build:
-        test_dir = build_dir / f"run_{testcase}"
+        test_dir = build_dir / (run_name or f"run_{testcase}")
         test_dir.mkdir(parents=True, exist_ok=True)
 
     runner = _BUILT.get(build_dir) if share_build else None
@@ -144,6 +154,13 @@ def run(test_module, toplevel, sources, *, parameters=None, defines=None,
     except (SystemExit, Exception) as error:
         raise AssertionError(
             f"build of {toplevel} failed, see {build_dir / 'build.log'}") from error
+
+    # A mutant run of a model without the mutated file would repeat its
+    # baseline run, which the mutant table has already seen pass
+    mutated = os.environ.get("AME_MUTANT_FILE")
+    if mutated and build_dir in _READ and Path(mutated).resolve() not in _READ[build_dir]:
+        print(f"{toplevel}: the model does not read the mutated {Path(mutated).name}, so this run equals the baseline")
+        return None
 
     results = test_dir / "results.xml"
 
