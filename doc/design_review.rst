@@ -443,11 +443,14 @@ faults found while building them.
        after the last fill, and keep up to four icebergs refreshed to the
        tail, so a refresh costs at most the old tail's link. Frees are spread
        and the issue unit yields the port to the head reads for its last
-       request. Fills now come at most 5 cycles apart, when an iceberg not
-       yet read becomes the head at once and its two chained reads take 8
-       cycles. Listed as a known issue with the measured figure.
+       request. A read of the old tail that goes out before its link write
+       takes the new link with it. Fills now come 5 cycles apart when an
+       iceberg not yet read becomes the head at once and its two chained reads
+       take 8 cycles, and 7 when a level of unread icebergs takes turns at the
+       head. Listed as a known issue with the measured figures.
      - ``unit/book::test_uncross_fill_rate`` (``bid_icebergs``,
-       ``ask_icebergs``), known failing
+       ``ask_icebergs``, ``kept_tail_taken``) and
+       ``top::UncrossIcebergRateTest``, known failing
    * - The display an iceberg refresh gives back to its level was added in
        the cycle after the fill, also when the next fill, decided in that
        cycle, moved the side to its next level. The new level then took the
@@ -502,3 +505,23 @@ faults found while building them.
        the same side, and counts any other change on that side as making it
        the top.
      - ``unit/level_index::forwarding_paths``, ``unit/level_index::record_behind_remove``
+   * - A refresh behind a kept iceberg that the head unit takes from its keep
+       in the same cycle. The link write reached the keep only at the clock
+       edge, after the copy had left with the link of an order already freed,
+       so the head later followed a freed handle and the level's links broke.
+     - serious
+     - The copy taken from the keep carries the refresh's new link in that
+       cycle.
+     - ``unit/book::test_uncross_units`` (``kept_tail_taken``),
+       ``top::DeepUncrossRandomTest``
+   * - The link-following loop (the order store's answer naming the next store
+       read, through the share's capture select to its request register) has
+       no cycle to spare. At one read every 4 cycles an added register would
+       cost a cycle per fill, and nothing could win it back.
+     - serious
+     - The loop keeps one crossing from register to register with port
+       budgets from measured delays, and only chains that are not
+       link-following loops take a register (the sweep's end decision).
+       ``make sta-top`` names this path, but most of its units have no layout
+       of this tree, so it has not been timed on layouts.
+     - ``make sta-top`` (path ``link_loop``), not yet run on layouts
