@@ -131,6 +131,17 @@ async def kept_tail_taken(dut):
 
 
 @cocotb.test()
+async def keep_full(dut):
+    """Six bid icebergs refresh one after another, so the fifth finds the keep of four full."""
+    env = await setup(dut, "keep_full", (11,))
+    s = env.stream
+    resting = [s.new(port, 11, BUY, 205, 20, orig=2) for port in range(6)]
+    resting += [s.new(6, 11, SELL, 200, 64)]
+    await uncross(env, 11, resting, fills=32)
+    check_rate(env)
+
+
+@cocotb.test()
 async def self_fill(dut):
     """Orders of one session on both sides trade as self-fills."""
     env = await setup(dut, "self_fill", (5,))
