@@ -122,7 +122,10 @@ of both builds on seeds 1 to 30. The failing run (reduced
 to see, and the testbench now opens its commands with one. No design fault
 was found. The soak has not been repeated on this tree.
 
-CI_LENGTH_PARAGRAPH
+A clean `.ci/run` took 26.7 minutes on this 8-core machine, with small unit
+layouts running beside it and the apt packages already installed: install and
+`make venv` 0.2 minutes, `lint` and `elab` 1.0, `test` 17.1, `formal` 2.3,
+`coverage` under 0.1 and `mutants` 6.1.
 
 ## Measured results
 
@@ -154,8 +157,8 @@ engine's output and on the journal port, and the worse of the two is given.
 | Storage of the state that sizes a partition | at most 3 Mbit | 3,075,337 bits (2.933 Mbit) | yes | `make synth` (its storage step, `syn/storage_report.py`) |
 | Message buffers (ingress, egress, output FIFOs) | | 573,670 bits (0.547 Mbit) | | the same |
 | All memory bits | | 3,652,788 bits (3.484 Mbit) | | the same |
-| Line and branch coverage, cover points | at least 90 % | COVERAGE_FIGURES | COVERAGE_MET | `make coverage` |
-| Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason | MUTANT_FIGURES | MUTANT_MET | `make mutants` |
+| Line and branch coverage, cover points | at least 90 % | 99.6 % of lines, 97.8 % of branches, 66 of 66 cover points | yes | `make coverage` |
+| Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason | 73 of 73 killed, none waived | yes | `make mutants` |
 
 The grand total of memory bits is above 3 Mbit because the message buffers
 alone take more than 0.5 Mbit. The reduced build holds 3,649,842 memory bits.
@@ -201,8 +204,9 @@ The table gives every unit with a finished layout whose RTL and constraints
 have not changed since, from `make pnr-report` (slack in ps, WC the slow and
 BC the fast corner). Every such unit meets every check. The rows of
 `ame_level_best`, `ame_level_pipeline` and `ame_match_snapshot` were laid out
-again on this tree and gave the same figures. The others come from layouts of
-earlier trees.
+again on this tree and gave the same figures, and `ame_sequencer` and
+`ame_match_rest` were laid out on this tree for the first time with this RTL.
+The others come from layouts of earlier trees.
 
 | Unit | Cells | Area (um2) | Util. | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|
@@ -219,9 +223,23 @@ earlier trees.
 | ame_match_cmd | 6,810 | 704 | 57 % | +155.7 | +40.8 | +321.2 | +29.9 | 0 | 0 |
 | ame_match_ctrl | 6,423 | 764 | 44 % | +130.0 | +44.2 | +332.5 | +30.1 | 0 | 0 |
 | ame_match_snapshot | 1,642 | 152 | 43 % | +211.3 | +48.6 | +367.3 | +33.4 | 0 | 0 |
-LAYOUT_EXTRA_ROWS
+| ame_sequencer | 39,696 | 5,138 | 44 % | +14.4 | +36.5 | +315.1 | +25.8 | 0 | 0 |
+| ame_match_rest | 3,563 | 389 | 49 % | +138.4 | +39.4 | +328.9 | +29.6 | 0 | 0 |
 
-LAYOUT_STATUS_PARAGRAPH
+So 15 of the 30 units have a valid layout. `ame_order_map` was laid out on
+this tree and misses slow-corner setup by 94.0 ps, from `req_i` through the
+hash into a way's macro address, with the default 40 % budget on its input.
+That input comes straight from the request register of the map channel in
+`ame_match_share`, so it now has the 15 % budget of registered inputs, and
+the routed database timed again with that SDC meets setup by 205.8 ps. It has
+not been laid out again with the new SDC, so it does not count. The units
+whose RTL changed in this tree (`ame_match_sweep`, `ame_match_unlink`,
+`ame_match_uncross`, `ame_match_order`,
+`ame_match_replace`, `ame_match_share`, `ame_order_store`, `ame_level_dir`,
+`ame_level_leaf`, `ame_level_entry`, `ame_level_stream`) and the units never
+laid out (`ame_trading_ctrl`, `ame_report`, `ame_level_pool`) have no valid
+layout. A unit takes 10 to 90 minutes, and the largest need up to 12 GB while
+routing, so only two or three fit on a build machine at once.
 
 Setup slack after `make synth-unit` of the units whose RTL changed in this
 tree, against their port budgets, with no wires and no clock tree:
@@ -232,13 +250,12 @@ tree, against their port budgets, with no wires and no clock tree:
 | ame_match_order | 6,189 | +18.9 ps |
 | ame_match_unlink | 32,059 | +26.9 ps |
 | ame_match_uncross | 35,465 | +231.9 ps |
-| ame_match_rest | 2,728 | +229.9 ps |
 | ame_level_stream | 18,231 | -5.9 ps |
 | ame_level_dir | 9,233 | +890.0 ps |
 | ame_level_leaf | 2,676 | +286.8 ps |
 | ame_level_entry | 6,082 | +44.2 ps |
 
-The sweep, order, unlink and rest figures were measured on their branch
+The sweep, order and unlink figures were measured on their branch
 before the other changes were merged, and the uncross figure on the tree with
 the iceberg layout. `make synth` was not run on this tree, so the cells, area
 and setup slack of the whole top are not given here.
