@@ -60,6 +60,19 @@ class CallTest(BookTest):
             await env.host.command(Ev.CMD_INSTR_STATE, instrument=instrument, arg=StateCmd.PREOPEN)
         await env.cycles(60)
 
+    def open_trades(self, env):
+        """Journal trade records behind the OPEN command of the test's instrument, with the cycle of each."""
+        trades = []
+        in_open = False
+        for frame in env.jnl.frames:
+            record = JournalRecord.from_beats(frame.beats)
+            if record.is_input:
+                msg = record.item.message()
+                in_open = (record.item.is_event and msg.code == Ev.CMD_INSTR_STATE
+                           and msg.instrument == self.INSTRUMENT and msg.arg == StateCmd.OPEN)
+            elif in_open and record.report.rtype == Rtype.JNL_TRADE:
+                trades.append((record.report, frame.first))
+        return trades
     def call_order(self, env, port, side, price, quantity, instrument, display=0):
         book = self.call_books.setdefault(instrument, ({}, {}))[side]
         book[price] = book.get(price, 0) + quantity
@@ -658,16 +671,7 @@ class UncrossEmptyLevelsRateTest(CallTest):
         await self.settle(env)
 
     def check_call(self, env):
-        trades = []
-        in_open = False
-        for frame in env.jnl.frames:
-            record = JournalRecord.from_beats(frame.beats)
-            if record.is_input:
-                msg = record.item.message()
-                in_open = (record.item.is_event and msg.code == Ev.CMD_INSTR_STATE
-                           and msg.instrument == self.INSTRUMENT and msg.arg == StateCmd.OPEN)
-            elif in_open and record.report.rtype == Rtype.JNL_TRADE:
-                trades.append((record.report, frame.first))
+        trades = self.open_trades(env)
         fills = [(report.price, report.quantity) for report, _ in trades]
         self.errors.expect(fills == [(100, 1)] * 30, f"uncross fills {fills}, expected 30 of one lot at 100")
 

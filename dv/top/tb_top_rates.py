@@ -283,16 +283,7 @@ class UncrossIcebergRateTest(CallTest):
         await self.settle(env)
 
     def check_call(self, env):
-        trades = []
-        in_open = False
-        for frame in env.jnl.frames:
-            record = JournalRecord.from_beats(frame.beats)
-            if record.is_input:
-                msg = record.item.message()
-                in_open = (record.item.is_event and msg.code == Ev.CMD_INSTR_STATE
-                           and msg.instrument == self.INSTRUMENT and msg.arg == StateCmd.OPEN)
-            elif in_open and record.report.rtype == Rtype.JNL_TRADE:
-                trades.append((record.report, frame.first))
+        trades = self.open_trades(env)
 
         (price, volume), = [(p, v) for p, v, _ in self.auctions[self.INSTRUMENT]]
         want, refreshes = uncross_fills(list(self.BIDS.values()), list(self.ASKS.values()), volume)
