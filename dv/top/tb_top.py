@@ -803,6 +803,7 @@ class PerfTest(AmeTest):
     """Sequencer rate, fill spacing in sweeps of several book shapes and release-to-report latency, reported
     against the targets."""
 
+    FIGURE_FILE = PERF_FILE
     OC_FILL = 3
 
     def watch_fills(self, env):
@@ -974,7 +975,7 @@ class PerfTest(AmeTest):
 
     async def report(self, env, figures):
         """Write the figures, check the streams and fail on any figure above its target."""
-        path = write_perf(figures)
+        path = write_perf(figures, self.FIGURE_FILE)
         for key, value in figures:
             env.log.info("perf %s %s", key, value)
         env.log.info("perf figures written to %s", path)

@@ -8,7 +8,7 @@ from cocotb.triggers import RisingEdge
 
 from model.codes import Ev, Msg, Oc, Rsn, Rtype, Side, StateCmd
 from model.layouts import JournalRecord, OrderMsg, SessionCfg
-from tb_top import BUILD, PerfTest, over_target, wait_sent, write_perf
+from tb_top import BUILD, PerfTest, wait_sent, write_perf
 from tb_top_auction import CallTest
 
 BUY, SELL = Side.BUY, Side.SELL
@@ -88,6 +88,7 @@ class SweepRateTest(PerfTest):
     fails on any further fill more than 4 cycles after the fill before it. A resting cancel of self-trade prevention
     between two fills is given 4 cycles of its own, as a fill is."""
 
+    FIGURE_FILE = RATES_FILE
     RESTING_PORT = 2
     AGGRESSOR_PORT = 3
     GROUP_PORT = 4
@@ -211,14 +212,6 @@ class SweepRateTest(PerfTest):
                 late.append(f"fill {number} +{gap} ({level[before][0]} {before} -> {level[after][0]} {after})")
         env.log.info("%s: %d of %d further fills late: %s", title, len(late), len(spacing), "; ".join(late))
 
-    async def report(self, env, figures):
-        path = write_perf(figures, RATES_FILE)
-        for key, value in figures:
-            env.log.info("perf %s %s", key, value)
-        env.log.info("perf figures written to %s", path)
-        await env.check()
-        missed = [f"{key} {value}" for key, value in figures if over_target(value)]
-        assert not missed, f"figures over their targets: {missed}"
 
 
 @pyuvm.test()
