@@ -224,8 +224,8 @@ written, from the requirements, the plan and the specification alone.
    * - ``SNAPSHOT_DEPTH`` is read when the engine reaches a tick, so the
        snapshots depend on engine timing and a replay differs.
      - minor
-     - Every tick carries the depth in its argument when it enters the
-       internal event queue.
+     - Every tick carries the depth in its argument from the cycle in which
+       it leaves the timer for release.
      - ``unit/book::test_interruption_ticks``, ``top::SnapshotRandomTest``
    * - The reason codes are not numbered in the specification.
      - minor

@@ -185,8 +185,7 @@ Each port buffers up to 64 messages. ``tready`` is raised at the start of a
 message only when a whole free slot exists, and once the first beat of a
 message is taken the other three are taken without a bubble from the ingress
 side. ``tready`` is low while the block is in reset or initialising and while
-the port is down, leaving or dead. A message that is in progress when the port
-state changes is taken to its end and dropped.
+the port is down, leaving or dead.
 
 Ingress drops a message and counts it in ``DROP_COUNT[N]`` when:
 
@@ -197,7 +196,10 @@ Ingress drops a message and counts it in ``DROP_COUNT[N]`` when:
 * the timestamp is below the port's watermark (equal is accepted),
 * the timestamp is at or below the port's join time,
 * ``FUTURE_BOUND`` is not zero and the timestamp is more than
-  ``FUTURE_BOUND`` above ``time_i`` in the cycle its first beat is taken.
+  ``FUTURE_BOUND`` above ``time_i`` in the cycle its first beat is taken,
+* its port left or died while the message was in progress. The message is
+  still taken to its end, and is dropped even when the port has joined again
+  by then.
 
 These checks apply to heartbeats as well, so a heartbeat stamped below the
 watermark is dropped and counted. The watermark of a port is the largest
@@ -244,21 +246,30 @@ Every port is down after reset.
 When software writes 1 to a down or dead port's ``PORT_ENABLE`` bit, the port
 joins. A port-up event stamped with ``time_i`` (the join time ``t_up``) is
 queued, carrying the port's ``SESSION_CFG`` value in its argument. When that
-event is released the port is live, its watermark is ``t_up``, and messages
-stamped at or below ``t_up`` are dropped at ingress.
+event is released the port is live, and its watermark is the larger of
+``t_up`` and the largest stamp it took while joining. Messages stamped at or
+below ``t_up`` are dropped at ingress.
 
 When software writes 0 to a joining or live port's bit, the port leaves. A
 port-down event stamped with ``time_i`` is queued and ingress closes at the
 next message boundary. A leaving port's messages that are already buffered
 are still released in order, and its watermark counts as infinite, because no
 more data will come. When the port-down event is released the port is down,
-and whatever its buffer still holds is dropped and counted.
+and whatever its buffer still holds is dropped and counted. A write of 1 to a
+leaving port, or to a port whose port-down still waits for room in the event
+queue, is ignored. The bit then reads 0, and software writes 1 again once the
+port is down.
 
 A live port is declared dead when its buffer is empty and ``time_i`` is more
-than ``SILENCE_BOUND`` past its watermark (a bound of zero disables this). It
-is left out of the release rule from that cycle, and a port-dead event stamped
-with ``time_i`` is queued so that the death is reported and journaled in
-sequence. A dead port stays dead until software enables it again.
+than ``SILENCE_BOUND`` past its watermark (a bound of zero disables this). The
+sequencer checks one port a cycle, so the death comes 5 to 13 cycles after the
+bound has passed, and only if the buffer is still empty then. The port is left
+out of the release rule from the cycle of its death. A message whose first
+beat was taken in between, and which is not yet in the buffer when the port
+dies, is dropped with the port and counted in ``DROP_COUNT[N]``. A port-dead
+event stamped with ``time_i`` is queued so that the death is reported and
+journaled in sequence. A dead port stays dead until software enables it
+again.
 
 Release rule
 ~~~~~~~~~~~~
@@ -322,7 +333,8 @@ before its down), journal stall, software commands.
    * - 0x01
      - tick
      - timer
-     - ``arg[7:0]`` the value of ``SNAPSHOT_DEPTH`` when the tick was raised
+     - ``arg[7:0]`` the value of ``SNAPSHOT_DEPTH`` when the tick left the
+       timer
    * - 0x02
      - port up
      - ``PORT_ENABLE`` write of 1
@@ -1478,7 +1490,7 @@ Depth snapshots
 ~~~~~~~~~~~~~~~
 
 Every tick carries the value of ``SNAPSHOT_DEPTH`` from the cycle in which it
-entered the internal event queue, so the depth is part of the sequenced stream
+leaves the timer for release, so the depth is part of the sequenced stream
 and a replay of the journal gives the same snapshots. A tick with a non-zero
 depth snapshots one instrument, taken in round robin from a counter that is 0
 after reset and moves on by one, modulo 64, with every snapshot. The snapshot
@@ -1658,7 +1670,8 @@ sequenced command, which takes effect at its place in the sequence.
      - PORT_ENABLE
      - RW, sequenced
      - 0
-     - [7:0] one bit a port. Reads 1 for a joining or live port.
+     - [7:0] one bit a port. Reads 1 for a joining or live port, counting a
+       port-up or port-down that waits for room in the event queue as taken.
    * - 0x014, 0x018
      - SILENCE_BOUND
      - RW, immediate

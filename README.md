@@ -316,9 +316,8 @@ reason. The failing tests stay in `make test` as expected failures, listed in
   with 20 messages per port. Started with its flip-flops unknown, the
   gate-level random test stops on unknowns spread by reconvergent logic
   (`doc/physical_design.rst`), so it starts them from random values.
-- A silent port is declared dead 5 to 13 cycles after its silence bound has
-  passed, because the sequencer checks one port per cycle. `EGRESS_DROP` can
-  lag a flush by up to 256 cycles.
+- `EGRESS_DROP` can lag a flush by up to 256 cycles, because the egress
+  queue counts its flushed and dropped reports one a cycle.
 - At the top level the order-ID map and the level directory are filled only
   in one corner, with keys chosen from their hashes. The full paths with
   ordinary keys are tested only in the book engine testbench.
