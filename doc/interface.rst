@@ -483,7 +483,10 @@ gives the reject reason:
    restarts when the window changes. Every message that reaches this check
    counts. When ``throttle_limit`` is not zero and the count before this
    message has reached it, the message is rejected (``THROTTLED``). A port-up
-   does not restart the count, so a reconnect inside one window keeps it,
+   restarts neither the count nor the stored window number, so a reconnect
+   inside one window keeps the count. The next message's window is compared
+   with the stored number as it is, also when the new configuration has
+   another ``throttle_shift``,
 #. the static fields. An instrument above 63 (for new order, cancel and
    cancel-replace, and for mass cancel when ``mc_instr_filter`` is set),
    reserved bits that are not zero, or ``tif`` 3 give ``BAD_FIELD`` on any
@@ -491,7 +494,8 @@ gives the reject reason:
    ``post_only``, when it is post-only with IOC or FOK, or when it has a
    display quantity and is a market, IOC or FOK order. A cancel-replace gives
    ``BAD_FIELD`` unless it is a limit day order without ``post_only``. A zero
-   quantity on a new order or cancel-replace gives ``ZERO_QTY``,
+   quantity on a new order or cancel-replace gives ``ZERO_QTY`` when none of
+   these ``BAD_FIELD`` checks fails,
 #. the build. A display quantity on a new order without the iceberg option
    gives ``FEATURE_ABSENT``.
 
@@ -578,6 +582,9 @@ in the closed, pre-open and halted states and only to a base that is a
 multiple of 64, and otherwise it is rejected with ``BAD_COMMAND``.
 Argument bits outside the fields listed for a command are ignored. A rejected
 command is reported in the journal only, because it belongs to no session.
+Its record is a rejected report (type 0x02) with session 0, the reason and
+the command's instrument field as written (all 8 bits), no handle, and every
+other field zero.
 
 Every move into continuous trading (open, a resume that returns to continuous
 trading, and the end of a volatility interruption) first runs the uncross
@@ -747,6 +754,8 @@ Cancels and mass cancels
 A cancel names the order by the session's own ID and the original client
 order ID. An unknown ID, including an order that has already ended, is
 rejected with ``UNKNOWN_ORDER``. A cancel is taken in every instrument state.
+Its instrument and side are not compared with the order's, and its cancel
+report carries the order's instrument and side.
 
 The unlink engine reads the order, then its level, takes the order out of the
 level list and frees its handles. An iceberg sits in the list by its main
@@ -1119,7 +1128,9 @@ allocation takes from the FIFO's head. For example, after two orders rest
 and the first is cancelled, the next order gets handle 2, and handle 0 comes
 back only after handle 16,383. The handle order therefore depends only on the
 sequenced stream. An iceberg takes the next two handles for its main and
-extension records, and frees them main first.
+extension records, and frees them main first. A cancel-replace that runs
+again and does not rest frees its own handles after those of the orders it
+filled or cancelled for self-trade prevention.
 
 Outcomes
 --------
