@@ -765,10 +765,10 @@ the level id before it reads the level, and frees the extension after the
 main record.
 
 A mass cancel cancels every resting order of the session, filtered by
-instrument and by side when the flags are set, in ascending handle order, and
-then reports the number cancelled. The same mass cancel runs without filters
-when a session is shut for a slow consumer or killed by software, and when
-its port dies or is disabled and its configuration has
+instrument and by side when the flags are set, in ascending handle order
+(``MASS_CANCEL``), and then reports the number cancelled. The same mass cancel
+runs without filters when a session is shut for a slow consumer or killed by
+software, and when its port dies or is disabled and its configuration has
 ``cancel_on_disconnect`` set. Its cancels carry the reason ``DISCONNECT``
 (slow consumer, port death, port disabled) or ``SESSION_KILL``, and the
 mass-cancel-done report follows them as for a message. The engine cancels at
@@ -1259,16 +1259,20 @@ Unlisted bits are zero.
      - client order ID, handle, price, quantity, leaves = quantity
    * - 0x02
      - rejected
-     - reason, the message's client order ID, instrument, side, price, quantity
+     - reason, the message's client order ID, instrument (the whole 8-bit
+       field, also above 63), side, price, quantity
    * - 0x03
      - fill
-     - price, fill quantity, leaves, match number. The aggressor's report has
-       the aggressor bit, its client order ID and its handle. The resting
-       side's report has client order ID 0 and the resting handle.
+     - price, fill quantity, leaves, match number, other session 0. The
+       aggressor's report has the aggressor bit, its client order ID and its
+       handle. The resting side's report has client order ID 0 and the
+       resting handle.
    * - 0x04
      - self-fill
-     - one report when both sides belong to the session: aggressor client order
-       ID, resting handle, price, quantity, aggressor leaves, resting leaves
+     - one report when both sides belong to the session: the aggressor bit
+       (clear in the uncross) and the aggressor's side, aggressor client
+       order ID, resting handle, the session itself as other session, price,
+       quantity, aggressor leaves, resting leaves
    * - 0x05
      - cancelled
      - reason, handle, price, cancelled quantity, leaves 0. The client order ID
@@ -1281,7 +1285,10 @@ Unlisted bits are zero.
        quantity
    * - 0x07
      - mass cancel done
-     - quantity = number of orders cancelled
+     - the reason of its cancels, quantity = number of orders cancelled, no
+       handle, and the mass cancel's client order ID, instrument and side as
+       sent, whatever its filter flags. After a session event those three are
+       zero.
    * - 0x08
      - session
      - quantity = the event code (port up, down, dead, slow consumer, kill,
@@ -1292,6 +1299,7 @@ Unlisted bits are zero.
        report of a shut session and the last report of its connection
 
 Match numbers count fills from 1 after reset and appear on both sides' reports.
+A self-fill takes a match number as well, which its report does not show.
 
 .. list-table:: Reason codes
    :header-rows: 1
@@ -1489,9 +1497,10 @@ with the resting level's new displayed quantity, after any iceberg refresh
 that the fill caused. An accept that rests, a
 replace, a cancel and every order cancelled by a mass cancel, a kill or
 self-trade prevention give a level message. Rebuilding each book from the
-level messages gives the displayed book after every message. Every state
-change gives a state message, including the start and end of a volatility
-interruption and the halt of a kill.
+level messages gives the displayed book after every message. Every accepted
+instrument command gives a state message with its state report, also when the
+state does not change (a set tick, for example), and so do the start and end
+of a volatility interruption.
 
 An uncross gives no trade message. Its level messages, its auction message
 and the state message of the move to continuous trading come in the order
@@ -1549,8 +1558,8 @@ Market data is not journaled, because replay rebuilds it.
      - Layout
    * - input (0x21 message, 0x22 event)
      - 6
-     - beat 0 header (sequence number, type, session = source port), beat 1
-       global sequence number, beats 2 to 5 the 32-byte frame as sequenced
+     - beat 0 header (sequence number, type, session), beat 1 global
+       sequence number, beats 2 to 5 the 32-byte frame as sequenced
    * - trade (0x20)
      - 4
      - execution report layout with the aggressor's session, side, client order
@@ -1567,7 +1576,10 @@ Market data is not journaled, because replay rebuilds it.
      - the execution report of that outcome, numbered in the journal
 
 The header is beat 0 of the execution report layout, numbered with the
-journal sequence number, which starts at 1 and counts records. Every stream's
+journal sequence number, which starts at 1 and counts records. The session of
+an input record is the source port of a message, and for an event the session
+field of its frame: the port of a port or slow-consumer event, the ``CMD``
+session of a command, and 0 for a tick or a journal stall. Every stream's
 sequence numbers are 32 bits, start at 1, have no gaps and wrap from
 ``0xffffffff`` to 0. Match numbers wrap the same way.
 
