@@ -185,8 +185,7 @@ Each port buffers up to 64 messages. ``tready`` is raised at the start of a
 message only when a whole free slot exists, and once the first beat of a
 message is taken the other three are taken without a bubble from the ingress
 side. ``tready`` is low while the block is in reset or initialising and while
-the port is down, leaving or dead. A message that is in progress when the port
-state changes is taken to its end and dropped.
+the port is down, leaving or dead.
 
 Ingress drops a message and counts it in ``DROP_COUNT[N]`` when:
 
@@ -197,7 +196,10 @@ Ingress drops a message and counts it in ``DROP_COUNT[N]`` when:
 * the timestamp is below the port's watermark (equal is accepted),
 * the timestamp is at or below the port's join time,
 * ``FUTURE_BOUND`` is not zero and the timestamp is more than
-  ``FUTURE_BOUND`` above ``time_i`` in the cycle its first beat is taken.
+  ``FUTURE_BOUND`` above ``time_i`` in the cycle its first beat is taken,
+* its port left or died while the message was in progress. The message is
+  still taken to its end, and is dropped even when the port has joined again
+  by then.
 
 These checks apply to heartbeats as well, so a heartbeat stamped below the
 watermark is dropped and counted. The watermark of a port is the largest
@@ -244,21 +246,30 @@ Every port is down after reset.
 When software writes 1 to a down or dead port's ``PORT_ENABLE`` bit, the port
 joins. A port-up event stamped with ``time_i`` (the join time ``t_up``) is
 queued, carrying the port's ``SESSION_CFG`` value in its argument. When that
-event is released the port is live, its watermark is ``t_up``, and messages
-stamped at or below ``t_up`` are dropped at ingress.
+event is released the port is live, and its watermark is the larger of
+``t_up`` and the largest stamp it took while joining. Messages stamped at or
+below ``t_up`` are dropped at ingress.
 
 When software writes 0 to a joining or live port's bit, the port leaves. A
 port-down event stamped with ``time_i`` is queued and ingress closes at the
 next message boundary. A leaving port's messages that are already buffered
 are still released in order, and its watermark counts as infinite, because no
 more data will come. When the port-down event is released the port is down,
-and whatever its buffer still holds is dropped and counted.
+and whatever its buffer still holds is dropped and counted. A write of 1 to a
+leaving port, or to a port whose port-down still waits for room in the event
+queue, is ignored. The bit then reads 0, and software writes 1 again once the
+port is down.
 
 A live port is declared dead when its buffer is empty and ``time_i`` is more
-than ``SILENCE_BOUND`` past its watermark (a bound of zero disables this). It
-is left out of the release rule from that cycle, and a port-dead event stamped
-with ``time_i`` is queued so that the death is reported and journaled in
-sequence. A dead port stays dead until software enables it again.
+than ``SILENCE_BOUND`` past its watermark (a bound of zero disables this). The
+sequencer checks one port a cycle, so the death comes 5 to 13 cycles after the
+bound has passed, and only if the buffer is still empty then. The port is left
+out of the release rule from the cycle of its death. A message whose first
+beat was taken in between, and which is not yet in the buffer when the port
+dies, is dropped with the port and counted in ``DROP_COUNT[N]``. A port-dead
+event stamped with ``time_i`` is queued so that the death is reported and
+journaled in sequence. A dead port stays dead until software enables it
+again.
 
 Release rule
 ~~~~~~~~~~~~
@@ -322,7 +333,8 @@ before its down), journal stall, software commands.
    * - 0x01
      - tick
      - timer
-     - ``arg[7:0]`` the value of ``SNAPSHOT_DEPTH`` when the tick was raised
+     - ``arg[7:0]`` the value of ``SNAPSHOT_DEPTH`` when the tick left the
+       timer
    * - 0x02
      - port up
      - ``PORT_ENABLE`` write of 1
@@ -471,7 +483,10 @@ gives the reject reason:
    restarts when the window changes. Every message that reaches this check
    counts. When ``throttle_limit`` is not zero and the count before this
    message has reached it, the message is rejected (``THROTTLED``). A port-up
-   does not restart the count, so a reconnect inside one window keeps it,
+   restarts neither the count nor the stored window number, so a reconnect
+   inside one window keeps the count. The next message's window is compared
+   with the stored number as it is, also when the new configuration has
+   another ``throttle_shift``,
 #. the static fields. An instrument above 63 (for new order, cancel and
    cancel-replace, and for mass cancel when ``mc_instr_filter`` is set),
    reserved bits that are not zero, or ``tif`` 3 give ``BAD_FIELD`` on any
@@ -479,7 +494,8 @@ gives the reject reason:
    ``post_only``, when it is post-only with IOC or FOK, or when it has a
    display quantity and is a market, IOC or FOK order. A cancel-replace gives
    ``BAD_FIELD`` unless it is a limit day order without ``post_only``. A zero
-   quantity on a new order or cancel-replace gives ``ZERO_QTY``,
+   quantity on a new order or cancel-replace gives ``ZERO_QTY`` when none of
+   these ``BAD_FIELD`` checks fails,
 #. the build. A display quantity on a new order without the iceberg option
    gives ``FEATURE_ABSENT``.
 
@@ -566,6 +582,9 @@ in the closed, pre-open and halted states and only to a base that is a
 multiple of 64, and otherwise it is rejected with ``BAD_COMMAND``.
 Argument bits outside the fields listed for a command are ignored. A rejected
 command is reported in the journal only, because it belongs to no session.
+Its record is a rejected report (type 0x02) with session 0, the reason and
+the command's instrument field as written (all 8 bits), no handle, and every
+other field zero.
 
 Every move into continuous trading (open, a resume that returns to continuous
 trading, and the end of a volatility interruption) first runs the uncross
@@ -735,6 +754,8 @@ Cancels and mass cancels
 A cancel names the order by the session's own ID and the original client
 order ID. An unknown ID, including an order that has already ended, is
 rejected with ``UNKNOWN_ORDER``. A cancel is taken in every instrument state.
+Its instrument and side are not compared with the order's, and its cancel
+report carries the order's instrument and side.
 
 The unlink engine reads the order, then its level, takes the order out of the
 level list and frees its handles. An iceberg sits in the list by its main
@@ -744,10 +765,10 @@ the level id before it reads the level, and frees the extension after the
 main record.
 
 A mass cancel cancels every resting order of the session, filtered by
-instrument and by side when the flags are set, in ascending handle order, and
-then reports the number cancelled. The same mass cancel runs without filters
-when a session is shut for a slow consumer or killed by software, and when
-its port dies or is disabled and its configuration has
+instrument and by side when the flags are set, in ascending handle order
+(``MASS_CANCEL``), and then reports the number cancelled. The same mass cancel
+runs without filters when a session is shut for a slow consumer or killed by
+software, and when its port dies or is disabled and its configuration has
 ``cancel_on_disconnect`` set. Its cancels carry the reason ``DISCONNECT``
 (slow consumer, port death, port disabled) or ``SESSION_KILL``, and the
 mass-cancel-done report follows them as for a message. The engine cancels at
@@ -1107,7 +1128,9 @@ allocation takes from the FIFO's head. For example, after two orders rest
 and the first is cancelled, the next order gets handle 2, and handle 0 comes
 back only after handle 16,383. The handle order therefore depends only on the
 sequenced stream. An iceberg takes the next two handles for its main and
-extension records, and frees them main first.
+extension records, and frees them main first. A cancel-replace that runs
+again and does not rest frees its own handles after those of the orders it
+filled or cancelled for self-trade prevention.
 
 Outcomes
 --------
@@ -1236,16 +1259,20 @@ Unlisted bits are zero.
      - client order ID, handle, price, quantity, leaves = quantity
    * - 0x02
      - rejected
-     - reason, the message's client order ID, instrument, side, price, quantity
+     - reason, the message's client order ID, instrument (the whole 8-bit
+       field, also above 63), side, price, quantity
    * - 0x03
      - fill
-     - price, fill quantity, leaves, match number. The aggressor's report has
-       the aggressor bit, its client order ID and its handle. The resting
-       side's report has client order ID 0 and the resting handle.
+     - price, fill quantity, leaves, match number, other session 0. The
+       aggressor's report has the aggressor bit, its client order ID and its
+       handle. The resting side's report has client order ID 0 and the
+       resting handle.
    * - 0x04
      - self-fill
-     - one report when both sides belong to the session: aggressor client order
-       ID, resting handle, price, quantity, aggressor leaves, resting leaves
+     - one report when both sides belong to the session: the aggressor bit
+       (clear in the uncross) and the aggressor's side, aggressor client
+       order ID, resting handle, the session itself as other session, price,
+       quantity, aggressor leaves, resting leaves
    * - 0x05
      - cancelled
      - reason, handle, price, cancelled quantity, leaves 0. The client order ID
@@ -1258,7 +1285,10 @@ Unlisted bits are zero.
        quantity
    * - 0x07
      - mass cancel done
-     - quantity = number of orders cancelled
+     - the reason of its cancels, quantity = number of orders cancelled, no
+       handle, and the mass cancel's client order ID, instrument and side as
+       sent, whatever its filter flags. After a session event those three are
+       zero.
    * - 0x08
      - session
      - quantity = the event code (port up, down, dead, slow consumer, kill,
@@ -1269,6 +1299,7 @@ Unlisted bits are zero.
        report of a shut session and the last report of its connection
 
 Match numbers count fills from 1 after reset and appear on both sides' reports.
+A self-fill takes a match number as well, which its report does not show.
 
 .. list-table:: Reason codes
    :header-rows: 1
@@ -1466,9 +1497,10 @@ with the resting level's new displayed quantity, after any iceberg refresh
 that the fill caused. An accept that rests, a
 replace, a cancel and every order cancelled by a mass cancel, a kill or
 self-trade prevention give a level message. Rebuilding each book from the
-level messages gives the displayed book after every message. Every state
-change gives a state message, including the start and end of a volatility
-interruption and the halt of a kill.
+level messages gives the displayed book after every message. Every accepted
+instrument command gives a state message with its state report, also when the
+state does not change (a set tick, for example), and so do the start and end
+of a volatility interruption.
 
 An uncross gives no trade message. Its level messages, its auction message
 and the state message of the move to continuous trading come in the order
@@ -1478,7 +1510,7 @@ Depth snapshots
 ~~~~~~~~~~~~~~~
 
 Every tick carries the value of ``SNAPSHOT_DEPTH`` from the cycle in which it
-entered the internal event queue, so the depth is part of the sequenced stream
+leaves the timer for release, so the depth is part of the sequenced stream
 and a replay of the journal gives the same snapshots. A tick with a non-zero
 depth snapshots one instrument, taken in round robin from a counter that is 0
 after reset and moves on by one, modulo 64, with every snapshot. The snapshot
@@ -1526,8 +1558,8 @@ Market data is not journaled, because replay rebuilds it.
      - Layout
    * - input (0x21 message, 0x22 event)
      - 6
-     - beat 0 header (sequence number, type, session = source port), beat 1
-       global sequence number, beats 2 to 5 the 32-byte frame as sequenced
+     - beat 0 header (sequence number, type, session), beat 1 global
+       sequence number, beats 2 to 5 the 32-byte frame as sequenced
    * - trade (0x20)
      - 4
      - execution report layout with the aggressor's session, side, client order
@@ -1544,7 +1576,10 @@ Market data is not journaled, because replay rebuilds it.
      - the execution report of that outcome, numbered in the journal
 
 The header is beat 0 of the execution report layout, numbered with the
-journal sequence number, which starts at 1 and counts records. Every stream's
+journal sequence number, which starts at 1 and counts records. The session of
+an input record is the source port of a message, and for an event the session
+field of its frame: the port of a port or slow-consumer event, the ``CMD``
+session of a command, and 0 for a tick or a journal stall. Every stream's
 sequence numbers are 32 bits, start at 1, have no gaps and wrap from
 ``0xffffffff`` to 0. Match numbers wrap the same way.
 
@@ -1658,7 +1693,8 @@ sequenced command, which takes effect at its place in the sequence.
      - PORT_ENABLE
      - RW, sequenced
      - 0
-     - [7:0] one bit a port. Reads 1 for a joining or live port.
+     - [7:0] one bit a port. Reads 1 for a joining or live port, counting a
+       port-up or port-down that waits for room in the event queue as taken.
    * - 0x014, 0x018
      - SILENCE_BOUND
      - RW, immediate
