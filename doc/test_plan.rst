@@ -576,19 +576,23 @@ it checks beyond the model comparison that every top-level test makes.
        gap-free numbers on every stream). ``top::LongRandomTest`` adds
        output backpressure on eight instruments.
 
-Checks of figures that fail in this release run as expected failures, each
-listed in the README's known issues and in ``dv/top/test_top.py`` or its unit
-test file with its reason: ``top::IcebergLevelRateTest``,
-``top::LongIcebergLevelRateTest``, ``unit/book::test_sweep_units[alternating_refresh]``
-and ``unit/book::test_sweep_units[alternating_stp]`` (a level alternating
-plain orders and refreshing icebergs), and ``unit/book::test_uncross_fill_rate``,
-``top::UncrossEmptyLevelsRateTest`` and ``top::WindowUncrossTest`` (the uncross
-fill spacing, with the whole-window search checked against the
-specification's bound of ``9 * NA / 4 + NB + 60`` cycles),
-``top::MixedLevelRateTest`` and ``top::IcebergOnlyLevelRateTest`` (levels
-with icebergs refreshing to the tail) and ``top::UncrossIcebergRateTest``
-(uncross heads refreshing to the tail). The outcomes of the same cases are checked against the
-model by the same tests and by tests that pass.
+Checks of figures that fail in this release run as expected failures of the
+figure alone, each listed in the README's known issues and in
+``dv/top/test_top.py`` or its unit test file with its reason. A test checks
+its outcomes first (the model scoreboard, the stream invariants and its own
+directed checks) and only then raises ``FigureMiss`` (``dv/common/ame_tb.py``)
+for a figure over its target. ``ame_sim.run`` raises ``FigureMiss`` in pytest
+only when every failure in the run's results file is one, and the expected
+failure names that class (``xfail(raises=FigureMiss)``), so any other failure
+of the same test, a hang or a build error fails ``make test``. The expected
+failures are ``top::UncrossEmptyLevelsRateTest``, ``top::WindowUncrossTest``
+and ``unit/book::test_uncross_fill_rate`` for ``bid_icebergs``,
+``ask_icebergs``, ``kept_tail_taken``, ``keep_full`` and ``whole_window``
+(the uncross fill spacing; the whole-window search bound of the
+specification, ``9 * NA / 4 + NB + 60`` cycles, stays a functional check),
+``top::MixedLevelRateTest`` (a level with icebergs refreshing to the tail and
+self-trade cancels) and ``top::UncrossIcebergRateTest`` (uncross heads
+refreshing to the tail).
 
 Every top-level test also checks that no execution report or market data
 message leaves before the journal port has taken the record of its outcome,

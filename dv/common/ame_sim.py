@@ -6,8 +6,14 @@ import re
 import sys
 import uuid
 from pathlib import Path
+from xml.etree import ElementTree
 
 from cocotb_tools.runner import get_results, get_runner
+
+# The one FigureMiss class of the testbench, whichever way this module was imported
+if str(Path(__file__).resolve().parent) not in sys.path:
+    sys.path.insert(0, str(Path(__file__).resolve().parent))
+from ame_tb import FigureMiss  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[2]
 RTL = Path(os.environ.get("AME_RTL", ROOT / "rtl")).resolve()
@@ -109,8 +115,10 @@ def run(test_module, toplevel, sources, *, parameters=None, defines=None,
     The test module is looked up next to the calling pytest file. The
     power-up values follow sim_seed, or the run seed if it is not given, and
     a shared build runs in the folder run_name, run_<testcase> if not given.
-    Raises AssertionError when the build or a test fails, the simulator
-    stops early, or the results file is missing or holds no test.
+    Raises FigureMiss when the only failures are tests that raised
+    FigureMiss, and AssertionError when the build or any other test fails,
+    the simulator stops early, or the results file is missing or holds no
+    test.
     """
     parameters = dict(parameters or {})
     defines = dict(defines or {})
@@ -162,7 +170,9 @@ def run(test_module, toplevel, sources, *, parameters=None, defines=None,
         print(f"{toplevel}: the model does not read the mutated {Path(mutated).name}, so this run equals the baseline")
         return None
 
+    # A results file left by an earlier run must never stand for this one
     results = test_dir / "results.xml"
+    results.unlink(missing_ok=True)
 
     env = {
         "COCOTB_RANDOM_SEED": str(seed),
@@ -181,6 +191,9 @@ def run(test_module, toplevel, sources, *, parameters=None, defines=None,
         # from this list that it was simulated
         data.with_suffix(".sources").write_text("".join(f"{source}\n" for source in sources))
 
+    # Under pytest the runner exits with 1 when a test failed and the
+    # simulator ended normally; the results file then tells which failed
+    runner_failed = False
     try:
         runner.test(
             test_module=test_module,
@@ -198,7 +211,13 @@ def run(test_module, toplevel, sources, *, parameters=None, defines=None,
             results_xml=str(results),
             log_file=test_dir / "sim.log",
         )
-    except (SystemExit, Exception) as error:
+    except SystemExit as error:
+        if error.code != 1:
+            raise AssertionError(
+                f"simulation of {toplevel} failed ({error}), "
+                f"see {test_dir / 'sim.log'}") from error
+        runner_failed = True
+    except Exception as error:
         raise AssertionError(
             f"simulation of {toplevel} failed ({error}), "
             f"see {test_dir / 'sim.log'}") from error
@@ -210,6 +229,20 @@ def run(test_module, toplevel, sources, *, parameters=None, defines=None,
         raise AssertionError(f"no test ran in {test_module}")
     if expect_tests is not None and tests != expect_tests:
         raise AssertionError(f"{tests} tests ran in {test_module}, expected {expect_tests}")
-    if failed:
+    if failed or runner_failed:
+        misses = figure_misses(results)
+        if failed and len(misses) == failed:
+            raise FigureMiss(f"{failed} of {tests} tests missed only a figure: " + " | ".join(misses))
         raise AssertionError(f"{failed} of {tests} tests failed, see {test_dir / 'sim.log'}")
     return results
+
+
+def figure_misses(results):
+    """Messages of the tests in a results file that failed by raising FigureMiss. A test that failed or
+    errored any other way is left out, so the list is shorter than the failure count."""
+    misses = []
+    for case in ElementTree.parse(results).getroot().iter("testcase"):
+        outcome = [element for element in case if element.tag in ("failure", "error")]
+        if len(outcome) == 1 and outcome[0].tag == "failure" and outcome[0].get("type") == "FigureMiss":
+            misses.append(outcome[0].get("message", ""))
+    return misses

@@ -1,4 +1,4 @@
-"""Clock, reset, watchdog and random numbers for cocotb testbenches."""
+"""Clock, reset, watchdog, random numbers and missed figures for cocotb testbenches."""
 
 import os
 import random
@@ -12,6 +12,24 @@ CLOCK_PERIOD_PS = 2500
 
 class CycleTimeout(Exception):
     pass
+
+
+class FigureMiss(Exception):
+    """A measured cycle figure above its target. A test raises it last, once all its functional checks have
+    passed, so that a known slow figure can be an expected failure, xfail(raises=FigureMiss), while every other
+    failure of the same test still fails. ame_sim.run raises it in pytest only when it is the sole failure."""
+
+
+class Figures(list):
+    """Missed figures of a test, noted as it runs and raised as one FigureMiss by check() at its end."""
+
+    def expect(self, condition, text):
+        if not condition:
+            self.append(text)
+
+    def check(self, title):
+        if self:
+            raise FigureMiss(f"{title}: " + "; ".join(self))
 
 
 def seed():

@@ -66,15 +66,22 @@ prune_build() {
   return 0
 }
 
-# Folder of the baseline that covers a test path: the path itself, or a
-# folder above it that is also a row's test, because a folder's baseline
-# runs every file in it
+# Folder name of a test path or pytest node ID, with every character but
+# letters, digits, dots, dashes and underscores made an underscore, because a
+# colon or a bracket in the build path breaks the model build
+folder_of() {
+  echo "${1//[^A-Za-z0-9._-]/_}"
+}
+
+# Folder of the baseline that covers a test: the test itself, or a folder
+# above it that is also a row's test, because a folder's baseline runs every
+# file in it
 baseline_of() {
   local test=$1 other best=$1
   for other in $baseline_paths; do
     case $test/ in "$other"/*) [ "${#other}" -lt "${#best}" ] && best=$other ;; esac
   done
-  echo "$out/baseline/${best//\//_}"
+  echo "$out/baseline/$(folder_of "$best")"
 }
 
 # The unmutated copy must pass under the same limits, or a failure of the
@@ -129,7 +136,7 @@ run_row() {
   # gigabyte and are never used again
   prune_build "$work/build"
 }
-export -f run_test prune_build baseline_of run_baseline run_row
+export -f run_test prune_build folder_of baseline_of run_baseline run_row
 
 # Rows asked for, or every row
 mapfile -t ids < <(awk -F'\t' 'NR > 1 { print $1 }' "$table")
@@ -154,7 +161,7 @@ done | sort -u)
 
 export baseline_paths="${tests[*]}"
 mapfile -t baselines < <(for test in "${tests[@]}"; do
-  [ "$(baseline_of "$test")" = "$out/baseline/${test//\//_}" ] && echo "$test"
+  [ "$(baseline_of "$test")" = "$out/baseline/$(folder_of "$test")" ] && echo "$test"
 done)
 
 mkdir -p "$out"

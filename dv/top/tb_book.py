@@ -2,6 +2,7 @@
 
 import os
 
+from common.ame_tb import Figures
 from model.checks import expand_compacted
 from model.codes import Ev, Msg, OrdType, Rsn, Rtype, Side, StateCmd, Tif
 from model.layouts import JournalRecord, MdMsg, OrderMsg, Report
@@ -68,7 +69,8 @@ def port_reports(env, port):
 
 
 class BookTest(CheckTest):
-    """Joins the ports, opens the instruments, runs the scenario, then checks the model and the directed rules."""
+    """Joins the ports, opens the instruments, runs the scenario, then checks the model and the directed rules.
+    Cycle figures noted in self.figures are raised as a FigureMiss only when every other check has passed."""
 
     PORTS = (0, 1, 2, 3)
     CONFIGS = {}
@@ -81,6 +83,7 @@ class BookTest(CheckTest):
 
     async def body(self, env):
         self.errors = Errors()
+        self.figures = Figures()
         self.next_id = {}
         self.wanted = []
         if self.STALLS:
@@ -110,6 +113,7 @@ class BookTest(CheckTest):
         self.check_wanted()
         self.check(env)
         self.errors.raise_if_any(type(self).__name__)
+        self.figures.check(type(self).__name__)
 
     async def open_instruments(self, env, instruments, reference=200):
         for instrument in instruments:

@@ -9,6 +9,7 @@ import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 from pyuvm import uvm_test
 
+from common.ame_tb import Figures
 from model.codes import NUM_PORTS, Ev, Msg, Rsn, Rtype, Side, StateCmd, Tif
 from model.layouts import JournalRecord, OrderMsg, Report, SessionCfg
 from model.scenario import expectations, load, order_message
@@ -974,14 +975,17 @@ class PerfTest(AmeTest):
         return figures
 
     async def report(self, env, figures):
-        """Write the figures, check the streams and fail on any figure above its target."""
+        """Write the figures, check the streams and the model, then raise a FigureMiss on any figure above its
+        target."""
         path = write_perf(figures, self.FIGURE_FILE)
         for key, value in figures:
             env.log.info("perf %s %s", key, value)
         env.log.info("perf figures written to %s", path)
         await env.check()
-        missed = [f"{key} {value}" for key, value in figures if over_target(value)]
-        assert not missed, f"figures over their targets: {missed}"
+        missed = Figures()
+        for key, value in figures:
+            missed.expect(not over_target(value), f"{key} {value}")
+        missed.check("figures over their targets")
 
 
 @pyuvm.test()

@@ -684,5 +684,5 @@ class UncrossEmptyLevelsRateTest(CallTest):
         gaps = [b - a for (_, a), (_, b) in zip(trades, trades[1:])]
         worst = max(gaps, default=0)
         env.log.info("uncross of emptied levels: %d fills, worst gap %d cycles", len(trades), worst)
-        self.errors.expect(worst <= 4, f"uncross trade records up to {worst} cycles apart on the journal port, "
-                                       f"gaps {gaps}")
+        self.figures.expect(worst <= 4, f"uncross trade records up to {worst} cycles apart on the journal port, "
+                                        f"gaps {gaps}")

@@ -53,8 +53,10 @@ SUITES = {
     ("tb_top_rates", "default"): ["MixedLevelRateTest", "IcebergOnlyLevelRateTest", "UncrossIcebergRateTest"],
 }
 
-# Tests that fail today. Each is a known issue of the README, and stays in the
-# suite so that a fix shows up as a pass.
+# Tests that miss a cycle figure today. Each is a known issue of the README,
+# and stays in the suite so that a fix shows up as a pass. Only the FigureMiss
+# that a test raises after all its functional checks have passed is expected;
+# any other failure of these tests fails.
 UNCROSS_PACE = ("uncross fills that empty a level on each side come 5 cycles apart, because the uncross heads wait for "
                 "the order store's reads of the next order on each side, one after the other")
 MIXED_LEVEL = ("a level mixing plain orders, refreshing icebergs and orders of the aggressor's STP group has further "
@@ -103,7 +105,7 @@ def cases():
             for sim_seed in [None] + (POWER_UP_SEEDS if test in RANDOM_TESTS else []):
                 marks = [pytest.mark.xdist_group(group(build, module, sim_seed))]
                 if reason:
-                    marks.append(pytest.mark.xfail(reason=reason, strict=False))
+                    marks.append(pytest.mark.xfail(reason=reason, raises=ame_sim.FigureMiss, strict=False))
                 name = f"{build}-{test}" if sim_seed is None else f"{build}-{test}-power-up-{sim_seed}"
                 params.append(pytest.param(module, build, test, sim_seed, marks=marks, id=name))
     return params

@@ -2,6 +2,7 @@
 
 import cocotb
 
+from ame_tb import Figures
 from book_env import BookEnv
 from book_model import (BUY, CMD_INSTR_STATE, CMD_RECENTER, CMD_SET_BANDS, CMD_SET_LIMITS,
                         CMD_SET_REF_PRICE, EV_PORT_UP, OC_ACCEPTED, OC_CANCELLED, OC_FILL, SELL,
@@ -10,9 +11,13 @@ from book_model import (BUY, CMD_INSTR_STATE, CMD_RECENTER, CMD_SET_BANDS, CMD_S
 
 FILL_TARGET = 4
 
+# Every test notes its fill spacing in env.figures and ends with env.figures.check(), so that a slow fill is
+# raised as a FigureMiss only after all the test's outcomes have been checked.
+
 
 async def setup(dut, salt, instruments):
     env = BookEnv(dut, salt)
+    env.figures = Figures()
     await env.start()
     s = env.stream
     await env.run([s.event(CMD_INSTR_STATE, instrument=i, arg=state)
@@ -36,8 +41,8 @@ async def sweep(env, resting, aggressor, expect_fills=None, check=True):
     if gaps:
         env.dut._log.info("%d fills, cycles between fills worst %d mean %.2f: %s", len(fills),
                           max(gaps), sum(gaps) / len(gaps), " ".join(map(str, gaps[:30])))
-        assert not check or max(gaps) <= FILL_TARGET, \
-            f"{max(gaps)} cycles between two fills of one message"
+        env.figures.expect(not check or max(gaps) <= FILL_TARGET,
+                           f"{max(gaps)} cycles between two fills of one message")
     return gaps
 
 
@@ -50,6 +55,7 @@ async def thin_window(dut):
                 s.new(0, 4, BUY, 511, 512), 512)
     await sweep(env, [s.new(price % 8, 5, BUY, price, 2) for price in range(511, -1, -1)],
                 s.new(1, 5, SELL, 0, 1024), 512)
+    env.figures.check("thin_window")
 
 
 @cocotb.test()
@@ -61,6 +67,7 @@ async def deep_levels(dut):
                for level in range(12) for order in range(5)]
     await sweep(env, resting, s.new(0, 6, BUY, 400, 15 * 7 + 4), 38)
     await sweep(env, [], s.new(1, 6, BUY, 400, 15 * 5 - 4), 23)
+    env.figures.check("deep_levels")
 
 
 @cocotb.test()
@@ -78,6 +85,7 @@ async def spread_words(dut):
     await env.run([s.mass(port) for port in range(8)])
     await sweep(env, [s.new(i % 8, 7, SELL, price, 3) for i, price in enumerate(prices)],
                 s.new(2, 7, BUY, prices[-1], 3 * len(prices) - 1), len(prices))
+    env.figures.check("spread_words")
 
 
 @cocotb.test()
@@ -98,7 +106,8 @@ async def iceberg_refresh(dut):
                for port, quantity, display in ((2, 6, 2), (1, 2, 0), (3, 2, 0))]
     ahead = await sweep(env, resting, s.new(0, 9, BUY, 303, 40), 20, check=False)
     worst = max(behind + ahead)
-    assert worst <= FILL_TARGET, f"{worst} cycles between two fills of one message"
+    env.figures.expect(worst <= FILL_TARGET, f"{worst} cycles between two fills of one message")
+    env.figures.check("iceberg_refresh")
 
 
 def alternating_level(s, instrument, price):
@@ -117,6 +126,7 @@ async def alternating_refresh(dut):
     await env.run([s.event(CMD_SET_LIMITS, instrument=10, arg=3 << 32)])
     resting = [order for price in (300, 301) for order in alternating_level(s, 10, price)]
     await sweep(env, resting, s.new(0, 10, BUY, 301, 48), 24)
+    env.figures.check("alternating_refresh")
 
 
 @cocotb.test()
@@ -140,7 +150,8 @@ async def alternating_stp(dut):
     gaps = [b[0] - a[0] for a, b in zip(outs, outs[1:]) if a[1] == OC_FILL and b[1] == OC_FILL]
     env.dut._log.info("cycles between fills without a cancel between them, worst %d mean %.2f: %s",
                       max(gaps), sum(gaps) / len(gaps), " ".join(map(str, gaps)))
-    assert max(gaps) <= FILL_TARGET, f"{max(gaps)} cycles between two fills of one message"
+    env.figures.expect(max(gaps) <= FILL_TARGET, f"{max(gaps)} cycles between two fills of one message")
+    env.figures.check("alternating_stp")
 
 
 @cocotb.test()
@@ -152,6 +163,7 @@ async def iceberg_level(dut):
     await env.run([s.event(CMD_SET_LIMITS, instrument=13, arg=3 << 32)])
     resting = [s.new(1 + order % 7, 13, SELL, 300, 6, orig=2) for order in range(10)]
     await sweep(env, resting, s.new(0, 13, BUY, 300, 20), 10)
+    env.figures.check("iceberg_level")
 
 
 @cocotb.test()
@@ -172,7 +184,8 @@ async def head_fills_whole(dut):
     env.assert_clean()
     env.dut._log.info("accept to fill, head alone %d cycles, head with an order behind %d cycles",
                       *delays)
-    assert delays[0] == delays[1], f"accept to fill {delays[1]} cycles with an order behind the head"
+    env.figures.expect(delays[0] == delays[1], f"accept to fill {delays[1]} cycles with an order behind the head")
+    env.figures.check("head_fills_whole")
 
 
 @cocotb.test()

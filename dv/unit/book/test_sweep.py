@@ -13,12 +13,15 @@ OTHERS = ("ame_top", "ame_ingress", "ame_seq", "ame_session", "ame_report", "ame
 TESTS = ["thin_window", "deep_levels", "spread_words", "iceberg_refresh", "alternating_refresh",
          "alternating_stp", "iceberg_level", "head_fills_whole", "stops"]
 
+# Tests that miss a cycle figure today. Only the FigureMiss that such a test
+# raises after all its functional checks have passed is expected.
 KNOWN_FAILING = set()
 
 
 def cases():
     return [pytest.param(test, marks=[pytest.mark.xdist_group("sweep_units")]
-                         + ([pytest.mark.xfail(strict=False)] if test in KNOWN_FAILING else []), id=test)
+                         + ([pytest.mark.xfail(raises=ame_sim.FigureMiss, strict=False)]
+                            if test in KNOWN_FAILING else []), id=test)
             for test in TESTS]
 
 

@@ -8,16 +8,28 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
 import ame_sim  # noqa: E402
 
-TESTS = 10
+TESTS = ["one_order_levels", "deep_levels", "bid_icebergs", "ask_icebergs", "kept_tail_taken", "keep_full",
+         "self_fill", "whole_window", "interruption_end", "random_books"]
 OTHERS = ("ame_top", "ame_ingress", "ame_seq", "ame_session", "ame_report", "ame_egress",
           "ame_journal", "ame_regs", "ame_reset_sync")
 
+# Tests that miss the fill rate today. Only the FigureMiss that such a test
+# raises after all its outcomes have been checked is expected.
+UNREAD_ICEBERG = ("fills come 5 cycles apart when an iceberg not yet read becomes the head at once, because the "
+                  "uncross head waits for its main record and then its extension")
+ICEBERG_LEVEL = "fills come 7 cycles apart on the first pass over a level of unread icebergs taking turns at the head"
+EMPTIED_LEVELS = ("fills come up to 6 cycles apart where every fill empties a level on each side, because the "
+                  "uncross heads wait for the order reads of both sides")
+KNOWN_FAILING = {"bid_icebergs": UNREAD_ICEBERG, "ask_icebergs": UNREAD_ICEBERG, "kept_tail_taken": ICEBERG_LEVEL,
+                 "keep_full": ICEBERG_LEVEL, "whole_window": EMPTIED_LEVELS}
 
-def run(check_rate):
+
+def run(check_rate, test=None):
     names = sorted(path.stem for path in ame_sim.RTL.glob("*.sv"))
     units = [name for name in names if not name.startswith(OTHERS) and name != "ame_pkg"]
     ame_sim.run("uncross_tb", "ame_book", ame_sim.rtl("ame_pkg", *units), name="uncross_units",
-                max_cycles=3_000_000, expect_tests=TESTS, share_build=True,
+                max_cycles=3_000_000, testcase=test, expect_tests=1 if test else len(TESTS), share_build=True,
+                run_name=f"rate_{test}" if test else "run_all",
                 extra_env={"AME_CHECK_RATE": "1" if check_rate else "0"})
 
 
@@ -26,13 +38,14 @@ def test_uncross_units():
     run(check_rate=False)
 
 
-# Known failing: fills come 5 cycles apart in bid_icebergs and ask_icebergs when an
-# iceberg not yet read becomes the head at once, 7 apart on the first pass over the
-# level of unread icebergs in kept_tail_taken, and 5 apart where every fill empties a
-# level on each side, because the uncross heads wait for the order reads of both sides
-@pytest.mark.xdist_group("uncross_units")
-@pytest.mark.xfail(reason="the uncross fill rate is 5 cycles when an unread iceberg becomes the head "
-                          "at once, 7 on a level of unread icebergs, and 5 where every fill empties a "
-                          "level on both sides", strict=False)
-def test_uncross_fill_rate():
-    run(check_rate=True)
+def rate_cases():
+    return [pytest.param(test, marks=[pytest.mark.xdist_group("uncross_units")]
+                         + ([pytest.mark.xfail(reason=KNOWN_FAILING[test], raises=ame_sim.FigureMiss, strict=False)]
+                            if test in KNOWN_FAILING else []), id=test)
+            for test in TESTS]
+
+
+# Each test again with the fill rate checked last
+@pytest.mark.parametrize("test", rate_cases())
+def test_uncross_fill_rate(test):
+    run(check_rate=True, test=test)

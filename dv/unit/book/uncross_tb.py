@@ -4,6 +4,7 @@ import os
 
 import cocotb
 
+from ame_tb import Figures
 from book_env import BookEnv
 from book_model import (BUY, CMD_INSTR_STATE, CMD_SET_BANDS, CMD_SET_LIMITS, CMD_SET_REF_PRICE,
                         EV_TICK, OC_AUCTION, OC_FILL, SELL, STATE_HALT, STATE_OPEN,
@@ -52,11 +53,13 @@ async def uncross(env, instrument, resting, fills=None, event=None):
 
 
 def check_rate(env):
-    """The fill rate is checked last, so that a slow case still has its outcomes checked, and only in the run
-    that asks for it (AME_CHECK_RATE=1)."""
+    """The fill rate is checked last, so that a slow case still has its outcomes checked, and only in the runs
+    that ask for it (AME_CHECK_RATE=1). A miss is raised as a FigureMiss."""
     worst = getattr(env, "worst_gap", 0)
     if os.environ.get("AME_CHECK_RATE") == "1":
-        assert worst <= FILL_TARGET, f"{worst} cycles between two fills of the uncross"
+        figures = Figures()
+        figures.expect(worst <= FILL_TARGET, f"{worst} cycles between two fills of the uncross")
+        figures.check("uncross fill rate")
 
 
 @cocotb.test()

@@ -383,10 +383,12 @@ async def throughput(dut):
     before = len(h.released)
     await h.run(200)
     count = len(h.released) - before
-    assert count >= 200 // 4 - 1, f"{count} releases in 200 cycles"
     await h.run_until(lambda: len(h.port_releases()) == 240, 5000, "all releases")
     assert h.port_releases() == expected_order(streams)
     h.check_common()
+    figures = ame_tb.Figures()
+    figures.expect(count >= 200 // 4 - 1, f"{count} releases in 200 cycles")
+    figures.check("throughput")
 
 
 @cocotb.test()

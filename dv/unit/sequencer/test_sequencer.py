@@ -12,12 +12,15 @@ TESTS = ["random_order_two_timings", "equal_stamps_rotate", "throughput", "death
          "silence_bound_written_while_live", "enable_view_follows_writes", "enable_write_in_death_cycle",
          "requests_into_full_queue", "tick_races", "stale_slow_consumer"]
 
+# Tests that miss a cycle figure today. Only the FigureMiss that such a test
+# raises after all its functional checks have passed is expected.
 KNOWN_FAILING = set()
 
 
 def cases():
     return [pytest.param(test, marks=[pytest.mark.xdist_group("sequencer")]
-                         + ([pytest.mark.xfail(strict=False)] if test in KNOWN_FAILING else []), id=test)
+                         + ([pytest.mark.xfail(raises=ame_sim.FigureMiss, strict=False)]
+                            if test in KNOWN_FAILING else []), id=test)
             for test in TESTS]
 
 

@@ -263,8 +263,10 @@ and setup slack of the whole top are not given here.
 ## Known issues
 
 Each line is a missed target, a failing test or a known weakness, with its
-reason. The failing tests stay in `make test` as expected failures, listed in
-`dv/top/test_top.py` and in their unit test files.
+reason. The tests of a missed figure stay in `make test`, listed in
+`dv/top/test_top.py` and in their unit test files, as expected failures of
+that figure alone: they raise `FigureMiss` after all their functional checks
+have passed, and any other failure of them fails.
 
 - Further fills of a long level that mixes plain orders, icebergs and
   self-trade cancels come up to 5 cycles apart (10 of 64 fills late,
