@@ -489,7 +489,7 @@ class Book:
         return True
 
     def reject(self, item, msg, reason):
-        return Outcome(kind=Oc.REJECTED, reason=reason, session=item.port, instrument=msg.instrument % NUM_INSTR,
+        return Outcome(kind=Oc.REJECTED, reason=reason, session=item.port, instrument=msg.instrument,
                        side=msg.side, clordid=msg.clordid, price=msg.price,
                        quantity=msg.quantity, open_fields="rejected")
 
