@@ -348,6 +348,11 @@ class Failure(AssertionError):
     pass
 
 
+class FigureMiss(AssertionError):
+    """A measured cycle figure above its target. A test raises it only once its functional checks have passed, so
+    the suite can expect this failure alone from a test that misses a figure today."""
+
+
 @dataclass
 class Segment:
     """What one reset period of the run must be checked against."""

@@ -1,13 +1,16 @@
 """Builds ame_top and runs the top-level tests."""
 
 import sys
+import time
 from pathlib import Path
+from xml.etree import ElementTree
 
 import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from common import ame_sim  # noqa: E402
+from tb_env import FigureMiss  # noqa: E402
 
 BUILDS = {"default": ("ame_default.f", {}, "1111"), "reduced": ("ame_reduced.f", {"AME_REDUCED": 1}, "0000")}
 
@@ -51,6 +54,8 @@ SUITES = {
     ("tb_top_soak", "default"): ["SessionMixRandomTest"],
     ("tb_top_soak", "reduced"): ["SessionMixRandomTest"],
     ("tb_top_rates", "default"): ["MixedLevelRateTest", "IcebergOnlyLevelRateTest", "UncrossIcebergRateTest"],
+    ("tb_top_bounds", "default"): ["RejectInstrumentTest", "BulkCancelPaceTest", "SweepLastFillTest",
+                                   "UncrossSecondFillTest", "UncrossKilledBookTest"],
 }
 
 # Tests that fail today. Each is a known issue of the README, and stays in the
@@ -67,6 +72,19 @@ KNOWN_FAILING = {
     ("default", "WindowUncrossTest"): UNCROSS_PACE,
     ("default", "MixedLevelRateTest"): MIXED_LEVEL,
     ("default", "UncrossIcebergRateTest"): UNCROSS_ICEBERG,
+}
+
+# Tests that pass every functional check today and miss only a cycle figure.
+# They are expected to fail with FigureMiss alone, so any other failure counts.
+FIGURE_MISSES = {
+    ("default", "BulkCancelPaceTest"): "a bulk cancel whose every cancel removes its side's best level runs at 8 "
+                                       "cycles a cancel and takes about twice its bound",
+    ("default", "SweepLastFillTest"): "the last fill of a sweep that leaves a remainder comes 5 cycles after the fill "
+                                      "before it on the journal port, and 9 when the remainder rests",
+    ("default", "UncrossSecondFillTest"): "the second uncross fill, onto an iceberg head not yet read, comes 8 cycles "
+                                          "after the first",
+    ("default", "UncrossKilledBookTest"): "the second uncross fill comes 9 cycles after the first once an earlier book "
+                                          "on the instrument was built and killed",
 }
 
 
@@ -87,12 +105,27 @@ def group(build, module, sim_seed):
     return f"top_{build}_{module}" if sim_seed is None else f"top_{build}_power_up_{sim_seed}"
 
 
+def figure_missed(build, test, module, sim_seed, started):
+    """Whether this run's results file shows the test failing on a missed figure alone."""
+    results = ame_sim.SIM_BUILD / group(build, module, sim_seed) / f"run_{test}" / "results.xml"
+    if not results.is_file() or results.stat().st_mtime < started:
+        return False
+    failures = ElementTree.parse(results).getroot().iter("failure")
+    return [failure.get("type") for failure in failures] == [FigureMiss.__name__]
+
+
 def run(build, test, module, sim_seed=None):
     file_list, defines, features = BUILDS[build]
-    ame_sim.run(module, "ame_top", ame_sim.file_list(file_list) + LIST_CHECKS, defines=defines,
-                name=group(build, module, sim_seed), testcase=test, max_cycles=400_000, expect_tests=1,
-                share_build=True, sim_seed=sim_seed,
-                extra_env={"AME_FEATURES": features, "AME_BUILD": str(ame_sim.BUILD)})
+    started = time.time()
+    try:
+        ame_sim.run(module, "ame_top", ame_sim.file_list(file_list) + LIST_CHECKS, defines=defines,
+                    name=group(build, module, sim_seed), testcase=test, max_cycles=400_000, expect_tests=1,
+                    share_build=True, sim_seed=sim_seed,
+                    extra_env={"AME_FEATURES": features, "AME_BUILD": str(ame_sim.BUILD)})
+    except AssertionError as error:
+        if figure_missed(build, test, module, sim_seed, started):
+            raise FigureMiss(str(error)) from error
+        raise
 
 
 def cases():
@@ -100,10 +133,13 @@ def cases():
     for (module, build), tests in SUITES.items():
         for test in tests:
             reason = KNOWN_FAILING.get((build, test))
+            figure = FIGURE_MISSES.get((build, test))
             for sim_seed in [None] + (POWER_UP_SEEDS if test in RANDOM_TESTS else []):
                 marks = [pytest.mark.xdist_group(group(build, module, sim_seed))]
                 if reason:
                     marks.append(pytest.mark.xfail(reason=reason, strict=False))
+                if figure:
+                    marks.append(pytest.mark.xfail(reason=figure, raises=FigureMiss, strict=False))
                 name = f"{build}-{test}" if sim_seed is None else f"{build}-{test}-power-up-{sim_seed}"
                 params.append(pytest.param(module, build, test, sim_seed, marks=marks, id=name))
     return params
