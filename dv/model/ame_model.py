@@ -68,24 +68,16 @@ OPEN_FIELDS = {
     "accepted": frozenset({"match_or_leaves2", "aggressor", "other_session"}),
     "replaced": frozenset({"match_or_leaves2", "aggressor", "other_session"}),
     "rejected": frozenset({"leaves", "match_or_leaves2", "aggressor", "other_session"}),
-    "rejected_event": frozenset({"instrument", "side", "clordid", "handle", "price", "quantity", "leaves",
-                                 "match_or_leaves2", "aggressor", "other_session"}),
+    "rejected_command": frozenset(),
     "cancelled": frozenset({"match_or_leaves2", "aggressor", "other_session"}),
-    "mass_done": frozenset({"reason", "instrument", "side", "clordid", "handle", "price", "leaves",
-                            "match_or_leaves2", "aggressor", "other_session"}),
+    "mass_done": frozenset({"price", "leaves", "match_or_leaves2", "aggressor", "other_session"}),
     "session": frozenset({"instrument", "side", "clordid", "handle", "price", "leaves", "match_or_leaves2",
                           "aggressor", "other_session"}),
-    "fill": frozenset({"reason", "other_session"}),
-    "fill_self": frozenset({"reason", "aggressor"}),
+    "fill": frozenset({"reason"}),
+    "fill_self": frozenset({"reason"}),
     "trade": frozenset(),
-    "state": frozenset({"session", "reason", "side", "clordid", "handle", "leaves", "match_or_leaves2",
-                        "aggressor", "other_session"}),
-    "disconnected": frozenset({"instrument", "side", "clordid", "handle", "price", "quantity", "leaves",
-                               "match_or_leaves2", "aggressor", "other_session"}),
-    "md_state": frozenset({"side"}),
-    "md_auction": frozenset({"side"}),
-    "md_snap_begin": frozenset({"side"}),
-    "md_snap_end": frozenset({"side", "price"}),
+    "state": frozenset({"session", "reason", "side", "clordid", "leaves", "match_or_leaves2", "aggressor",
+                        "other_session"}),
 }
 
 SESSION_EVENTS = (Ev.PORT_UP, Ev.PORT_DOWN, Ev.PORT_DEAD, Ev.SLOW_CONSUMER, Ev.CMD_KILL_SESSION,
@@ -121,7 +113,7 @@ class Outcome:
     open_fields: str = ""
     auction: bool = False
     remainder: bool = False
-    md_list: list = field(default_factory=list)  # (mtype, side, price, quantity, open fields) for md-only kinds
+    md_list: list = field(default_factory=list)  # (mtype, side, price, quantity) for md-only kinds
 
 
 @dataclass
@@ -483,7 +475,7 @@ class Book:
         elif msg.msg_type == Msg.MASS_CANCEL:
             self.mass_cancel(item.port, Rsn.MASS_CANCEL, outcomes,
                              instrument=msg.instrument if msg.mc_instr_filter else None,
-                             side=msg.side if msg.mc_side_filter else None)
+                             side=msg.side if msg.mc_side_filter else None, request=msg)
         else:
             raise ModelError(f"message type {msg.msg_type} passed the session stage")
         return True
@@ -685,13 +677,21 @@ class Book:
         order = self.orders[handle]
         outcomes.append(self.cancel_resting(order, Rsn.USER_CANCEL, order.clordid))
 
-    def mass_cancel(self, session, reason, outcomes, instrument=None, side=None):
+    def mass_cancel(self, session, reason, outcomes, instrument=None, side=None, request=None):
         handles = sorted(h for h, o in self.orders.items()
                          if o.session == session and (instrument is None or o.instrument == instrument)
                          and (side is None or o.side == side))
         for handle in handles:
             outcomes.append(self.cancel_resting(self.orders[handle], reason, 0))
-        outcomes.append(Outcome(kind=Oc.MASS_DONE, session=session, quantity=len(handles), open_fields="mass_done"))
+
+        # The done report repeats the message as sent, and a session event has none
+        done = Outcome(kind=Oc.MASS_DONE, reason=reason, session=session, quantity=len(handles),
+                       open_fields="mass_done")
+        if request is not None:
+            done.clordid = request.clordid
+            done.instrument = request.instrument
+            done.side = request.side
+        outcomes.append(done)
 
     # Cancel-replace
 
@@ -831,8 +831,8 @@ class Book:
 
     def instrument_command(self, event, outcomes):
         def bad(reason=Rsn.BAD_COMMAND):
-            outcomes.append(Outcome(kind=Oc.REJECTED, reason=reason, session=0,
-                                    instrument=event.instrument % NUM_INSTR, open_fields="rejected_event"))
+            outcomes.append(Outcome(kind=Oc.REJECTED, reason=reason, session=0, instrument=event.instrument,
+                                    open_fields="rejected_command"))
 
         if event.instrument >= NUM_INSTR:
             return bad()
@@ -910,11 +910,11 @@ class Book:
 
     def snapshot(self, instrument, depth, outcomes):
         instr = self.instruments[instrument]
-        messages = [(Md.SNAP_BEGIN, 0, instr.last_price, instr.state, "md_snap_begin")]
+        messages = [(Md.SNAP_BEGIN, 0, instr.last_price, instr.state)]
         for side in (Side.BUY, Side.SELL):
             for price in self.prices_best_first(instrument, side)[:depth]:
-                messages.append((Md.SNAP_LEVEL, side, price, self.displayed_qty(instrument, side, price), ""))
-        messages.append((Md.SNAP_END, 0, 0, len(messages) - 1, "md_snap_end"))
+                messages.append((Md.SNAP_LEVEL, side, price, self.displayed_qty(instrument, side, price)))
+        messages.append((Md.SNAP_END, 0, 0, len(messages) - 1))
         outcomes.append(Outcome(kind=Oc.SNAPSHOT, instrument=instrument, md_list=messages))
 
     # Auction uncross
@@ -956,7 +956,7 @@ class Book:
                 if self.level(instrument, side, level_price) is not None:
                     outcomes.append(self.level_outcome(instrument, side, level_price))
         outcomes.append(Outcome(kind=Oc.AUCTION, instrument=instrument, price=price, quantity=volume,
-                                md_list=[(Md.AUCTION, 0, price, min(volume, MASK32), "md_auction")]))
+                                md_list=[(Md.AUCTION, 0, price, min(volume, MASK32))]))
         self.instruments[instrument].last_price = price
 
     # Invariants
@@ -1024,11 +1024,10 @@ class Streams:
         self.journal_seq += 1
         return JournalRecord(report=replace(report, seq=self.journal_seq & MASK32), item=item, ignore=ignore)
 
-    def md(self, mtype, instrument, side, price, quantity, ignore=frozenset()):
+    def md(self, mtype, instrument, side, price, quantity):
         self.md_seq += 1
         msg = MdMsg(seq=self.md_seq & MASK32, mtype=mtype, instrument=instrument, side=side, price=price,
                     quantity=quantity)
-        msg.ignore = ignore
         msg.journal_count = self.journal_seq
         return msg
 
@@ -1066,8 +1065,9 @@ class Streams:
                                                     match_or_leaves2=oc.passive_leaves), OPEN_FIELDS["trade"]))
                 if oc.passive_session == oc.session:
                     reports.append((ExpReport(oc.session, replace(
-                        base, rtype=Rtype.FILL_SELF, handle=oc.passive_handle, other_session=oc.session,
-                        match_or_leaves2=oc.passive_leaves), OPEN_FIELDS["fill_self"]), False))
+                        base, rtype=Rtype.FILL_SELF, aggressor=aggressor, handle=oc.passive_handle,
+                        other_session=oc.session, match_or_leaves2=oc.passive_leaves), OPEN_FIELDS["fill_self"]),
+                        False))
                 else:
                     reports.append((ExpReport(oc.session, replace(
                         base, rtype=Rtype.FILL, aggressor=aggressor, match_or_leaves2=match),
@@ -1082,7 +1082,7 @@ class Streams:
 
             elif oc.kind == Oc.STATE:
                 journal.append(self.journal(replace(base, rtype=Rtype.JNL_STATE), ignore))
-                md.append(self.md(Md.STATE, oc.instrument, 0, oc.price, oc.quantity, OPEN_FIELDS["md_state"]))
+                md.append(self.md(Md.STATE, oc.instrument, 0, oc.price, oc.quantity))
 
             elif oc.kind in REPORT_TYPES:
                 rtype = REPORT_TYPES[oc.kind]
@@ -1095,14 +1095,13 @@ class Streams:
                     journal[-1] = replace(trade, report=replace(trade.report, reason=oc.reason))
                 else:
                     journal.append(self.journal(record, ignore))
-                if oc.open_fields != "rejected_event":
+                if oc.open_fields != "rejected_command":
                     reopen = oc.kind == Oc.SESSION and oc.item.message().code == Ev.PORT_UP
                     reports.append((ExpReport(oc.session, record, ignore), reopen))
 
             elif oc.kind in (Oc.AUCTION, Oc.SNAPSHOT):
-                for mtype, side, price, quantity, open_fields in oc.md_list:
-                    md.append(self.md(mtype, oc.instrument, side, price, quantity, OPEN_FIELDS.get(open_fields,
-                                                                                               frozenset())))
+                for mtype, side, price, quantity in oc.md_list:
+                    md.append(self.md(mtype, oc.instrument, side, price, quantity))
 
             elif oc.kind != Oc.LEVEL:
                 raise ModelError(f"outcome kind {oc.kind} is not modelled")

@@ -301,8 +301,11 @@ def compare_egress(session, seen, epochs, allow_loss):
         for index, rep in enumerate(segment):
             if rep.rtype == Rtype.DISCONNECTED:
                 disconnects += 1
-                if rep.seq != index + 1 or rep.reason != Rsn.DISCONNECT or rep.session != session:
-                    errors.append(f"session {session} epoch {number}: bad disconnect record {rep}")
+                want = Report(seq=index + 1, rtype=Rtype.DISCONNECTED, reason=Rsn.DISCONNECT, session=session,
+                              handle=WIRE_NO_HANDLE)
+                if rep != want:
+                    errors.append(f"session {session} epoch {number}: bad disconnect record {rep}, differing "
+                                  f"{want.diff(rep)}")
                 if index != len(segment) - 1:
                     errors.append(f"session {session} epoch {number}: reports after the disconnect")
                 if not any(e.report.rtype == Rtype.SESSION and e.report.quantity == Ev.SLOW_CONSUMER

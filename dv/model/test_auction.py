@@ -90,6 +90,7 @@ def test_uncross_self_fill_gives_one_report():
     d.open(1)
     report = [r for r in d.reports(0) if r.rtype in (Rtype.FILL, Rtype.FILL_SELF)]
     assert [(r.rtype, r.clordid, r.handle, r.other_session) for r in report] == [(Rtype.FILL_SELF, 0, 1, 0)]
+    assert [(r.aggressor, r.side) for r in report] == [(0, BUY)]
 
 
 def test_uncross_volume_saturates_in_the_auction_message():

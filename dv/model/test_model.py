@@ -5,7 +5,7 @@ import pytest
 
 from .ame_model import FreeList, Model
 from .checks import check_journal, compare_egress
-from .codes import Ev, InstrState, Msg, Oc, Rsn, Rtype, Side
+from .codes import WIRE_NO_HANDLE, Ev, InstrState, Md, Msg, Oc, Rsn, Rtype, Side
 from .layouts import EventMsg, OrderMsg, SeqItem, SessionCfg
 from .scenario import expectations, load, sequence
 from .traffic import PortTraffic
@@ -215,17 +215,109 @@ def test_mass_cancel_filters_and_events():
     d.new(1, Side.BUY, 11, 1, 1, instrument=1)
     outcomes = d.send(0, msg_type=Msg.MASS_CANCEL, instrument=1, side=Side.BUY, mc_instr_filter=1,
                       mc_side_filter=1, clordid=50)
-    assert [(o.kind, o.handle, o.reason, o.md_qty) for o in outcomes[1:]] == [(4, 0, Rsn.MASS_CANCEL, 0), (6, 0, 0, 0)]
+    assert [(o.kind, o.handle, o.reason, o.md_qty) for o in outcomes[1:]] == [(4, 0, Rsn.MASS_CANCEL, 0),
+                                                                           (6, 0, Rsn.MASS_CANCEL, 0)]
     assert outcomes[-1].quantity == 1
     d.new(0, Side.SELL, 21, 1, 4, instrument=1)
     down = d.event(Ev.PORT_DEAD, session=0)
     assert [(o.kind, o.handle, o.reason) for o in down[1:]] == [(4, 1, Rsn.DISCONNECT), (4, 2, Rsn.DISCONNECT),
-                                                                 (4, 4, Rsn.DISCONNECT), (6, 0, 0), (7, 0, 0)]
+                                                                 (4, 4, Rsn.DISCONNECT), (6, 0, Rsn.DISCONNECT),
+                                                                 (7, 0, 0)]
     assert d.new(0, Side.BUY, 10, 1, 9)[-1].reason == Rsn.SESSION_DISABLED
     assert kinds(d.event(Ev.PORT_DOWN, session=1)) == ["INPUT", "SESSION"]
     kill = d.event(Ev.CMD_KILL_SESSION, session=1)
-    assert [(o.kind, o.reason) for o in kill[1:]] == [(4, Rsn.SESSION_KILL), (6, 0), (7, 0)]
+    assert [(o.kind, o.reason) for o in kill[1:]] == [(4, Rsn.SESSION_KILL), (6, Rsn.SESSION_KILL), (7, 0)]
     self_check(d.model)
+
+
+def test_mass_cancel_done_fields():
+    d = Driver()
+    d.up(0, 1)
+    d.open(1)
+    d.new(0, Side.BUY, 10, 1, 1, instrument=1)
+
+    # The message's own fields come back as sent, filters or not
+    d.send(0, msg_type=Msg.MASS_CANCEL, instrument=200, side=Side.SELL, clordid=77)
+    done = d.reports(0)[-1]
+    assert (done.rtype, done.reason, done.clordid, done.instrument, done.side, done.handle, done.quantity) == (
+        Rtype.MASS_DONE, Rsn.MASS_CANCEL, 77, 200, Side.SELL, WIRE_NO_HANDLE, 1)
+    d.send(0, msg_type=Msg.MASS_CANCEL, instrument=3, side=Side.BUY, mc_side_filter=1, clordid=78)
+    done = d.reports(0)[-1]
+    assert (done.reason, done.clordid, done.instrument, done.side, done.quantity) == (
+        Rsn.MASS_CANCEL, 78, 3, Side.BUY, 0)
+
+    # A session event leaves them zero
+    d.new(1, Side.SELL, 20, 1, 1, instrument=1)
+    d.event(Ev.CMD_KILL_SESSION, session=1)
+    done = [r for r in d.reports(1) if r.rtype == Rtype.MASS_DONE][-1]
+    assert (done.reason, done.clordid, done.instrument, done.side, done.handle, done.quantity) == (
+        Rsn.SESSION_KILL, 0, 0, 0, WIRE_NO_HANDLE, 1)
+    assert d.model.journal[-2].report == done.__class__(**{**done.__dict__, "seq": d.model.journal[-2].report.seq})
+    self_check(d.model)
+
+
+def test_refused_command_record():
+    d = Driver()
+    d.up(0)
+    for instrument, arg in ((200, 2), (5, 7)):
+        outcomes = d.event(Ev.CMD_INSTR_STATE, instrument=instrument, arg=arg)
+        assert kinds(outcomes) == ["INPUT", "REJECTED"]
+        record = d.model.journal[-1]
+        assert record.ignore == frozenset()
+        assert record.report == record.report.__class__(seq=record.report.seq, rtype=Rtype.REJECTED,
+                                                        reason=Rsn.BAD_COMMAND, instrument=instrument,
+                                                        handle=WIRE_NO_HANDLE)
+    assert [r.rtype for r in d.reports(0)] == [Rtype.SESSION]
+
+
+def test_cancel_reports_the_order_instrument_and_side():
+    d = Driver()
+    d.up(0)
+    d.open(1)
+    d.open(4)
+    d.new(0, Side.SELL, 10, 2, 1, instrument=1)
+    outcomes = d.send(0, msg_type=Msg.CANCEL, clordid=2, orig_or_display=1, instrument=4, side=Side.BUY)
+    cancel = d.reports(0)[-1]
+    assert (cancel.rtype, cancel.reason, cancel.instrument, cancel.side, cancel.clordid) == (
+        Rtype.CANCELLED, Rsn.USER_CANCEL, 1, Side.SELL, 1)
+    assert [(m.mtype, m.instrument, m.side) for m in d.model.md[-1:]] == [(1, 1, Side.SELL)]
+    assert outcomes[-1].kind == Oc.CANCELLED
+
+
+def test_fill_and_self_fill_sessions():
+    d = Driver()
+    d.up(0, 1)
+    d.open(1)
+    d.new(0, Side.SELL, 10, 1, 1)
+    d.new(1, Side.BUY, 10, 1, 1)
+    fills = [r for port in (0, 1) for r in d.reports(port) if r.rtype == Rtype.FILL]
+    assert [(r.session, r.aggressor, r.other_session, r.match_or_leaves2) for r in fills] == [(0, 0, 0, 1),
+                                                                                               (1, 1, 0, 1)]
+    d.new(1, Side.SELL, 10, 1, 2)
+    d.new(1, Side.BUY, 10, 1, 3)
+    self_fill = d.reports(1)[-1]
+    assert (self_fill.rtype, self_fill.aggressor, self_fill.side, self_fill.other_session) == (
+        Rtype.FILL_SELF, 1, Side.BUY, 1)
+
+    # The self-fill took match number 2, so the next fill is number 3
+    d.new(0, Side.SELL, 10, 1, 2)
+    d.new(1, Side.BUY, 10, 1, 4)
+    assert d.reports(1)[-1].match_or_leaves2 == 3
+
+
+def test_every_accepted_instrument_command_gives_a_state_message():
+    d = Driver()
+    d.up(0)
+    d.open(1)
+    before = len(d.model.md)
+    for code, arg in ((Ev.CMD_SET_TICK, 0), (Ev.CMD_SET_BANDS, 0), (Ev.CMD_SET_LIMITS, 0), (Ev.CMD_SET_REF_PRICE, 0),
+                      (Ev.CMD_INSTR_STATE, 0)):
+        d.event(code, instrument=1, arg=arg)
+    states = d.model.md[before:]
+    assert [(m.mtype, m.instrument, m.side) for m in states] == [(Md.STATE, 1, 0)] * 5
+    assert [m.quantity for m in states] == [InstrState.CONTINUOUS] * 4 + [InstrState.CLOSED]
+    record = [r for r in d.model.journal if r.report.rtype == Rtype.JNL_STATE][-1]
+    assert record.report.handle == WIRE_NO_HANDLE and "handle" not in record.ignore
 
 
 def test_dynamic_band_cancels_remainder_without_auction():
@@ -323,7 +415,9 @@ def test_egress_epochs_and_comparison():
     assert compare_egress(0, wrong, epochs, allow_loss=False).errors
 
     # A disconnect needs a slow-consumer event in its epoch
-    cut = seen[:2] + [seen[0].__class__(seq=3, rtype=Rtype.DISCONNECTED, reason=Rsn.DISCONNECT, session=0)] + seen[3:]
+    notice = seen[0].__class__(seq=3, rtype=Rtype.DISCONNECTED, reason=Rsn.DISCONNECT, session=0,
+                               handle=WIRE_NO_HANDLE)
+    cut = seen[:2] + [notice] + seen[3:]
     result = compare_egress(0, cut, epochs, allow_loss=False)
     assert len(result.errors) == 1 and "no slow-consumer event" in result.errors[0]
 
@@ -344,10 +438,16 @@ def test_disconnect_stands_for_slow_consumer_report():
     for epoch in epochs:
         for number, expected in enumerate(epoch, 1):
             seen.append(expected.report.__class__(**{**expected.report.__dict__, "seq": number}))
-    notice = seen[0].__class__(seq=3, rtype=Rtype.DISCONNECTED, reason=Rsn.DISCONNECT, session=0)
+    notice = seen[0].__class__(seq=3, rtype=Rtype.DISCONNECTED, reason=Rsn.DISCONNECT, session=0,
+                               handle=WIRE_NO_HANDLE)
     cut = seen[:2] + [notice] + seen[len(first):]
     result = compare_egress(0, cut, epochs, allow_loss=False)
     assert result.errors == [] and result.disconnects == 1 and result.undelivered == len(first) - 2
+
+    # Every field but the reason, session and number of a disconnect is zero, and it has no handle
+    for name, value in (("handle", 0), ("price", 5), ("clordid", 3), ("instrument", 1)):
+        bad = notice.__class__(**{**notice.__dict__, name: value})
+        assert compare_egress(0, seen[:2] + [bad] + seen[len(first):], epochs, allow_loss=False).errors
 
 
 @pytest.mark.parametrize("seed", range(6))

@@ -501,11 +501,9 @@ class Scoreboard:
                 errors.append(f"port {port}: port events {[(Ev(e.code).name, hex(e.arg)) for e in ups]} "
                               f"do not follow the writes {writes}")
         for item, event in events:
-            session_event = event.code in (Ev.PORT_UP, Ev.PORT_DOWN, Ev.PORT_DEAD, Ev.SLOW_CONSUMER,
-                                           Ev.CMD_KILL_SESSION, Ev.CMD_UNKILL_SESSION)
             if event.reserved or event.reserved_hi:
                 errors.append(f"gseq {item.gseq}: event frame has reserved bits set: {event}")
-            if session_event and item.port != event.session:
+            if item.port != event.session:
                 errors.append(f"gseq {item.gseq}: journal session {item.port} is not the event session {event.session}")
             if event.code in (Ev.TICK, Ev.PORT_DEAD, Ev.PORT_DOWN, Ev.SLOW_CONSUMER, Ev.JOURNAL_STALL) and (
                     (event.arg and event.code != Ev.TICK) or event.instrument
