@@ -5,7 +5,7 @@ import cocotb
 import pyuvm
 from cocotb.triggers import RisingEdge
 
-from model.codes import Ev, Msg, Oc, OrdType, Rsn, Rtype, Side, StateCmd, Tif
+from model.codes import WIRE_NO_HANDLE, Ev, Msg, Oc, OrdType, Rsn, Rtype, Side, StateCmd, Tif
 from model.layouts import JournalRecord, OrderMsg
 from tb_book import BookTest, arg_limits, port_reports
 from tb_env import FigureMiss
@@ -128,10 +128,12 @@ class RejectInstrumentTest(BookTest):
 
     def check_record(self, where, record, rtype, msg):
         """A reject repeats the message's fields, and the mass-cancel-done its instrument, side and client order
-        ID, whose reason is left open."""
+        ID, with the reason of its cancels and no handle."""
         want = dict(rtype=int(rtype), instrument=msg.instrument, side=int(msg.side), clordid=msg.clordid)
         if rtype == Rtype.REJECTED:
             want.update(reason=int(Rsn.BAD_FIELD), price=msg.price, quantity=msg.quantity)
+        else:
+            want.update(reason=int(Rsn.MASS_CANCEL), handle=WIRE_NO_HANDLE)
         if record is None:
             self.errors.append(f"{where}: no {Rtype(rtype).name} record")
             return
