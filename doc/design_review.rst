@@ -83,9 +83,10 @@ Plan review
        the no-crossed-book check of the reference model in every ``top`` test
    * - Storage counted for the books only.
      - serious
-     - The target applies to the state that sizes a partition, and buffers and
-       the grand total are reported beside it.
-     - ``make synth`` storage report, ``top::test_partition_storage``
+     - The target applies to the total of every memory bit, and the state
+       that sizes a partition and the buffers are reported beside it. The
+       total misses the target (README, known issues).
+     - ``make synth`` storage report, ``top::test_total_storage``
    * - An FOK pass over orders plus 4-cycle fills costs 5 cycles a fill.
      - serious
      - The pass reads level totals unless STP applies.

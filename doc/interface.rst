@@ -1988,12 +1988,14 @@ with the highest price in the window and the best ask the one with the lowest.
 Storage
 -------
 
-The storage figure counts, in logical bits with 1 Mbit being 2^20 bits, the
-state that sizes a partition: order links, bodies and map positions,
-ownership bitmaps, the order-ID map, the level directory, leaf bitmaps, the
-level pool and the instrument and session tables. Message buffers (ingress
-buffers, egress queues and output FIFOs) and the grand total of every memory
-bit are reported on separate lines by ``make synth``.
+The storage figure is the total of every memory bit of the block at full
+size, in logical bits with 1 Mbit being 2^20 bits. ``make synth`` reports it
+in three groups. The state that sizes a partition holds the order links,
+bodies and map positions, the ownership bitmaps, the order-ID map, the level
+directory, the leaf bitmaps, the level pool and the instrument and session
+tables. The message buffers are the ingress buffers, the egress queues and
+the output FIFOs. The other memories are the small register arrays inside the
+engines.
 
 The instrument and session tables are counted with every register of
 ``ame_trading_ctrl`` and ``ame_session``, as the netlist holds them. The

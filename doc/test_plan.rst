@@ -456,8 +456,8 @@ Features and rules
        ``top::UncrossIcebergRateTest``,
        ``top::FokPassTimeTest``, ``top::SnapshotTimeTest``,
        ``top::ReportLatencyTest``
-   * - Storage of the state that sizes a partition
-     - ``top/test_storage.py::test_partition_storage`` on both builds
+   * - Total storage at full size
+     - ``top/test_storage.py::test_total_storage`` on both builds
 
 Corner cases
 ------------

@@ -154,14 +154,13 @@ engine's output and on the journal port, and the worse of the two is given.
 | Bulk cancels, cycles per cancelled order (mass cancel, filtered mass cancel, session kill, instrument kill), also on sessions of more than 1,000 orders | at most 4 | 4.00 for each, worst gap 4 | yes | `make test` (`BulkCancelRateTest`, `FullSessionBulkRateTest`) |
 | Bulk cancels, cycles per order skipped by a filtered mass cancel | at most 2 (the specification's bound) | 1.03, and 2.40 with one order in each ownership word | yes, no with one order a word | `make test` (`BulkCancelRateTest`, `dv/unit/book` `test_bulk_pace`) |
 | Uncross of a book crossed on all 512 ticks, command to first fill | at most 1,744 (the specification's search bound and 20 cycles) | 1,718 | yes | `make test` (`dv/unit/book` `whole_window`) |
-| Storage of the state that sizes a partition | at most 3 Mbit | 3,075,337 bits (2.933 Mbit) | yes | `make synth` (its storage step, `syn/storage_report.py`) |
-| Message buffers (ingress, egress, output FIFOs) | | 573,670 bits (0.547 Mbit) | | the same |
-| All memory bits | | 3,652,788 bits (3.484 Mbit) | | the same |
+| Total storage at full size, every memory bit | at most 3 Mbit | 3,652,788 bits (3.484 Mbit) | no | `make synth` (its storage step, `syn/storage_report.py`) |
+| Of that, the state that sizes a partition | | 3,075,337 bits (2.933 Mbit) | | the same |
+| Of that, message buffers (ingress, egress, output FIFOs) | | 573,670 bits (0.547 Mbit) | | the same |
 | Line and branch coverage, cover points | at least 90 % | 99.6 % of lines, 97.8 % of branches, 66 of 66 cover points | yes | `make coverage` |
 | Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason | 73 of 73 killed, none waived | yes | `make mutants` |
 
-The grand total of memory bits is above 3 Mbit because the message buffers
-alone take more than 0.5 Mbit. The reduced build holds 3,649,842 memory bits.
+The reduced build holds 3,649,842 memory bits.
 
 Uncross fills, cycles between two fills in the engine, from
 `dv/unit/book/test_uncross.py` in `make test`, after the level-remove drain:
@@ -268,6 +267,13 @@ reason. The tests of a missed figure stay in `make test`, listed in
 that figure alone: they raise `FigureMiss` after all their functional checks
 have passed, and any other failure of them fails.
 
+- The total storage at full size is 3,652,788 bits (3.484 Mbit), above the
+  3 Mbit target (`make synth`, storage step). The state that sizes a
+  partition takes 2.933 Mbit of it. The ingress buffers (8 x 64 messages) and
+  the egress queues (8 x 256 reports) that the requirements size take
+  557,056 bits, so meeting the target needs a smaller order-ID map (it keeps
+  whole keys, 964,608 bits) or level pool, or reports queued in fewer bits,
+  and none of these has been designed.
 - Further fills of a long level that mixes plain orders, icebergs and
   self-trade cancels come up to 5 cycles apart (10 of 64 fills late,
   `MixedLevelRateTest`), after two designs. A self-trade cancel of an iceberg
