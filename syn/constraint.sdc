@@ -55,14 +55,16 @@ set_output_delay -min $io_min_output_delay -clock core_clock {*}$reference [all_
 # datapath's remaining_q, and its last fill price from level_price_q or the
 # sweep's answer_last_fill_q through the select of the fill cycle, since the
 # sweep no longer forms its answer from the datapath's next values. The order
-# map's request is the request register (req_q) of the map channel in
-# ame_match_share, wired straight to the map.
+# map's and the order store's requests are the request registers (req_q and
+# valid_q) of the map and store channels in ame_match_share, wired straight to
+# the two units.
 set registered_inputs {
   ame_level_summary {tob_instr_i* tob_side_i*}
   ame_level_entry {req_i* tob_valid_i* tob_slot_i*}
   ame_match_sweep {stp_group_i*}
   ame_match_order {sweep_rsp_i[110:79] sweep_rsp_i[77:46]}
   ame_order_map {req_valid_i req_i*}
+  ame_order_store {req_valid_i req_i*}
 }
 if {[dict exists $registered_inputs [current_design]]} {
   set ports [get_ports [dict get $registered_inputs [current_design]]]
