@@ -358,10 +358,8 @@ module ame_level_index
       .level_o       (best_level)
   );
 
-  // The walk history covers every queued remove and four levels more
   ame_level_stream #(
-      .NumPending (NumPending),
-      .Kept       (RemoveDepth + 4),
+      .RemoveDepth(RemoveDepth),
       .FeatAuction(FeatAuction)
   ) u_stream (
       .clk_i,
@@ -389,6 +387,9 @@ module ame_level_index
       .pool_rec_i     (pool_rrec),
       .pending_valid_i(pending_valid),
       .pending_key_i  (pending_key),
+      .accept_i       (accept),
+      .accept_op_i    (req_i.op),
+      .accept_key_i   (req_i.key),
       .change_valid_i (leaf_write),
       .change_create_i(create_done),
       .change_key_i   (s2_key),

@@ -13,9 +13,12 @@ module ame_level_stream
   import ame_pkg::*;
 #(
     parameter int unsigned Depth       = 4,
-    parameter int unsigned NumPending  = 2,
-    parameter int unsigned Kept        = 8,
-    parameter bit          FeatAuction = DefFeatAuction
+    parameter int unsigned RemoveDepth = 16,
+    parameter bit          FeatAuction = DefFeatAuction,
+    // A pending key for each queued remove and the two requests in the pipeline, as the level
+    // pipeline gives them, and a walk history that covers every queued remove and four levels more
+    localparam int unsigned NumPending = 2 + RemoveDepth,
+    localparam int unsigned Kept = RemoveDepth + 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -48,9 +51,15 @@ module ame_level_stream
     output level_id_t  pool_level_o,
     input  level_rec_t pool_rec_i,
 
-    // Committed changes on the request channel
+    // Committed changes on the request channel. Pending entry 0 is the request in the stage after
+    // the entry, entry 1 the one in the decide stage, whose change goes out on change_* in that
+    // cycle, and the others the queued removes. A request taken with accept_i is pending from the
+    // next cycle if it creates or removes a level.
     input logic       [NumPending-1:0] pending_valid_i,
     input level_key_t                  pending_key_i   [NumPending],
+    input logic       accept_i,
+    input lx_op_e     accept_op_i,
+    input level_key_t accept_key_i,
     input logic       change_valid_i,
     input logic       change_create_i,
     input level_key_t change_key_i,
@@ -390,62 +399,74 @@ module ame_level_stream
     end
   end
 
-  // The pending keys arrive late from the entry and the pipeline, so the hold compares them in
-  // window words against a per-word answer worked out from flops, with no subtract on their path.
-  // Only the word of a slot moves with the window start.
-  slot_t                      resume_offset [NumWalks];
-  summary_t                   word_ahead    [NumWalks];
-  summary_t                   word_resume   [NumWalks];
-  logic     [   NumPending-1:0] pending_ahead [NumWalks];
+  // A walk holds while a pending change lies ahead of its resume point. The requests pending in
+  // the next cycle are those pending now, less the one that decides now, and the one taken now, so
+  // the hold is worked out a cycle ahead and walk_valid_o comes from flops. It is worked out for
+  // both resume points that the next cycle can have, the one kept and the level popped now, and
+  // the consumer's late pop only selects one. A walk that starts has nothing queued in the next
+  // cycle, so its hold counts from the cycle after.
+  localparam int unsigned Deciding = 1;
+
+  logic       [NumPending:0] next_valid;
+  level_key_t                next_key    [NumPending+1];
+  logic       [NumWalks-1:0] hold_kept;
+  logic       [NumWalks-1:0] hold_popped;
+  logic       [NumWalks-1:0] hold_next;
 
   always_comb begin
+    for (int p = 0; p < NumPending; p++) begin
+      next_valid[p] = pending_valid_i[p] && p != Deciding;
+      next_key[p]   = pending_key_i[p];
+    end
+    next_valid[NumPending] = accept_i && (accept_op_i == LX_CREATE || accept_op_i == LX_REMOVE);
+    next_key[NumPending]   = accept_key_i;
     for (int w = 0; w < NumWalks; w++) begin
-      resume_offset[w] = offset_of(resume_slot_q[w], req_q[w].base[SlotW-1:BitW]);
-      for (int j = 0; j < WindowWords; j++) begin
-        word_resume[w][j] = word_t'(j) - req_q[w].base[SlotW-1:BitW] ==
-            resume_offset[w][SlotW-1:BitW];
-        word_ahead[w][j] = descending_q[w] ?
-            word_t'(j) - req_q[w].base[SlotW-1:BitW] < resume_offset[w][SlotW-1:BitW] :
-            word_t'(j) - req_q[w].base[SlotW-1:BitW] > resume_offset[w][SlotW-1:BitW];
-      end
-      for (int p = 0; p < NumPending; p++) begin
-        logic [BitW-1:0] bit_index;
-        logic            bit_ahead;
-        bit_index = pending_key_i[p].slot[BitW-1:0];
-        if (bit_index == resume_offset[w][BitW-1:0]) begin
-          bit_ahead = resume_inclusive_q[w];
-        end else begin
-          bit_ahead = descending_q[w] ? bit_index < resume_offset[w][BitW-1:0] :
-              bit_index > resume_offset[w][BitW-1:0];
+      hold_kept[w]   = 1'b0;
+      hold_popped[w] = 1'b0;
+      for (int p = 0; p <= NumPending; p++) begin
+        if (next_valid[p] && ahead(resume_all_q[w], resume_inclusive_q[w], descending_q[w],
+                                   req_q[w].base[SlotW-1:BitW], resume_slot_q[w], next_key[p],
+                                   walk_pair_o[w])) begin
+          hold_kept[w] = 1'b1;
         end
-        pending_ahead[w][p] = pending_valid_i[p] &&
-            pending_key_i[p].instrument == req_q[w].instrument &&
-            pending_key_i[p].side == req_q[w].side &&
-            (resume_all_q[w] || word_ahead[w][pending_key_i[p].slot[SlotW-1:BitW]] ||
-             (word_resume[w][pending_key_i[p].slot[SlotW-1:BitW]] && bit_ahead));
+        if (next_valid[p] && ahead(1'b0, 1'b0, descending_q[w], req_q[w].base[SlotW-1:BitW],
+                                   walk_o[w].slot, next_key[p], walk_pair_o[w])) begin
+          hold_popped[w] = 1'b1;
+        end
       end
-      hold[w] = |pending_ahead[w];
+      hold_next[w] = pop[w] && !walk_o[w].last ? hold_popped[w] : hold_kept[w];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold <= '0;
+    end else begin
+      hold <= hold_next;
     end
   end
 
 `ifndef SYNTHESIS
-  // The same hold through the slot offsets, as the restart works it out
-  logic [NumWalks-1:0] hold_by_offset;
+  // The same hold from the requests pending now
+  logic [NumWalks-1:0] hold_now;
 
   always_comb begin
     for (int w = 0; w < NumWalks; w++) begin
-      hold_by_offset[w] = 1'b0;
+      hold_now[w] = 1'b0;
       for (int p = 0; p < NumPending; p++) begin
         if (pending_valid_i[p] && ahead(resume_all_q[w], resume_inclusive_q[w], descending_q[w],
                                         req_q[w].base[SlotW-1:BitW], resume_slot_q[w],
                                         pending_key_i[p], walk_pair_o[w])) begin
-          hold_by_offset[w] = 1'b1;
+          hold_now[w] = 1'b1;
         end
       end
     end
   end
 
-  `AME_ASSERT(HoldByWord_A, hold == hold_by_offset, clk_i, rst_ni)
+  for (genvar w = 0; w < NumWalks; w++) begin : g_hold_check
+    `AME_ASSERT(HoldAhead_A, !$past(walk_start_i[w]) |-> hold[w] == hold_now[w], clk_i, rst_ni)
+    `AME_ASSERT(NothingAfterStart_A, $past(walk_start_i[w]) |-> !walk_valid_o[w], clk_i, rst_ni)
+  end
 `endif
 
   // Walks
