@@ -15,8 +15,8 @@ MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
 
 export TMPDIR := /tmp
 
-.PHONY: venv lint test coverage elab mutants synth synth-unit synth-glue pnr pnr-report timing-model sta-top \
-  netlist-reset netlist-test formal clean
+.PHONY: venv lint test coverage elab unit-params mutants synth synth-unit synth-glue pnr pnr-report \
+  timing-model sta-top netlist-reset netlist-test formal clean
 
 venv: $(VENV)/.installed
 
@@ -67,8 +67,10 @@ test: venv
 coverage: venv
 	AME_BUILD=$(abspath $(BUILD)) $(VENV)/bin/python dv/coverage_report.py --min 90
 
-# Elaboration fails on any latch, logic loop, undriven or multiply driven net
-elab:
+# Elaboration fails on any latch, logic loop, undriven or multiply driven net,
+# and on a layout unit built with other parameters than the default build
+# gives it (make unit-params)
+elab: unit-params
 	@test -n "$(BUILDS)" || { echo "elab: no build list in rtl/"; exit 1; }
 	@mkdir -p $(BUILD)/elab
 	@set -e; for list in $(BUILDS); do \
@@ -89,6 +91,14 @@ elab:
 	     check -assert; write_json $(BUILD)/elab/$$name-macros.json"; \
 	  $(PYTHON) syn/elab_check.py $(BUILD)/elab/$$name-macros.json; \
 	done
+
+# Every layout unit of syn/config.mk, and AME_UNIT if named, is elaborated
+# alone with its defaults and AME_PARAMS_<unit>, as the flow builds it, and its
+# parameters compared with those of every instance of it in the default build.
+# make synth-unit, pnr and sta-top run this first.
+unit-params:
+	$(PYTHON) syn/unit_params.py --slang $(SLANG) --config syn/config.mk --file-list rtl/ame_default.f \
+	  --include rtl --top $(TOP) --macros $(MACRO_MODELS) $(if $(AME_UNIT),--unit $(AME_UNIT))
 
 mutants: venv
 	MUTANT_OUT=$(abspath $(BUILD))/mutants PYTEST=$(abspath $(VENV))/bin/pytest bash dv/mutants/run.sh
@@ -131,7 +141,7 @@ $(SYNTH_TARGETS): synth-%:
 
 # One layout unit through the flow's synthesis step, in the variant that make
 # pnr continues from, with its cells and its setup timing at the unit's ports
-synth-unit:
+synth-unit: unit-params
 	@test -n "$(AME_UNIT)" || { echo "synth-unit: name the unit with AME_UNIT="; exit 1; }
 	$(MAKE) -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(CURDIR)/$(BUILD)/orfs FLOW_VARIANT=$(AME_UNIT) AME_UNIT=$(AME_UNIT) synth
@@ -164,7 +174,7 @@ AME_UNIT ?=
 PNR_UNITS = $(or $(AME_UNIT),$(shell $(MAKE) -s --no-print-directory -f syn/config.mk \
   --eval 'pnr-units: ; @echo $$(AME_PNR_UNITS)' pnr-units))
 
-pnr:
+pnr: unit-params
 	@failed=""; for unit in $(PNR_UNITS); do \
 	  echo "pnr $$unit"; \
 	  $(MAKE) -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
@@ -204,7 +214,7 @@ timing-model:
 	  RUN_SCRIPT=$(CURDIR)/syn/timing_model.tcl RUN_LOG_NAME_STEM=timing_model run
 	@ls $(MODEL_HOME)/$(AME_UNIT)/$(AME_UNIT)_WC.lib $(MODEL_HOME)/$(AME_UNIT)/$(AME_UNIT)_BC.lib
 
-sta-top:
+sta-top: unit-params
 	$(MAKE) synth-glue AME_UNIT=ame_top
 	@echo "sta-top with the flow's WC and BC libraries"
 	@STA_WC_LIBS="$(call flow_variable,WC_LIB_FILES)" STA_BC_LIBS="$(call flow_variable,BC_LIB_FILES)" \

@@ -79,8 +79,9 @@ endif
 
 # A unit is built with its own default parameters. Every unit's defaults
 # are the values ame_top passes it in the default build, because the feature
-# parameters default to the build list's own options. A unit that differs
-# names its values in AME_PARAMS_<unit> as name value pairs.
+# parameters default to the build list's own options and sizes are derived in
+# the unit as its parent derives them. A unit that differs names its values in
+# AME_PARAMS_<unit> as name value pairs. make unit-params checks both.
 export VERILOG_TOP_PARAMS = $(AME_PARAMS_$(AME_UNIT))
 
 # Corners
