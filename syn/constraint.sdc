@@ -16,16 +16,29 @@ set io_max_delay [expr {0.4 * $clock_period}]
 set io_min_input_delay 20
 set io_min_output_delay 0
 
-# A unit's ports are timed from the clock pin of one of its own flops. The
-# neighbours sit on the same clock tree, so the delays then move with the
-# tree's insertion delay at each corner. Timed from the ideal clock, every
-# input would need about 180 ps of hold buffers at the slow corner.
+# Every port is timed from the clock as it reaches the units' flops, because
+# the units' neighbours and the block's external drivers and receivers are
+# all clocked at that insertion delay. A unit's ports are timed from the clock
+# pin of one of its own flops, so the delays move with its tree at each
+# corner. Timed from the ideal clock, every input would need about 180 ps of
+# hold buffers at the slow corner. The reference is a standard-cell flop,
+# never a macro, because a macro's clock pin sits at the end of a long branch
+# of the tree and its insertion delay would be charged to every port.
+#
+# The ports of ame_top are timed from io_clock, the virtual clock of the
+# block's external drivers and receivers, whose latency is the units'
+# insertion delay: zero here, where every flop of the block is clocked at the
+# ideal edge, and the middle of the units' clock trees at each corner in make
+# sta-top (syn/sta_top.tcl). Clocking those external flops at the units'
+# insertion delay is an integration requirement of the block
+# (doc/physical_design.rst).
 set top [expr {[current_design] eq "ame_top"}]
-# The reference is a standard-cell flop, never a macro, because a macro's
-# clock pin sits at the end of a long branch of the tree and its insertion
-# delay would be charged to every port.
 set reference {}
-if {!$top} {
+if {$top} {
+  create_clock -name io_clock -period $clock_period
+  set port_clock io_clock
+} else {
+  set port_clock core_clock
   foreach pin [all_registers -edge_triggered -clock_pins] {
     if {![string match fakeram* [get_property [get_cells -of_objects $pin] ref_name]]} {
       set reference [list -reference_pin $pin]
@@ -36,10 +49,10 @@ if {!$top} {
 
 # Inputs and outputs
 set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_ni]]
-set_input_delay -max $io_max_delay -clock core_clock {*}$reference $data_inputs
-set_input_delay -min $io_min_input_delay -clock core_clock {*}$reference $data_inputs
-set_output_delay -max $io_max_delay -clock core_clock {*}$reference [all_outputs]
-set_output_delay -min $io_min_output_delay -clock core_clock {*}$reference [all_outputs]
+set_input_delay -max $io_max_delay -clock $port_clock {*}$reference $data_inputs
+set_input_delay -min $io_min_input_delay -clock $port_clock {*}$reference $data_inputs
+set_output_delay -max $io_max_delay -clock $port_clock {*}$reference [all_outputs]
+set_output_delay -min $io_min_output_delay -clock $port_clock {*}$reference [all_outputs]
 
 # Registered neighbours
 # An input listed here is driven by a flop of the neighbouring unit through at
@@ -98,8 +111,8 @@ dict set path_arrival capture [expr {max([dict get $path_arrival response] + 52.
 dict set path_arrival got [expr {max([dict get $path_arrival response_valid] + 156.0, 377.9) + $wire_margin}]
 dict set path_arrival pending [expr {92.2 + $wire_margin}]
 
-# Level stream clock to walk_o 570.2 ps
-dict set path_arrival walk [expr {570.2 + $wire_margin}]
+# Level stream clock to walk_o 551.3 ps
+dict set path_arrival walk [expr {551.3 + $wire_margin}]
 
 # Sweep store_rsp_i to store_req_o 1297.7 ps, store_got_i 1194.4 ps,
 # store_pending_i 779.0 ps, walk_i 1101.1 ps and its own flops 1503.8 ps, in

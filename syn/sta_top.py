@@ -33,6 +33,25 @@ def find_models(folders, unit, layout):
     return None
 
 
+def clock_tree(model):
+    """Return the earliest and latest rising clock tree path of a model's clk_i, in ps.
+
+    write_timing_model gives them as min_clock_tree_path and
+    max_clock_tree_path arcs on the clock pin.
+    """
+    text = model.read_text()
+    unit = re.search(r'time_unit\s*:\s*"1(ps|ns)"', text)
+    pin = re.search(r'pin\("?clk_i"?\)\s*\{(.*?)\n    \}', text, re.S)
+    if unit is None or pin is None:
+        raise ValueError(f"{model.name}: no time unit or no clk_i")
+    paths = dict(re.findall(r"timing_type : (min|max)_clock_tree_path;\s*cell_rise\(scalar\) \{\s*"
+                            r'values\("([-0-9.eE+]+)"\)', pin.group(1)))
+    if set(paths) != {"min", "max"}:
+        raise ValueError(f"{model.name}: no clock tree paths on clk_i")
+    scale = 1000.0 if unit.group(1) == "ns" else 1.0
+    return float(paths["min"]) * scale, float(paths["max"]) * scale
+
+
 def strip_parameters(source, target):
     """Write the glue netlist without the parameter overrides of the unit instances.
 
@@ -47,13 +66,26 @@ def strip_parameters(source, target):
 
 def read_report(path):
     """Read the figures that syn/sta_top.tcl writes, failing on any line it cannot read."""
-    slacks, named, worst, arcs = {}, {}, [], None
+    slacks, named, worst, arcs, ports = {}, {}, [], None, {}
     for line in path.read_text().splitlines():
+        port_clock = re.fullmatch(r"port clock (\d+) wrong (\d+) ?(.*)", line)
+        latency = re.fullmatch(r"io latency (WC|BC) (none|-?[0-9.]+) units (.*)", line)
+        port_hold = re.fullmatch(r"port hold (inputs|outputs) (WC|BC) (none|-?[0-9.]+)(?: (.*))?", line)
         margin = re.fullmatch(r"margin arcs (\d+)", line)
         slack = re.fullmatch(r"(WC|BC) (setup|hold) (-?[0-9.]+)", line)
         path_line = re.fullmatch(r"path (\w+) (WC|BC) setup (none|-?[0-9.]+)(?: (.*))?", line)
         worst_line = re.fullmatch(r"worst (\d+) (WC|BC) (-?[0-9.]+) (.*)", line)
-        if margin:
+        if port_clock:
+            ports["clock"] = (int(port_clock.group(1)), int(port_clock.group(2)), port_clock.group(3))
+        elif latency:
+            value = latency.group(2)
+            ports[("latency", latency.group(1))] = (None if value == "none" else float(value),
+                                                   latency.group(3).replace(",", ", "))
+        elif port_hold:
+            value = port_hold.group(3)
+            ports[(port_hold.group(1), port_hold.group(2))] = (
+                None if value == "none" else float(value), port_hold.group(4) or "")
+        elif margin:
             arcs = int(margin.group(1))
         elif slack:
             slacks[(slack.group(1), slack.group(2))] = float(slack.group(3))
@@ -66,11 +98,14 @@ def read_report(path):
         else:
             raise ValueError(f"{path.name}: cannot read '{line}'")
     missing = ["margin arcs"] if arcs is None else []
+    missing += ["port clock"] if "clock" not in ports else []
+    missing += [f"{k} {c}" for c in CORNERS for k in ("latency", "inputs", "outputs")
+                if (k, c) not in ports]
     missing += [f"{c} {k}" for c in CORNERS for k in ("setup", "hold") if (c, k) not in slacks]
     missing += [f"path {n} {c}" for n in NAMED_PATHS for c in CORNERS if (n, c) not in named]
     if missing:
         raise ValueError(f"{path.name} has no {', '.join(missing)}")
-    return slacks, named, worst, arcs
+    return slacks, named, worst, arcs, ports
 
 
 def main():
@@ -88,6 +123,7 @@ def main():
     # Layouts and models
     faults = {}
     models = []
+    trees = []
     print(f"{'Unit':<22} Layout")
     for unit in args.units:
         layout = find_layout(args.work, unit)
@@ -101,6 +137,11 @@ def main():
         else:
             state = str(layout)
             models += [unit, *map(str, found)]
+            try:
+                for corner, model in zip(CORNERS, found):
+                    trees += [unit, corner, *(f"{delay:.1f}" for delay in clock_tree(model))]
+            except (OSError, ValueError) as error:
+                faults.setdefault("models without a clock tree", []).append(f"{unit} ({error})")
         print(f"{unit:<22} {state}")
 
     # OpenSTA run
@@ -110,7 +151,8 @@ def main():
         sys.exit(f"sta-top: no unit instance found in {args.netlist}")
     report = args.out / "sta_top.rpt"
     report.unlink(missing_ok=True)
-    environment = dict(os.environ, STA_MODELS=" ".join(models), STA_NETLIST=str(netlist),
+    environment = dict(os.environ, STA_MODELS=" ".join(models), STA_CLOCK_TREES=" ".join(trees),
+                       STA_NETLIST=str(netlist),
                        STA_SDC=str(args.sdc), STA_WIRE_MARGIN=str(args.margin),
                        STA_REPORT=str(report))
     script = Path(__file__).with_name("sta_top.tcl")
@@ -126,9 +168,35 @@ def main():
     for instance, port in re.findall(r"Warning 201: .*instance (\S+)\s+port (\S+) not found", log_text):
         faults.setdefault("glue pins missing from a model", []).append(f"{instance}/{port}")
     try:
-        slacks, named, worst, arcs = read_report(report)
+        slacks, named, worst, arcs, ports = read_report(report)
     except (OSError, ValueError) as error:
         sys.exit(f"sta-top: {error}")
+
+    # Block ports
+    # The top's data ports are timed from io_clock, whose latency at each
+    # corner is the units' clock insertion delay, as the units' own ports are.
+    total, wrong, examples = ports["clock"]
+    print(f"\nBlock ports: {total - wrong} of {total} data ports timed from io_clock")
+    if wrong or not total:
+        faults.setdefault("block ports not timed from io_clock", []).append(
+            f"{wrong} of {total}" + (f", such as {examples}" if examples else ""))
+    for corner in CORNERS:
+        latency, units = ports[("latency", corner)]
+        if latency is None:
+            print(f"{corner} io_clock latency not found, the units on the ports are {units}")
+            faults.setdefault("io_clock latency without a model of every unit on the ports",
+                              []).append(corner)
+        else:
+            print(f"{corner} io_clock latency {latency:.1f} ps, the middle of the clock trees of {units}")
+        for side in ("inputs", "outputs"):
+            slack, text = ports[(side, corner)]
+            shown = "not timed" if slack is None else f"{slack:+.1f}"
+            way = "from" if side == "inputs" else "to"
+            print(f"{corner} hold {way} the block's {side} {shown} {text}".rstrip())
+            if slack is None:
+                faults.setdefault("block port paths not timed", []).append(f"{side} {corner}")
+            elif slack < 0:
+                faults.setdefault("negative slack", []).append(f"block {side} {corner} hold")
 
     # Figures
     print(f"\nWire margin {args.margin:.0f} ps on {arcs} net arcs at unit pins, slack in ps")

@@ -29,7 +29,78 @@ read_sdc $env(STA_SDC)
 # which took about 90 ps off each unit's launch and put it on its capture.
 # The top has no tree of its own, so this assumes a top-level tree balanced
 # to the units' clock pins.
-set_propagated_clock [all_clocks]
+set_propagated_clock [get_clocks core_clock]
+
+# Block ports
+# The block's external drivers and receivers are clocked at the units' clock
+# insertion delay, as every unit's own port delays assume (an integration
+# requirement, doc/physical_design.rst). The SDC times the top's data ports
+# from the virtual clock io_clock, and its latency at each corner is the
+# middle of the clock tree paths of the units on those ports, from their
+# models (STA_CLOCK_TREES, unit, corner, earliest and latest in ps).
+set data_ports [concat [delete_from_list [all_inputs -no_clocks] [get_ports rst_ni]] [all_outputs]]
+
+# Every data port must have its minimum and maximum delays from io_clock and
+# from no other clock or pin, as the SDC writes them back.
+set written [file join [file dirname $env(STA_REPORT)] top_ports.sdc]
+write_sdc -no_timestamp $written
+set kinds [dict create]
+set clocks [dict create]
+set stream [open $written]
+foreach line [split [read $stream] \n] {
+  if {[regexp {^set_(?:in|out)put_delay \S+ -clock \[get_clocks \{(\S+)\}\] (.*)\[get_ports \{(.+)\}\]$} \
+         $line -> clock options port]} {
+    set both [expr {![string match "*-min *" $options] && ![string match "*-max *" $options]}]
+    foreach min_max {min max} {
+      if {$both || [string match "*-$min_max *" $options]} {
+        dict lappend kinds $port $min_max
+      }
+    }
+    dict lappend clocks $port [expr {[string match *-reference_pin* $options] ? "a pin" : $clock}]
+  }
+}
+close $stream
+set wrong {}
+foreach port $data_ports {
+  set name [get_full_name $port]
+  set kind [expr {[dict exists $kinds $name] ? [lsort -unique [dict get $kinds $name]] : {}}]
+  set from [expr {[dict exists $clocks $name] ? [lsort -unique [dict get $clocks $name]] : {}}]
+  if {$kind ne {max min} || $from ne {io_clock}} {
+    lappend wrong "$name from [expr {$from eq {} ? "nothing" : [join $from { and }]}]"
+  }
+}
+puts $report "port clock [llength $data_ports] wrong [llength $wrong] [join [lrange $wrong 0 2] {, }]"
+
+# Units on the nets of the data ports, and their clock trees
+set port_units {}
+foreach net [get_nets -quiet [lmap port $data_ports {get_full_name $port}]] {
+  foreach pin [get_pins -quiet -of_objects $net] {
+    set name [get_property [get_cells -of_objects $pin] ref_name]
+    if {[string match ame_* $name]} {
+      lappend port_units $name
+    }
+  }
+}
+set port_units [lsort -unique $port_units]
+set trees [dict create]
+foreach {unit corner earliest latest} $env(STA_CLOCK_TREES) {
+  dict set trees $unit $corner [list $earliest $latest]
+}
+proc io_latency {corner} {
+  global port_units trees
+  set bounds {}
+  foreach unit $port_units {
+    if {![dict exists $trees $unit $corner]} {
+      return none
+    }
+    lappend bounds {*}[dict get $trees $unit $corner]
+  }
+  if {$bounds eq {}} {
+    return none
+  }
+  set bounds [lsort -real $bounds]
+  return [format %.1f [expr {([lindex $bounds 0] + [lindex $bounds end]) / 2.0}]]
+}
 
 # Wire margin
 # Every top-level net that touches a unit pin gets the margin from its
@@ -80,15 +151,8 @@ dict for {name unit} $modelled {
 }
 puts $report "margin arcs $arcs"
 
-# Worst slack
 proc ps {seconds} {
   format %.1f [sta::time_sta_ui $seconds]
-}
-
-foreach corner {WC BC} {
-  set scene [sta::find_scene $corner]
-  puts $report "$corner setup [ps [sta::worst_slack_scene $scene max]]"
-  puts $report "$corner hold [ps [sta::worst_slack_scene $scene min]]"
 }
 
 # Units along a path, in order, each named once per visit. The glue is
@@ -138,8 +202,36 @@ set named [dict create \
     -through [unit_pins ame_match_sweep store_req_o*] \
     -to [unit_pins ame_match_share path_store_req_i*]]]
 
-dict for {name options} $named {
-  foreach corner {WC BC} {
+# Each corner in turn, because the io_clock latency of a corner holds for
+# the figures of that corner only. A search frees the path ends of the one
+# before, so each path is described as soon as it is found.
+set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_ni]]
+set across {}
+foreach corner {WC BC} {
+  set latency [io_latency $corner]
+  if {$latency ne "none" && [get_clocks -quiet io_clock] ne {}} {
+    set_clock_latency $latency [get_clocks io_clock]
+  }
+  puts $report "io latency $corner $latency units [join $port_units ,]"
+
+  # Worst slack
+  set scene [sta::find_scene $corner]
+  puts $report "$corner setup [ps [sta::worst_slack_scene $scene max]]"
+  puts $report "$corner hold [ps [sta::worst_slack_scene $scene min]]"
+
+  # Hold from the block's inputs and to its outputs
+  foreach {side options} [list inputs [list -from $data_inputs] outputs [list -to [all_outputs]]] {
+    set ends [find_timing_paths -path_delay min -scenes $corner -sort_by_slack {*}$options]
+    if {$ends eq {}} {
+      puts $report "port hold $side $corner none"
+    } else {
+      set end [lindex $ends 0]
+      puts $report "port hold $side $corner [ps [$end slack]] [describe $end]"
+    }
+  }
+
+  # Named paths
+  dict for {name options} $named {
     set ends {}
     if {{} ni $options} {
       set ends [find_timing_paths -path_delay max -scenes $corner {*}$options]
@@ -151,13 +243,8 @@ dict for {name options} $named {
       puts $report "path $name $corner setup [ps [$end slack]] [describe $end]"
     }
   }
-}
 
-# Worst paths across units
-# A search frees the path ends of the one before, so each path is described
-# as soon as it is found.
-set across {}
-foreach corner {WC BC} {
+  # Worst paths across units
   foreach end [find_timing_paths -path_delay max -scenes $corner -group_path_count 200 \
                  -endpoint_path_count 1 -sort_by_slack] {
     if {[path_units [[$end path] pins]] ne {}} {
