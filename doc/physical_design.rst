@@ -22,6 +22,20 @@ inside ``ame_level_entry``. ``ame_match_orders`` and ``ame_match_command`` are
 not parts themselves, because their own parts are listed, so their logic
 counts with the glue.
 
+A unit is built alone with its own default parameters and those named in
+``AME_PARAMS_<unit>`` of ``syn/config.mk``. Every unit's defaults are the
+values that the default build gives it, derived the way its parent derives
+them (``ame_level_stream`` takes its pending keys and walk history from
+``RemoveDepth``, as ``ame_level_index`` does), so no ``AME_PARAMS_`` is set.
+``make unit-params`` (``syn/unit_params.py``) has slang elaborate the default
+build with ``ame_top`` and every layout unit as further tops, with the
+overrides as the flow passes them, and fails on any parameter of an instance
+under ``ame_top`` that differs from the unit built alone, on a unit with no
+instance, and on output it cannot read. ``make elab`` runs it, so CI does,
+and ``make synth-unit``, ``make pnr`` and ``make sta-top`` run it before the
+flow. ``make sta-top`` relies on it, because it drops the glue's parameter
+overrides and times each unit by its model.
+
 The logic placed directly in ``ame_top``, ``ame_level_index`` and
 ``ame_match`` around the laid-out parts is the glue. In the level index it is
 one AND gate, which grants the level stream its leaf read. In the book engine
@@ -41,6 +55,22 @@ taken from the clock pin of one of the unit's own standard-cell flip-flops, so
 they follow the clock tree at each corner. The reference pin is never a
 macro's, because a macro at the end of a long clock branch would charge its
 insertion delay to every port.
+
+Each unit closes hold against that reference, so every driver of its inputs
+and every receiver of its outputs must be clocked at the same insertion delay
+as its own flip-flops. Inside the block the neighbours are other units on the
+same tree. The block's inputs go straight to ``ame_ingress``, ``ame_regs``,
+``ame_sequencer``, ``ame_egress`` and ``ame_journal``, and its outputs come
+straight from four of them, with no flip-flop of the glue on the way. It is
+therefore an integration requirement of the block that the flip-flops that
+drive its inputs and take its outputs are clocked at the units' clock
+insertion delay: the clock reaches them when it reaches the units'
+flip-flops. ``syn/constraint.sdc`` times the
+ports of ``ame_top`` from ``io_clock``, a virtual clock of those external
+flip-flops with the same period, with the same delays as a unit's ports.
+Its latency is that insertion delay, which is zero in a synthesis of the
+whole top with an ideal clock, and which ``make sta-top`` takes at each corner
+from the units' timing models.
 
 .. list-table:: Port budgets in ``syn/constraint.sdc``
    :header-rows: 1
@@ -103,18 +133,18 @@ measured delays instead.
      - 192.2
      - 2,307.8
    * - ``ame_level_stream`` ``walk_o`` to sweep ``walk_i``
-     - 570.2
-     - 670.2
-     - 1,829.8
+     - 551.3
+     - 651.3
+     - 1,848.7
    * - sweep ``store_req_o``, ``store_push_o`` and ``store_capture_o`` to the
        share's engine 0 request, push and capture
-     - 1,771.3, of which 1,101.1 from ``walk_i``
-     - 1,871.3
-     - 628.7
+     - 1,752.4, of which 1,101.1 from ``walk_i``
+     - 1,852.4
+     - 647.6
    * - share ``store_push_o`` to ``ame_match_unlink`` ``store_push_i``
-     - 1,946.7, of which 75.4 in the share
-     - 2,046.7
-     - 453.3
+     - 1,927.8, of which 75.4 in the share
+     - 2,027.8
+     - 472.2
 
 The order store, share and level stream delays were measured with
 ``syn/port_delays.tcl`` on the netlists of ``make synth-unit``, and the
@@ -122,7 +152,7 @@ sweep's on its routed layout, where they came out 60 to 172 ps longer than in
 its netlist. The 100 ps wire margin at the outputs of the units measured on
 their netlists must therefore also cover what their delays grow by in layout.
 The sweep's self-trade groups come straight from the control unit's
-``stp_group_q``, so they have the 15 % budget. The whole loop leaves 543.0 ps
+``stp_group_q``, so they have the 15 % budget. The whole loop leaves 561.9 ps
 at the share's request register.
 
 Layout settings
@@ -196,6 +226,17 @@ the glue (the reset synchronizer among them) sit at the clock root, about
 one unit tree earlier than the units' flops, which is pessimistic for hold
 from them and optimistic for setup from them.
 
+The block's ports are timed from ``io_clock``, whose latency ``make sta-top``
+sets at each corner to the units' clock insertion delay, the integration
+requirement of the port budgets above. A model gives its unit's earliest and
+latest clock tree path from ``clk_i`` to a flip-flop
+(``min_clock_tree_path`` and ``max_clock_tree_path`` arcs), and the latency
+is the middle between the earliest and the latest of those of the units on
+the nets of the block's data ports (``ame_ingress``, ``ame_regs``,
+``ame_sequencer``, ``ame_egress`` and ``ame_journal``), so that it is as near
+as one figure can be to the reference flip-flop of each. Each corner is timed
+in turn with its own latency.
+
 A unit laid out before the final step wrote models gets them with
 ``make timing-model AME_UNIT=<unit>``, which reads ``6_final.odb``,
 ``6_final.sdc`` and ``6_final.spef`` and gives the same models as the final
@@ -224,11 +265,15 @@ with no wire beyond the margin.
 The sta-top report
 ~~~~~~~~~~~~~~~~~~
 
-The run prints the layout that each unit was taken from, the worst setup
-and hold slack at each corner, three named paths and the ten worst setup
-paths that start or end in a unit, each with the units it passes. The
-report is written to ``$(BUILD)/sta_top/sta_top.rpt`` and the OpenSTA log
-beside it.
+The run prints the layout that each unit was taken from, how many of the
+block's data ports are timed from ``io_clock``, the ``io_clock`` latency at
+each corner with the units it was taken from, the worst hold slack from the
+block's inputs and to its outputs at each corner, the worst setup and hold
+slack at each corner, three named paths and the ten worst setup paths that
+start or end in a unit, each with the units it passes. The report is written
+to ``$(BUILD)/sta_top/sta_top.rpt`` and the OpenSTA log beside it. The
+port delays are read back from the SDC as OpenSTA writes it
+(``$(BUILD)/sta_top/top_ports.sdc``).
 
 .. list-table::
    :header-rows: 1
@@ -250,9 +295,13 @@ beside it.
 The target fails on negative slack at either corner, on a named path that
 could not be timed, on a unit without a layout, on a layout without models
 as new as its database, on a pin of the glue that a model lacks (a layout
-of other RTL), and on a report line it cannot read. A unit without
-a model is linked as a black box, whose pins OpenSTA cannot time, so every
-path into or out of it is missing from the figures until its model exists.
+of other RTL), on a report line it cannot read, and on the block's ports: a
+data port whose minimum or maximum delay is not from ``io_clock``, a unit on
+the ports without a model or clock tree to take the latency from, and hold
+from the block's inputs or to its outputs that could not be timed. A unit
+without a model is linked as a black box, whose pins OpenSTA cannot time, so
+every path into or out of it is missing from the figures until its model
+exists.
 
 Status of sta-top
 ~~~~~~~~~~~~~~~~~
@@ -260,7 +309,11 @@ Status of sta-top
 ``make sta-top`` was brought up on four small units laid out for it, whose
 boundaries with each other are timed. The other 26 units of
 ``AME_PNR_UNITS`` had no layout with models, so the run fails on them and
-none of the named paths has been timed on layouts yet.
+none of the named paths has been timed on layouts yet. Those four units do
+not include any of the five on the block's ports, so the ``io_clock``
+latency and the hold at the block's ports have not been timed on layouts
+either, and the run fails on that as well. On this tree's glue all 1,502 data
+ports of ``ame_top`` are timed from ``io_clock``.
 
 .. list-table::
    :header-rows: 1
@@ -349,6 +402,24 @@ the top of book as the remove enters, reading the registers of every pair from
 request, takes the unit from 3,130 to 5,595 cells. Its request input comes
 from the head register of the match engine's level channel and the top of book
 from the summary unit's registers, so these inputs have the 15 % budget.
+
+The level stream's hold
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A walk of ``ame_level_stream`` holds ``walk_valid_o`` low while a create or
+remove of a level ahead of its resume point is on its way: in either of the
+two stages after the level index's entry or among the 16 queued removes, 18
+keys in all. Compared at the ports, those keys took 787.2 ps to
+``walk_valid_o`` against the 500 ps between the two port budgets, so the hold
+is a flip-flop worked out a cycle ahead. The requests pending in the next
+cycle are those pending now, less the one in the decide stage, and the request
+the index takes now (``accept_i``, ``accept_op_i`` and ``accept_key_i``), so
+each walk compares those keys against both resume points that the next cycle
+can have, the one it keeps and the level popped now, and the consumer's pop
+only selects one. A walk that starts has nothing queued in the next cycle, so
+its hold counts from the cycle after. ``walk_valid_o`` then comes from
+flip-flops, and the pending keys end at the hold register. An assertion checks
+the hold against the pending keys in every simulation.
 
 The sequencer's port view
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -94,7 +94,8 @@ make lint elab test formal coverage mutants
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the default build (`rtl/ame_default.f`) and on the build with all four options removed (`rtl/ame_reduced.f`), each with the behavioural and the macro branch of the RAM wrapper |
-| `elab` | Yosys reads both builds and fails on any latch, loop, undriven or multiply driven net |
+| `elab` | Yosys reads both builds and fails on any latch, loop, undriven or multiply driven net, after `unit-params` |
+| `unit-params` | slang elaborates every layout unit alone with its defaults and `AME_PARAMS_<unit>` of `syn/config.mk`, as the flow builds it, and fails on any parameter that differs from an instance of the unit in the default build (`syn/unit_params.py`); `synth-unit`, `pnr` and `sta-top` run it first |
 | `test` | the unit testbenches in `dv/unit`, the reference model's own tests in `dv/model` and the top-level suite in `dv/top`, once, on coverage builds, on fixed seeds, with assertions on and random initial state, and the random top-level tests also on power-up seeds 2 and 3 (`COVERAGE=0` for plain builds) |
 | `formal` | bounded proofs in SymbiYosys of the sequencer's release order, the free list, the level lists under a harness that replays the engines' requests, and the level lists under the rest, unlink and sweep engines (`formal/`) |
 | `coverage` | the line, branch and cover-point report of the data that `make test` wrote, gated at 90 % (`dv/coverage_report.py`, waivers with reasons in `dv/coverage_waivers.txt`), failing on missing, partial or stale data |
@@ -105,7 +106,7 @@ make lint elab test formal coverage mutants
 | `pnr` | the stock OpenROAD flow to layout, unit by unit (`AME_UNIT=` one unit), writing each unit's timing models at the end, outside CI |
 | `pnr-report` | one table of the laid-out units from the flow's reports (`syn/pnr_report.py`), failing on a missing report or unit |
 | `timing-model` | the timing models of a unit already laid out (`AME_UNIT=`, `PNR_WORK=` for the flow folder), outside CI |
-| `sta-top` | the whole block timed in OpenSTA from the glue netlist and every unit's timing model, at both corners with 100 ps per boundary wire, failing on negative slack or a unit without a layout, outside CI |
+| `sta-top` | the whole block timed in OpenSTA from the glue netlist and every unit's timing model, at both corners with 100 ps per boundary wire and the block's ports timed from the units' clock insertion delay, failing on negative slack, a unit without a layout or a block port timed from another clock, outside CI |
 | `netlist-reset` | the synthesized default netlist in Icarus from unknown values, checking that every control output is known through reset and initialisation, outside CI |
 | `netlist-test` | a short `RandomTest` on the synthesized default netlist with the cell models, outside CI |
 
@@ -198,7 +199,10 @@ of the level index (`ame_level_dir`, `ame_level_pool`, `ame_level_stream`,
 maximum delay of 40 % of the 2,500 ps period for the neighbour and the wire,
 15 % for an input driven from a register, and measured arrivals on the order
 store answer path, with the neighbour's clock-to-output as the minimum delay
-(`doc/physical_design.rst`).
+(`doc/physical_design.rst`). Every unit is built with the parameters that the
+default build gives it, which `make unit-params` checks. The flip-flops that
+drive the block's inputs and take its outputs must be clocked at the units'
+clock insertion delay, from which the block's ports are timed.
 
 The table gives every unit with a finished layout whose RTL and constraints
 have not changed since, from `make pnr-report` (slack in ps, WC the slow and
@@ -250,7 +254,7 @@ tree, against their port budgets, with no wires and no clock tree:
 | ame_match_order | 6,189 | +18.9 ps |
 | ame_match_unlink | 32,059 | +26.9 ps |
 | ame_match_uncross | 35,465 | +231.9 ps |
-| ame_level_stream | 18,231 | -5.9 ps |
+| ame_level_stream | 28,121 | +13.4 ps |
 | ame_level_dir | 9,233 | +890.0 ps |
 | ame_level_leaf | 2,676 | +286.8 ps |
 | ame_level_entry | 6,082 | +44.2 ps |
@@ -281,8 +285,6 @@ reason. The failing tests stay in `make test` as expected failures, listed in
   side has one store read out, and an unread iceberg at the head needs its
   main record and then its extension. A read-ahead of two orders per side with
   two reads out would be needed.
-- `ame_level_stream` misses setup after synthesis by 5.9 ps, from
-  `pending_key_i` to `walk_valid_o`, after two designs of that compare.
 - The bound of a bulk cancel keeps 2 cycles per ownership word for a session
   spread thinly over the handles. A session with one order in each ownership
   word takes 2.40 cycles per skipped order, because every order needs a find.
