@@ -473,7 +473,7 @@ module ame_match_bulk
         emit_oc_o.last     = !is_event_i;
         if (!is_event_i) begin
           emit_oc_o.clordid    = msg_i.clordid;
-          emit_oc_o.instrument = filter_instr;
+          emit_oc_o.instrument = msg_i.instrument;
           emit_oc_o.side       = msg_i.side;
         end
         if (drained && (kill_q || out_free_i)) begin

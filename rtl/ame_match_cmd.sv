@@ -220,7 +220,7 @@ module ame_match_cmd
     done_o               = 1'b0;
     emit_o               = 1'b0;
     emit_oc_o            = '0;
-    emit_oc_o.instrument = instr_t'(event_i.instrument);
+    emit_oc_o.instrument = event_i.instrument;
     emit_oc_o.last       = 1'b1;
     lx_push_o            = 1'b0;
     lx_capture_o         = 1'b0;
@@ -306,7 +306,7 @@ module ame_match_cmd
       CM_END: begin
         emit_o               = out_free_i;
         emit_oc_o.kind       = OC_STATE;
-        emit_oc_o.instrument = instr_q;
+        emit_oc_o.instrument = msg_instr_t'(instr_q);
         emit_oc_o.quantity   = qty_t'(INSTR_CONTINUOUS);
         emit_oc_o.price      = ref_price_q;
         emit_oc_o.last       = pending_q == '0 && !snap_on;
@@ -464,7 +464,7 @@ module ame_match_cmd
       CM_UNX_EMIT: begin
         emit_o               = out_free_i;
         emit_oc_o.kind       = OC_AUCTION;
-        emit_oc_o.instrument = unx_instr_q;
+        emit_oc_o.instrument = msg_instr_t'(unx_instr_q);
         emit_oc_o.price      = unx_price_q;
         emit_oc_o.quantity   = unx_volume_q[45:32] != '0 ? '1 : qty_t'(unx_volume_q);
         emit_oc_o.last       = 1'b0;

@@ -168,7 +168,7 @@ module ame_match_ctrl
     msg_oc.reason     = reason_q;
     msg_oc.last       = 1'b1;
     msg_oc.session    = session;
-    msg_oc.instrument = instr_t'(msg.instrument);
+    msg_oc.instrument = msg.instrument;
     msg_oc.side       = msg.side;
     msg_oc.clordid    = msg.clordid;
     msg_oc.price      = msg.price;

@@ -282,7 +282,7 @@ module ame_match_order
   always_comb begin
     order_oc              = '0;
     order_oc.session      = session;
-    order_oc.instrument   = instr;
+    order_oc.instrument   = msg_instr_t'(instr);
     order_oc.side         = msg.side;
     order_oc.clordid      = msg.clordid;
     order_oc.handle_valid = handle_valid_q;
@@ -504,7 +504,7 @@ module ame_match_order
         emit_o               = out_free_i;
         emit_oc_o            = '0;
         emit_oc_o.kind       = OC_STATE;
-        emit_oc_o.instrument = instr;
+        emit_oc_o.instrument = msg_instr_t'(instr);
         emit_oc_o.quantity   = qty_t'(INSTR_VOLATILITY);
         emit_oc_o.price      = irec_q.ref_price;
         emit_oc_o.last       = 1'b1;

@@ -224,7 +224,7 @@ module ame_match_sweep
       walk_req_o[w] = '0;
     end
     walk_start_o[0] = (state_q == SW_IDLE && start_i) || fok_restart;
-    walk_req_o[0].instrument = fill_oc_i.instrument;
+    walk_req_o[0].instrument = instr_t'(fill_oc_i.instrument);
     walk_req_o[0].side = (fok_restart ? req_q.side : req_i.side) == SIDE_BUY ? SIDE_SELL : SIDE_BUY;
     walk_req_o[0].base = base_i;
     walk_ready_o[0] = walk_pop || fok_pop;

@@ -52,6 +52,8 @@ package ame_pkg;
   typedef logic [HandleW-1:0] handle_t;
   typedef logic [LevelW-1:0] level_id_t;
   typedef logic [InstrW-1:0] instr_t;
+  // Instrument field of a message or record, repeated whole in a reject
+  typedef logic [7:0] msg_instr_t;
   typedef logic [PortW-1:0] session_t;
   typedef logic [SlotW-1:0] slot_t;
   typedef logic [ConnW-1:0] conn_t;
@@ -548,7 +550,7 @@ package ame_pkg;
     reason_e       reason;
     logic          last;            // last outcome of this sequenced item
     session_t      session;         // owner, aggressor for a fill
-    instr_t        instrument;
+    msg_instr_t    instrument;
     side_e         side;            // side of that order
     clordid_t      clordid;
     logic          handle_valid;

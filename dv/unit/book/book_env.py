@@ -42,7 +42,7 @@ OUTCOME_FIELDS = [("item", 324), ("md_qty", 32), ("md_price", 32), ("md_side", 1
                   ("md_valid", 1), ("passive_leaves", 32), ("passive_handle", 14),
                   ("passive_session", 3), ("leaves", 32), ("quantity", 32), ("price", 32),
                   ("handle", 14), ("handle_valid", 1), ("clordid", 32), ("side", 1),
-                  ("instrument", 6), ("session", 3), ("last", 1), ("reason", 8),
+                  ("instrument", 8), ("session", 3), ("last", 1), ("reason", 8),
                   ("uncross", 1), ("snap_part", 2), ("kind", 4)]
 
 

@@ -227,7 +227,7 @@ class BookModel:
 
     @staticmethod
     def order_reject(msg, port, reason):
-        return dict(kind=OC_REJECTED, reason=reason, session=port, instrument=msg.instrument & 63,
+        return dict(kind=OC_REJECTED, reason=reason, session=port, instrument=msg.instrument,
                     side=msg.side, clordid=msg.clordid, handle_valid=0,
                     price=s32(msg.price), quantity=msg.quantity)
 
@@ -585,7 +585,7 @@ class BookModel:
     def command(self, req, out):
         code, instrument, arg = req.code, req.instrument, req.arg
         reject = dict(kind=OC_REJECTED, reason=RSN_BAD_COMMAND, session=0,
-                      instrument=instrument & 63, compare=COMMAND_REJECT)
+                      instrument=instrument, compare=COMMAND_REJECT)
         if instrument >= 64:
             out.append(reject)
             return

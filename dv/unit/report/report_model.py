@@ -9,7 +9,7 @@ from model.layouts import EventMsg, MdMsg, Report, to_beats
 
 # outcome_t fields, most significant first, as declared in ame_pkg
 OUTCOME_FIELDS = (
-    ("kind", 4), ("snap_part", 2), ("uncross", 1), ("reason", 8), ("last", 1), ("session", 3), ("instrument", 6),
+    ("kind", 4), ("snap_part", 2), ("uncross", 1), ("reason", 8), ("last", 1), ("session", 3), ("instrument", 8),
     ("side", 1),
     ("clordid", 32), ("handle_valid", 1), ("handle", 14), ("price", 32), ("quantity", 32),
     ("leaves", 32), ("passive_session", 3), ("passive_handle", 14), ("passive_leaves", 32),
