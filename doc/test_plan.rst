@@ -455,7 +455,9 @@ Features and rules
        ``top::MixedLevelRateTest``, ``top::IcebergOnlyLevelRateTest``,
        ``top::UncrossIcebergRateTest``,
        ``top::FokPassTimeTest``, ``top::SnapshotTimeTest``,
-       ``top::ReportLatencyTest``
+       ``top::ReportLatencyTest``, ``top::BulkCancelPaceTest``,
+       ``top::SweepLastFillTest``, ``top::UncrossSecondFillTest``,
+       ``top::UncrossKilledBookTest``
    * - Total storage at full size
      - ``top/test_storage.py::test_total_storage`` on both builds
 
@@ -1012,6 +1014,26 @@ it.
        step is placed at least 150 ns from a multiple. The ticks must be
        exactly the multiples of 1,024, of each interval between its writes,
        and across a step only the largest multiple passed
+   * - ``RejectInstrumentTest``
+     - a new order and a cancel naming instrument 64, a filtered mass cancel
+       naming 200, an unfiltered mass cancel naming 200 and an instrument
+       command for 255. Every reject report and record, the refused command's
+       record and the mass-cancel-done must repeat the whole 8-bit field
+   * - ``BulkCancelPaceTest``
+     - 100 bids alone on their levels and rested best first, then 150 bids
+       and 150 asks the same way, each cancelled by a mass cancel, and the 300
+       again by a session kill, so every cancel removes its side's best
+       level. Each must end within the specification's bulk cancel bound
+   * - ``SweepLastFillTest``
+     - 32 bids of 2 lots one a level, swept by a market IOC for 74, a limit
+       IOC stopped at its limit and a limit day order whose remainder rests.
+       Every further fill, the last included, must reach the journal port at
+       most 4 cycles after the one before
+   * - ``UncrossSecondFillTest``, ``UncrossKilledBookTest``
+     - an uncross whose first fill empties the best bid level and moves onto
+       an unread iceberg head, on a fresh book and after an earlier book on
+       the instrument was built and killed. Every further uncross fill must
+       come at most 4 cycles after the one before
 
 Three scenario files in ``dv/tests/cases`` hold the uncross example of the
 specification, an FOK over two levels and a replace that keeps priority, and

@@ -144,15 +144,17 @@ engine's output and on the journal port, and the worse of the two is given.
 | The same, post-only orders, spread and on one level | at most 16 | 10.00 and 10.00 | yes | `make test` (`MessageRateTest`) |
 | Cycles per message, cancels and cancel-replaces | none | 15.00 and 38.00 | | `make test` (`MessageRateTest`) |
 | Cycles between further fills, one order per level over the whole window, 16 levels of 4 orders, levels with gaps in every leaf word | at most 4 | 4 in each | yes | `make test` (`PerfTest`) |
+| The same on the journal port, the last fill of a sweep that leaves a remainder: market IOC, limit IOC stopped at its limit, limit day whose remainder rests | at most 4 | 5, 5 and 9 | no | `make test` (`SweepLastFillTest`, known failing) |
 | The same, an iceberg refreshing in the middle of a sweep | at most 4 | 4 | yes | `make test` (`RefreshFillTest`) |
 | The same, a level alternating plain orders and refreshing icebergs, six and twenty pairs | at most 4 | 4 and 4 | yes | `make test` (`IcebergLevelRateTest`, `LongIcebergLevelRateTest`) |
 | The same, a level of icebergs only, each refreshed | at most 4 | 4 | yes | `make test` (`IcebergOnlyLevelRateTest`) |
 | The same, a long level mixing plain orders, icebergs and self-trade cancels | at most 4 | 5 (10 of 64 fills late) | no | `make test` (`MixedLevelRateTest`, known failing) |
-| Cycles between uncross fills, by book shape (table below) | at most 4 | 3 to 7 | no | `make test` (`dv/unit/book` `test_uncross_fill_rate`, `UncrossEmptyLevelsRateTest`, `WindowUncrossTest`, `UncrossIcebergRateTest`, known failing) |
+| Cycles between uncross fills, by book shape (table below) | at most 4 | 3 to 9 | no | `make test` (`dv/unit/book` `test_uncross_fill_rate`, `UncrossEmptyLevelsRateTest`, `WindowUncrossTest`, `UncrossIcebergRateTest`, `UncrossSecondFillTest`, `UncrossKilledBookTest`, known failing) |
 | Cycles from sequencer release to the first report beat, one level crossed | at most 48 | 28 | yes | `make test` (`PerfTest`) |
 | Cycles that a killed FOK holds the sequence beyond a limit IOC that does not cross, 40 levels, no STP group | at most 176 (the specification's bound) | 54 | yes | `make test` (`FokPassTimeTest`) |
 | The same, one level of 24 orders with 6 icebergs, with an STP group | at most 124 | 90 | yes | `make test` (`FokPassTimeTest`) |
 | Bulk cancels, cycles per cancelled order (mass cancel, filtered mass cancel, session kill, instrument kill), also on sessions of more than 1,000 orders | at most 4 | 4.00 for each, worst gap 4 | yes | `make test` (`BulkCancelRateTest`, `FullSessionBulkRateTest`) |
+| Bulk cancels whose every cancel removes its side's best level, cycles from the input record to the mass-cancel-done: 100 bids, 150 bids and 150 asks, the same 300 by a session kill | at most 428, 1,236 and 1,234 (the specification's bound) | 789, 2,399 and 2,403 | no | `make test` (`BulkCancelPaceTest`, known failing) |
 | Bulk cancels, cycles per order skipped by a filtered mass cancel | at most 2 (the specification's bound) | 1.03, and 2.40 with one order in each ownership word | yes, no with one order a word | `make test` (`BulkCancelRateTest`, `dv/unit/book` `test_bulk_pace`) |
 | Uncross of a book crossed on all 512 ticks, command to first fill | at most 1,744 (the specification's search bound and 20 cycles) | 1,718 | yes | `make test` (`dv/unit/book` `whole_window`) |
 | Total storage at full size, every memory bit | at most 3 Mbit | 3,652,788 bits (3.484 Mbit) | no | `make synth` (its storage step, `syn/storage_report.py`) |
@@ -168,8 +170,8 @@ Uncross fills, cycles between two fills in the engine, from
 
 | Book shape | Worst | Target met |
 |---|---:|---|
-| Every fill empties a level on both sides, 10 fills | 5 | no |
-| Whole window, 256 fills | 5 | no |
+| Every fill empties a level on both sides, 10 fills | 4 | yes |
+| Whole window, 256 fills | 6 | no |
 | Deep levels | 4 | yes |
 | Bid icebergs refreshing, ask icebergs refreshing | 5 and 5 | no |
 | A level of icebergs taking turns at the head, first pass | 7 | no |
@@ -177,8 +179,11 @@ Uncross fills, cycles between two fills in the engine, from
 | End of a volatility interruption | 3 | yes |
 
 `UncrossIcebergRateTest` (icebergs heading four levels on each side) gives a
-worst gap of 7 on the journal port with 3 of 36 gaps over 4, and
-`UncrossEmptyLevelsRateTest` a worst gap of 5.
+worst gap of 7 on the journal port with 3 of 36 gaps over 4,
+`UncrossEmptyLevelsRateTest` a worst gap of 5, and `UncrossSecondFillTest`
+and `UncrossKilledBookTest` (a level move onto an unread iceberg head right
+after the first fill, on a fresh book and after an earlier book on the
+instrument was killed) 8 and 9 between the first two fills.
 
 ## Synthesis and layout
 
@@ -206,10 +211,8 @@ clock insertion delay, from which the block's ports are timed.
 The table gives every unit with a finished layout whose RTL and constraints
 have not changed since, from `make pnr-report` (slack in ps, WC the slow and
 BC the fast corner). Every such unit meets every check. The rows of
-`ame_level_best`, `ame_level_pipeline` and `ame_match_snapshot` were laid out
-again on this tree and gave the same figures, and `ame_sequencer` and
-`ame_match_rest` were laid out on this tree for the first time with this RTL.
-The others come from layouts of earlier trees.
+`ame_level_best`, `ame_level_pipeline` and `ame_sequencer` were laid out on
+the tree before this one, and the others on earlier trees.
 
 | Unit | Cells | Area (um2) | Util. | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|
@@ -223,26 +226,33 @@ The others come from layouts of earlier trees.
 | ame_level_pipeline | 4,398 | 569 | 50 % | +314.0 | +36.6 | +413.4 | +28.5 | 0 | 0 |
 | ame_level_summary | 40,423 | 4,952 | 43 % | +188.0 | +39.7 | +637.8 | +37.0 | 0 | 0 |
 | ame_match_front | 5,152 | 683 | 45 % | +29.9 | +37.5 | +284.7 | +28.9 | 0 | 0 |
-| ame_match_cmd | 6,810 | 704 | 57 % | +155.7 | +40.8 | +321.2 | +29.9 | 0 | 0 |
-| ame_match_ctrl | 6,423 | 764 | 44 % | +130.0 | +44.2 | +332.5 | +30.1 | 0 | 0 |
-| ame_match_snapshot | 1,642 | 152 | 43 % | +211.3 | +48.6 | +367.3 | +33.4 | 0 | 0 |
 | ame_sequencer | 39,696 | 5,138 | 44 % | +14.4 | +36.5 | +315.1 | +25.8 | 0 | 0 |
-| ame_match_rest | 3,563 | 389 | 49 % | +138.4 | +39.4 | +328.9 | +29.6 | 0 | 0 |
 
-So 15 of the 30 units have a valid layout. `ame_order_map` was laid out on
-this tree and misses slow-corner setup by 94.0 ps, from `req_i` through the
-hash into a way's macro address, with the default 40 % budget on its input.
-That input comes straight from the request register of the map channel in
-`ame_match_share`, so it now has the 15 % budget of registered inputs, and
-the routed database timed again with that SDC meets setup by 205.8 ps. It has
-not been laid out again with the new SDC, so it does not count. The units
-whose RTL changed in this tree (`ame_match_sweep`, `ame_match_unlink`,
-`ame_match_uncross`, `ame_match_order`,
-`ame_match_replace`, `ame_match_share`, `ame_order_store`, `ame_level_dir`,
-`ame_level_leaf`, `ame_level_entry`, `ame_level_stream`) and the units never
-laid out (`ame_trading_ctrl`, `ame_report`, `ame_level_pool`) have no valid
-layout. A unit takes 10 to 90 minutes, and the largest need up to 12 GB while
-routing, so only two or three fit on a build machine at once.
+So 11 of the 30 units have a valid layout. The outcome record now carries the
+message's whole 8-bit instrument field, which changes the ports of every
+engine that forms or passes outcomes, so `ame_match_cmd`, `ame_match_ctrl`,
+`ame_match_snapshot` and `ame_match_rest` lost their layouts in this tree,
+and `ame_report` and the other book engine units changed with them. The units
+whose RTL or constraints changed in this tree or the one before
+(`ame_match_sweep`, `ame_match_unlink`, `ame_match_uncross`,
+`ame_match_order`, `ame_match_replace`, `ame_match_share`, `ame_match_cmd`,
+`ame_match_ctrl`, `ame_match_snapshot`, `ame_match_rest`, `ame_report`,
+`ame_order_store`, `ame_order_map`, `ame_level_dir`, `ame_level_leaf`,
+`ame_level_entry`, `ame_level_stream`) and the units never laid out
+(`ame_trading_ctrl`, `ame_level_pool`) have no valid layout.
+
+Three layouts were started on this tree and none finished. `ame_order_store`
+reached global routing with the 40 % budget on its request and missed
+slow-corner setup there by 449.1 ps, from `req_i` across the die to the
+data pins of the next-link macros. That request comes straight from the
+request register of the store channel in `ame_match_share`, as the order
+map's does, so both now have the 15 % budget of registered inputs, which
+gives the path 625 ps more. Neither has been laid out with it. The detailed
+routes of `ame_order_map` and `ame_trading_ctrl` were stopped unfinished
+because the machine ran out of memory with simulations running beside them.
+A unit takes 10 to 90 minutes on a quiet machine, and the largest need up to
+12 GB while routing, so only two or three fit on a build machine at once, and
+none beside a full test run.
 
 Setup slack after `make synth-unit` of the units whose RTL changed in this
 tree, against their port budgets, with no wires and no clock tree:
@@ -285,14 +295,30 @@ have passed, and any other failure of them fails.
   behind two plain orders is read a cycle late. A 4-cycle cancel and a
   deeper chase were tried and not landed, because the second broke a level
   list in a random uncross test and the sweep's timing.
-- Uncross fills miss 4 cycles in four shapes, after two designs each: 5 where
-  every fill empties a level on both sides (also on the whole window), 5 with
-  refreshing icebergs heading one side, and 7 when a level of unread icebergs
-  takes turns at the head or a fill ends one side's plain head while the other
-  side's iceberg refreshes. The level index no longer sets the rate. Each
+- Uncross fills miss 4 cycles in several shapes, after two designs each: 5
+  and 6 where every fill empties a level on both sides (`UncrossEmptyLevelsRateTest`
+  and the whole window), 5 with refreshing icebergs heading one side, 7 when a
+  level of unread icebergs takes turns at the head or a fill ends one side's
+  plain head while the other side's iceberg refreshes, and 8 or 9 when the
+  first fill empties a level and moves onto an unread iceberg head, a gap
+  that grows with the price search before it. The level index no longer sets the rate. Each
   side has one store read out, and an unread iceberg at the head needs its
   main record and then its extension. A read-ahead of two orders per side with
   two reads out would be needed.
+- A bulk cancel whose every cancel removes its side's best level runs at 8
+  cycles a cancel, about twice the specification's bound (`BulkCancelPaceTest`).
+  A remove of the best level that no best-first walk covers searches the
+  summary and leaf words for the new best and keeps the level index busy for
+  about 8 cycles, and the bulk engine waits once three level writes are
+  pending. Mass cancels of a market maker's book rested best first take this
+  shape. A design that overlaps the searches of back-to-back removes of the
+  best level has not been finished.
+- The last fill of a sweep that leaves a remainder reaches the journal port 5
+  cycles after the fill before it, and 9 when the remainder rests
+  (`SweepLastFillTest`). The report stage holds each trade record until the
+  next outcome shows whether it folds a remainder cancel, and the last one
+  waits for that outcome, or for the rest engine's level update. The book
+  engine's own output keeps 4.
 - The bound of a bulk cancel keeps 2 cycles per ownership word for a session
   spread thinly over the handles. A session with one order in each ownership
   word takes 2.40 cycles per skipped order, because every order needs a find.
