@@ -58,7 +58,7 @@ class BoundTest(BookTest):
     model comparison and the directed checks have passed, with FigureMiss for a figure over its target."""
 
     async def body(self, env):
-        self.figures = []
+        self.measured = []
         self.watch_outcomes(env)
         await super().body(env)
         self.check_figures(env)
@@ -77,14 +77,14 @@ class BoundTest(BookTest):
         cocotb.start_soon(watch())
 
     def figure(self, name, measured, target=None):
-        self.figures.append((name, str(measured) if target is None else f"{measured} target<={target}"))
+        self.measured.append((name, str(measured) if target is None else f"{measured} target<={target}"))
 
     def check_figures(self, env):
-        path = write_perf(self.figures, BOUNDS_FILE)
-        for key, value in self.figures:
+        path = write_perf(self.measured, BOUNDS_FILE)
+        for key, value in self.measured:
             env.log.info("figure %s %s", key, value)
         env.log.info("figures written to %s", path)
-        missed = [f"{key} {value}" for key, value in self.figures if over_target(value)]
+        missed = [f"{key} {value}" for key, value in self.measured if over_target(value)]
         if missed:
             raise FigureMiss(f"{type(self).__name__}: figures over their targets: {missed}")
 
