@@ -123,10 +123,12 @@ of both builds on seeds 1 to 30. The failing run (reduced
 to see, and the testbench now opens its commands with one. No design fault
 was found. The soak has not been repeated on this tree.
 
-A clean `.ci/run` took 26.7 minutes on this 8-core machine, with small unit
-layouts running beside it and the apt packages already installed: install and
-`make venv` 0.2 minutes, `lint` and `elab` 1.0, `test` 17.1, `formal` 2.3,
-`coverage` under 0.1 and `mutants` 6.1.
+On the tree before this one, a clean `.ci/run` took 26.7 minutes on this
+8-core machine with the apt packages already installed: install and `make
+venv` 0.2 minutes, `lint` and `elab` 1.0, `test` 17.1, `formal` 2.3,
+`coverage` under 0.1 and `mutants` 6.1. On this tree `lint`, `elab` and the
+start of `test` were run, and the whole of `.ci/run` was not run to its end
+here.
 
 ## Measured results
 
@@ -160,8 +162,8 @@ engine's output and on the journal port, and the worse of the two is given.
 | Total storage at full size, every memory bit | at most 3 Mbit | 3,652,788 bits (3.484 Mbit) | no | `make synth` (its storage step, `syn/storage_report.py`) |
 | Of that, the state that sizes a partition | | 3,075,337 bits (2.933 Mbit) | | the same |
 | Of that, message buffers (ingress, egress, output FIFOs) | | 573,670 bits (0.547 Mbit) | | the same |
-| Line and branch coverage, cover points | at least 90 % | 99.6 % of lines, 97.8 % of branches, 66 of 66 cover points | yes | `make coverage` |
-| Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason | 73 of 73 killed, none waived | yes | `make mutants` |
+| Line and branch coverage, cover points | at least 90 % | 99.6 % of lines, 97.8 % of branches, 66 of 66 cover points, on the tree before this one | yes, not measured on this tree | `make coverage` |
+| Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason | 73 of 73 killed, none waived, on the tree before this one; the added row 99 killed by `dv/mutants/run.sh 99` | yes, the whole table not run on this tree | `make mutants` |
 
 The reduced build holds 3,649,842 memory bits.
 
