@@ -167,13 +167,14 @@ module ame_report
     return rpt;
   endfunction
 
-  // The wire type codes all fit the three bits kept.
+  // The wire type codes all fit the three bits kept, and market data only
+  // names instruments below NumInstr, so the queue keeps the instrument index.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic md_entry_t md_message(md_type_e mtype, instr_t instrument, side_e side,
+  function automatic md_entry_t md_message(md_type_e mtype, msg_instr_t instrument, side_e side,
                                            price_t price, qty_t quantity);
     md_entry_t msg;
     msg.mcode      = mtype[2:0];
-    msg.instrument = instrument;
+    msg.instrument = instr_t'(instrument);
     msg.side       = side;
     msg.price      = price;
     msg.quantity   = quantity;
@@ -242,7 +243,7 @@ module ame_report
     assign fill_clordid = head.uncross ? clordid_t'(head.handle) : head.clordid;
     assign auction_md = 1'b1;
     assign auction_msg = md_message(
-        MD_AUCTION, instr_t'(head.instrument), SIDE_BUY, head.price, head.quantity
+        MD_AUCTION, head.instrument, SIDE_BUY, head.price, head.quantity
     );
   end else begin : g_no_auction
     assign fill_aggressor = 1'b1;
@@ -265,13 +266,13 @@ module ame_report
       case (head.snap_part)
         SNAP_BEGIN: begin
           snap_msg =
-              md_message(MD_SNAP_BEGIN, instr_t'(head.instrument), SIDE_BUY, head.price, head.quantity);
+              md_message(MD_SNAP_BEGIN, head.instrument, SIDE_BUY, head.price, head.quantity);
         end
         SNAP_LEVEL: begin
           snap_msg =
-              md_message(MD_SNAP_LEVEL, instr_t'(head.instrument), head.side, head.price, head.quantity);
+              md_message(MD_SNAP_LEVEL, head.instrument, head.side, head.price, head.quantity);
         end
-        SNAP_END: snap_msg = md_message(MD_SNAP_END, instr_t'(head.instrument), SIDE_BUY, '0, head.quantity);
+        SNAP_END: snap_msg = md_message(MD_SNAP_END, head.instrument, SIDE_BUY, '0, head.quantity);
         default:  snap_md = 1'b0;
       endcase
     end
@@ -301,7 +302,7 @@ module ame_report
     jnl_long      = 1'b0;
     jnl_data      = '0;
     md_needed     = {1'b0, head.md_valid};
-    md_first      = md_message(MD_LEVEL, instr_t'(head.instrument), head.md_side, head.md_price, head.md_qty);
+    md_first      = md_message(MD_LEVEL, head.instrument, head.md_side, head.md_price, head.md_qty);
     md_level      = md_first;
 
     case (head.kind)
@@ -355,7 +356,7 @@ module ame_report
         // An uncross fill publishes only its level message
         if (!head.uncross) begin
           md_needed = head.md_valid ? 2'd2 : 2'd1;
-          md_first  = md_message(MD_TRADE, instr_t'(head.instrument), head.side, head.price, head.quantity);
+          md_first  = md_message(MD_TRADE, head.instrument, head.side, head.price, head.quantity);
         end
       end
 
@@ -363,7 +364,7 @@ module ame_report
         jnl_needed = 1'b1;
         jnl_data   = RecordW'(outcome_record(head, JNL_STATE));
         md_needed  = head.md_valid ? 2'd2 : 2'd1;
-        md_first   = md_message(MD_STATE, instr_t'(head.instrument), SIDE_BUY, head.price, head.quantity);
+        md_first   = md_message(MD_STATE, head.instrument, SIDE_BUY, head.price, head.quantity);
       end
 
       OC_AUCTION: begin
