@@ -51,6 +51,7 @@ SUITES = {
     ("tb_top_soak", "default"): ["SessionMixRandomTest"],
     ("tb_top_soak", "reduced"): ["SessionMixRandomTest"],
     ("tb_top_rates", "default"): ["MixedLevelRateTest", "IcebergOnlyLevelRateTest", "UncrossIcebergRateTest"],
+    ("tb_top_shapes", "default"): ["RandomShapeRateTest"],
     ("tb_top_bounds", "default"): ["RejectInstrumentTest", "BulkCancelPaceTest", "SweepLastFillTest",
                                    "UncrossSecondFillTest", "UncrossKilledBookTest"],
 }
@@ -66,6 +67,10 @@ MIXED_LEVEL = ("a level mixing plain orders, refreshing icebergs and orders of t
                "cancel")
 UNCROSS_ICEBERG = ("uncross fills whose heads refresh to the tail on both sides come up to 7 cycles apart on the "
                    "journal port, where a fill ends one side's plain head and refreshes the other side's iceberg head")
+RANDOM_SHAPES = ("random book shapes give further fills up to 9 cycles apart on the journal port in continuous "
+                 "trading and in the uncross, in the shapes of the other known failures, where a sweep leaves a level "
+                 "of one plain order for a level headed by an iceberg, and where a fill is followed by a self-trade "
+                 "cancel")
 KNOWN_FAILING = {
     ("default", "UncrossEmptyLevelsRateTest"): UNCROSS_PACE,
     ("default", "WindowUncrossTest"): UNCROSS_PACE,
@@ -79,6 +84,7 @@ KNOWN_FAILING = {
                                           "after the first",
     ("default", "UncrossKilledBookTest"): "the second uncross fill comes 9 cycles after the first once an earlier book "
                                           "on the instrument was built and killed",
+    ("default", "RandomShapeRateTest"): RANDOM_SHAPES,
 }
 
 
