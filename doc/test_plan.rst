@@ -453,7 +453,7 @@ Features and rules
        ``top::LongIcebergLevelRateTest``, ``top::BulkCancelRateTest``,
        ``top::FullSessionBulkRateTest``, ``top::UncrossEmptyLevelsRateTest``,
        ``top::MixedLevelRateTest``, ``top::IcebergOnlyLevelRateTest``,
-       ``top::UncrossIcebergRateTest``,
+       ``top::UncrossIcebergRateTest``, ``top::RandomShapeRateTest``,
        ``top::FokPassTimeTest``, ``top::SnapshotTimeTest``,
        ``top::ReportLatencyTest``, ``top::BulkCancelPaceTest``,
        ``top::SweepLastFillTest``, ``top::UncrossSecondFillTest``,
@@ -593,8 +593,8 @@ and ``unit/book::test_uncross_fill_rate`` for ``bid_icebergs``,
 (the uncross fill spacing; the whole-window search bound of the
 specification, ``9 * NA / 4 + NB + 60`` cycles, stays a functional check),
 ``top::MixedLevelRateTest`` (a level with icebergs refreshing to the tail and
-self-trade cancels) and ``top::UncrossIcebergRateTest`` (uncross heads
-refreshing to the tail).
+self-trade cancels), ``top::UncrossIcebergRateTest`` (uncross heads
+refreshing to the tail) and ``top::RandomShapeRateTest`` (random book shapes).
 
 Every top-level test also checks that no execution report or market data
 message leaves before the journal port has taken the record of its outcome,
@@ -851,8 +851,8 @@ edge, where an access may complete).
 
 The rate tests write their figures into ``build/PerfTest/perf.txt``, one row
 a figure, and each test replaces only its own rows. The tests of
-``dv/top/tb_top_rates.py`` run in a build of their own, so they write to
-``build/PerfTest/rates.txt`` instead. A figure with a target is
+``dv/top/tb_top_rates.py`` and ``dv/top/tb_top_shapes.py`` run in builds of
+their own, so they write to ``build/PerfTest/rates.txt`` instead. A figure with a target is
 written as ``<measured> target<=<limit>`` and the test fails when any is above
 its limit. The journal and every other output are always ready. The rate at
 the sequencer output is taken over the middle 80 % of the releases while
@@ -933,6 +933,18 @@ eight ports send back to back.
        fills). The fills must match our own execution of the book, and the
        uncross trade records must be at most 4 cycles apart on the journal
        port
+   * - ``RandomShapeRateTest``
+     - random books on instruments of their own, drawn on three fixed shape
+       seeds from the run seed: one to eight dense or sparse levels of up to
+       six orders, plain or icebergs of random peak and total, from sessions
+       whose STP groups and actions are drawn so that each action is present.
+       Each book is swept by one to three limit, market, IOC or FOK orders in
+       continuous trading, and crossed call books are uncrossed by an open
+       from pre-open. Every trade record of one message or one uncross must
+       reach the journal port at most 4 cycles after the one before, with
+       4 cycles more for each self-trade cancel between them. Each late fill
+       is written with its book and its aggressor or open to
+       ``build/RandomShapeRateTest/late_fills.txt``
    * - ``ReconnectHeldJournalTest``
      - with ``HIGH_WATER`` at 8 and the report port of session 1 held, the
        journal port is held while six more reports queue, then the port is
