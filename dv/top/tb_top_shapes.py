@@ -4,8 +4,8 @@ import cocotb
 import pyuvm
 from cocotb.triggers import RisingEdge
 
-from model.codes import Ev, Msg, Oc, OrdType, Rsn, Rtype, Side, StateCmd, Tif
 from common.ame_tb import rng as seeded
+from model.codes import Ev, Msg, Oc, OrdType, Rsn, Rtype, Side, StateCmd, Tif
 from model.layouts import JournalRecord, SessionCfg
 from tb_top import BUILD, write_perf
 from tb_top_auction import CallTest
@@ -116,9 +116,9 @@ class RandomShapeRateTest(CallTest):
 
     PORTS = tuple(range(8))
     SEEDS = (1, 2, 3)
-    SWEEPS = 8
-    UNCROSSES = 4
-    INSTRUMENTS_PER_SEED = 20
+    SWEEPS = 14
+    UNCROSSES = 7
+    INSTRUMENTS_PER_SEED = 21
     CASE_FILE = BUILD / "RandomShapeRateTest" / "late_fills.txt"
 
     async def body(self, env):

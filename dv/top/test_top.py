@@ -68,9 +68,9 @@ MIXED_LEVEL = ("a level mixing plain orders, refreshing icebergs and orders of t
 UNCROSS_ICEBERG = ("uncross fills whose heads refresh to the tail on both sides come up to 7 cycles apart on the "
                    "journal port, where a fill ends one side's plain head and refreshes the other side's iceberg head")
 RANDOM_SHAPES = ("random book shapes give further fills up to 9 cycles apart on the journal port in continuous "
-                 "trading and in the uncross, in the shapes of the other known failures, where a sweep leaves a level "
-                 "of one plain order for a level headed by an iceberg, and where a fill is followed by a self-trade "
-                 "cancel")
+                 "trading and up to 7 in the uncross, in the shapes of the other known failures, on a level move "
+                 "between short levels of plain orders, where a sweep leaves a level of one plain order for a level "
+                 "headed by an iceberg, and where a fill is followed by a self-trade cancel")
 KNOWN_FAILING = {
     ("default", "UncrossEmptyLevelsRateTest"): UNCROSS_PACE,
     ("default", "WindowUncrossTest"): UNCROSS_PACE,

@@ -151,7 +151,7 @@ engine's output and on the journal port, and the worse of the two is given.
 | The same, a level alternating plain orders and refreshing icebergs, six and twenty pairs | at most 4 | 4 and 4 | yes | `make test` (`IcebergLevelRateTest`, `LongIcebergLevelRateTest`) |
 | The same, a level of icebergs only, each refreshed | at most 4 | 4 | yes | `make test` (`IcebergOnlyLevelRateTest`) |
 | The same, a long level mixing plain orders, icebergs and self-trade cancels | at most 4 | 5 (10 of 64 fills late) | no | `make test` (`MixedLevelRateTest`, known failing) |
-| The same on the journal port, random books on three fixed seeds, swept by limit, market, IOC and FOK orders and uncrossed from pre-open, with icebergs and self-trade cancels (4 cycles more for each cancel between two fills) | at most 4 | 9 in sweeps (24 of 213 fills late) and 9 in uncrosses (4 of 74 late) | no | `make test` (`RandomShapeRateTest`, known failing) |
+| The same on the journal port, random books on three fixed seeds, swept by limit, market, IOC and FOK orders and uncrossed from pre-open, with icebergs and self-trade cancels (4 cycles more for each cancel between two fills) | at most 4 | 9 in sweeps (37 of 316 fills late) and 7 in uncrosses (11 of 152 late) | no | `make test` (`RandomShapeRateTest`, known failing) |
 | Cycles between uncross fills, by book shape (table below) | at most 4 | 3 to 9 | no | `make test` (`dv/unit/book` `test_uncross_fill_rate`, `UncrossEmptyLevelsRateTest`, `WindowUncrossTest`, `UncrossIcebergRateTest`, `UncrossSecondFillTest`, `UncrossKilledBookTest`, known failing) |
 | Cycles from sequencer release to the first report beat, one level crossed | at most 48 | 28 | yes | `make test` (`PerfTest`) |
 | Cycles that a killed FOK holds the sequence beyond a limit IOC that does not cross, 40 levels, no STP group | at most 176 (the specification's bound) | 54 | yes | `make test` (`FokPassTimeTest`) |
@@ -323,17 +323,22 @@ have passed, and any other failure of them fails.
   waits for that outcome, or for the rest engine's level update. The book
   engine's own output keeps 4.
 - Random book shapes give further fills up to 9 cycles apart on the journal
-  port, 24 of 213 in sweeps and 4 of 74 in uncrosses (`RandomShapeRateTest`,
-  `make test`). Most late fills take the shapes above: the last fill of a
-  sweep with a remainder, an iceberg behind plain orders, self-trade cancels
-  of icebergs, and an uncross fill that moves onto an iceberg head not yet
-  read. Two shapes are new. A sweep that leaves a level of one plain order
-  for a level headed by an iceberg takes 9 cycles at the book engine's own
-  output, for example asks of 2 at 200, 5 at 201 and an iceberg of 6 showing
-  2 at 202 swept by a market buy of 12. And a fill followed by a self-trade
-  cancel of a resting order reaches the journal port 6 or 7 cycles after the
-  fill before it while the engine keeps 4, as the report stage holds the
-  trade record until the next outcome, as for the last fill above.
+  port, 37 of 316 late in sweeps, and up to 7 with 11 of 152 late in uncrosses
+  (`RandomShapeRateTest`, `make test`). Many late fills take the shapes above:
+  the last fill of a sweep with a remainder, an iceberg behind plain orders,
+  self-trade cancels of icebergs, and an uncross fill that moves onto an
+  iceberg head not yet read. Three shapes are new. In each, the trade record
+  of a fill waits for the outcome after it, so the journal shows a slow next
+  outcome one fill early.
+  - Plain orders alone: bids of 1 at 200 twice and 1 at 199 three times,
+    taken by a limit sell of 5 at 199, give engine gaps of 2, 5, 3 and 2, and
+    5 cycles between the first two trade records.
+  - A sweep that leaves a level of one plain order for a level headed by an
+    iceberg takes 9 cycles at the engine, for example asks of 2 at 200, 5 at
+    201 and an iceberg of 6 showing 2 at 202 swept by a market buy of 12.
+  - A fill followed by a self-trade cancel of a resting order reaches the
+    journal port 6 to 10 cycles after the fill before it while the engine
+    keeps 4 (10 when the cancelled order is an iceberg).
 - The bound of a bulk cancel keeps 2 cycles per ownership word for a session
   spread thinly over the handles. A session with one order in each ownership
   word takes 2.40 cycles per skipped order, because every order needs a find.
