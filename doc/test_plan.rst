@@ -307,7 +307,9 @@ Features and rules
        ``unit/ingress::reset_mid_message``,
        ``unit/sequencer::reset_mid_traffic``,
        ``unit/order_map::init_pass``, ``top::ResetTest``,
-       ``top::ResetPortTest``, ``top::ResetHeldJournalTest``
+       ``top::ResetPortTest``, ``top::ResetHeldJournalTest``,
+       ``top::UncrossResetTest``, ``top::MassCancelResetTest``,
+       ``top::HeldSweepResetTest``, ``top::SessionKillResetTest``
    * - Port states (join, leave, death, rejoin)
      - ``unit/ingress::port_states``, ``unit/ingress::flush_counts_buffered``,
        ``unit/sequencer::port_leave``,
@@ -812,7 +814,9 @@ Trading states have their own testbench (``dv/top/tb_top_states.py``).
 Reset and rate tests
 --------------------
 
-The reset tests sit in ``dv/top/tb_top.py`` with the other whole-block tests.
+The reset tests sit in ``dv/top/tb_top.py`` with the other whole-block tests,
+except the resets inside the book engine's long operations, which have a
+module and a build of their own (``dv/top/tb_top_reset_ops.py``).
 The logic leaves reset at the second edge after ``rst_ni`` rises, so the first
 cycle out of reset is the one that ends on the third edge. A watch in
 ``ResetPortTest`` and ``ResetHeldJournalTest`` samples every port at each edge
@@ -848,6 +852,27 @@ edge, where an access may complete).
        report or market data message whose journal record never left fails.
        After the release the journal is ready again and a second period of
        traffic is checked in full
+   * - ``UncrossResetTest``, ``MassCancelResetTest``, ``HeldSweepResetTest``, ``SessionKillResetTest``
+     - a reset inside a long operation: the uncross of a call book of four
+       levels a side headed by refreshing icebergs, a mass cancel of 100 bids
+       each alone on its level and rested best first, a market sweep of 32
+       levels whose remainder is cancelled while the journal is held for 400
+       cycles, and the bulk cancel of a session kill over 128 orders. Each
+       operation runs once without a reset, and the span from its input
+       record to its last record on the journal sets the reset points, at 2,
+       25, 50, 75 and 95 % of the span, with more near the start of the
+       uncross and at 30 to 160 cycles into the held sweep, whose span starts
+       at the last ingress beat of the sell. At each point the book is built
+       again on a fresh block and the operation cut there. The streams before the reset are checked as a
+       prefix. After it, a ``PORT_ENABLE`` read (set up in reset on every
+       other point) must complete one cycle after the first cycle out of
+       reset and read 0, a ``PORT_ENABLE`` write enables one port at once,
+       ``STATUS`` shows no port live or dead, that port's message offered
+       from the reset must wait for ``init_done``, and a port left down must
+       take nothing. Market orders on both sides and mass cancels of the
+       operation's sessions then look for anything left in the book, random
+       traffic follows, and every stream is checked against a fresh model,
+       with the journal, market data and every report stream numbered from 1
 
 The rate tests write their figures into ``build/PerfTest/perf.txt``, one row
 a figure, and each test replaces only its own rows. The tests of

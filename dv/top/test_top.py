@@ -53,6 +53,9 @@ SUITES = {
     ("tb_top_rates", "default"): ["MixedLevelRateTest", "IcebergOnlyLevelRateTest", "UncrossIcebergRateTest"],
     ("tb_top_bounds", "default"): ["RejectInstrumentTest", "BulkCancelPaceTest", "SweepLastFillTest",
                                    "UncrossSecondFillTest", "UncrossKilledBookTest"],
+    ("tb_top_reset_ops", "default"): ["UncrossResetTest", "MassCancelResetTest", "HeldSweepResetTest",
+                                      "SessionKillResetTest"],
+    ("tb_top_reset_ops", "reduced"): ["MassCancelResetTest", "HeldSweepResetTest", "SessionKillResetTest"],
 }
 
 # Tests that miss a cycle figure today. Each is a known issue of the README,
