@@ -867,7 +867,8 @@ edge, where an access may complete).
        prefix. After it, a ``PORT_ENABLE`` read (set up in reset on every
        other point) must complete one cycle after the first cycle out of
        reset and read 0, a ``PORT_ENABLE`` write enables one port at once,
-       ``STATUS`` shows no port live or dead, that port's message offered
+       ``STATUS`` shows no port live or dead, no ingress may raise ``tready``
+       while ``STATUS.init_done`` reads clear, that port's message offered
        from the reset must wait for ``init_done``, and a port left down must
        take nothing. Market orders on both sides and mass cancels of the
        operation's sessions then look for anything left in the book, random

@@ -7,7 +7,7 @@ import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.axi import AxiStreamFrame
 
-from model.codes import Ev, Msg, OrdType, Rtype, Side, StateCmd, Tif
+from model.codes import NUM_PORTS, Ev, Msg, OrdType, Rtype, Side, StateCmd, Tif
 from model.layouts import JournalRecord, MdMsg, OrderMsg, Report
 from model.traffic import TrafficMix
 from tb_book import arg_limits
@@ -42,6 +42,15 @@ def operation_span(env, matches):
         end = frame.first
         outcomes.append(record.report)
     return start, end, outcomes
+
+
+async def first_ready(env):
+    """Edge and port of the first ingress tready seen high."""
+    while True:
+        await RisingEdge(env.dut.clk_i)
+        for port in range(NUM_PORTS):
+            if int(getattr(env.dut, f"in{port}_tready_o").value):
+                return edge_now(), port
 
 
 class OperationResetTest(AmeTest):
@@ -186,6 +195,8 @@ class OperationResetTest(AmeTest):
         risen = edge_now()
         first_out = risen + ResetWatch.SYNC_EDGES + 1
 
+        ready = cocotb.start_soon(first_ready(env))
+
         # Offers from the edge after the rise: the first port's message, and one on a port that stays down
         stamp = env.time.at(risen + 200)
         offer = cocotb.start_soon(env.gateways[FIRST_PORT].send_now(
@@ -237,14 +248,19 @@ class OperationResetTest(AmeTest):
             closed = before
             assert closed - first_out < INIT_TIMEOUT, "STATUS.init_done never set"
         await offer
+        ready_edge, ready_port = await ready
+        if ready_edge <= closed:
+            failures.append(f"{label}: in{ready_port}_tready_o high at edge {ready_edge}, STATUS read init_done "
+                            f"clear after edge {closed}")
         taken = env.gateways[FIRST_PORT].taken
         if not taken or taken[0].first_cycle <= closed:
             failures.append(f"{label}: in{FIRST_PORT} took its first beat at edge "
                             f"{taken[0].first_cycle if taken else None}, STATUS read init_done clear after edge "
                             f"{closed}")
         else:
-            env.log.info("%s: in%d took its first beat %d cycles after the last STATUS read with init_done clear",
-                         label, FIRST_PORT, taken[0].first_cycle - closed)
+            env.log.info("%s: the first ingress tready and in%d's first beat %d and %d cycles after the last STATUS "
+                         "read with init_done clear", label, FIRST_PORT, ready_edge - closed,
+                         taken[0].first_cycle - closed)
         env.joined.add(FIRST_PORT)
         env.gateways[FIRST_PORT].active = True
 
