@@ -206,23 +206,18 @@ class OperationResetTest(AmeTest):
                         clordid=900002, session_seq=1, timestamp=stamp)
         await env.gateways[DOWN_PORT].source.send(AxiStreamFrame(down.to_bytes()))
 
-        if held_access:
-            waited, data, error = await self.apb.complete()
-            done = edge_now()
-            expect = first_out + 1
-        else:
+        if not held_access:
             while edge_now() < risen + ResetWatch.SYNC_EDGES:
                 await RisingEdge(env.dut.clk_i)
             self.apb.setup(REG_PORT_ENABLE)
             await RisingEdge(env.dut.clk_i)
             self.apb.access()
-            waited, data, error = await self.apb.complete()
-            done = edge_now()
-            expect = first_out + 1
-        if (done, data, error) != (expect, 0, 0):
+        _, data, error = await self.apb.complete()
+        done = edge_now()
+        if (done, data, error) != (first_out + 1, 0, 0):
             failures.append(f"{label}: PORT_ENABLE read {'held across' if held_access else 'set up after'} the "
                             f"reset completed at edge {done} with {data:#x}, pslverr {error}; the first cycle out of "
-                            f"reset ends at edge {first_out}, so edge {expect} with 0 is expected")
+                            f"reset ends at edge {first_out}, so edge {first_out + 1} with 0 is expected")
 
         # Enable the first port at once, before init_done
         self.apb.setup(REG_PORT_ENABLE, write=True, data=1 << FIRST_PORT)
