@@ -501,9 +501,11 @@ faults found while building them.
        of book before that decide, so a record access could follow a remove
        that then became the best level and started the search.
      - serious
-     - The entry takes the top from the walk's answer of the remove ahead on
-       the same side, and counts any other change on that side as making it
-       the top.
+     - The entry took the top from the walk's answer of the remove ahead on
+       the same side, and counted any other change on that side as making it
+       the top. Since the search overlaps (next section), the decide stage
+       tells the best level from the summary and its own leaf word, and a
+       record access may follow any remove.
      - ``unit/level_index::forwarding_paths``, ``unit/level_index::record_behind_remove``
    * - A refresh behind a kept iceberg that the head unit takes from its keep
        in the same cycle. The link write reached the keep only at the clock
@@ -525,3 +527,68 @@ faults found while building them.
        ``make sta-top`` names this path, but most of its units have no layout
        of this tree, so it has not been timed on layouts.
      - ``make sta-top`` (path ``link_loop``), not yet run on layouts
+
+Review of the overlapped best-level search
+------------------------------------------
+
+A mass cancel on a book rested best first missed the bulk-cancel bound, and
+the change that mends it was reviewed from the specification of the level
+index and of bulk cancels, with bulk cancels whose every cancel removes the
+best level of its side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 100 bids of 3 lots alone on their levels at 999 down to 900, rested
+       in that order, then a mass cancel of their session. Every cancel
+       removes the best bid, whose search for the new best took about 8
+       cycles with the level index closed to other requests, so the level
+       reads of later orders waited and the cancels came 8 cycles apart: 789
+       cycles after the input record against the bound of 428, and 2,399
+       against 1,236 for 150 bids and 150 asks in turn. Session kills and
+       disconnects run in the same engine.
+     - serious
+     - The top of book keeps the best slot alone, the only part any engine
+       reads, so the search needs no directory lookup. It runs in four fixed
+       stages beside later removes, reads and writes, and the answers behind
+       it wait in a queue so that they leave in order. A removal that leaves
+       its side empty marks it at once. A cancel's remove and the read behind
+       it take 3 cycles, and the mass cancel above takes 415 cycles in the
+       book engine, 1,215 with both sides.
+     - ``unit/book::test_bulk_best_levels``,
+       ``unit/level_index::best_removes_overlap``, ``top::BulkCancelRateTest``
+   * - With searches in flight, a remove entering behind one reads a top of
+       book that the search has not yet written, so a check of the best level
+       against the cache at entry is wrong for the second of two removes of
+       the best bid.
+     - serious
+     - The decide stage tells the best level from the summary words, read in
+       the RAM-data stage, and its own leaf word, which hold every earlier
+       remove. An assertion compares this with the cache whenever no search
+       of the side is in flight.
+     - ``unit/level_index::wrap_around``, which checks the best level that
+       every removal leaves, ``unit/level_index::random_mix``
+   * - A remove of the best level that a walk can answer, right behind a
+       remove of the same side that searches. The walk's answer is written at
+       once and the older search overwrites it later with a level already
+       removed.
+     - serious
+     - A removal of the best level takes no walk answer while a search of its
+       side is in flight, and searches too, so the top of book is written in
+       the order of the removes.
+     - ``unit/level_index::best_removes_overlap`` (behind a walk)
+   * - A search whose own word has no worse slot reads the next word in the
+       cycle after its decide, while a remove that entered beside that decide
+       must drain a leaf buffer of its side in the same cycle.
+     - serious
+     - The pipeline tells the entry from registers that the decide may start
+       such a search, and no create or remove enters beside it. In the cycle
+       of the read no create or remove enters and the walks do not read the
+       leaf RAM.
+     - ``unit/level_index::best_removes_overlap`` (a new leaf word each
+       time), ``unit/level_index::random_mix``

@@ -2052,18 +2052,16 @@ the buffered word in place of the RAM's. The leaf RAM has one buffer for each
 side, so removes that alternate between the best bid and the best ask each
 find their own leaf word still buffered. A buffer is written to its RAM in a
 cycle without a read, and the cycle before a write that would meet a dirty
-buffer of another word is kept free of reads for it. A remove of the best level
-that starts the search for the new best holds the next remove until the search
-has answered. Every other request waits until the queue has drained, so
-requests still take effect and are answered in the order they were taken.
-Behind a remove in the pipeline, requests other than removes wait until its
-writes have issued, with one exception. A ``LX_READ`` or ``LX_WRITE`` may
-enter in the cycle after a remove of a level that is not the best level of its
-side, because it uses only the level pool and such a remove answers 3 cycles
-after it enters, ahead of the read or write. A remove of the best level may
-start the search for the new best, which answers later, so a request behind it
-waits. A cancel that removes its level and the level read of the next order
-therefore take 3 cycles together in the level index. A queued remove counts as
+buffer of another word is kept free of reads for it. A remove that may start
+the search for the new best level (below) keeps the next create or remove from
+entering while it decides. Every other request waits until the queue has
+drained, so requests still take effect and are answered in the order they were
+taken. Behind a remove in the pipeline, requests other than removes wait until
+its writes have issued, with one exception. A ``LX_READ`` or ``LX_WRITE`` may
+enter in the cycle after a remove, because it uses only the level pool, and its
+answer still comes after the remove's. A cancel that removes its level and the
+level read of the next order therefore take 3 cycles together in the level
+index, also when the level is the best of its side. A queued remove counts as
 taken for the walks. It holds a walk whose consumer has not yet popped its
 level, and a remove of a level behind the consumer changes nothing.
 
@@ -2095,6 +2093,33 @@ removes the levels it pops in order (the uncross does) keeps this quick
 answer while its removes are queued. For example, a walk that has popped
 bids at 120 down to 101 while the removes of 120 to 105 wait in the queue
 still answers each of them, the removal of 120 giving 119 as the new best.
+
+When no walk has the answer and levels are left on the side, the removal of
+the best level starts a search in its decide stage. The new best is the best
+slot worse than the removed one in the rest of its leaf word, or, when no such
+slot is left there, in the best worse word that the side's summary marks,
+which the search reads from the leaf RAM in the next cycle. In that cycle no
+create or remove enters and the walks do not read the leaf RAM. The search
+writes the top of book 4 cycles after the decide, so searches started by
+removes 2 or more cycles apart overlap and write in the order they started. A
+removal that leaves its side without a level marks the side empty in its
+decide stage, as a walk's answer does. A removal of the best level while a
+search of the same side is in flight searches too, even when a walk has the
+answer or the side is left empty, so that the top of book is written in
+order. While a search is in flight, creates, finds and recenters wait,
+because a create compares its level with the top of book, and removes, reads
+and writes go on.
+
+The remove that starts a search is answered 7 cycles after it enters the
+pipeline, one cycle after the search has written the top of book. The answers
+of the requests behind it wait for it and then leave one a cycle, so the
+answers stay in the order the requests were taken, and a side is shown in the
+top-of-book cache by the cycle of the answer to its last create or remove
+(Order pipeline). For example, removes of the bids at 120, 119 and 118, alone
+on their levels in one leaf word and each sent with a level read behind it as
+a mass cancel sends them, enter 3 cycles apart. Each search takes its new best
+from the rest of the word, and the three removes and the three reads are
+answered 7 cycles after each entered.
 
 Sweep lookahead
 ~~~~~~~~~~~~~~~

@@ -324,7 +324,7 @@ The top-of-book read
 ~~~~~~~~~~~~~~~~~~~~
 
 The top-of-book read of ``ame_level_summary`` (``tob_instr_i`` and
-``tob_side_i`` to ``tob_valid_o``, ``tob_slot_o`` and ``tob_level_o``) is a
+``tob_side_i`` to ``tob_valid_o`` and ``tob_slot_o``) is a
 128-way selection from port to port, because the match engine gives the
 instrument and side in the cycle in which it uses the answer. The match engine
 drives both from its held messages through the opposite-side inversion and the
@@ -333,22 +333,27 @@ registered in the summary unit would need the match engine to give the
 instrument side one cycle ahead.
 
 The per-pair arrays of the level index (summary bits, top of book and window
-start) are read inside ``ame_level_summary``, which keeps 4,135 port bits off
+start) are read inside ``ame_level_summary``, so that they need no ports of
 ``ame_level_pipeline``. The reads for the request in the RAM-data stage are
 registered there as the results that the decide stage uses, and the summaries
-of the searched and walked sides are read through copies of the search's and
-the stream's pair registers, so these reads start from a register.
+of the walked sides are read through copies of the stream's pair registers, so
+these reads start from a register.
 
-The entry check of a remove
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+The best-level search
+~~~~~~~~~~~~~~~~~~~~~
 
-A level read or write enters the level index right behind a remove of a level
-that is not the best of its side, and ``ame_level_entry`` checks this against
-the top of book as the remove enters, reading the registers of every pair from
-``ame_level_summary``. That lookup, a 128-way select keyed by the entering
-request, takes the unit from 3,130 to 5,595 cells. Its request input comes
-from the head register of the match engine's level channel and the top of book
-from the summary unit's registers, so these inputs have the 15 % budget.
+A remove takes away the best level of its side when the summary marks no
+better word and its own leaf word holds no better slot. ``ame_level_summary``
+works out the first half, and the best worse word, for the request in the
+RAM-data stage and registers both, and ``ame_level_pipeline`` the second half
+in the decide stage from its registered leaf word. The search in
+``ame_level_best`` loads its first stage from these, reads the leaf RAM from
+that stage's registers and encodes the word in a stage of its own, so the top
+of book is written from registers. The entry must keep the leaf RAM free for
+the search's read, and ``ame_level_pipeline`` tells it a cycle ahead from
+registers alone (``search_due_o``), so ``ame_level_entry`` reads no top of
+book. Its request input comes from the head register of the match engine's
+level channel and has the 15 % budget.
 
 The sequencer's port view
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -463,8 +468,8 @@ settings (64 x 173 bits) are in one ``fakeram7_64x256``.
      - 280
      - searched in parallel
    * - ame_level_index
-     - top of book, 128 x 22
-     - 2,816
+     - top of book, 128 x 10
+     - 1,280
      - read by two engines and written in one cycle
    * - ame_level_index
      - leaf summaries

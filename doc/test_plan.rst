@@ -36,11 +36,12 @@ Unit testbenches
 A unit testbench drives the unit at its own ports and compares every response
 with a Python model of that unit, written from the specification. The random tests run long streams against random backpressure, and
 the directed tests aim at edges such as a full buffer, a counter wrap or a
-reset in the middle of a frame. The book engine testbench runs four times.
+reset in the middle of a frame. The book engine testbench runs five times.
 Behavioural stand-ins for the map, the store and the level index run it in
-three builds, two with small capacities that reach the full paths quickly and
-one at full size, and a fourth build with the real units checks the same
-tests at full size.
+four builds, two with small capacities that reach the full paths quickly, one
+at full size and one whose level index takes no request in 12 cycles of every
+32, so that the engines' level writes queue up behind it. A fifth build with
+the real units checks the same tests at full size.
 
 Reference model and top-level suite
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -410,6 +411,15 @@ Features and rules
    * - Leaf bitmaps, best price and recenter
      - ``unit/level_index::wrap_around``, ``unit/level_index::recenter_cases``,
        ``unit/book::test_recenter_edges``
+   * - New best level after a removal of the best one, from a walk or from
+       the search, with searches overlapping each other and the requests
+       behind them
+     - ``unit/level_index::best_removes_overlap``, which times removes of the
+       best level with a read behind each, on one side, on both sides in
+       turn and with every new best in another leaf word;
+       ``unit/level_index::wrap_around``, which checks the best level that
+       every removal leaves; ``unit/level_index::back_to_back_removes``,
+       ``unit/level_index::random_mix``
    * - Outcomes, report layouts and match numbers
      - ``unit/report::directed_kinds``, ``unit/report::random_streams``, every
        ``top`` test
@@ -451,7 +461,10 @@ Features and rules
        ``top::PerfTest``, ``top::OneLevelRateTest``, ``top::IocRateTest``,
        ``top::MessageRateTest``, ``top::IcebergLevelRateTest``,
        ``top::LongIcebergLevelRateTest``, ``top::BulkCancelRateTest``,
-       ``top::FullSessionBulkRateTest``, ``top::UncrossEmptyLevelsRateTest``,
+       ``top::FullSessionBulkRateTest``, ``unit/book::test_bulk_pace``,
+       ``unit/book::test_bulk_best_levels``,
+       ``unit/level_index::best_removes_overlap``,
+       ``top::UncrossEmptyLevelsRateTest``,
        ``top::MixedLevelRateTest``, ``top::IcebergOnlyLevelRateTest``,
        ``top::UncrossIcebergRateTest``,
        ``top::FokPassTimeTest``, ``top::SnapshotTimeTest``,
@@ -1177,9 +1190,16 @@ with the real structure units, is named by its pytest function
      - ``unit/level_index::directory_stress``
    * - ``ame_level_entry``
      - ``RecordBehindRemove_C``
-     - a level read or write enters right behind a remove that cannot start
-       the best-level search
+     - a level read or write enters right behind a remove
      - ``unit/level_index::record_behind_remove``
+   * - ``ame_level_entry``
+     - ``RecordBesideSearch_C``
+     - a level read or write enters while a best-level search is in flight
+     - ``unit/level_index::best_removes_overlap``
+   * - ``ame_level_entry``
+     - ``RemoveBesideSearch_C``
+     - a remove enters while a best-level search is in flight
+     - ``unit/level_index::best_removes_overlap``
    * - ``ame_level_entry``
      - ``RemoveBesideDecide_C``
      - a remove enters while the remove ahead of it decides
@@ -1222,6 +1242,20 @@ with the real structure units, is named by its pytest function
      - ``StashRefillRead_C``
      - a stash entry refills a bucket in the cycle a command reads that bucket
      - ``unit/level_index::forwarding_paths``
+   * - ``ame_level_index``
+     - ``SearchesOverlap_C``
+     - a best-level search starts while another is in flight
+     - ``unit/level_index::best_removes_overlap``,
+       ``unit/book::test_bulk_best_levels``
+   * - ``ame_level_index``
+     - ``SearchBehindSearchSameSide_C``
+     - a best-level search starts while one of the same side is in flight
+     - ``unit/level_index::best_removes_overlap``
+   * - ``ame_level_index``
+     - ``KnownBehindSearch_C``
+     - a removal of the best level that a walk could answer searches,
+       because a search of its side is in flight
+     - ``unit/level_index::random_mix``
    * - ``ame_level_index``
      - ``RemovesBackToBack_C``
      - a level remove is taken in the cycle after another remove
@@ -1284,7 +1318,7 @@ with the real structure units, is named by its pytest function
      - ``PendingFull_C``
      - three level writes of earlier cancels wait for the level index,
        the most the cancel step holds
-     - ``unit/book::test_bulk_pace``
+     - ``unit/book::test_book_standins`` (``slow_levels``)
    * - ``ame_match_fok``
      - ``GroupEndsPass_C``
      - an order of the aggressor's STP group ends the FOK pass

@@ -56,7 +56,6 @@ module ame_book
   side_e               tob_side;
   logic                tob_valid;
   slot_t               tob_slot;
-  level_id_t           tob_level;
 
   logic                tc_read_valid;
   instr_t              tc_read_instr;
@@ -131,7 +130,6 @@ module ame_book
       .tob_side_o        (tob_side),
       .tob_valid_i       (tob_valid),
       .tob_slot_i        (tob_slot),
-      .tob_level_i       (tob_level),
       .tc_read_valid_o   (tc_read_valid),
       .tc_read_instr_o   (tc_read_instr),
       .tc_read_rec_i     (tc_read_rec),
@@ -208,8 +206,7 @@ module ame_book
       .tob_instr_i     (tob_instr),
       .tob_side_i      (tob_side),
       .tob_valid_o     (tob_valid),
-      .tob_slot_o      (tob_slot),
-      .tob_level_o     (tob_level)
+      .tob_slot_o      (tob_slot)
   );
 
   ame_trading_ctrl #(

@@ -6,18 +6,17 @@
 // pipeline still sees every request in the order it was taken. A request enters only when nothing
 // modifies the book ahead of it and the RAMs it uses in its entry cycle are free, with two
 // exceptions. A remove may enter while the remove ahead of it decides, because that one's writes
-// wait in the RAM buffers, and a READ or WRITE may follow a remove that cannot start the best-level
-// search. The best-level search owns the directory until its answer is back, and the level stream
-// takes the RAMs in cycles where the entering request does not need them. It only asks while a
-// walk's queue has room.
+// wait in the RAM buffers, and a READ or WRITE may follow a remove. Searches for a new best level
+// run beside both, and only creates, finds and recenters wait for them. The level stream takes
+// the RAMs in cycles where the entering request and the search do not need them. It only asks
+// while a walk's queue has room.
 
 `include "ame_assert.svh"
 
 module ame_level_entry
   import ame_pkg::*;
 #(
-    parameter  int unsigned RemoveDepth = 16,
-    localparam int unsigned NumPairs    = 2 * NumInstr
+    parameter int unsigned RemoveDepth = 16
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -42,23 +41,13 @@ module ame_level_entry
     input lx_op_e     s1_op_i,
     input logic       s2_valid_i,
     input lx_op_e     s2_op_i,
-    input instr_t     s2_instrument_i,
-    input side_e      s2_side_i,
     input level_id_t  s2_level_i,
     input logic       create_done_i,
     input logic       s2_remove_i,
     input level_rec_t create_rec_i,
-    input logic       remove_known_i,
-    input logic       known_found_i,
-    input slot_t      known_slot_i,
-    input logic       search_start_i,
+    input logic       search_due_i,
     input logic       best_busy_i,
-    input logic       best_find_i,
-    input level_key_t best_find_key_i,
-
-    // Top of book
-    input logic [NumPairs-1:0] tob_valid_i,
-    input slot_t               tob_slot_i [NumPairs],
+    input logic       best_leaf_req_i,
 
     // Level stream
     input  logic       stream_leaf_req_i,
@@ -145,53 +134,33 @@ module ame_level_entry
   end
 
   // Record access behind a remove
-  // A remove starts the best-level search only when it takes away the top of book, and that search
-  // answers after anything entered behind the remove. We read the top of book as the request
-  // enters, which gives what the pipeline reads a cycle later unless a change on the same side
-  // decides in the entry cycle. A remove beside the decide of a remove of the best level with the
-  // walk's answer takes the top from that answer, and beside any other change on its side it counts
-  // as the top. A READ or WRITE only uses the level pool, whose free for the remove comes a cycle
-  // after the READ or WRITE has used it.
-  logic issue_top;
-  logic same_side_decide;
-  logic s1_top_q;
+  // A READ or WRITE only uses the level pool, whose free for the remove comes a cycle after the
+  // READ or WRITE has used it. Its answer leaves after the remove's, also when the remove starts
+  // a search, because the pipeline keeps the answers in order.
   logic record_op;
   logic follow_remove;
 
-  assign issue_top = tob_valid_i[{issue_req_o.key.instrument, issue_req_o.key.side}] &&
-      tob_slot_i[{issue_req_o.key.instrument, issue_req_o.key.side}] == issue_req_o.key.slot;
-  assign same_side_decide = s2_valid_i && modifies(s2_op_i) &&
-      s2_instrument_i == issue_req_o.key.instrument && s2_side_i == issue_req_o.key.side;
-
-  always_ff @(posedge clk_i) begin
-    if (issue_o) begin
-      if (!same_side_decide) begin
-        s1_top_q <= issue_top;
-      end else if (remove_known_i) begin
-        s1_top_q <= known_found_i && known_slot_i == issue_req_o.key.slot;
-      end else begin
-        s1_top_q <= issue_top || s2_op_i != LX_REMOVE;
-      end
-    end
-  end
-
   assign record_op = issue_req_o.op == LX_READ || issue_req_o.op == LX_WRITE;
-  assign follow_remove = record_op && s1_valid_i && s1_op_i == LX_REMOVE && !s1_top_q &&
+  assign follow_remove = record_op && s1_valid_i && s1_op_i == LX_REMOVE &&
       !(s2_valid_i && modifies(s2_op_i)) && !dir_find_busy_i;
 
   assign modify_pending = (s1_valid_i && modifies(s1_op_i)) || (s2_valid_i && modifies(s2_op_i));
 
   // Removes two cycles apart
   // A remove in the decide stage writes into the RAM buffers, so the next remove may read beside
-  // it. The search that a remove of the best level may start holds the next remove, because the
-  // search answers late and owns the leaf RAM and the directory.
+  // it. A search reads the leaf RAM in the cycle after the decide of its remove, so no remove
+  // enters beside a decide that may start one, and none while the search reads.
   assign remove_block = (s1_valid_i && modifies(s1_op_i)) ||
-      (s2_valid_i && (s2_op_i == LX_CREATE || s2_op_i == LX_RECENTER)) || search_start_i ||
-      dir_remove_busy_i || (!issue_loc.valid && (dir_find_busy_i || dir_drain_due_i));
+      (s2_valid_i && (s2_op_i == LX_CREATE || s2_op_i == LX_RECENTER)) || search_due_i ||
+      best_leaf_req_i || dir_remove_busy_i ||
+      (!issue_loc.valid && (dir_find_busy_i || dir_drain_due_i));
 
+  // A create compares against the top of book, which a search in flight has not yet written
   always_comb begin
     if (issue_req_o.op == LX_REMOVE) begin
-      block = remove_block || best_busy_i;
+      block = remove_block;
+    end else if (record_op) begin
+      block = (modify_pending || dir_busy_i) && !follow_remove;
     end else begin
       block = ((modify_pending || dir_busy_i) && !follow_remove) || best_busy_i;
     end
@@ -213,9 +182,8 @@ module ame_level_entry
   assign queue_pop  = queue_valid_o && issue_o;
 
   // Stream grants
-  assign stream_leaf_grant_o = init_done_i && !best_busy_i && !leaf_drain_due_i;
-  assign stream_find_grant_o = init_done_i && !best_busy_i && !dir_find_busy_i &&
-      !dir_drain_due_i;
+  assign stream_leaf_grant_o = init_done_i && !best_leaf_req_i && !leaf_drain_due_i;
+  assign stream_find_grant_o = init_done_i && !dir_find_busy_i && !dir_drain_due_i;
   assign stream_take = (stream_leaf_req_i && stream_leaf_grant_o) ||
       (stream_find_req_i && stream_find_grant_o) || stream_pool_read_i;
 
@@ -237,11 +205,7 @@ module ame_level_entry
     dir_cmd_op_o = issue_req_o.op;
     dir_cmd_key_o = issue_req_o.key;
     dir_cmd_loc_o = issue_loc;
-    if (best_find_i) begin
-      dir_cmd_valid_o = 1'b1;
-      dir_cmd_op_o = LX_FIND;
-      dir_cmd_key_o = best_find_key_i;
-    end else if (stream_find_req_i && stream_find_grant_o) begin
+    if (stream_find_req_i && stream_find_grant_o) begin
       dir_cmd_valid_o = 1'b1;
       dir_cmd_op_o = LX_FIND;
       dir_cmd_key_o = stream_find_key_i;
@@ -278,7 +242,15 @@ module ame_level_entry
               rst_ni)
   `AME_ASSERT(RemoveApart_A, issue_o && issue_req_o.op == LX_REMOVE |->
               !(s1_valid_i && s1_op_i == LX_REMOVE), clk_i, rst_ni)
+  `AME_ASSERT(SearchReadAlone_A, best_leaf_req_i |-> !(issue_o && (issue_req_o.op == LX_CREATE ||
+              issue_req_o.op == LX_REMOVE)) && !(stream_leaf_req_i && stream_leaf_grant_o) &&
+              !leaf_drain_due_i, clk_i, rst_ni)
+  `AME_ASSERT(CreateAfterSearch_A, issue_o && issue_req_o.op == LX_CREATE |-> !best_busy_i, clk_i,
+              rst_ni)
   `AME_COVER(RecordBehindRemove_C, issue_o && follow_remove, clk_i, rst_ni)
+  `AME_COVER(RecordBesideSearch_C, issue_o && record_op && best_busy_i, clk_i, rst_ni)
+  `AME_COVER(RemoveBesideSearch_C, issue_o && issue_req_o.op == LX_REMOVE && best_busy_i, clk_i,
+             rst_ni)
   `AME_COVER(RemoveBesideDecide_C,
              issue_o && issue_req_o.op == LX_REMOVE && s2_valid_i && s2_op_i == LX_REMOVE, clk_i,
              rst_ni)

@@ -3,14 +3,15 @@
 // Requests run down a three-stage pipeline (RAM issue, RAM data, decide) and answer in order three
 // cycles after they enter it. FIND, READ and WRITE go back to back. CREATE, REMOVE and RECENTER
 // modify state, so nothing enters behind them until their writes have issued, except a READ or
-// WRITE behind a REMOVE that cannot start the best-level search and a REMOVE behind a REMOVE in
-// the decide stage, whose writes wait in the buffers of the leaf RAM and directory tables. Removes
-// are taken every cycle into a small queue in front of the pipeline and leave it one every two
-// cycles, and the other requests wait for that queue to empty. A queued remove of a level that a
-// walk popped carries the directory place the walk found, so it only writes its way. The level
-// stream borrows the leaf RAM, directory and pool in cycles where the pipeline does not need them.
-// A REMOVE of the best level takes the new best from a best-first walk over that side when one has
-// it, and otherwise searches the summary and leaf words for it.
+// WRITE behind a REMOVE and a REMOVE behind a REMOVE in the decide stage, whose writes wait in the
+// buffers of the leaf RAM and directory tables. Removes are taken every cycle into a small queue
+// in front of the pipeline and leave it one every two cycles, and the other requests wait for that
+// queue to empty. A queued remove of a level that a walk popped carries the directory place the
+// walk found, so it only writes its way. The level stream borrows the leaf RAM, directory and pool
+// in cycles where the pipeline does not need them. A REMOVE of the best level takes the new best
+// from a best-first walk over that side when one has it, and otherwise starts a four-stage search
+// of the summary and leaf words, which runs beside later removes, reads and writes and delays
+// their answers.
 
 `include "ame_assert.svh"
 
@@ -38,8 +39,7 @@ module ame_level_index
     input  instr_t                     tob_instr_i,
     input  side_e                      tob_side_i,
     output logic                       tob_valid_o,
-    output slot_t                      tob_slot_o,
-    output level_id_t                  tob_level_o
+    output slot_t                      tob_slot_o
 );
 
   localparam int unsigned PairW = InstrW + 1;
@@ -58,10 +58,10 @@ module ame_level_index
   endfunction
 
   // Summary unit
-  logic                         top;
+  logic                         no_better;
+  logic                         worse_valid;
+  word_t                        worse_word;
   logic                         recenter_ok;
-  logic       [2*NumInstr-1:0] pair_tob_valid;
-  slot_t                        pair_tob_slot     [2*NumInstr];
 
   // Pipeline
   logic                         s1_valid;
@@ -81,18 +81,15 @@ module ame_level_index
   logic                         s2_remove;
   logic                         s2_recenter;
   level_rec_t                   create_rec;
-  level_id_t                    alloc_level;
   logic                         word_left;
   word_t                        new_start;
   logic                         remove_known;
   logic                         s2_known_found;
   slot_t                        s2_known_slot;
-  level_id_t                    s2_known_level;
   logic                         search_start;
-  word_t                        search_window_start;
+  logic                         search_due;
   word_t                        search_word;
   leaf_word_t                   own_worse;
-  summary_t                     best_summary;
   logic       [ NumPending-1:0] pending_valid;
   level_key_t                   pending_key       [ NumPending];
 
@@ -143,18 +140,17 @@ module ame_level_index
   logic                         known;
   logic                         known_found;
   slot_t                        known_slot;
-  level_id_t                    known_level;
   lx_loc_t                      locate;
 
   logic                         best_busy;
+  logic                         best_pair_busy;
   logic                         best_leaf_req;
+  instr_t                       best_leaf_instrument;
+  side_e                        best_leaf_side;
   word_t                        best_leaf_word;
-  logic                         best_find;
-  level_key_t                   best_find_key;
   logic                         best_done;
   logic                         best_found;
   slot_t                        best_slot;
-  level_id_t                    best_level;
   instr_t                       best_instrument;
   side_e                        best_side;
 
@@ -227,21 +223,13 @@ module ame_level_index
       .s1_op_i            (s1_op),
       .s2_valid_i         (s2_valid),
       .s2_op_i            (s2_op),
-      .s2_instrument_i    (s2_key.instrument),
-      .s2_side_i          (s2_key.side),
       .s2_level_i         (s2_level),
       .create_done_i      (create_done),
       .s2_remove_i        (s2_remove),
       .create_rec_i       (create_rec),
-      .remove_known_i     (remove_known),
-      .known_found_i      (s2_known_found),
-      .known_slot_i       (s2_known_slot),
-      .search_start_i     (search_start),
+      .search_due_i       (search_due),
       .best_busy_i        (best_busy),
-      .best_find_i        (best_find),
-      .best_find_key_i    (best_find_key),
-      .tob_valid_i        (pair_tob_valid),
-      .tob_slot_i         (pair_tob_slot),
+      .best_leaf_req_i    (best_leaf_req),
       .stream_leaf_req_i  (stream_leaf_req),
       .stream_leaf_grant_o(stream_leaf_grant),
       .stream_find_req_i  (stream_find_req),
@@ -306,25 +294,24 @@ module ame_level_index
       .remove_o           (s2_remove),
       .recenter_o         (s2_recenter),
       .create_rec_o       (create_rec),
-      .alloc_level_o      (alloc_level),
       .word_left_o        (word_left),
       .new_start_o        (new_start),
       .known_i            (known),
       .known_found_i      (known_found),
       .known_slot_i       (known_slot),
-      .known_level_i      (known_level),
       .remove_known_o     (remove_known),
       .known_found_o      (s2_known_found),
       .known_slot_o       (s2_known_slot),
-      .known_level_o      (s2_known_level),
-      .best_busy_i        (best_busy),
+      .pair_busy_i        (best_pair_busy),
       .best_done_i        (best_done),
       .search_start_o     (search_start),
+      .search_due_o       (search_due),
       .word_o             (search_word),
       .own_worse_o        (own_worse),
       .pending_valid_o    (pending_valid),
       .pending_key_o      (pending_key),
-      .top_i              (top),
+      .no_better_i        (no_better),
+      .worse_valid_i      (worse_valid),
       .recenter_ok_i      (recenter_ok),
       .rsp_valid_o,
       .rsp_o
@@ -334,28 +321,27 @@ module ame_level_index
   ame_level_best u_best (
       .clk_i,
       .rst_ni,
-      .start_i       (search_start),
-      .instrument_i  (s2_key.instrument),
-      .side_i        (s2_key.side),
-      .window_start_i(search_window_start),
-      .word_i        (search_word),
-      .own_worse_i   (own_worse),
-      .instrument_o  (best_instrument),
-      .side_o        (best_side),
-      .summary_i     (best_summary),
-      .busy_o        (best_busy),
-      .leaf_req_o    (best_leaf_req),
-      .leaf_word_o   (best_leaf_word),
-      .leaf_rdata_i  (leaf_rdata),
-      .find_o        (best_find),
-      .find_key_o    (best_find_key),
-      .dir_valid_i   (dir_rsp_valid),
-      .dir_hit_i     (dir_rsp_hit),
-      .dir_level_i   (dir_rsp_level),
-      .done_o        (best_done),
-      .found_o       (best_found),
-      .slot_o        (best_slot),
-      .level_o       (best_level)
+      .start_i           (search_start),
+      .instrument_i      (s2_key.instrument),
+      .side_i            (s2_key.side),
+      .word_i            (search_word),
+      .own_worse_i       (own_worse),
+      .worse_valid_i     (worse_valid),
+      .worse_word_i      (worse_word),
+      .busy_o            (best_busy),
+      .query_instrument_i(s1_key.instrument),
+      .query_side_i      (s1_key.side),
+      .pair_busy_o       (best_pair_busy),
+      .leaf_req_o        (best_leaf_req),
+      .leaf_instrument_o (best_leaf_instrument),
+      .leaf_side_o       (best_leaf_side),
+      .leaf_word_o       (best_leaf_word),
+      .leaf_rdata_i      (leaf_rdata),
+      .done_o            (best_done),
+      .instrument_o      (best_instrument),
+      .side_o            (best_side),
+      .found_o           (best_found),
+      .slot_o            (best_slot)
   );
 
   // The walk history covers every queued remove and four levels more
@@ -399,7 +385,10 @@ module ame_level_index
       .known_o        (known),
       .known_found_o  (known_found),
       .known_slot_o   (known_slot),
-      .known_level_o  (known_level),
+      // The top of book keeps the slot alone
+      // verilator lint_off PINCONNECTEMPTY
+      .known_level_o  (),
+      // verilator lint_on PINCONNECTEMPTY
       .locate_key_i   (req_i.key),
       .locate_o       (locate)
   );
@@ -412,25 +401,21 @@ module ame_level_index
       .s1_key_i         (s1_key),
       .s1_delta_i       (s1_delta),
       .s1_old_start_i   (s1_old_start),
+      .no_better_o      (no_better),
+      .worse_valid_o    (worse_valid),
+      .worse_word_o     (worse_word),
       .create_i         (create_done),
       .remove_i         (s2_remove),
       .key_i            (s2_key),
-      .new_level_i      (alloc_level),
       .word_left_i      (word_left),
-      .top_o            (top),
       .known_i          (remove_known),
       .known_found_i    (s2_known_found),
       .known_slot_i     (s2_known_slot),
-      .known_level_i    (s2_known_level),
-      .search_start_i   (search_start),
       .best_i           (best_done),
       .best_instrument_i(best_instrument),
       .best_side_i      (best_side),
       .best_found_i     (best_found),
       .best_slot_i      (best_slot),
-      .best_level_i     (best_level),
-      .window_start_o   (search_window_start),
-      .best_summary_o   (best_summary),
       .recenter_i       (s2_recenter),
       .new_start_i      (new_start),
       .recenter_ok_o    (recenter_ok),
@@ -440,10 +425,7 @@ module ame_level_index
       .tob_instr_i,
       .tob_side_i,
       .tob_valid_o,
-      .tob_slot_o,
-      .tob_level_o,
-      .pair_tob_valid_o (pair_tob_valid),
-      .pair_tob_slot_o  (pair_tob_slot)
+      .tob_slot_o
   );
 
   // Leaf RAM
@@ -458,7 +440,7 @@ module ame_level_index
       .next_addr_i  (leaf_addr_of(s1_key)),
       .drain_due_o  (leaf_drain_due),
       .search_read_i(best_leaf_req),
-      .search_addr_i({best_instrument, best_side, best_leaf_word}),
+      .search_addr_i({best_leaf_instrument, best_leaf_side, best_leaf_word}),
       .stream_read_i(stream_leaf_req && stream_leaf_grant),
       .stream_addr_i(leaf_addr_of(stream_leaf_key)),
       .issue_read_i (issue_read),
@@ -467,7 +449,9 @@ module ame_level_index
   );
 
   // Checks
-  localparam int unsigned OutstandingW = $clog2(RemoveDepth + 4) + 1;
+  // A search delays the answers behind it by four cycles
+  localparam int unsigned MaxOutstanding = RemoveDepth + 3 + 4;
+  localparam int unsigned OutstandingW = $clog2(MaxOutstanding + 1) + 1;
 
   logic [OutstandingW-1:0] outstanding_q;
 
@@ -482,16 +466,15 @@ module ame_level_index
   `AME_ASSERT_HANDSHAKE(ReqHandshake_A, req_valid_i, req_ready_o, req_i, clk_i, rst_ni)
   `AME_ASSERT(NoReqBeforeInit_A, req_ready_o |-> init_done_o, clk_i, rst_ni)
   `AME_ASSERT(RspHasReq_A, rsp_valid_o |-> outstanding_q != '0, clk_i, rst_ni)
-  `AME_ASSERT(OutstandingBound_A, outstanding_q <= OutstandingW'(RemoveDepth + 3), clk_i, rst_ni)
+  `AME_ASSERT(OutstandingBound_A, outstanding_q <= OutstandingW'(MaxOutstanding), clk_i, rst_ni)
   `AME_ASSERT(QueueFirst_A, issue && queue_valid |-> issue_req.op == LX_REMOVE, clk_i, rst_ni)
   `AME_ASSERT(OthersBehindQueue_A, accept && req_i.op != LX_REMOVE |-> !queue_valid, clk_i, rst_ni)
-  `AME_ASSERT(TopSeenAtEntry_A, s2_valid && s2_op == LX_REMOVE && top |-> $past(u_entry.s1_top_q),
-              clk_i, rst_ni)
-  `AME_ASSERT(StreamDirQuiet_A, $past(best_find) |-> !$past(stream_find_req && stream_find_grant),
-              clk_i, rst_ni)
+  `AME_ASSERT(SummaryStillAtRemove_A,
+              s1_valid && s1_op == LX_REMOVE |-> !(create_done || s2_remove || s2_recenter), clk_i,
+              rst_ni)
   `AME_ASSERT(PoolBound_A, pool_in_use <= (LevelW + 1)'(NumLevels), clk_i, rst_ni)
   `AME_ASSERT(StashBound_A, dir_stash_count <= 4'd8, clk_i, rst_ni)
-  `AME_ASSERT(TopBookKnown_A, tob_valid_o |-> !$isunknown({tob_slot_o, tob_level_o}), clk_i, rst_ni)
+  `AME_ASSERT(TopBookKnown_A, tob_valid_o |-> !$isunknown(tob_slot_o), clk_i, rst_ni)
 
   // Summary bits against the leaf words
   logic       leaf_written_q;
@@ -519,6 +502,18 @@ module ame_level_index
               leaf_written_q |->
               u_summary.summary_q[leaf_written_addr_q[LeafAddrW-1:WordW]][leaf_written_addr_q[WordW-1:0]] ==
               leaf_written_nonzero_q, clk_i, rst_ni)
+
+  // The best level found from the summary and the leaf word against the top of book, which holds
+  // every earlier change of the side unless a search of it is still in flight
+  `AME_ASSERT(TopAgreesWithCache_A,
+              s2_remove && !best_pair_busy |-> u_pipeline.remove_top ==
+              (u_summary.tob_valid_q[{s2_key.instrument, s2_key.side}] &&
+               u_summary.tob_slot_q[{s2_key.instrument, s2_key.side}] == s2_key.slot), clk_i,
+              rst_ni)
+  `AME_COVER(SearchesOverlap_C, search_start && best_busy, clk_i, rst_ni)
+  `AME_COVER(SearchBehindSearchSameSide_C, search_start && best_pair_busy, clk_i, rst_ni)
+  `AME_COVER(KnownBehindSearch_C, u_pipeline.remove_top && u_pipeline.s2_known_q && best_pair_busy,
+             clk_i, rst_ni)
 
   // The summary unit's copies of the walked pairs
   for (genvar w = 0; w < NumWalks; w++) begin : g_walk_check

@@ -1,8 +1,8 @@
 // Side summaries, top of book and window starts of the level index, with their read ports.
 //
 // Each instrument side has one summary bit per leaf word, set while the word holds a level, and
-// its best level. The decide stage of the index changes them, and a best-level search or a walk's
-// answer sets the best level after a removal of the best one. We read the arrays here rather than
+// its best slot. The decide stage of the index changes them, and a best-level search or a walk's
+// answer sets the best slot after a removal of the best one. We read the arrays here rather than
 // in the pipeline, so that every 128-way selection sits next to its registers and, apart from the
 // top-of-book port, starts from a register of this unit.
 
@@ -24,28 +24,26 @@ module ame_level_summary
     input price_t                 s1_delta_i,
     input logic       [WordW-1:0] s1_old_start_i,
 
-    // Level created or removed in the decide stage
-    input  logic       create_i,
-    input  logic       remove_i,
-    input  level_key_t key_i,
-    input  level_id_t  new_level_i,
-    input  logic       word_left_i,
-    output logic       top_o,
+    // Words of the request's side better and worse than its own, for the decide stage
+    output logic             no_better_o,
+    output logic             worse_valid_o,
+    output logic [WordW-1:0] worse_word_o,
 
-    // Best level after a removal of the best one
-    input  logic                         known_i,
-    input  logic                         known_found_i,
-    input  slot_t                        known_slot_i,
-    input  level_id_t                    known_level_i,
-    input  logic                         search_start_i,
-    input  logic                         best_i,
-    input  instr_t                       best_instrument_i,
-    input  side_e                        best_side_i,
-    input  logic                         best_found_i,
-    input  slot_t                        best_slot_i,
-    input  level_id_t                    best_level_i,
-    output logic       [      WordW-1:0] window_start_o,
-    output logic       [WindowWords-1:0] best_summary_o,
+    // Level created or removed in the decide stage
+    input logic       create_i,
+    input logic       remove_i,
+    input level_key_t key_i,
+    input logic       word_left_i,
+
+    // Best slot after a removal of the best level
+    input logic   known_i,
+    input logic   known_found_i,
+    input slot_t  known_slot_i,
+    input logic   best_i,
+    input instr_t best_instrument_i,
+    input side_e  best_side_i,
+    input logic   best_found_i,
+    input slot_t  best_slot_i,
 
     // Recenter of the key's instrument
     input  logic             recenter_i,
@@ -58,15 +56,10 @@ module ame_level_summary
     output logic       [WindowWords-1:0] walk_summary_o[NumWalks],
 
     // Top of book
-    input  instr_t    tob_instr_i,
-    input  side_e     tob_side_i,
-    output logic      tob_valid_o,
-    output slot_t     tob_slot_o,
-    output level_id_t tob_level_o,
-
-    // Top of book of every pair, for the entry's check behind a remove
-    output logic [NumPairs-1:0] pair_tob_valid_o,
-    output slot_t               pair_tob_slot_o [NumPairs]
+    input  instr_t tob_instr_i,
+    input  side_e  tob_side_i,
+    output logic   tob_valid_o,
+    output slot_t  tob_slot_o
 );
 
   typedef logic [WordW-1:0] word_t;
@@ -78,15 +71,14 @@ module ame_level_summary
     return slot - {start, {BitW{1'b0}}};
   endfunction
 
-  summary_t                 summary_q   [NumPairs];
-  logic      [NumPairs-1:0] tob_valid_q;
-  slot_t                    tob_slot_q  [NumPairs];
-  level_id_t                tob_level_q [NumPairs];
-  word_t                    start_q     [NumInstr];
+  summary_t                summary_q  [NumPairs];
+  logic     [NumPairs-1:0] tob_valid_q;
+  slot_t                   tob_slot_q [NumPairs];
+  word_t                   start_q    [NumInstr];
 
-  pair_t                    pair;
-  pair_t                    best_pair;
-  word_t                    word;
+  pair_t                   pair;
+  pair_t                   best_pair;
+  word_t                   word;
 
   assign pair      = {key_i.instrument, key_i.side};
   assign best_pair = {best_instrument_i, best_side_i};
@@ -110,7 +102,6 @@ module ame_level_summary
   slot_t new_offset;
   slot_t best_offset;
   logic  s1_better;
-  logic  s1_top;
 
   always_comb begin
     new_offset  = offset_of(s1_key_i.slot, s1_start);
@@ -124,7 +115,46 @@ module ame_level_summary
     end
   end
 
-  assign s1_top = s1_tob_valid && s1_tob_slot == s1_key_i.slot;
+  // Remove against the summary
+  // Words are ranked by their offset from the window start. Bids rank the highest offset best
+  // and asks the lowest, and the best worse word is the one a removal of the best level leaves
+  // as the new best when its own word has no worse slot.
+  summary_t s1_rotated;
+  word_t    s1_offset;
+  summary_t s1_below;
+  summary_t s1_above;
+  summary_t s1_worse_words;
+  logic     s1_no_better;
+  word_t    s1_worse_offset;
+
+  always_comb begin
+    s1_rotated = summary_t'({summary_q[s1_pair], summary_q[s1_pair]} >> s1_start);
+    s1_offset  = s1_key_i.slot[SlotW-1:BitW] - s1_start;
+    s1_below   = summary_t'((9'd1 << s1_offset) - 9'd1);
+    s1_above   = ~summary_t'((9'd2 << s1_offset) - 9'd1);
+    if (s1_key_i.side == SIDE_BUY) begin
+      s1_no_better   = (s1_rotated & s1_above) == '0;
+      s1_worse_words = s1_rotated & s1_below;
+    end else begin
+      s1_no_better   = (s1_rotated & s1_below) == '0;
+      s1_worse_words = s1_rotated & s1_above;
+    end
+
+    s1_worse_offset = '0;
+    if (s1_key_i.side == SIDE_BUY) begin
+      for (int i = 0; i < WindowWords; i++) begin
+        if (s1_worse_words[i]) begin
+          s1_worse_offset = word_t'(i);
+        end
+      end
+    end else begin
+      for (int i = WindowWords - 1; i >= 0; i--) begin
+        if (s1_worse_words[i]) begin
+          s1_worse_offset = word_t'(i);
+        end
+      end
+    end
+  end
 
   // Recenter check
   // A word leaves the window when its 64-tick block is in the old window and not in the new one.
@@ -151,31 +181,33 @@ module ame_level_summary
 
   // Results for the decide stage
   logic  better_q;
-  logic  top_q;
-  word_t window_start_q;
+  logic  no_better_q;
+  logic  worse_valid_q;
+  word_t worse_word_q;
   logic  recenter_ok_q;
 
   always_ff @(posedge clk_i) begin
     if (s1_valid_i) begin
-      better_q       <= s1_better;
-      top_q          <= s1_top;
-      window_start_q <= s1_start;
-      recenter_ok_q  <= s1_recenter_ok;
+      better_q      <= s1_better;
+      no_better_q   <= s1_no_better;
+      worse_valid_q <= s1_worse_words != '0;
+      worse_word_q  <= s1_worse_offset + s1_start;
+      recenter_ok_q <= s1_recenter_ok;
     end
   end
 
-  assign top_o          = top_q;
-  assign window_start_o = window_start_q;
-  assign recenter_ok_o  = recenter_ok_q;
+  assign no_better_o   = no_better_q;
+  assign worse_valid_o = worse_valid_q;
+  assign worse_word_o  = worse_word_q;
+  assign recenter_ok_o = recenter_ok_q;
 
   // State
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tob_valid_q <= '0;
       for (int p = 0; p < NumPairs; p++) begin
-        summary_q[p]   <= '0;
-        tob_slot_q[p]  <= '0;
-        tob_level_q[p] <= '0;
+        summary_q[p]  <= '0;
+        tob_slot_q[p] <= '0;
       end
       for (int i = 0; i < NumInstr; i++) begin
         start_q[i] <= '0;
@@ -186,7 +218,6 @@ module ame_level_summary
         if (better_q) begin
           tob_valid_q[pair] <= 1'b1;
           tob_slot_q[pair]  <= key_i.slot;
-          tob_level_q[pair] <= new_level_i;
         end
       end
       if (remove_i) begin
@@ -195,12 +226,10 @@ module ame_level_summary
       if (known_i) begin
         tob_valid_q[pair] <= known_found_i;
         tob_slot_q[pair]  <= known_slot_i;
-        tob_level_q[pair] <= known_level_i;
       end
       if (best_i) begin
         tob_valid_q[best_pair] <= best_found_i;
-        tob_slot_q[best_pair]  <= best_found_i ? best_slot_i : '0;
-        tob_level_q[best_pair] <= best_found_i ? best_level_i : '0;
+        tob_slot_q[best_pair]  <= best_slot_i;
       end
       if (recenter_i && recenter_ok_q) begin
         start_q[key_i.instrument] <= new_start_i;
@@ -208,24 +237,18 @@ module ame_level_summary
     end
   end
 
-  // Pairs of the search and the walks
-  // These copy the pair registers of the best-level search and of the level stream, loaded on
-  // the same starts, so that the summary reads below start from a register of this unit.
-  pair_t search_pair_q;
-  pair_t walk_pair_q [NumWalks];
+  // Pairs of the walks
+  // These copy the pair registers of the level stream, loaded on the same starts, so that the
+  // summary reads below start from a register of this unit.
+  pair_t walk_pair_q[NumWalks];
 
   always_ff @(posedge clk_i) begin
-    if (search_start_i) begin
-      search_pair_q <= pair;
-    end
     for (int w = 0; w < NumWalks; w++) begin
       if (walk_start_i[w]) begin
         walk_pair_q[w] <= {walk_req_i[w].instrument, walk_req_i[w].side};
       end
     end
   end
-
-  assign best_summary_o = summary_q[search_pair_q];
 
   always_comb begin
     for (int w = 0; w < NumWalks; w++) begin
@@ -241,14 +264,11 @@ module ame_level_summary
   assign tob_pair    = {tob_instr_i, tob_side_i};
   assign tob_valid_o = tob_valid_q[tob_pair];
   assign tob_slot_o  = tob_slot_q[tob_pair];
-  assign tob_level_o = tob_level_q[tob_pair];
-
-  assign pair_tob_valid_o = tob_valid_q;
-  assign pair_tob_slot_o  = tob_slot_q;
 
   `AME_ASSERT(OneChange_A, $onehot0({create_i, remove_i, recenter_i}), clk_i, rst_ni)
   `AME_ASSERT(KnownOnRemove_A, known_i |-> remove_i, clk_i, rst_ni)
-  `AME_ASSERT(SearchOnRemove_A, search_start_i |-> remove_i, clk_i, rst_ni)
-  `AME_ASSERT(SearchPairCopy_A, best_i |-> search_pair_q == best_pair, clk_i, rst_ni)
+  `AME_ASSERT(SearchBesideOtherPair_A, best_i && (known_i || create_i) |-> best_pair != pair,
+              clk_i, rst_ni)
+  `AME_ASSERT(FoundSlotOnly_A, best_i && !best_found_i |-> best_slot_i == '0, clk_i, rst_ni)
 
 endmodule

@@ -62,10 +62,6 @@ module ame_match
     output side_e     tob_side_o,
     input  logic      tob_valid_i,
     input  slot_t     tob_slot_i,
-    // The sweep finds the best level through its own walk
-    // verilator lint_off UNUSEDSIGNAL
-    input  level_id_t tob_level_i,
-    // verilator lint_on UNUSEDSIGNAL
 
     output logic                tc_read_valid_o,
     output instr_t              tc_read_instr_o,

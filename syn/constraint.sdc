@@ -48,8 +48,7 @@ set_output_delay -min $io_min_output_delay -clock core_clock {*}$reference [all_
 # The top-of-book select comes from the match engine's held messages
 # (msg_q of the front stage and req_q of the control unit) through the
 # opposite-side inversion and the front's select. The level request comes
-# from the head register of the match engine's level channel, and the top of
-# book of every pair straight from the summary unit's registers. The sweep's
+# from the head register of the match engine's level channel. The sweep's
 # self-trade groups are the control unit's stp_group_q, wired to every engine.
 # The order unit reads the sweep's remaining quantity straight from the fill
 # datapath's remaining_q, and its last fill price from level_price_q or the
@@ -59,7 +58,7 @@ set_output_delay -min $io_min_output_delay -clock core_clock {*}$reference [all_
 # ame_match_share, wired straight to the map.
 set registered_inputs {
   ame_level_summary {tob_instr_i* tob_side_i*}
-  ame_level_entry {req_i* tob_valid_i* tob_slot_i*}
+  ame_level_entry {req_i*}
   ame_match_sweep {stp_group_i*}
   ame_match_order {sweep_rsp_i[110:79] sweep_rsp_i[77:46]}
   ame_order_map {req_valid_i req_i*}

@@ -1,12 +1,14 @@
 """Bulk cancel pace: mass cancels with and without filters, a session kill and an instrument kill
-on a full session, checked against the book model and timed against the specification's bound."""
+on a full session, and bulk cancels that take away the best level with every cancel, checked
+against the book model and timed against the specification's bound."""
 
 import cocotb
 
 from book_env import BookEnv
 from book_model import (
-    BUY, CMD_INSTR_STATE, CMD_KILL_INSTR, CMD_KILL_SESSION, CMD_SET_LIMITS, CMD_UNKILL_SESSION,
-    OC_CANCELLED, RSN_SESSION_KILL, SELL, STATE_OPEN, STATE_PREOPEN,
+    BUY, CMD_INSTR_STATE, CMD_KILL_INSTR, CMD_KILL_SESSION, CMD_RECENTER, CMD_SET_LIMITS,
+    CMD_SET_REF_PRICE, CMD_UNKILL_SESSION, OC_CANCELLED, RSN_SESSION_KILL, SELL, STATE_OPEN,
+    STATE_PREOPEN,
 )
 
 # Bound of a bulk cancel from the specification (Cancels and mass cancels)
@@ -208,6 +210,66 @@ async def test_bulk_pace(dut):
     left = [o for o in env.model.orders.values()]
     assert left, "nothing left to check"
     await env.run([s.mass(port) for port in range(8)], idle_limit=IDLE_LIMIT)
+    assert not env.model.orders, "orders left in the model"
+    env.assert_clean()
+    assert not pace.failures, "\n".join(pace.failures)
+
+
+# Books of one order alone on each level, rested best first, so that ascending handle order is
+# best first and every cancel of a bulk cancel takes away the best level of its side
+BEST_INSTRUMENT = 0
+BEST_BASE = 768
+BEST_REFERENCE = 1000
+
+
+def best_first(s, session, bids, asks, worst_first=False):
+    """Orders of 3 lots at one tick per level below and above the reference, bids and asks in
+    turn while both last."""
+    bid_prices = [BEST_REFERENCE - 1 - i for i in range(bids)]
+    ask_prices = [BEST_REFERENCE + 1 + i for i in range(asks)]
+    if worst_first:
+        bid_prices.reverse()
+        ask_prices.reverse()
+    reqs = []
+    for index in range(max(bids, asks)):
+        if index < bids:
+            reqs.append(s.new(session, BEST_INSTRUMENT, BUY, bid_prices[index], 3))
+        if index < asks:
+            reqs.append(s.new(session, BEST_INSTRUMENT, SELL, ask_prices[index], 3))
+    return reqs
+
+
+@cocotb.test()
+async def test_bulk_best_levels(dut):
+    env = BookEnv(dut, "bulk best levels")
+    await env.start()
+    s = env.stream
+    pace = Pace(env)
+    await env.run([s.event(CMD_RECENTER, instrument=BEST_INSTRUMENT, arg=BEST_BASE),
+                   s.event(CMD_SET_REF_PRICE, instrument=BEST_INSTRUMENT, arg=BEST_REFERENCE),
+                   s.event(CMD_SET_LIMITS, instrument=BEST_INSTRUMENT, arg=8 << 32),
+                   s.event(CMD_INSTR_STATE, instrument=BEST_INSTRUMENT, arg=STATE_PREOPEN),
+                   s.event(CMD_INSTR_STATE, instrument=BEST_INSTRUMENT, arg=STATE_OPEN)])
+
+    session = 2
+    shapes = [("100 bids, worst first", 100, 0, True), ("100 bids, best first", 100, 0, False),
+              ("150 bids and 150 asks in turn, best first", 150, 150, False)]
+    for name, bids, asks, worst_first in shapes:
+        await env.run(best_first(s, session, bids, asks, worst_first))
+        total, match, ice = counts(env, session)
+        assert match == bids + asks, f"{name}: {match} orders rest"
+        await pace.timed(f"mass cancel, {name}", s.mass(session), 0, match, ice,
+                         owned=words(env, session))
+
+    # The same book cancelled by a session kill
+    await env.run(best_first(s, session, 150, 150))
+    total, match, ice = counts(env, session)
+    await pace.timed("session kill, 150 bids and 150 asks in turn, best first",
+                     s.event(CMD_KILL_SESSION, port=session, mass_cancel=1,
+                             cancel_reason=RSN_SESSION_KILL), 0, match, ice,
+                     owned=words(env, session))
+    await env.run([s.event(CMD_UNKILL_SESSION, port=session)])
+
     assert not env.model.orders, "orders left in the model"
     env.assert_clean()
     assert not pace.failures, "\n".join(pace.failures)

@@ -1,4 +1,5 @@
-"""Book engine tests, on behavioural stand-ins with small capacities and on the real units."""
+"""Book engine tests, on behavioural stand-ins with small capacities or a slow level index and on
+the real units."""
 
 import sys
 from pathlib import Path
@@ -28,6 +29,8 @@ STANDIN_CONFIGS = {
     "store_short": {"BOOK_STORE_CAP": 40, "BOOK_LEVEL_CAP": 16, "BOOK_STALL_MASK": 0,
                     "BOOK_MAP_REFUSED": REFUSED},
     "full_size": {"BOOK_STALL_MASK": 1, "BOOK_MAP_REFUSED": REFUSED},
+    # A level index that takes nothing for 12 cycles in 32, so level writes wait in the engines
+    "slow_levels": {"BOOK_STALL_MASK": 0, "BOOK_LEVEL_BUSY": 12, "BOOK_MAP_REFUSED": REFUSED},
 }
 
 

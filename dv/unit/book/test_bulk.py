@@ -11,4 +11,4 @@ from test_book import real_units  # noqa: E402
 
 def test_bulk_units():
     ame_sim.run("bulk_tb", "ame_book", ame_sim.rtl("ame_pkg") + real_units(),
-                name="bulk_units", max_cycles=1_000_000, expect_tests=1)
+                name="bulk_units", max_cycles=1_000_000, expect_tests=2)

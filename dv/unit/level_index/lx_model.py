@@ -210,14 +210,15 @@ class LevelIndex:
         return (slot - self.start[instrument] * 64) % WINDOW
 
     def top(self, instrument, side):
+        """Top-of-book cache of a side: valid and best slot."""
         slots = self.pair_slots(instrument, side)
         if not slots:
-            return (0, 0, 0)
+            return (0, 0)
         if side == BUY:
             best = max(slots, key=lambda s: self.offset(instrument, s))
         else:
             best = min(slots, key=lambda s: self.offset(instrument, s))
-        return (1, best, self.levels[key_of(instrument, side, best)])
+        return (1, best)
 
     def word_nonzero(self, instrument, side, word):
         return any(s >> 6 == word for s in self.pair_slots(instrument, side))

@@ -13,6 +13,10 @@ from lx_model import (BUY, NUM_INSTR, NUM_LEVELS, OP_CREATE, OP_FIND, OP_NAMES, 
 INIT_BOUND = 1100
 NUM_WALKS = 2
 M32 = (1 << 32) - 1
+# Answer latency from the cycle a request enters the pipeline, and the same for a remove of the
+# best level that searches
+DIRECT = 3
+DELAYED = 7
 
 
 def pack_req(op, key=0, level=0, rec=0, new_base=0, old_base=0):
@@ -194,6 +198,11 @@ class Harness:
         self.issues = 0
         self.queued = 0
         self.remove_accepts = []
+        self.delayed = 0
+        self.answer_cycles = []
+        self.tops_after = deque()
+        self.searches = deque()
+        self.best_checks = 0
 
     async def reset(self):
         dut = self.dut
@@ -219,16 +228,9 @@ class Harness:
     # Request generation, applied to the model in issue order
     def issue(self, op, key=0, level=0, rec=0, new_base=0, old_base=0):
         instrument, side, slot = split_key(key)
-        latency = (3,)
-        remove_top = op == OP_REMOVE and self.model.top(instrument, side)[1] == slot
+        remove_top = op == OP_REMOVE and self.model.top(instrument, side) == (1, slot)
         answer = self.model.apply(op, key, level, rec, new_base, old_base)
         self.issued.append((op, key, level, rec, answer))
-        if remove_top:
-            # A best-first walk over the pair may know the new best, which saves the search
-            valid, best, _ = self.model.top(instrument, side)
-            latency = (4 if not valid else 7 if best >> 6 == slot >> 6 else 10,)
-            if self.walks_on:
-                latency += (3,)
         pairs = []
         if op in (OP_CREATE, OP_REMOVE):
             pairs = [(instrument, side)]
@@ -237,7 +239,9 @@ class Harness:
             if answer[0]:
                 self.base[instrument] = new_base
         tops = [(i, s, self.model.top(i, s)) for i, s in pairs]
-        self.expected.append((op, key, level, answer, tops, latency))
+        self.expected.append((op, key, level, answer, tops, remove_top))
+        if remove_top:
+            self.tops_after.append((key, self.model.top(instrument, side)))
         self.results.setdefault((op, answer[0], answer[1]), 0)
         self.results[(op, answer[0], answer[1])] += 1
         return pack_req(op, key, level, rec, new_base, old_base), answer
@@ -247,9 +251,9 @@ class Harness:
         dut.tob_instr_i.value = instrument
         dut.tob_side_i.value = side
         await Timer(20, unit="ps")
-        got = (int(dut.tob_valid_o.value), int(dut.tob_slot_o.value), int(dut.tob_level_o.value))
+        got = (int(dut.tob_valid_o.value), int(dut.tob_slot_o.value))
         if not expect[0]:
-            got = (got[0], 0, 0)
+            got = (got[0], 0)
         assert got == expect, (
             f"top of book ({instrument},{side}) got {got} expected {expect} at cycle {self.cycle}")
         self.tob_checks += 1
@@ -259,22 +263,73 @@ class Harness:
         if not int(dut.rsp_valid_o.value):
             return
         assert self.expected, f"response without a request at cycle {self.cycle}"
-        op, key, level, answer, tops, expect_latency = self.expected.popleft()
-        latency = self.cycle - self.accept_cycles.popleft()
-        assert latency in expect_latency, (
+        op, key, level, answer, tops, remove_top = self.expected.popleft()
+        entered = self.accept_cycles.popleft()
+        latency = self.cycle - entered
+        # A remove of the best level searches unless a walk knows the new best, and its answer
+        # waits until the search has written the top of book. Answers leave in order, one a cycle.
+        decide = entered + 2
+        last = self.answer_cycles[-1] if self.answer_cycles else 0
+        direct = max(decide + 1, last + 1)
+        searched = max(decide + 5, last + 1)
+        # The new best is known at once from a walk or an empty side, unless a search of the
+        # side is still in flight
+        empty = remove_top and tops[0][2] == (0, 0)
+        if remove_top:
+            expect_cycles = (searched, direct) if self.walks_on or empty else (searched,)
+        else:
+            expect_cycles = (direct,)
+        assert self.cycle in expect_cycles, (
             f"{OP_NAMES[op]} key {key:#06x} answered after {latency} cycles, expected "
-            f"{expect_latency}")
-        if op == OP_REMOVE and len(expect_latency) > 1 and latency == 3:
+            f"{tuple(c - entered for c in expect_cycles)}")
+        if self.cycle > decide + 1:
+            self.delayed += 1
+        if remove_top and self.cycle < decide + 5 and not empty:
             self.known_removes += 1
-        self.latency[OP_NAMES[op]] = max(self.latency.get(OP_NAMES[op], 0), latency)
+        self.answer_cycles.append(self.cycle)
+        if self.cycle == decide + 1:
+            self.latency[OP_NAMES[op]] = max(self.latency.get(OP_NAMES[op], 0), latency)
         got = unpack_rsp(int(dut.rsp_o.value))
         for name, want, have in zip(("ok", "full", "level", "rec"), answer, got):
             assert want is None or want == have, (
                 f"{OP_NAMES[op]} key {key:#06x} level {level}: {name} {have:#x} expected "
                 f"{want:#x} at cycle {self.cycle}")
         self.answered += 1
+        # The cache is exact for a side once no later create or remove of it waits for its
+        # answer, and later ones may already have decided while this answer was delayed
+        later = {top[:2] for entry in self.expected for top in entry[4]}
         for instrument, side, expect in tops:
-            await self.check_tob(instrument, side, expect)
+            if (instrument, side) not in later:
+                await self.check_tob(instrument, side, expect)
+
+    def check_best(self):
+        """Every removal of the best level takes the walk's answer or starts a search in its decide
+        stage, and the search writes the best level after that removal four cycles later."""
+        dut = self.dut
+        if int(dut.best_done.value):
+            assert self.searches, f"search answer without a search at cycle {self.cycle}"
+            pair, top = self.searches.popleft()
+            got = ((int(dut.best_instrument.value), int(dut.best_side.value)),
+                   (int(dut.best_found.value), int(dut.best_slot.value)))
+            assert got == (pair, top), (
+                f"search of {pair} gave {got[1]}, expected {top} at cycle {self.cycle}")
+            self.best_checks += 1
+        searched = int(dut.search_start.value)
+        known = int(dut.remove_known.value)
+        if not (searched or known):
+            return
+        key = int(dut.s2_key.value)
+        assert self.tops_after and self.tops_after[0][0] == key, (
+            f"removal of {key:#06x} taken as the best level at cycle {self.cycle}, expected "
+            f"{self.tops_after[0][0] if self.tops_after else None}")
+        _, top = self.tops_after.popleft()
+        if searched:
+            self.searches.append((split_key(key)[:2], top))
+        else:
+            got = (int(dut.s2_known_found.value), int(dut.s2_known_slot.value))
+            assert got[0] == top[0] and (not top[0] or got[1] == top[1]), (
+                f"walk answer {got} for the removal of {key:#06x}, expected {top}")
+            self.best_checks += 1
 
     async def run(self, requests, gap=0.0, drain_bound=400):
         """Drive requests (an iterator of packed values built by issue) and check every answer."""
@@ -288,6 +343,7 @@ class Harness:
             await FallingEdge(dut.clk_i)
             self.cycle += 1
             await self.check_response()
+            self.check_best()
             if taken:
                 driven = None
                 self.accepted += 1
@@ -313,7 +369,7 @@ class Harness:
                         exhausted = True
             dut.req_valid_i.value = 0
             if driven is None:
-                if exhausted and not self.expected:
+                if exhausted and not self.expected and not self.searches:
                     break
                 if exhausted:
                     idle += 1
@@ -400,7 +456,7 @@ class Harness:
 
     def top_key(self, key):
         instrument, side, _ = split_key(key)
-        valid, slot, _ = self.model.top(instrument, side)
+        valid, slot = self.model.top(instrument, side)
         return key_of(instrument, side, slot) if valid else key
 
 
@@ -458,8 +514,8 @@ async def random_mix(dut):
     dut._log.info("walk pops %d, last entries %d, walk starts %d, removes of the best level "
                   "known from a walk %d", h.walker.pops, h.walker.lasts, h.walker.restarts,
                   h.known_removes)
-    assert all(h.latency[name] <= 3 for name in ("FIND", "CREATE", "READ", "WRITE", "RECENTER"))
-    assert h.latency["REMOVE"] <= 10
+    assert all(h.latency[name] <= DIRECT for name in ("FIND", "CREATE", "READ", "WRITE", "RECENTER"))
+    assert h.latency["REMOVE"] <= DELAYED
     assert h.walker.pops > 1000 and h.walker.lasts > 20
     assert h.results.get((OP_REMOVE, 1, 0), 0) > 500
     assert h.results.get((OP_RECENTER, 1, 0), 0) > 20
@@ -486,7 +542,7 @@ async def wrap_around(dut):
                 if walking:
                     h.walker.start(0, instrument, side, 0, None, h.base[instrument])
                 while h.model.pair_slots(instrument, side):
-                    valid, slot, _ = h.model.top(instrument, side)
+                    valid, slot = h.model.top(instrument, side)
                     yield h.remove(key_of(instrument, side, slot))
                 if walking:
                     h.walker.stop(0)
@@ -494,8 +550,10 @@ async def wrap_around(dut):
     h.walks_on = True
     await h.run(stream())
     await h.sweep_tob()
-    dut._log.info("removes of the best level known from a walk %d", h.known_removes)
-    assert h.tob_checks > 700
+    dut._log.info("removes of the best level known from a walk %d, top-of-book checks %d, new "
+                  "best levels checked %d", h.known_removes, h.tob_checks, h.best_checks)
+    assert h.tob_checks > 150
+    assert h.best_checks > 600 and not h.tops_after
 
 
 @cocotb.test()
@@ -884,7 +942,7 @@ async def back_to_back_removes(dut):
 
     await h.run(empty_side())
     assert not any(split_key(k)[:2] == (instrument, SELL) for k in h.model.levels)
-    await h.check_tob(instrument, SELL, (0, 0, 0))
+    await h.check_tob(instrument, SELL, (0, 0))
     await idle_until(h, h.walker.finished)
     await h.sweep_tob()
     dut._log.info("removes queued %d, quick answers %d", h.queued, h.known_removes)
@@ -1191,3 +1249,90 @@ async def places_after_kicks(dut):
     dut._log.info("%d levels walked on %s, %d kicks between the walks and the removes",
                   len(walked), pairs, moved)
     assert moved > 100
+
+
+@cocotb.test()
+async def best_removes_overlap(dut):
+    """Removes of the best level back to back with no walk to answer them, each followed by a
+    level read as a bulk cancel sends them: on one side, on both sides in turn, and with every new
+    best in another leaf word. The searches overlap each other and the reads, so a remove and its
+    read take at most 4 cycles together."""
+    h = await setup(dut, "best_removes_overlap")
+    instrument = 12
+    base = 768
+    reference = 1000
+
+    def slot_of(price):
+        return price % WINDOW
+
+    def build(bids, asks):
+        for price in bids:
+            yield h.create(key_of(instrument, BUY, slot_of(price)))
+        for price in asks:
+            yield h.create(key_of(instrument, SELL, slot_of(price)))
+
+    def removes_with_reads(plan):
+        for side in plan:
+            slot = h.model.top(instrument, side)[1]
+            yield h.remove(key_of(instrument, side, slot))
+            yield h.read(kept_level)
+
+    async def timed(name, plan):
+        start = h.cycle
+        answers = len(h.answer_cycles)
+        await h.run(removes_with_reads(plan))
+        cycles = h.answer_cycles[-1] - start
+        bound = 4 * len(plan) + 12
+        dut._log.info("%s: %d removes of the best level with a read each in %d cycles, bound %d",
+                      name, len(plan), cycles, bound)
+        assert len(h.answer_cycles) - answers == 2 * len(plan)
+        assert cycles <= bound, f"{name}: {cycles} cycles over the bound of {bound}"
+        await h.sweep_tob()
+
+    await h.run(iter([h.recenter(instrument, base)]))
+
+    # One level a tick below and above the reference, and a far level on each side that stays
+    # for the reads
+    await h.run(build([reference - 1 - i for i in range(40)] + [800],
+                      [reference + 1 + i for i in range(40)] + [1250]))
+    kept_level = h.model.levels[key_of(instrument, BUY, slot_of(800))]
+    await timed("one side", [BUY] * 40)
+    await timed("the other side", [SELL] * 40)
+
+    await h.run(build([reference - 1 - i for i in range(30)], [reference + 1 + i for i in range(30)]))
+    await timed("both sides in turn", [BUY, SELL] * 30)
+
+    # A walk that has popped the levels below the best two. The third removal could take the
+    # walk's answer, but searches, because the search of the second is still in flight.
+    await h.run(build([reference - 1 - i for i in range(8)], []))
+    h.walks_on = True
+    h.walker.ready_chance = 1.0
+    h.walker.popped = [[] for _ in range(NUM_WALKS)]
+    h.walker.start(0, instrument, BUY, 0, slot_of(reference - 3), base)
+    h.walker.gate = lambda index: len(h.walker.popped[0]) < 4
+    await idle_until(h, lambda: len(h.walker.popped[0]) >= 4)
+    known = h.known_removes
+    held = []
+
+    def count_held(h):
+        d = h.dut
+        if int(d.u_pipeline.remove_top.value) and int(d.u_pipeline.s2_known_q.value):
+            held.append(int(d.best_pair_busy.value))
+
+    h.on_cycle = count_held
+    await timed("behind a walk", [BUY] * 3)
+    h.on_cycle = None
+    assert h.known_removes == known and held == [1], (
+        f"walk answers {h.known_removes - known}, held behind a search {held}")
+    h.walker.gate = None
+    h.walker.stop(0)
+    await h.run(iter(()))
+    h.walks_on = False
+    await timed("the rest of the walked side", [BUY] * 5)
+
+    # One level in each block, so every search reads the next leaf word
+    await h.run(build([999, 959, 895, 831], [1001, 1024, 1088, 1152, 1216]))
+    await timed("a new leaf word each time", [BUY, SELL, BUY, SELL, BUY, SELL, BUY, SELL, SELL])
+    assert h.model.top(instrument, BUY) == (1, slot_of(800))
+    assert h.model.top(instrument, SELL) == (1, slot_of(1250))
+    dut._log.info("answers delayed behind a search %d", h.delayed)

@@ -5,6 +5,10 @@
 `ifndef BOOK_STALL_MASK
 `define BOOK_STALL_MASK 0
 `endif
+// Cycles of every 32 in which the stand-in takes no request, to stand for a slow level index
+`ifndef BOOK_LEVEL_BUSY
+`define BOOK_LEVEL_BUSY 0
+`endif
 
 module ame_level_index
   import ame_pkg::*;
@@ -12,6 +16,7 @@ module ame_level_index
   parameter int unsigned Capacity = `BOOK_LEVEL_CAP,
   parameter int unsigned Latency = 3,
   parameter int unsigned StallMask = `BOOK_STALL_MASK,
+  parameter int unsigned Busy = `BOOK_LEVEL_BUSY,
   // The stand-in behaves alike with and without the option
   /* verilator lint_off UNUSEDPARAM */
   parameter bit FeatAuction = DefFeatAuction
@@ -34,8 +39,7 @@ module ame_level_index
   input  instr_t    tob_instr_i,
   input  side_e     tob_side_i,
   output logic      tob_valid_o,
-  output slot_t     tob_slot_o,
-  output level_id_t tob_level_o
+  output slot_t     tob_slot_o
 );
 
   level_id_t   directory[level_key_t];
@@ -59,7 +63,16 @@ module ame_level_index
   logic        walk_shown[NumWalks];
 
   assign init_done_o = init_count == 8'hff;
-  assign req_ready_o = init_done_o && (lfsr[7:0] & StallMask[7:0]) != 8'hff;
+  logic [4:0]  busy_count;
+  logic        busy;
+
+  if (Busy != 0) begin : g_busy
+    assign busy = 32'(busy_count) < Busy;
+  end else begin : g_free
+    assign busy = 1'b0;
+  end
+
+  assign req_ready_o = init_done_o && (lfsr[7:0] & StallMask[7:0]) != 8'hff && !busy;
   assign rsp_valid_o = pipe_valid[Latency-1];
   assign rsp_o       = pipe_rsp[Latency-1];
 
@@ -67,7 +80,6 @@ module ame_level_index
   always @* begin
     int row;
     int best;
-    level_key_t key;
     row = int'(tob_instr_i) * 2 + int'(tob_side_i);
     best = -1;
     for (int offset = 0; offset < WindowTicks; offset++) begin
@@ -80,9 +92,6 @@ module ame_level_index
     end
     tob_valid_o = best >= 0;
     tob_slot_o = slot_t'(best < 0 ? 0 : best);
-    tob_level_o = '0;
-    key = '{instrument: tob_instr_i, side: tob_side_i, slot: slot_t'(best < 0 ? 0 : best)};
-    if (best >= 0 && directory.exists(key)) tob_level_o = directory[key];
   end
 
   function automatic lx_rsp_t apply(lx_req_t req);
@@ -228,6 +237,7 @@ module ame_level_index
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_count <= '0;
+      busy_count <= '0;
       lfsr <= 16'h1ee7;
       bump = 0;
       free_fifo.delete();
@@ -238,6 +248,7 @@ module ame_level_index
       for (int i = 0; i < Latency; i++) pipe_valid[i] <= 1'b0;
     end else begin
       if (!init_done_o) init_count <= init_count + 1'b1;
+      busy_count <= busy_count + 1'b1;
       lfsr <= {lfsr[14:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
       for (int i = Latency - 1; i > 0; i--) begin
         pipe_valid[i] <= pipe_valid[i-1];

@@ -137,7 +137,7 @@ engine's output and on the journal port, and the worse of the two is given.
 
 | Figure | Target | Measured | Met | Measured by |
 |---|---|---|---|---|
-| Cycles per message at the sequencer output, limit orders with at most one fill, spread over instruments | at most 16 | 12.18 | yes | `make test` (`PerfTest`) |
+| Cycles per message at the sequencer output, limit orders with at most one fill, spread over instruments | at most 16 | 11.99 | yes | `make test` (`PerfTest`) |
 | The same, every port on one instrument and one price | at most 16 | 11.99 | yes | `make test` (`OneLevelRateTest`) |
 | The same, limit IOC orders with one fill that empties its level and a remainder, and filled whole on one level | at most 16 | 15.99 and 14.00 | yes | `make test` (`IocRateTest`) |
 | The same, post-only orders, spread and on one level | at most 16 | 10.00 and 10.00 | yes | `make test` (`MessageRateTest`) |
@@ -151,14 +151,14 @@ engine's output and on the journal port, and the worse of the two is given.
 | Cycles from sequencer release to the first report beat, one level crossed | at most 48 | 28 | yes | `make test` (`PerfTest`) |
 | Cycles that a killed FOK holds the sequence beyond a limit IOC that does not cross, 40 levels, no STP group | at most 176 (the specification's bound) | 54 | yes | `make test` (`FokPassTimeTest`) |
 | The same, one level of 24 orders with 6 icebergs, with an STP group | at most 124 | 90 | yes | `make test` (`FokPassTimeTest`) |
-| Bulk cancels, cycles per cancelled order (mass cancel, filtered mass cancel, session kill, instrument kill), also on sessions of more than 1,000 orders | at most 4 | 4.00 for each, worst gap 4 | yes | `make test` (`BulkCancelRateTest`, `FullSessionBulkRateTest`) |
+| Bulk cancels, cycles per cancelled order (mass cancel, filtered mass cancel, session kill, instrument kill), also on sessions of more than 1,000 orders and when every cancel removes the best level of its side | at most 4 | 4.00 for each, worst gap 4 | yes | `make test` (`BulkCancelRateTest`, `FullSessionBulkRateTest`, `dv/unit/book` `test_bulk_best_levels`) |
 | Bulk cancels, cycles per order skipped by a filtered mass cancel | at most 2 (the specification's bound) | 1.03, and 2.40 with one order in each ownership word | yes, no with one order a word | `make test` (`BulkCancelRateTest`, `dv/unit/book` `test_bulk_pace`) |
 | Uncross of a book crossed on all 512 ticks, command to first fill | at most 1,744 (the specification's search bound and 20 cycles) | 1,718 | yes | `make test` (`dv/unit/book` `whole_window`) |
 | Storage of the state that sizes a partition | at most 3 Mbit | 3,075,337 bits (2.933 Mbit) | yes | `make synth` (its storage step, `syn/storage_report.py`) |
 | Message buffers (ingress, egress, output FIFOs) | | 573,670 bits (0.547 Mbit) | | the same |
 | All memory bits | | 3,652,788 bits (3.484 Mbit) | | the same |
-| Line and branch coverage, cover points | at least 90 % | 99.6 % of lines, 97.8 % of branches, 66 of 66 cover points | yes | `make coverage` |
-| Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason | 73 of 73 killed, none waived | yes | `make mutants` |
+| Line and branch coverage, cover points | at least 90 % | 99.6 % of lines, 97.9 % of branches, 71 of 71 cover points | yes | `make coverage` |
+| Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason | 76 of 76 killed, none waived (after the overlapped best-level search, the 19 rows of the level-index and bulk tests run again) | yes | `make mutants` |
 
 The grand total of memory bits is above 3 Mbit because the message buffers
 alone take more than 0.5 Mbit. The reduced build holds 3,649,842 memory bits.
@@ -202,9 +202,9 @@ store answer path, with the neighbour's clock-to-output as the minimum delay
 
 The table gives every unit with a finished layout whose RTL and constraints
 have not changed since, from `make pnr-report` (slack in ps, WC the slow and
-BC the fast corner). Every such unit meets every check. The rows of
-`ame_level_best`, `ame_level_pipeline` and `ame_match_snapshot` were laid out
-again on this tree and gave the same figures, and `ame_sequencer` and
+BC the fast corner). Every such unit meets every check. The row of
+`ame_match_snapshot` was laid out again on this tree and gave the same
+figures, and `ame_sequencer` and
 `ame_match_rest` were laid out on this tree for the first time with this RTL.
 The others come from layouts of earlier trees.
 
@@ -216,9 +216,6 @@ The others come from layouts of earlier trees.
 | ame_session | 15,991 | 2,339 | 43 % | +481.8 | +48.1 | +1034.4 | +31.5 | 0 | 0 |
 | ame_journal | 11,095 | 3,201 | 41 % | +795.2 | +31.5 | +1156.2 | +12.4 | 0 | 0 |
 | ame_auction | 7,630 | 1,186 | 43 % | +1012.3 | +32.1 | +1284.9 | +28.2 | 0 | 0 |
-| ame_level_best | 1,134 | 128 | 47 % | +89.3 | +41.7 | +309.4 | +30.5 | 0 | 0 |
-| ame_level_pipeline | 4,398 | 569 | 50 % | +314.0 | +36.6 | +413.4 | +28.5 | 0 | 0 |
-| ame_level_summary | 40,423 | 4,952 | 43 % | +188.0 | +39.7 | +637.8 | +37.0 | 0 | 0 |
 | ame_match_front | 5,152 | 683 | 45 % | +29.9 | +37.5 | +284.7 | +28.9 | 0 | 0 |
 | ame_match_cmd | 6,810 | 704 | 57 % | +155.7 | +40.8 | +321.2 | +29.9 | 0 | 0 |
 | ame_match_ctrl | 6,423 | 764 | 44 % | +130.0 | +44.2 | +332.5 | +30.1 | 0 | 0 |
@@ -226,7 +223,7 @@ The others come from layouts of earlier trees.
 | ame_sequencer | 39,696 | 5,138 | 44 % | +14.4 | +36.5 | +315.1 | +25.8 | 0 | 0 |
 | ame_match_rest | 3,563 | 389 | 49 % | +138.4 | +39.4 | +328.9 | +29.6 | 0 | 0 |
 
-So 15 of the 30 units have a valid layout. `ame_order_map` was laid out on
+So 12 of the 30 units have a valid layout. `ame_order_map` was laid out on
 this tree and misses slow-corner setup by 94.0 ps, from `req_i` through the
 hash into a way's macro address, with the default 40 % budget on its input.
 That input comes straight from the request register of the map channel in
@@ -236,7 +233,8 @@ not been laid out again with the new SDC, so it does not count. The units
 whose RTL changed in this tree (`ame_match_sweep`, `ame_match_unlink`,
 `ame_match_uncross`, `ame_match_order`,
 `ame_match_replace`, `ame_match_share`, `ame_order_store`, `ame_level_dir`,
-`ame_level_leaf`, `ame_level_entry`, `ame_level_stream`) and the units never
+`ame_level_leaf`, `ame_level_entry`, `ame_level_stream`, `ame_level_best`,
+`ame_level_pipeline`, `ame_level_summary`) and the units never
 laid out (`ame_trading_ctrl`, `ame_report`, `ame_level_pool`) have no valid
 layout. A unit takes 10 to 90 minutes, and the largest need up to 12 GB while
 routing, so only two or three fit on a build machine at once.
@@ -253,7 +251,10 @@ tree, against their port budgets, with no wires and no clock tree:
 | ame_level_stream | 18,231 | -5.9 ps |
 | ame_level_dir | 9,233 | +890.0 ps |
 | ame_level_leaf | 2,676 | +286.8 ps |
-| ame_level_entry | 6,082 | +44.2 ps |
+| ame_level_entry | 3,774 | +79.9 ps |
+| ame_level_best | 1,270 | +1,177.9 ps |
+| ame_level_pipeline | 6,355 | +290.0 ps |
+| ame_level_summary | 26,150 | +663.1 ps |
 
 The sweep, order and unlink figures were measured on their branch
 before the other changes were merged, and the uncross figure on the tree with
