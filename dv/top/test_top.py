@@ -71,8 +71,6 @@ KNOWN_FAILING = {
     ("default", "WindowUncrossTest"): UNCROSS_PACE,
     ("default", "MixedLevelRateTest"): MIXED_LEVEL,
     ("default", "UncrossIcebergRateTest"): UNCROSS_ICEBERG,
-    ("default", "BulkCancelPaceTest"): "a bulk cancel whose every cancel removes its side's best level runs at 8 "
-                                       "cycles a cancel and takes about twice its bound",
     ("default", "SweepLastFillTest"): "the last fill of a sweep that leaves a remainder comes 5 cycles after the fill "
                                       "before it on the journal port, and 9 when the remainder rests",
     ("default", "UncrossSecondFillTest"): "the second uncross fill, onto an iceberg head not yet read, comes 8 cycles "

@@ -126,9 +126,9 @@ was found. The soak has not been repeated on this tree.
 On the tree before this one, a clean `.ci/run` took 26.7 minutes on this
 8-core machine with the apt packages already installed: install and `make
 venv` 0.2 minutes, `lint` and `elab` 1.0, `test` 17.1, `formal` 2.3,
-`coverage` under 0.1 and `mutants` 6.1. On this tree `lint`, `elab` and the
-start of `test` were run, and the whole of `.ci/run` was not run to its end
-here.
+`coverage` under 0.1 and `mutants` 6.1. On this tree `lint`, `elab` and
+`formal` were run, with the level index and bulk cancel unit tests and the
+top-level tests whose figures changed, and the whole of `.ci/run` was not run.
 
 ## Measured results
 
@@ -140,7 +140,7 @@ engine's output and on the journal port, and the worse of the two is given.
 
 | Figure | Target | Measured | Met | Measured by |
 |---|---|---|---|---|
-| Cycles per message at the sequencer output, limit orders with at most one fill, spread over instruments | at most 16 | 12.18 | yes | `make test` (`PerfTest`) |
+| Cycles per message at the sequencer output, limit orders with at most one fill, spread over instruments | at most 16 | 11.99 | yes | `make test` (`PerfTest`) |
 | The same, every port on one instrument and one price | at most 16 | 11.99 | yes | `make test` (`OneLevelRateTest`) |
 | The same, limit IOC orders with one fill that empties its level and a remainder, and filled whole on one level | at most 16 | 15.99 and 14.00 | yes | `make test` (`IocRateTest`) |
 | The same, post-only orders, spread and on one level | at most 16 | 10.00 and 10.00 | yes | `make test` (`MessageRateTest`) |
@@ -156,14 +156,15 @@ engine's output and on the journal port, and the worse of the two is given.
 | Cycles that a killed FOK holds the sequence beyond a limit IOC that does not cross, 40 levels, no STP group | at most 176 (the specification's bound) | 54 | yes | `make test` (`FokPassTimeTest`) |
 | The same, one level of 24 orders with 6 icebergs, with an STP group | at most 124 | 90 | yes | `make test` (`FokPassTimeTest`) |
 | Bulk cancels, cycles per cancelled order (mass cancel, filtered mass cancel, session kill, instrument kill), also on sessions of more than 1,000 orders | at most 4 | 4.00 for each, worst gap 4 | yes | `make test` (`BulkCancelRateTest`, `FullSessionBulkRateTest`) |
-| Bulk cancels whose every cancel removes its side's best level, cycles from the input record to the mass-cancel-done: 100 bids, 150 bids and 150 asks, the same 300 by a session kill | at most 428, 1,236 and 1,234 (the specification's bound) | 789, 2,399 and 2,403 | no | `make test` (`BulkCancelPaceTest`, known failing) |
+| Bulk cancels whose every cancel removes its side's best level, cycles from the input record to the mass-cancel-done: 100 bids, 150 bids and 150 asks, the same 300 by a session kill | at most 428, 1,236 and 1,234 (the specification's bound) | 413, 1,213 and 1,214, every cancel 4 cycles after the one before | yes | `make test` (`BulkCancelPaceTest`) |
+| The same in the book engine, cycles from taking the item to its last outcome | at most 430, 1,234 and 1,236 | 415, 1,215 and 1,216 | yes | `make test` (`dv/unit/book` `test_bulk_best_levels`) |
 | Bulk cancels, cycles per order skipped by a filtered mass cancel | at most 2 (the specification's bound) | 1.03, and 2.40 with one order in each ownership word | yes, no with one order a word | `make test` (`BulkCancelRateTest`, `dv/unit/book` `test_bulk_pace`) |
 | Uncross of a book crossed on all 512 ticks, command to first fill | at most 1,744 (the specification's search bound and 20 cycles) | 1,718 | yes | `make test` (`dv/unit/book` `whole_window`) |
 | Total storage at full size, every memory bit | at most 3 Mbit | 3,652,788 bits (3.484 Mbit) | no | `make synth` (its storage step, `syn/storage_report.py`) |
 | Of that, the state that sizes a partition | | 3,075,337 bits (2.933 Mbit) | | the same |
 | Of that, message buffers (ingress, egress, output FIFOs) | | 573,670 bits (0.547 Mbit) | | the same |
-| Line and branch coverage, cover points | at least 90 % | 99.6 % of lines, 97.8 % of branches, 66 of 66 cover points, on the tree before this one | yes, not measured on this tree | `make coverage` |
-| Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason | 73 of 73 killed, none waived, on the tree before this one; the added row 99 killed by `dv/mutants/run.sh 99` | yes, the whole table not run on this tree | `make mutants` |
+| Line and branch coverage, cover points | at least 90 % | 99.6 % of lines, 97.9 % of branches, 71 of 71 cover points, on the level-index branch before it was merged | yes, not measured on this tree | `make coverage` |
+| Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason | 73 of 73 killed, none waived, on an earlier tree; row 99 killed on the tree before this one, and rows 400 to 404 killed by `dv/mutants/run.sh` on this tree | yes, the whole table not run on this tree | `make mutants` |
 
 The reduced build holds 3,649,842 memory bits.
 
@@ -212,9 +213,9 @@ clock insertion delay, from which the block's ports are timed.
 
 The table gives every unit with a finished layout whose RTL and constraints
 have not changed since, from `make pnr-report` (slack in ps, WC the slow and
-BC the fast corner). Every such unit meets every check. The rows of
-`ame_level_best`, `ame_level_pipeline` and `ame_sequencer` were laid out on
-the tree before this one, and the others on earlier trees.
+BC the fast corner). Every such unit meets every check. The row of
+`ame_sequencer` was laid out on the tree before the level index's search
+was overlapped, and the others on earlier trees.
 
 | Unit | Cells | Area (um2) | Util. | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|
@@ -224,30 +225,26 @@ the tree before this one, and the others on earlier trees.
 | ame_session | 15,991 | 2,339 | 43 % | +481.8 | +48.1 | +1034.4 | +31.5 | 0 | 0 |
 | ame_journal | 11,095 | 3,201 | 41 % | +795.2 | +31.5 | +1156.2 | +12.4 | 0 | 0 |
 | ame_auction | 7,630 | 1,186 | 43 % | +1012.3 | +32.1 | +1284.9 | +28.2 | 0 | 0 |
-| ame_level_best | 1,134 | 128 | 47 % | +89.3 | +41.7 | +309.4 | +30.5 | 0 | 0 |
-| ame_level_pipeline | 4,398 | 569 | 50 % | +314.0 | +36.6 | +413.4 | +28.5 | 0 | 0 |
-| ame_level_summary | 40,423 | 4,952 | 43 % | +188.0 | +39.7 | +637.8 | +37.0 | 0 | 0 |
 | ame_match_front | 5,152 | 683 | 45 % | +29.9 | +37.5 | +284.7 | +28.9 | 0 | 0 |
 | ame_sequencer | 39,696 | 5,138 | 44 % | +14.4 | +36.5 | +315.1 | +25.8 | 0 | 0 |
 
-So 11 of the 30 units have a valid layout. The outcome record now carries the
-message's whole 8-bit instrument field, which changes the ports of every
-engine that forms or passes outcomes, so `ame_match_cmd`, `ame_match_ctrl`,
-`ame_match_snapshot` and `ame_match_rest` lost their layouts in this tree,
-and `ame_report` and the other book engine units changed with them. The units
-whose RTL or constraints changed in this tree or the one before
-(`ame_match_sweep`, `ame_match_unlink`, `ame_match_uncross`,
-`ame_match_order`, `ame_match_replace`, `ame_match_share`, `ame_match_cmd`,
-`ame_match_ctrl`, `ame_match_snapshot`, `ame_match_rest`, `ame_report`,
-`ame_order_store`, `ame_order_map`, `ame_level_dir`, `ame_level_leaf`,
-`ame_level_entry`, `ame_level_stream`) and the units never laid out
-(`ame_trading_ctrl`, `ame_level_pool`) have no valid layout.
+So 8 of the 30 units have a valid layout. The outcome record carries the
+message's whole 8-bit instrument field, which changed the ports of every
+engine that forms or passes outcomes. The units whose RTL or constraints
+changed in this tree or the two before (`ame_match_sweep`,
+`ame_match_unlink`, `ame_match_uncross`, `ame_match_order`,
+`ame_match_replace`, `ame_match_share`, `ame_match_cmd`, `ame_match_ctrl`,
+`ame_match_snapshot`, `ame_match_rest`, `ame_report`, `ame_order_store`,
+`ame_order_map`, `ame_level_dir`, `ame_level_leaf`, `ame_level_entry`,
+`ame_level_stream`, `ame_level_best`, `ame_level_pipeline`,
+`ame_level_summary`) and the units never laid out (`ame_trading_ctrl`,
+`ame_level_pool`) have no valid layout.
 
-Three layouts were started on this tree and none finished. `ame_order_store`
-reached global routing with the 40 % budget on its request and missed
-slow-corner setup there by 449.1 ps, from `req_i` across the die to the
-data pins of the next-link macros. That request comes straight from the
-request register of the store channel in `ame_match_share`, as the order
+Three layouts were started on an earlier tree and none finished.
+`ame_order_store` reached global routing with the 40 % budget on its request
+and missed slow-corner setup there by 449.1 ps, from `req_i` across the die
+to the data pins of the next-link macros. That request comes straight from
+the request register of the store channel in `ame_match_share`, as the order
 map's does, so both now have the 15 % budget of registered inputs, which
 gives the path 625 ps more. Neither has been laid out with it. The detailed
 routes of `ame_order_map` and `ame_trading_ctrl` were stopped unfinished
@@ -268,7 +265,10 @@ tree, against their port budgets, with no wires and no clock tree:
 | ame_level_stream | 28,121 | +13.4 ps |
 | ame_level_dir | 9,233 | +890.0 ps |
 | ame_level_leaf | 2,676 | +286.8 ps |
-| ame_level_entry | 6,082 | +44.2 ps |
+| ame_level_entry | 3,774 | +79.9 ps |
+| ame_level_best | 1,270 | +1,177.9 ps |
+| ame_level_pipeline | 6,355 | +290.0 ps |
+| ame_level_summary | 26,150 | +663.1 ps |
 
 The sweep, order and unlink figures were measured on their branch
 before the other changes were merged, and the uncross figure on the tree with
@@ -307,14 +307,6 @@ have passed, and any other failure of them fails.
   side has one store read out, and an unread iceberg at the head needs its
   main record and then its extension. A read-ahead of two orders per side with
   two reads out would be needed.
-- A bulk cancel whose every cancel removes its side's best level runs at 8
-  cycles a cancel, about twice the specification's bound (`BulkCancelPaceTest`).
-  A remove of the best level that no best-first walk covers searches the
-  summary and leaf words for the new best and keeps the level index busy for
-  about 8 cycles, and the bulk engine waits once three level writes are
-  pending. Mass cancels of a market maker's book rested best first take this
-  shape. A design that overlaps the searches of back-to-back removes of the
-  best level has not been finished.
 - The last fill of a sweep that leaves a remainder reaches the journal port 5
   cycles after the fill before it, and 9 when the remainder rests
   (`SweepLastFillTest`). The report stage holds each trade record until the
