@@ -337,10 +337,10 @@ the specification alone, in the same way as the plan.
      - serious
      - First not fixed, then fixed in the level index (see the row on removes
        and walks sharing the directory and leaf RAMs below). Removes now leave
-       the queue one every 2 cycles, and the fills of this book come 5 cycles
-       apart, set by the order reads of the uncross heads.
+       the queue one every 2 cycles beside the walks, and the fills of this
+       book come 4 cycles apart.
      - ``top::UncrossEmptyLevelsRateTest`` and
-       ``unit/book::test_uncross_fill_rate``, both known failing
+       ``unit/book::test_uncross_fill_rate``
    * - A long level alternating plain orders and icebergs needs three
        dependent store reads per pair (plain order, iceberg, extension),
        9 cycles for two fills.
@@ -489,15 +489,17 @@ faults found while building them.
        table one per table, with read forwarding, so a remove reads while the
        one ahead of it writes back. Each table keeps every way in a RAM of its
        own, and a queued remove of a level that a walk popped carries the
-       table and way the walk found, so it only writes that way. Removes leave
-       the queue one every 2 cycles. The whole-window fills now come 5 cycles
-       apart (mean 4.99), set by the order reads of the uncross heads, so the
-       rate tests stay known failing.
+       table and way the walk found, so it only writes that way. A walk that
+       wanted a RAM still went ahead of a queued remove, and with both walks
+       looking up levels the queue drained at one remove in 2.6 cycles, so the
+       whole-window fills came 5 cycles apart. A queued remove and the walks
+       now take turns, so removes leave the queue one every 2 cycles beside
+       the walks and the whole-window fills come 4 cycles apart.
      - ``unit/level_index::forwarding_paths``,
        ``unit/level_index::places_after_kicks``,
        ``unit/level_index::back_to_back_removes``,
-       ``unit/book::test_uncross_fill_rate`` and ``top::WindowUncrossTest``,
-       both known failing
+       ``unit/level_index::removes_beside_walks``,
+       ``unit/book::test_uncross_fill_rate``, ``top::WindowUncrossTest``
    * - A remove that enters while the remove ahead of it decides read the top
        of book before that decide, so a record access could follow a remove
        that then became the best level and started the search.

@@ -2109,7 +2109,11 @@ after a remove is taken into the queue, it is matched against the levels that
 the walks have popped, and when the removed level is one of them the queued
 remove carries that table and way. It then reads no bucket and writes only its
 own way, so two removes and two walk lookups fit in the 4 cycles of an uncross
-fill that empties a level on each side. A remove that skips the queue, or whose
+fill that empties a level on each side. A queued remove and the walks take
+turns at the directory and the leaf RAM. Once a walk has been given a RAM
+while a remove waited, the next remove that can enter goes ahead of the walks,
+and the walks keep every cycle in which no remove can enter, such as the cycle
+after a remove has entered. A remove that skips the queue, or whose
 level no walk has popped, reads both buckets as before. A kick moves directory
 entries, so it drops every table and way noted before it. For example, an
 uncross that has popped bids down to 120 and asks up to 100 removes the bid at
@@ -2517,7 +2521,7 @@ tests give these worst gaps between fills (``test_uncross_fill_rate``):
      - 7
    * - ``whole_window``, every fill empties a level on each side
      - 2 frees and 2 reads
-     - 9
+     - 4
 
 The ``bid_icebergs`` and ``ask_icebergs`` cases still miss 4 by a cycle when
 an iceberg that has not been read yet becomes the head right after the order
@@ -2527,9 +2531,7 @@ head, and the head unit
 looks for an order only once the order in front of it is the head and its
 main record is back. On a level of unread icebergs that refresh in every
 fill this gives 7 cycles a fill (``kept_tail_taken``). Hiding it takes a
-read-ahead of two orders per side with two reads out. The whole-window
-case waits for the level index, which takes its level removes slower than
-two every 4 cycles.
+read-ahead of two orders per side with two reads out.
 
 Order pipeline
 ~~~~~~~~~~~~~~

@@ -406,6 +406,12 @@ Features and rules
        ``unit/level_index::places_after_kicks``, which removes levels that
        two walks popped after creates whose kicks moved directory entries;
        ``unit/level_index::back_to_back_removes``
+   * - Level removes beside the walks, one every 2 cycles
+     - ``unit/level_index::removes_beside_walks``, which pops the best bid and
+       ask from two walks for each fill of an uncross across one-lot levels,
+       removes both, and times the fills (at most 4 cycles apart) and the
+       removes leaving the queue (2 cycles apart on average), first paced 4
+       cycles a fill and then as fast as the queue takes them
    * - Level pool, 4,096 ids
      - ``unit/level_index::pool_fill``
    * - Leaf bitmaps, best price and recenter
@@ -464,6 +470,7 @@ Features and rules
        ``top::FullSessionBulkRateTest``, ``unit/book::test_bulk_pace``,
        ``unit/book::test_bulk_best_levels``,
        ``unit/level_index::best_removes_overlap``,
+       ``unit/level_index::removes_beside_walks``,
        ``top::UncrossEmptyLevelsRateTest``,
        ``top::MixedLevelRateTest``, ``top::IcebergOnlyLevelRateTest``,
        ``top::UncrossIcebergRateTest``,
@@ -600,14 +607,15 @@ for a figure over its target. ``ame_sim.run`` raises ``FigureMiss`` in pytest
 only when every failure in the run's results file is one, and the expected
 failure names that class (``xfail(raises=FigureMiss)``), so any other failure
 of the same test, a hang or a build error fails ``make test``. The expected
-failures are ``top::UncrossEmptyLevelsRateTest``, ``top::WindowUncrossTest``
-and ``unit/book::test_uncross_fill_rate`` for ``bid_icebergs``,
-``ask_icebergs``, ``kept_tail_taken``, ``keep_full`` and ``whole_window``
-(the uncross fill spacing; the whole-window search bound of the
-specification, ``9 * NA / 4 + NB + 60`` cycles, stays a functional check),
-``top::MixedLevelRateTest`` (a level with icebergs refreshing to the tail and
-self-trade cancels) and ``top::UncrossIcebergRateTest`` (uncross heads
-refreshing to the tail).
+failures are ``unit/book::test_uncross_fill_rate`` for ``bid_icebergs``,
+``ask_icebergs``, ``kept_tail_taken`` and ``keep_full`` (the uncross fill
+spacing with unread or refreshing iceberg heads), ``top::MixedLevelRateTest``
+(a level with icebergs refreshing to the tail and self-trade cancels),
+``top::UncrossIcebergRateTest`` (uncross heads refreshing to the tail),
+``top::SweepLastFillTest`` (the last fill of a sweep that leaves a
+remainder), and ``top::UncrossSecondFillTest`` and
+``top::UncrossKilledBookTest`` (the second uncross fill, onto an unread
+iceberg head).
 
 Every top-level test also checks that no execution report or market data
 message leaves before the journal port has taken the record of its outcome,
@@ -1236,6 +1244,10 @@ step's three.
      - ``RemoveBesideDecide_C``
      - a remove enters while the remove ahead of it decides
      - ``unit/level_index::forwarding_paths``
+   * - ``ame_level_entry``
+     - ``RemoveTurn_C``
+     - a queued remove takes its turn at the RAMs while a walk asks for one
+     - ``unit/level_index::removes_beside_walks``
    * - ``ame_level_leaf``
      - ``WordBuffered_C``
      - a decide's leaf word waits in its side's buffer because the RAM is read

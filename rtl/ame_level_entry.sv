@@ -8,8 +8,8 @@
 // exceptions. A remove may enter while the remove ahead of it decides, because that one's writes
 // wait in the RAM buffers, and a READ or WRITE may follow a remove. Searches for a new best level
 // run beside both, and only creates, finds and recenters wait for them. The level stream takes
-// the RAMs in cycles where the entering request and the search do not need them. It only asks
-// while a walk's queue has room.
+// the RAMs whenever the search does not need them, ahead of the entering request, except that it
+// takes turns with queued removes. It only asks while a walk's queue has room.
 
 `include "ame_assert.svh"
 
@@ -182,8 +182,17 @@ module ame_level_entry
   assign queue_pop  = queue_valid_o && issue_o;
 
   // Stream grants
-  assign stream_leaf_grant_o = init_done_i && !best_leaf_req_i && !leaf_drain_due_i;
-  assign stream_find_grant_o = init_done_i && !dir_find_busy_i && !dir_drain_due_i;
+  // A queued remove and the walks take turns at the directory and the leaf RAM, because an
+  // uncross fill that empties a level on each side needs two removes and two walk lookups in its
+  // 4 cycles. Once the walks have been served while a remove waited, the next remove that can
+  // enter goes first. The walks keep every cycle in which it cannot.
+  logic remove_first_q;
+  logic remove_turn;
+
+  assign remove_turn = remove_first_q && queue_valid_o && !remove_block;
+
+  assign stream_leaf_grant_o = init_done_i && !best_leaf_req_i && !leaf_drain_due_i && !remove_turn;
+  assign stream_find_grant_o = init_done_i && !dir_find_busy_i && !dir_drain_due_i && !remove_turn;
   assign stream_take = (stream_leaf_req_i && stream_leaf_grant_o) ||
       (stream_find_req_i && stream_find_grant_o) || stream_pool_read_i;
 
@@ -197,6 +206,16 @@ module ame_level_entry
       LX_READ, LX_WRITE: stream_conflict = stream_pool_read_i;
       default: stream_conflict = stream_take;
     endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      remove_first_q <= 1'b0;
+    end else if (queue_pop) begin
+      remove_first_q <= 1'b0;
+    end else if (stream_take && queue_valid_o) begin
+      remove_first_q <= 1'b1;
+    end
   end
 
   // Directory commands
@@ -247,6 +266,8 @@ module ame_level_entry
               !leaf_drain_due_i, clk_i, rst_ni)
   `AME_ASSERT(CreateAfterSearch_A, issue_o && issue_req_o.op == LX_CREATE |-> !best_busy_i, clk_i,
               rst_ni)
+  `AME_ASSERT(RemoveTurnTaken_A, remove_turn && init_done_i |-> queue_pop, clk_i, rst_ni)
+  `AME_COVER(RemoveTurn_C, remove_turn && (stream_leaf_req_i || stream_find_req_i), clk_i, rst_ni)
   `AME_COVER(RecordBehindRemove_C, issue_o && follow_remove, clk_i, rst_ni)
   `AME_COVER(RecordBesideSearch_C, issue_o && record_op && best_busy_i, clk_i, rst_ni)
   `AME_COVER(RemoveBesideSearch_C, issue_o && issue_req_o.op == LX_REMOVE && best_busy_i, clk_i,

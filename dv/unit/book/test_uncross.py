@@ -18,10 +18,8 @@ OTHERS = ("ame_top", "ame_ingress", "ame_seq", "ame_session", "ame_report", "ame
 UNREAD_ICEBERG = ("fills come 5 cycles apart when an iceberg not yet read becomes the head at once, because the "
                   "uncross head waits for its main record and then its extension")
 ICEBERG_LEVEL = "fills come 7 cycles apart on the first pass over a level of unread icebergs taking turns at the head"
-EMPTIED_LEVELS = ("fills come up to 6 cycles apart where every fill empties a level on each side, because the "
-                  "uncross heads wait for the order reads of both sides")
 KNOWN_FAILING = {"bid_icebergs": UNREAD_ICEBERG, "ask_icebergs": UNREAD_ICEBERG, "kept_tail_taken": ICEBERG_LEVEL,
-                 "keep_full": ICEBERG_LEVEL, "whole_window": EMPTIED_LEVELS}
+                 "keep_full": ICEBERG_LEVEL}
 
 
 def run(check_rate, test=None):

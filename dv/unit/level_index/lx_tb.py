@@ -198,6 +198,7 @@ class Harness:
         self.issues = 0
         self.queued = 0
         self.remove_accepts = []
+        self.queue_pops = []
         self.delayed = 0
         self.answer_cycles = []
         self.tops_after = deque()
@@ -389,6 +390,8 @@ class Harness:
                 self.issues += 1
             if taken and int(dut.u_entry.queue_push.value):
                 self.queued += 1
+            if int(dut.u_entry.queue_pop.value):
+                self.queue_pops.append((self.cycle, int(dut.u_entry.u_remove_queue.count_q.value)))
             if taken and op_of(driven) == OP_REMOVE:
                 self.remove_accepts.append(self.cycle)
         dut.req_valid_i.value = 0
@@ -1336,3 +1339,81 @@ async def best_removes_overlap(dut):
     assert h.model.top(instrument, BUY) == (1, slot_of(800))
     assert h.model.top(instrument, SELL) == (1, slot_of(1250))
     dut._log.info("answers delayed behind a search %d", h.delayed)
+
+
+@cocotb.test()
+async def removes_beside_walks(dut):
+    """An uncross across a window of one-lot levels on both sides: each fill pops the best level of
+    each side from its walk and removes both, while the walks look up the levels behind them. The
+    fills are paced 4 cycles apart, and the remove queue must drain one remove every 2 cycles, so
+    that the fills keep their pace. The same removes are then sent as fast as the queue takes them,
+    with the walks further ahead."""
+    h = await setup(dut, "removes_beside_walks")
+    instrument = 3
+    base = 1024
+    slots = range(96, 96 + 160)
+
+    def build():
+        yield h.recenter(instrument, base)
+        for slot in slots:
+            yield h.create(key_of(instrument, BUY, slot))
+            yield h.create(key_of(instrument, SELL, slot))
+
+    def popped_live(index, side):
+        return [s for s in h.walker.popped[index]
+                if s is not None and key_of(instrument, side, s) in h.model.levels]
+
+    async def walk_both(ahead):
+        h.walks_on = True
+        h.walker.ready_chance = 1.0
+        h.walker.popped = [[] for _ in range(NUM_WALKS)]
+        h.walker.start(0, instrument, BUY, 0, None, base)
+        h.walker.start(1, instrument, SELL, 0, None, base)
+        h.walker.gate = lambda index: len(popped_live(index, (BUY, SELL)[index])) < ahead
+        await idle_until(h, lambda: all(len(popped_live(i, s)) >= ahead
+                                        for i, s in enumerate((BUY, SELL))))
+
+    def fills(count, pace, starts):
+        for _ in range(count):
+            while not (popped_live(0, BUY) and popped_live(1, SELL)):
+                yield None
+            start = h.cycle
+            starts.append(start)
+            yield h.remove(key_of(instrument, BUY, popped_live(0, BUY)[0]))
+            yield h.remove(key_of(instrument, SELL, popped_live(1, SELL)[0]))
+            while h.cycle < start + pace:
+                yield None
+
+    def drain_gaps(first):
+        """Cycles from each remove leaving the queue to the next, while more were queued"""
+        pops = [p for p in h.queue_pops if p[0] >= first]
+        return [b[0] - a[0] for a, b in zip(pops, pops[1:]) if a[1] > 1]
+
+    async def timed(name, count, pace, ahead):
+        await walk_both(ahead)
+        starts = []
+        first = h.cycle
+        queued = h.queued
+        await h.run(fills(count, pace, starts))
+        gaps = [b - a for a, b in zip(starts, starts[1:])]
+        drain = drain_gaps(first)
+        mean_fill = (starts[-1] - starts[0]) / (len(starts) - 1)
+        mean_drain = sum(drain) / len(drain) if drain else 0.0
+        dut._log.info("%s: %d fills, cycles between fills worst %d mean %.2f, %d removes queued, "
+                      "cycles between removes leaving the queue %s, mean %.2f", name, count,
+                      max(gaps), mean_fill, h.queued - queued,
+                      {g: drain.count(g) for g in sorted(set(drain))}, mean_drain)
+        h.walker.gate = None
+        h.walker.stop(0)
+        h.walker.stop(1)
+        await h.run(iter(()))
+        h.walks_on = False
+        return max(gaps), mean_drain
+
+    await h.run(build())
+    paced_worst, paced_drain = await timed("paced fills", 64, 4, 2)
+    _, queued_drain = await timed("fills back to back", 64, 1, 16)
+    await h.sweep_tob()
+    assert paced_worst <= 4, f"fills paced 4 apart came up to {paced_worst} apart"
+    assert paced_drain <= 2.0 and queued_drain <= 2.0, (
+        f"queued removes left at {paced_drain:.2f} and {queued_drain:.2f} cycles each")

@@ -5,7 +5,7 @@ import ame_sim
 TESTS = ["random_mix", "wrap_around", "recenter_cases", "pool_fill", "same_bucket_and_word",
          "walk_order_cases", "walk_coherence",
          "directory_stress", "back_to_back_removes", "record_behind_remove", "forwarding_paths",
-         "places_after_kicks", "best_removes_overlap"]
+         "places_after_kicks", "best_removes_overlap", "removes_beside_walks"]
 
 
 def test_level_index():

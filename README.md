@@ -63,9 +63,10 @@ targets are missed (see the known issues).
   (`ame_match_uncross`), which fills the best bid head against the best ask
   head at the uncross price, with a prefetched next order and a keep of
   refreshed icebergs per side.
-- Level removes drained at one every two cycles, through one-word write
-  buffers with read forwarding on the directory tables and the leaf RAM, and
-  a remove of a level that a walk has passed carries the place the walk found.
+- Level removes drained at one every two cycles, also while walks look up
+  levels, through one-word write buffers with read forwarding on the
+  directory tables and the leaf RAM, and a remove of a level that a walk has
+  passed carries the place the walk found.
 - Bulk cancels (mass cancel, session kill, instrument kill) in their own
   engine, which reads the owned handles back to back in eight read slots and
   cancels one order every 4 cycles.
@@ -151,7 +152,9 @@ engine's output and on the journal port, and the worse of the two is given.
 | The same, a level alternating plain orders and refreshing icebergs, six and twenty pairs | at most 4 | 4 and 4 | yes | `make test` (`IcebergLevelRateTest`, `LongIcebergLevelRateTest`) |
 | The same, a level of icebergs only, each refreshed | at most 4 | 4 | yes | `make test` (`IcebergOnlyLevelRateTest`) |
 | The same, a long level mixing plain orders, icebergs and self-trade cancels | at most 4 | 5 (10 of 64 fills late) | no | `make test` (`MixedLevelRateTest`, known failing) |
-| Cycles between uncross fills, by book shape (table below) | at most 4 | 3 to 9 | no | `make test` (`dv/unit/book` `test_uncross_fill_rate`, `UncrossEmptyLevelsRateTest`, `WindowUncrossTest`, `UncrossIcebergRateTest`, `UncrossSecondFillTest`, `UncrossKilledBookTest`, known failing) |
+| Cycles between uncross fills, by book shape (table below) | at most 4 | 3 to 9 | no | `make test` (`dv/unit/book` `test_uncross_fill_rate`, `UncrossEmptyLevelsRateTest`, `WindowUncrossTest`, and the known failing `UncrossIcebergRateTest`, `UncrossSecondFillTest` and `UncrossKilledBookTest`) |
+| The same, every fill emptying a level on each side: 30 fills, and the whole window of 256 | at most 4 | 4 and 4 (1,024 cycles for 256 fills) | yes | `make test` (`UncrossEmptyLevelsRateTest`, `WindowUncrossTest`) |
+| Cycles between level removes leaving the level index's queue while two walks look up levels | at most 2 | 2.00 | yes | `make test` (`dv/unit/level_index` `removes_beside_walks`) |
 | Cycles from sequencer release to the first report beat, one level crossed | at most 48 | 28 | yes | `make test` (`PerfTest`) |
 | Cycles that a killed FOK holds the sequence beyond a limit IOC that does not cross, 40 levels, no STP group | at most 176 (the specification's bound) | 54 | yes | `make test` (`FokPassTimeTest`) |
 | The same, one level of 24 orders with 6 icebergs, with an STP group | at most 124 | 90 | yes | `make test` (`FokPassTimeTest`) |
@@ -164,7 +167,7 @@ engine's output and on the journal port, and the worse of the two is given.
 | Of that, the state that sizes a partition | | 3,075,337 bits (2.933 Mbit) | | the same |
 | Of that, message buffers (ingress, egress, output FIFOs) | | 573,670 bits (0.547 Mbit) | | the same |
 | Line and branch coverage, cover points | at least 90 % | 99.6 % of lines, 97.9 % of branches, 71 of 71 cover points, on the level-index branch before it was merged | yes, not measured on this tree | `make coverage` |
-| Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason | 73 of 73 killed, none waived, on an earlier tree; row 99 killed on the tree before this one, and rows 400 to 404 killed by `dv/mutants/run.sh` on this tree | yes, the whole table not run on this tree | `make mutants` |
+| Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason | 73 of 73 killed, none waived, on an earlier tree; row 99 killed on the tree before this one, and rows 400 to 406 killed by `dv/mutants/run.sh` on this tree | yes, the whole table not run on this tree | `make mutants` |
 
 The reduced build holds 3,649,842 memory bits.
 
@@ -174,7 +177,7 @@ Uncross fills, cycles between two fills in the engine, from
 | Book shape | Worst | Target met |
 |---|---:|---|
 | Every fill empties a level on both sides, 10 fills | 4 | yes |
-| Whole window, 256 fills | 6 | no |
+| Whole window, 256 fills | 4 | yes |
 | Deep levels | 4 | yes |
 | Bid icebergs refreshing, ask icebergs refreshing | 5 and 5 | no |
 | A level of icebergs taking turns at the head, first pass | 7 | no |
@@ -182,11 +185,11 @@ Uncross fills, cycles between two fills in the engine, from
 | End of a volatility interruption | 3 | yes |
 
 `UncrossIcebergRateTest` (icebergs heading four levels on each side) gives a
-worst gap of 7 on the journal port with 3 of 36 gaps over 4,
-`UncrossEmptyLevelsRateTest` a worst gap of 5, and `UncrossSecondFillTest`
-and `UncrossKilledBookTest` (a level move onto an unread iceberg head right
-after the first fill, on a fresh book and after an earlier book on the
-instrument was killed) 8 and 9 between the first two fills.
+worst gap of 7 on the journal port with 3 of 36 gaps over 4, and
+`UncrossSecondFillTest` and `UncrossKilledBookTest` (a level move onto an
+unread iceberg head right after the first fill, on a fresh book and after an
+earlier book on the instrument was killed) 8 and 9 between the first two
+fills.
 
 ## Synthesis and layout
 
@@ -265,14 +268,15 @@ tree, against their port budgets, with no wires and no clock tree:
 | ame_level_stream | 28,121 | +13.4 ps |
 | ame_level_dir | 9,233 | +890.0 ps |
 | ame_level_leaf | 2,676 | +286.8 ps |
-| ame_level_entry | 3,774 | +79.9 ps |
+| ame_level_entry | 3,743 | +140.9 ps |
 | ame_level_best | 1,270 | +1,177.9 ps |
 | ame_level_pipeline | 6,355 | +290.0 ps |
 | ame_level_summary | 26,150 | +663.1 ps |
 
 The sweep, order and unlink figures were measured on their branch
-before the other changes were merged, and the uncross figure on the tree with
-the iceberg layout. `make synth` was not run on this tree, so the cells, area
+before the other changes were merged, the uncross figure on the tree with
+the iceberg layout, and the figures of `ame_level_entry`, `ame_level_best`,
+`ame_level_pipeline` and `ame_level_summary` on this tree. `make synth` was not run on this tree, so the cells, area
 and setup slack of the whole top are not given here.
 
 ## Known issues
@@ -297,16 +301,14 @@ have passed, and any other failure of them fails.
   behind two plain orders is read a cycle late. A 4-cycle cancel and a
   deeper chase were tried and not landed, because the second broke a level
   list in a random uncross test and the sweep's timing.
-- Uncross fills miss 4 cycles in several shapes, after two designs each: 5
-  and 6 where every fill empties a level on both sides (`UncrossEmptyLevelsRateTest`
-  and the whole window), 5 with refreshing icebergs heading one side, 7 when a
-  level of unread icebergs takes turns at the head or a fill ends one side's
-  plain head while the other side's iceberg refreshes, and 8 or 9 when the
-  first fill empties a level and moves onto an unread iceberg head, a gap
-  that grows with the price search before it. The level index no longer sets the rate. Each
-  side has one store read out, and an unread iceberg at the head needs its
-  main record and then its extension. A read-ahead of two orders per side with
-  two reads out would be needed.
+- Uncross fills with iceberg heads miss 4 cycles, after two designs each: 5
+  with refreshing icebergs heading one side, 7 when a level of unread
+  icebergs takes turns at the head or a fill ends one side's plain head while
+  the other side's iceberg refreshes, and 8 or 9 when the first fill empties
+  a level and moves onto an unread iceberg head, a gap that grows with the
+  price search before it. Each side has one store read out, and an unread
+  iceberg at the head needs its main record and then its extension. A
+  read-ahead of two orders per side with two reads out would be needed.
 - The last fill of a sweep that leaves a remainder reaches the journal port 5
   cycles after the fill before it, and 9 when the remainder rests
   (`SweepLastFillTest`). The report stage holds each trade record until the
