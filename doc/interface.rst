@@ -2090,18 +2090,16 @@ the buffered word in place of the RAM's. The leaf RAM has one buffer for each
 side, so removes that alternate between the best bid and the best ask each
 find their own leaf word still buffered. A buffer is written to its RAM in a
 cycle without a read, and the cycle before a write that would meet a dirty
-buffer of another word is kept free of reads for it. A remove of the best level
-that starts the search for the new best holds the next remove until the search
-has answered. Every other request waits until the queue has drained, so
-requests still take effect and are answered in the order they were taken.
-Behind a remove in the pipeline, requests other than removes wait until its
-writes have issued, with one exception. A ``LX_READ`` or ``LX_WRITE`` may
-enter in the cycle after a remove of a level that is not the best level of its
-side, because it uses only the level pool and such a remove answers 3 cycles
-after it enters, ahead of the read or write. A remove of the best level may
-start the search for the new best, which answers later, so a request behind it
-waits. A cancel that removes its level and the level read of the next order
-therefore take 3 cycles together in the level index. A queued remove counts as
+buffer of another word is kept free of reads for it. A remove that may start
+the search for the new best level (below) keeps the next create or remove from
+entering while it decides. Every other request waits until the queue has
+drained, so requests still take effect and are answered in the order they were
+taken. Behind a remove in the pipeline, requests other than removes wait until
+its writes have issued, with one exception. A ``LX_READ`` or ``LX_WRITE`` may
+enter in the cycle after a remove, because it uses only the level pool, and its
+answer still comes after the remove's. A cancel that removes its level and the
+level read of the next order therefore take 3 cycles together in the level
+index, also when the level is the best of its side. A queued remove counts as
 taken for the walks. It holds a walk whose consumer has not yet popped its
 level, and a remove of a level behind the consumer changes nothing.
 
@@ -2111,7 +2109,11 @@ after a remove is taken into the queue, it is matched against the levels that
 the walks have popped, and when the removed level is one of them the queued
 remove carries that table and way. It then reads no bucket and writes only its
 own way, so two removes and two walk lookups fit in the 4 cycles of an uncross
-fill that empties a level on each side. A remove that skips the queue, or whose
+fill that empties a level on each side. A queued remove and the walks take
+turns at the directory and the leaf RAM. Once a walk has been given a RAM
+while a remove waited, the next remove that can enter goes ahead of the walks,
+and the walks keep every cycle in which no remove can enter, such as the cycle
+after a remove has entered. A remove that skips the queue, or whose
 level no walk has popped, reads both buckets as before. A kick moves directory
 entries, so it drops every table and way noted before it. For example, an
 uncross that has popped bids down to 120 and asks up to 100 removes the bid at
@@ -2133,6 +2135,33 @@ removes the levels it pops in order (the uncross does) keeps this quick
 answer while its removes are queued. For example, a walk that has popped
 bids at 120 down to 101 while the removes of 120 to 105 wait in the queue
 still answers each of them, the removal of 120 giving 119 as the new best.
+
+When no walk has the answer and levels are left on the side, the removal of
+the best level starts a search in its decide stage. The new best is the best
+slot worse than the removed one in the rest of its leaf word, or, when no such
+slot is left there, in the best worse word that the side's summary marks,
+which the search reads from the leaf RAM in the next cycle. In that cycle no
+create or remove enters and the walks do not read the leaf RAM. The search
+writes the top of book 4 cycles after the decide, so searches started by
+removes 2 or more cycles apart overlap and write in the order they started. A
+removal that leaves its side without a level marks the side empty in its
+decide stage, as a walk's answer does. A removal of the best level while a
+search of the same side is in flight searches too, even when a walk has the
+answer or the side is left empty, so that the top of book is written in
+order. While a search is in flight, creates, finds and recenters wait,
+because a create compares its level with the top of book, and removes, reads
+and writes go on.
+
+The remove that starts a search is answered 7 cycles after it enters the
+pipeline, one cycle after the search has written the top of book. The answers
+of the requests behind it wait for it and then leave one a cycle, so the
+answers stay in the order the requests were taken, and a side is shown in the
+top-of-book cache by the cycle of the answer to its last create or remove
+(Order pipeline). For example, removes of the bids at 120, 119 and 118, alone
+on their levels in one leaf word and each sent with a level read behind it as
+a mass cancel sends them, enter 3 cycles apart. Each search takes its new best
+from the rest of the word, and the three removes and the three reads are
+answered 7 cycles after each entered.
 
 Sweep lookahead
 ~~~~~~~~~~~~~~~
@@ -2492,7 +2521,7 @@ tests give these worst gaps between fills (``test_uncross_fill_rate``):
      - 7
    * - ``whole_window``, every fill empties a level on each side
      - 2 frees and 2 reads
-     - 9
+     - 4
 
 The ``bid_icebergs`` and ``ask_icebergs`` cases still miss 4 by a cycle when
 an iceberg that has not been read yet becomes the head right after the order
@@ -2502,9 +2531,7 @@ head, and the head unit
 looks for an order only once the order in front of it is the head and its
 main record is back. On a level of unread icebergs that refresh in every
 fill this gives 7 cycles a fill (``kept_tail_taken``). Hiding it takes a
-read-ahead of two orders per side with two reads out. The whole-window
-case waits for the level index, which takes its level removes slower than
-two every 4 cycles.
+read-ahead of two orders per side with two reads out.
 
 Order pipeline
 ~~~~~~~~~~~~~~
