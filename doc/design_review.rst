@@ -444,13 +444,11 @@ faults found while building them.
        tail, so a refresh costs at most the old tail's link. Frees are spread
        and the issue unit yields the port to the head reads for its last
        request. A read of the old tail that goes out before its link write
-       takes the new link with it. Fills now come 5 cycles apart when an
-       iceberg not yet read becomes the head at once and its two chained reads
-       take 8 cycles, and 7 when a level of unread icebergs takes turns at the
-       head. Listed as a known issue with the measured figures.
+       takes the new link with it. An iceberg not yet read that becomes the
+       head at once still took 5 to 9 cycles (see the read-ahead row below).
      - ``unit/book::test_uncross_fill_rate`` (``bid_icebergs``,
        ``ask_icebergs``, ``kept_tail_taken``) and
-       ``top::UncrossIcebergRateTest``, known failing
+       ``top::UncrossIcebergRateTest``
    * - The display an iceberg refresh gives back to its level was added in
        the cycle after the fill, also when the next fill, decided in that
        cycle, moved the side to its next level. The new level then took the
@@ -489,9 +487,10 @@ faults found while building them.
        one ahead of it writes back. Each table keeps every way in a RAM of its
        own, and a queued remove of a level that a walk popped carries the
        table and way the walk found, so it only writes that way. Removes leave
-       the queue one every 2 cycles. The whole-window fills now come 5 cycles
-       apart (mean 4.99), set by the order reads of the uncross heads, so the
-       rate tests stay known failing.
+       the queue one every 2 cycles. The whole-window fills still come about
+       5 cycles apart (mean 4.95), because with both walks running the level
+       index takes the two removes of a fill in about 5 cycles, so the rate
+       tests stay known failing.
      - ``unit/level_index::forwarding_paths``,
        ``unit/level_index::places_after_kicks``,
        ``unit/level_index::back_to_back_removes``,
@@ -514,6 +513,28 @@ faults found while building them.
        cycle.
      - ``unit/book::test_uncross_units`` (``kept_tail_taken``),
        ``top::DeepUncrossRandomTest``
+   * - An uncross whose first fill empties the best bid level, with an
+       unread iceberg heading the next one. Each side read one order ahead
+       with one read out, so the iceberg's main record, its extension and the
+       head of the level behind it were read one after another once the
+       iceberg became the head, and the read of the level behind took the
+       side's read before the extension. The second fill came 8 cycles after
+       the first, 9 in other book states, and a level of unread icebergs
+       taking turns gave 7.
+     - serious
+     - Each side keeps three levels and a chain of three orders, the head and
+       the two behind it, with two reads out per side, main records before
+       extensions. A fill waits until the order behind each head is settled
+       and the read of the one after it is out, for a cycle when the fill
+       would come less than 3 cycles after the one before. A refresh to the
+       tail puts the iceberg into the chain behind the old tail instead of
+       dropping what lies beyond. The issue unit lets an extension's free
+       follow a main record's free at once. Every uncross shape of the unit
+       tests gives 4 except those where the level index sets the pace and
+       a refresh that finds the keep full (5).
+     - ``unit/book::test_uncross_units`` (``iceberg_behind_level``, checked
+       at 4 cycles in every run), ``unit/book::test_uncross_fill_rate``,
+       ``top::UncrossIcebergRateTest``
    * - The link-following loop (the order store's answer naming the next store
        read, through the share's capture select to its request register) has
        no cycle to spare. At one read every 4 cycles an added register would

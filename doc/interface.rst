@@ -2339,41 +2339,60 @@ next cycle. The same order for 1 lot is done in the cycle of its fill.
 Uncross execution
 ~~~~~~~~~~~~~~~~~
 
-The uncross execution (``ame_match_uncross``) keeps the current level and the
-next one of each side, taken from its own walk (bids on walk 0, asks on walk
-1). A head unit per side holds the head order of the current level and reads
-the order behind it ahead of time, that is the next order of the level, or the
-head of the next level when the head is the level's last order. An iceberg is
-read as its main record and then its extension, whose handle is in the main
-body. The order behind an iceberg is named by the main record's next link, so
-it is read once the main record is back, like the order behind a plain one.
-Bids use store capture slot 0 and asks slot 1, and each side has one read out
-at a time.
+The uncross execution (``ame_match_uncross``) keeps the current level of each
+side and the two levels behind it, taken from its own walk (bids on walk 0,
+asks on walk 1). A head unit per side holds a chain of three orders in price
+and time order: the head, which the fill decision sees, the order behind it
+and the one after that. The chain runs on through the current level and the
+two behind it, and the head of a level is known from its level record, so a
+chain that reaches a level's tail goes on to the head of the next level
+without a read. An iceberg is read as its main record and then its
+extension, whose handle is in the main body. The main record also names the
+order behind the iceberg, so once it is back both reads can go. Bids use
+store capture slot 0 and asks slot 1, and each side has up to two reads out.
+When the head leaves, the chain moves up and the order behind its new last
+entry is looked for. When a level moves on, the level behind the two kept
+ones is taken from the walk in the next cycle.
 
-A fill is decided in one cycle once both heads, the orders behind them and
-both next levels are known and the last request of the fill before goes out
-in that cycle at the latest. The level records and head quantities are
-updated in the next cycle, in which the issue unit also loads the fill's
-frees, links, map deletes and outcomes. Its level removes are loaded in the
-decision cycle. A fill that empties a level moves the side to the next level
-at once, and the head unit takes the head of the level after it from the
-walk. The walk's entry is taken as the new next level in the cycle after the
-move.
+For example, with bids of 1 at 309, an unread iceberg at 307 and an order at
+306, the chain of the bid side holds all three before the first fill. The
+reads of the iceberg's main record and extension go out while the order at
+309 is still the head, so when the first fill takes that order the iceberg is
+ready as the new head within the 4 cycles of the fill.
+
+A fill is decided in one cycle once both heads are ready, the order behind
+each head is settled (its kind known and its last read out, or no order
+left), the order after that has its first read out, both next levels are
+known, and the last request of the fill before goes out in that cycle at the
+latest. The first fill of an uncross, and a fill that would come less than 3
+cycles after the one before, also wait until the read of the order after the
+next has been out for a cycle, because an iceberg there needs its extension
+and the order behind it read before the fill after next. Waiting then evens
+out two gaps that would otherwise be, for example, 2 and 5 cycles. The level
+records and head quantities are updated in the next cycle, in which the issue
+unit also loads the fill's frees, links, map deletes and outcomes. Its level
+removes are loaded in the decision cycle. A fill that empties a level moves
+the side to the next level at once.
 
 The head units keep every record that a fill changes and write nothing while
 the fills run. A head that is partly filled, or an iceberg refreshed at the
 tail of its level, stays in its head unit with its new quantities. An iceberg
 refreshed in front of other orders moves to the tail: the issue unit writes
 the old tail's next link, and the head unit puts the iceberg, with the old
-tail as its previous order, into a keep of four entries. The level is
-followed in order and refreshed icebergs reach the tail in refresh order, so
-the head meets the oldest kept iceberg first and takes it from the keep
-without a read. A refresh behind the last kept iceberg also sets that copy's
-next link. When the keep is full, the issue unit writes the iceberg's main
-record and extension at once and the iceberg is read again when the head
-comes round to it. A done head is freed, main record first, and any copy of
-it is dropped. After the last fill the head units write back the held
-records, bids first, each main record (body and previous link) before its
+tail as its previous order, into a keep of four entries. Every copy of the
+old tail in the chain takes the new link. When the chain holds the old tail,
+the iceberg goes into the chain right behind it and is taken from the keep
+as soon as it is there. What the chain held beyond the old tail (orders of
+the next levels, or the note that no order is left) stays, behind the new
+tail, and an order pushed off the end of the chain is looked for again
+later. The level is followed in order and refreshed icebergs reach the tail
+in refresh order, so the chain meets the oldest kept iceberg first and takes
+it from the keep without a read. A refresh behind the last kept iceberg also
+sets that copy's next link. When the keep is full, the issue unit writes the
+iceberg's main record and extension at once and the iceberg is read again
+when the chain comes round to it. A done head is freed, main record first, and
+any copy of it is dropped. After the last fill the head units write back the
+held records, bids first, each main record (body and previous link) before its
 extension (hidden quantity), and only then are the two level records written
 and shown.
 
@@ -2388,13 +2407,19 @@ The head reads and the issue unit share the store port. The issue unit goes
 first while it has two or more requests left, and the reads, bids before
 asks, take the other cycles, so a fill's last request may go out in the
 decision cycle of the next fill while the reads it needs have gone out
-before. The store takes no free in the cycle after a main record's free, so
-the issue unit holds a free back for that cycle and lets a later request or a
-read have it. A read whose slot still waits for its answer is offered the
-port in the cycle in which that answer is due, 3 cycles after the read's
-push, and goes out in that cycle if the answer has arrived. The request on
-the port is therefore chosen from registers, and the answer only decides the
-push. A later answer leaves the port unused for a cycle. A read carries the
+before. Within a side the head's own reads go first, then the main records
+along the chain, then the extensions. Both follow an iceberg's main record a
+cycle after it arrives, and the next main record goes first so that a hop
+along a level costs 4 cycles, as much as a fill. The store takes no main
+record's free in the cycle after another, so the issue unit holds such a
+free back for that cycle and lets a later request, an extension's free or a
+read have it. The frees keep their order, because the free list depends on
+it. A side whose two reads are out is offered the port in the cycle in which
+the older answer is due, 3 cycles after its push, and its read goes out in
+that cycle if the answer has arrived. The request on the port is therefore
+chosen from registers, and the answer only decides the push. A read whose
+handle comes from the level the walk offers waits a cycle for the same
+reason. A later answer leaves the port unused for a cycle. A read carries the
 issue unit's pending fields besides its operation and handle, which the store
 does not read for a read.
 
@@ -2413,22 +2438,21 @@ both sides' requests, and 4 cycles a fill leave room for 4.
      - 0
    * - iceberg refreshed to the tail and kept
      - 1 (old tail's next link)
-     - 0 to 2 for the order behind
+     - 0 to 2 for the order the chain takes on
    * - iceberg refreshed to the tail with the keep full
      - 3 (main record, extension, link)
      - 0 to 2, and 2 when it comes round
    * - plain order done
      - 1 (free)
-     - 0 to 2 for the order behind
+     - 0 to 2 for the order the chain takes on
    * - iceberg done
      - 2 (main record's free, extension's free)
-     - 0 to 2 for the order behind
+     - 0 to 2 for the order the chain takes on
 
-The order behind the new head takes no read when it comes from the keep or
+The order the chain takes on takes no read when it comes from the keep or
 when the side has none left, one read when it is a plain order and two when
-it is an iceberg. The extension read is only needed before that order
-becomes the head, so it may fall into a later fill. The shapes of the unit
-tests give these worst gaps between fills (``test_uncross_fill_rate``):
+it is an iceberg. The shapes of the unit tests give these worst gaps between
+fills (``test_uncross_fill_rate``):
 
 .. list-table::
    :header-rows: 1
@@ -2445,28 +2469,29 @@ tests give these worst gaps between fills (``test_uncross_fill_rate``):
      - 4
    * - ``bid_icebergs`` and ``ask_icebergs``, one side refreshes
      - 1 to 4
-     - 5
+     - 4
    * - ``ask_icebergs``, icebergs refreshing on both sides
      - 0 to 4
-     - 5
-   * - ``kept_tail_taken``, a level of unread icebergs refreshing in every fill
+     - 4
+   * - ``kept_tail_taken``, a level of unread icebergs refreshing in every
+       fill
      - 1 link and 2 reads
-     - 7
+     - 4
+   * - ``keep_full``, eight icebergs refreshing in turn, so that the keep
+       fills
+     - 3 writes and 2 reads
+     - 5
+   * - ``iceberg_behind_level``, the first fill empties the best bid level
+       and an unread iceberg heads the next
+     - 1 to 4
+     - 4
    * - ``whole_window``, every fill empties a level on each side
      - 2 frees and 2 reads
-     - 9
+     - 6
 
-The ``bid_icebergs`` and ``ask_icebergs`` cases still miss 4 by a cycle when
-an iceberg that has not been read yet becomes the head right after the order
-in front of it leaves. Its main record and extension are two dependent reads
-on the side's one read out at a time, 8 cycles from the first push to a ready
-head, and the head unit
-looks for an order only once the order in front of it is the head and its
-main record is back. On a level of unread icebergs that refresh in every
-fill this gives 7 cycles a fill (``kept_tail_taken``). Hiding it takes a
-read-ahead of two orders per side with two reads out. The whole-window
-case waits for the level index, which takes its level removes slower than
-two every 4 cycles.
+The whole-window case waits for the level index, which takes the two level
+removes of a fill about every 5 cycles there and a cycle later where the walks
+cross a leaf word.
 
 Order pipeline
 ~~~~~~~~~~~~~~

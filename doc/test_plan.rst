@@ -586,8 +586,7 @@ plain orders and refreshing icebergs), and ``unit/book::test_uncross_fill_rate``
 fill spacing, with the whole-window search checked against the
 specification's bound of ``9 * NA / 4 + NB + 60`` cycles),
 ``top::MixedLevelRateTest`` and ``top::IcebergOnlyLevelRateTest`` (levels
-with icebergs refreshing to the tail) and ``top::UncrossIcebergRateTest``
-(uncross heads refreshing to the tail). The outcomes of the same cases are checked against the
+with icebergs refreshing to the tail). The outcomes of the same cases are checked against the
 model by the same tests and by tests that pass.
 
 Every top-level test also checks that no execution report or market data

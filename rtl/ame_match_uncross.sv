@@ -1,9 +1,9 @@
 // Auction uncross execution: the head of the best bid level fills against the head of the best
 // ask level at the uncross price until the auction's volume is done.
 //
-// Each side keeps its current level and the next one from its own walk (bids on walk 0, asks on
-// walk 1), and a head unit per side keeps the head order ready with the order behind it already
-// read. A fill is decided in one cycle once both heads are known, the level records and head
+// Each side keeps its current level and the two behind it from its own walk (bids on walk 0, asks
+// on walk 1), and a head unit per side keeps the head order ready with the two orders behind it
+// read ahead. A fill is decided in one cycle once both heads are known, the level records and head
 // quantities are updated in the next, and the issue unit sends out the fill's frees, links, map
 // deletes, level removes and outcomes. The next fill can be decided as soon as the issue unit has
 // sent the last request of the one before. The head units hold the records that the fills change
@@ -76,20 +76,27 @@ module ame_match_uncross
   price_t price_q;
   instr_t instrument_q;
 
-  // Current and next level of each side
+  // Current level of each side, the next one and the one after it
   logic lv_valid_q[NumSides], lv_valid_d[NumSides];
   level_id_t lv_id_q[NumSides], lv_id_d[NumSides];
   level_rec_t lv_rec_q[NumSides], lv_rec_d[NumSides];
   price_t lv_price_q[NumSides], lv_price_d[NumSides];
   logic lv_gone_q[NumSides], lv_gone_d[NumSides];
   logic nl_valid_q[NumSides], nl_valid_d[NumSides];
-  logic nl_ok_q[NumSides];
-  level_id_t nl_id_q[NumSides];
-  level_rec_t nl_rec_q[NumSides];
-  price_t nl_price_q[NumSides];
+  logic nl_ok_q[NumSides], nl_ok_d[NumSides];
+  level_id_t nl_id_q[NumSides], nl_id_d[NumSides];
+  level_rec_t nl_rec_q[NumSides], nl_rec_d[NumSides];
+  price_t nl_price_q[NumSides], nl_price_d[NumSides];
+  logic al_valid_q[NumSides], al_valid_d[NumSides];
+  logic al_ok_q[NumSides], al_ok_d[NumSides];
+  level_id_t al_id_q[NumSides], al_id_d[NumSides];
+  level_rec_t al_rec_q[NumSides], al_rec_d[NumSides];
+  price_t al_price_q[NumSides], al_price_d[NumSides];
 
   // The fill being posted, with copies of its heads
   logic post_q, post_d;
+  logic soon_q;
+  logic late;
   logic adjust_q, adjust_d;
   qty_t fill_q, fill_d;
   logic last_q, last_d;
@@ -113,6 +120,7 @@ module ame_match_uncross
   // Head units
   logic head_ready[NumSides];
   logic next_known[NumSides];
+  logic next_sure[NumSides];
   handle_t next_handle[NumSides];
   store_rsp_t head[NumSides];
   qty_t head_hidden[NumSides];
@@ -211,6 +219,9 @@ module ame_match_uncross
       .next_valid_i    (nl_valid_q),
       .next_ok_i       (nl_ok_q),
       .next_rec_i      (nl_rec_q),
+      .after_valid_i   (al_valid_q),
+      .after_ok_i      (al_ok_q),
+      .after_rec_i     (al_rec_q),
       .walk_valid_i,
       .walk_i,
       .walk_cross_i    (entry_cross),
@@ -227,6 +238,7 @@ module ame_match_uncross
       .writes_done_i   (link_issued),
       .ready_o         (head_ready),
       .next_known_o    (next_known),
+      .next_sure_o     (next_sure),
       .next_handle_o   (next_handle),
       .head_o          (head),
       .hidden_o        (head_hidden),
@@ -278,8 +290,12 @@ module ame_match_uncross
     end
   end
 
+  // A fill within 3 cycles of the one before, and the first fill, wait while an iceberg behind
+  // either next head could be read too late for the fill after, so that the two gaps even out
+  assign late = !post_q && !soon_q && volume_q != '0;
   assign decide = running && !post_q && head_ready[Bid] && head_ready[Ask] &&
-      next_known[Bid] && next_known[Ask] && nl_valid_q[Bid] && nl_valid_q[Ask] && issue_drained;
+      next_known[Bid] && next_known[Ask] && (late || next_sure[Bid] && next_sure[Ask]) &&
+      nl_valid_q[Bid] && nl_valid_q[Ask] && issue_drained;
 
   always_comb begin
     for (int s = 0; s < NumSides; s++) begin
@@ -316,6 +332,15 @@ module ame_match_uncross
     lv_price_d   = lv_price_q;
     lv_gone_d    = lv_gone_q;
     nl_valid_d   = nl_valid_q;
+    nl_ok_d      = nl_ok_q;
+    nl_id_d      = nl_id_q;
+    nl_rec_d     = nl_rec_q;
+    nl_price_d   = nl_price_q;
+    al_valid_d   = al_valid_q;
+    al_ok_d      = al_ok_q;
+    al_id_d      = al_id_q;
+    al_rec_d     = al_rec_q;
+    al_price_d   = al_price_q;
     hd_d         = hd_q;
     hidden_d     = hidden_q;
     shown_d      = shown_q;
@@ -348,6 +373,7 @@ module ame_match_uncross
             lv_valid_d[s] = 1'b0;
             lv_gone_d[s]  = 1'b0;
             nl_valid_d[s] = 1'b0;
+            al_valid_d[s] = 1'b0;
           end
           state_d = UX_RUN;
         end
@@ -392,7 +418,12 @@ module ame_match_uncross
               lv_id_d[s]    = nl_id_q[s];
               lv_rec_d[s]   = nl_rec_q[s];
               lv_price_d[s] = nl_price_q[s];
-              nl_valid_d[s] = 1'b0;
+              nl_valid_d[s] = al_valid_q[s];
+              nl_ok_d[s]    = al_ok_q[s];
+              nl_id_d[s]    = al_id_q[s];
+              nl_rec_d[s]   = al_rec_q[s];
+              nl_price_d[s] = al_price_q[s];
+              al_valid_d[s] = 1'b0;
             end else if (fill_gone[s]) begin
               lv_gone_d[s] = 1'b1;
             end
@@ -460,9 +491,10 @@ module ame_match_uncross
       default: state_d = UX_IDLE;
     endcase
 
-    // Levels from the walks: the first becomes current and the one after is kept ready. A level
-    // that moves on takes the walk's next entry in the cycle after the move, so that the walk's
-    // ready does not wait for the fill decision, which the store and channel readies reach late.
+    // Levels from the walks: the first becomes current and the two after it are kept ready, the
+    // second only behind a crossing one. The walk's ready comes from our registers alone, because
+    // the fill decision, which the store and channel readies reach late, may move the levels on
+    // in the same cycle. An entry taken then goes straight to the next level.
     for (int s = 0; s < NumSides; s++) begin
       pop[s] = 1'b0;
       if (running && walk_valid_i[s]) begin
@@ -472,9 +504,23 @@ module ame_match_uncross
           lv_id_d[s]    = walk_i[s].level;
           lv_rec_d[s]   = walk_i[s].rec;
           lv_price_d[s] = walk_i[s].price;
-        end else if (!nl_valid_q[s]) begin
-          pop[s]        = 1'b1;
+        end else if (!nl_valid_q[s] || (!al_valid_q[s] && nl_ok_q[s])) begin
+          pop[s] = 1'b1;
+        end
+      end
+      if (pop[s] && lv_valid_q[s]) begin
+        if (!nl_valid_q[s] || (decide && moves_on[s])) begin
           nl_valid_d[s] = 1'b1;
+          nl_ok_d[s]    = !walk_i[s].last && entry_cross[s];
+          nl_id_d[s]    = walk_i[s].level;
+          nl_rec_d[s]   = walk_i[s].rec;
+          nl_price_d[s] = walk_i[s].price;
+        end else begin
+          al_valid_d[s] = 1'b1;
+          al_ok_d[s]    = !walk_i[s].last && entry_cross[s];
+          al_id_d[s]    = walk_i[s].level;
+          al_rec_d[s]   = walk_i[s].rec;
+          al_price_d[s] = walk_i[s].price;
         end
       end
     end
@@ -493,22 +539,26 @@ module ame_match_uncross
     if (!rst_ni) begin
       state_q  <= UX_IDLE;
       post_q   <= 1'b0;
+      soon_q   <= 1'b0;
       adjust_q <= 1'b0;
       last_q   <= 1'b0;
       stuck_q  <= 1'b0;
       for (int s = 0; s < NumSides; s++) begin
         lv_valid_q[s] <= 1'b0;
         nl_valid_q[s] <= 1'b0;
+        al_valid_q[s] <= 1'b0;
         lv_gone_q[s]  <= 1'b0;
       end
     end else begin
       state_q    <= state_d;
       post_q     <= post_d;
+      soon_q     <= post_q;
       adjust_q   <= adjust_d;
       last_q     <= last_d;
       stuck_q    <= stuck_d;
       lv_valid_q <= lv_valid_d;
       nl_valid_q <= nl_valid_d;
+      al_valid_q <= al_valid_d;
       lv_gone_q  <= lv_gone_d;
     end
   end
@@ -536,14 +586,14 @@ module ame_match_uncross
       price_q      <= req_i.limit;
       instrument_q <= instrument_i;
     end
-    for (int s = 0; s < NumSides; s++) begin
-      if (pop[s] && lv_valid_q[s]) begin
-        nl_id_q[s]    <= walk_i[s].level;
-        nl_rec_q[s]   <= walk_i[s].rec;
-        nl_price_q[s] <= walk_i[s].price;
-        nl_ok_q[s]    <= !walk_i[s].last && entry_cross[s];
-      end
-    end
+    nl_ok_q    <= nl_ok_d;
+    nl_id_q    <= nl_id_d;
+    nl_rec_q   <= nl_rec_d;
+    nl_price_q <= nl_price_d;
+    al_ok_q    <= al_ok_d;
+    al_id_q    <= al_id_d;
+    al_rec_q   <= al_rec_d;
+    al_price_q <= al_price_d;
   end
 
   // Iceberg copies

@@ -25,12 +25,15 @@ module ame_match_uncross_heads
     input logic flush_i,
     output logic flushed_o,
 
-    // Levels of each side, the current one, the next one and the one the walk offers
+    // Levels of each side, the current one, the two behind it and the one the walk offers
     input logic                       level_valid_i[NumSides],
     input level_rec_t                 level_rec_i  [NumSides],
     input logic                       next_valid_i [NumSides],
     input logic                       next_ok_i    [NumSides],
     input level_rec_t                 next_rec_i   [NumSides],
+    input logic                       after_valid_i[NumSides],
+    input logic                       after_ok_i   [NumSides],
+    input level_rec_t                 after_rec_i  [NumSides],
     input logic        [NumWalks-1:0] walk_valid_i,
     input walk_level_t                walk_i       [NumWalks],
     input logic                       walk_cross_i [NumSides],
@@ -50,6 +53,7 @@ module ame_match_uncross_heads
 
     output logic                            ready_o      [NumSides],
     output logic                            next_known_o [NumSides],
+    output logic                            next_sure_o  [NumSides],
     output handle_t                         next_handle_o[NumSides],
     output store_rsp_t                      head_o       [NumSides],
     output qty_t                            hidden_o     [NumSides],
@@ -98,9 +102,14 @@ module ame_match_uncross_heads
         .next_ok_i    (next_ok_i[s]),
         .next_head_i  (next_rec_i[s].head),
         .next_tail_i  (next_rec_i[s].tail),
-        .after_valid_i(running_i && walk_valid_i[s]),
-        .after_ok_i   (!walk_i[s].last && walk_cross_i[s]),
-        .after_head_i (walk_i[s].rec.head),
+        .after_valid_i(after_valid_i[s]),
+        .after_ok_i   (after_ok_i[s]),
+        .after_head_i (after_rec_i[s].head),
+        .after_tail_i (after_rec_i[s].tail),
+        .walk_valid_i (running_i && walk_valid_i[s]),
+        .walk_ok_i    (!walk_i[s].last && walk_cross_i[s]),
+        .walk_head_i  (walk_i[s].rec.head),
+        .walk_tail_i  (walk_i[s].rec.tail),
         .read_want_o  (read_want[s]),
         .read_busy_o  (read_busy[s]),
         .read_due_o   (read_due[s]),
@@ -115,6 +124,7 @@ module ame_match_uncross_heads
         .flushed_o    (flushed[s]),
         .ready_o      (ready_o[s]),
         .next_known_o (next_known_o[s]),
+        .next_sure_o  (next_sure_o[s]),
         .next_handle_o(next_handle_o[s]),
         .head_o       (head_o[s]),
         .hidden_o     (hidden_o[s]),
@@ -138,9 +148,10 @@ module ame_match_uncross_heads
 
   // Store port
   //
-  // A side may take the port when its slot is free or its answer is due in this cycle, and the
-  // read goes out if the slot is free by then. An answer that comes later than due leaves the port
-  // unused for the cycle, and one that comes earlier lets the read wait a cycle.
+  // A side may take the port when its slot has room for another read, or its older answer is due
+  // in this cycle, and the read goes out if the slot has room by then. An answer that comes later
+  // than due leaves the port unused for the cycle, and one that comes earlier lets the read wait a
+  // cycle.
   logic offer[NumSides];
   logic port_ok;
   logic pick;

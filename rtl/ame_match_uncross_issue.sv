@@ -183,9 +183,10 @@ module ame_match_uncross_issue
     // the load cycle that is the bid's main record, straight from the fill, when the bid has one
     // and no head read wants the store. A request is only read with store_push_o, so ready and
     // wanted gate the push and stay off the request mux, and the head subtract meets a single
-    // select. No free follows a main record's free in the next cycle, because the store takes it
-    // a cycle late and would hold up the reads behind it, so a later request may go first. An
-    // extension's free leaves the ownership bitmap alone, so anything may follow it.
+    // select. No main record's free follows another in the next cycle, because the store takes it
+    // a cycle late and would hold up the reads behind it, so a later request may go first. The
+    // frees keep their order, which the free list and so the handles depend on. An extension's
+    // free leaves the ownership bitmap alone, so it may follow a main record's free at once.
     picked      = 1'b0;
     free_pushed = 1'b0;
     if (load_i) begin
@@ -286,7 +287,17 @@ module ame_match_uncross_issue
   // drains, because it always sets the fill's outcome.
   logic store_drained, map_drained, remove_drained, emit_drained;
 
-  assign ready_ops = ops_q & ~(free_gap_q ? free_ops_q : '0);
+  logic [NumOps-1:0] main_free_ops;
+  logic [NumOps-1:0] free_behind;
+
+  always_comb begin
+    for (int op = 0; op < NumOps; op++) begin
+      main_free_ops[op] = free_ops_q[op] && op % OpsPerSide == OpMain;
+      free_behind[op]   = (ops_q & free_ops_q & NumOps'((1 << op) - 1)) != '0;
+    end
+  end
+
+  assign ready_ops = ops_q & ~(free_gap_q ? main_free_ops : '0) & ~(free_ops_q & free_behind);
   assign store_drained = (ops_q & (ops_q - 1'b1)) == '0 &&
       (ops_q == '0 || (store_ready_i && ready_ops != '0));
   assign map_drained = (map_q & (map_q - 1'b1)) == '0 && (map_q == '0 || map_ready_i);

@@ -60,13 +60,10 @@ UNCROSS_PACE = ("uncross fills that empty a level on each side come 5 cycles apa
 MIXED_LEVEL = ("a level mixing plain orders, refreshing icebergs and orders of the aggressor's STP group has further "
                "fills 5 cycles apart where a plain order is followed by an iceberg and where a fill follows an STP "
                "cancel")
-UNCROSS_ICEBERG = ("uncross fills whose heads refresh to the tail on both sides come up to 7 cycles apart on the "
-                   "journal port, where a fill ends one side's plain head and refreshes the other side's iceberg head")
 KNOWN_FAILING = {
     ("default", "UncrossEmptyLevelsRateTest"): UNCROSS_PACE,
     ("default", "WindowUncrossTest"): UNCROSS_PACE,
     ("default", "MixedLevelRateTest"): MIXED_LEVEL,
-    ("default", "UncrossIcebergRateTest"): UNCROSS_ICEBERG,
 }
 
 

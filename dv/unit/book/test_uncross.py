@@ -8,7 +8,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
 import ame_sim  # noqa: E402
 
-TESTS = 10
+TESTS = 11
 OTHERS = ("ame_top", "ame_ingress", "ame_seq", "ame_session", "ame_report", "ame_egress",
           "ame_journal", "ame_regs", "ame_reset_sync")
 

@@ -5,9 +5,9 @@ import os
 import cocotb
 
 from book_env import BookEnv
-from book_model import (BUY, CMD_INSTR_STATE, CMD_SET_BANDS, CMD_SET_LIMITS, CMD_SET_REF_PRICE,
-                        EV_TICK, OC_AUCTION, OC_FILL, SELL, STATE_HALT, STATE_OPEN,
-                        STATE_PREOPEN, STATE_RESUME, TIF_IOC)
+from book_model import (BUY, CMD_INSTR_STATE, CMD_KILL_INSTR, CMD_SET_BANDS, CMD_SET_LIMITS,
+                        CMD_SET_REF_PRICE, EV_TICK, OC_AUCTION, OC_FILL, SELL, STATE_CLOSE,
+                        STATE_HALT, STATE_OPEN, STATE_PREOPEN, STATE_RESUME, TIF_IOC)
 
 FILL_TARGET = 4
 ICEBERG_SHIFT = 8 << 32
@@ -132,12 +132,59 @@ async def kept_tail_taken(dut):
 
 @cocotb.test()
 async def keep_full(dut):
-    """Six bid icebergs refresh one after another, so the fifth finds the keep of four full."""
+    """Eight bid icebergs refresh one after another, so the fifth finds the keep of four full.
+
+    The head unit reads two orders ahead, so it first takes a kept iceberg back only when the fifth
+    refreshes behind the eighth.
+    """
     env = await setup(dut, "keep_full", (11,))
     s = env.stream
-    resting = [s.new(port, 11, BUY, 205, 20, orig=2) for port in range(6)]
-    resting += [s.new(6, 11, SELL, 200, 64)]
+    resting = [s.new(port, 11, BUY, 205, 20, orig=2) for port in range(8)]
+    resting += [s.new(0, 11, SELL, 200, 64)]
     await uncross(env, 11, resting, fills=32)
+    check_rate(env)
+
+
+@cocotb.test()
+async def iceberg_behind_level(dut):
+    """The first fill empties the best bid level and an iceberg not yet read heads the next one.
+
+    The gap before the iceberg's fill is checked in every run: on new books of six and of three
+    levels a side, and on the same books after earlier books on the instrument were killed.
+    """
+    env = await setup(dut, "iceberg_behind_level", (0, 12))
+    s = env.stream
+    e = s.event
+    await env.run([e(CMD_SET_REF_PRICE, instrument=i, arg=256) for i in (0, 12)])
+
+    def book(instrument, levels):
+        bids = [(309, 1, 0), (307, 16, 4), (306, 4, 0), (304, 16, 4), (299, 1, 0), (296, 6, 0)]
+        asks = [(200, 4), (202, 3), (203, 1), (207, 6), (210, 2), (217, 4)]
+        orders = []
+        for index, (price, quantity, peak) in enumerate(bids[:levels]):
+            orders.append(s.new(index % 8, instrument, BUY, price, quantity, orig=peak))
+        for index, (price, quantity) in enumerate(asks[:levels]):
+            orders.append(s.new((index + levels) % 8, instrument, SELL, price, quantity))
+        return orders
+
+    def kill(instrument):
+        return [e(CMD_KILL_INSTR, instrument=instrument),
+                e(CMD_INSTR_STATE, instrument=instrument, arg=STATE_CLOSE),
+                e(CMD_INSTR_STATE, instrument=instrument, arg=STATE_PREOPEN)]
+
+    worst = 0
+    for instrument, levels, earlier in ((0, 6, 0), (12, 3, 0), (0, 6, 2), (0, 3, 1), (12, 6, 3)):
+        for _ in range(earlier):
+            await env.run(kill(instrument))
+            await env.run([s.new(port, instrument, BUY if port % 2 else SELL, 240 + 3 * port,
+                                 5 + port, orig=2 if port % 3 == 0 else 0) for port in range(8)])
+        if earlier or instrument == 0 and levels == 3:
+            await env.run(kill(instrument))
+        _, gaps = await uncross(env, instrument, book(instrument, levels))
+        env.dut._log.info("instrument %d, %d levels a side, %d books killed before: gaps %s",
+                          instrument, levels, earlier, gaps)
+        worst = max([worst] + gaps)
+    assert worst <= FILL_TARGET, f"{worst} cycles between two fills of the uncross"
     check_rate(env)
 
 

@@ -61,8 +61,9 @@ targets are missed (see the known issues).
   order while the order ahead of it sweeps or rests.
 - The auction uncross: the price search (`ame_auction`) and the execution
   (`ame_match_uncross`), which fills the best bid head against the best ask
-  head at the uncross price, with a prefetched next order and a keep of
-  refreshed icebergs per side.
+  head at the uncross price, with the two orders behind each head read
+  ahead on two store reads per side, and a keep of refreshed icebergs per
+  side.
 - Level removes drained at one every two cycles, through one-word write
   buffers with read forwarding on the directory tables and the leaf RAM, and
   a remove of a level that a walk has passed carries the place the walk found.
@@ -147,38 +148,41 @@ engine's output and on the journal port, and the worse of the two is given.
 | The same, a level alternating plain orders and refreshing icebergs, six and twenty pairs | at most 4 | 4 and 4 | yes | `make test` (`IcebergLevelRateTest`, `LongIcebergLevelRateTest`) |
 | The same, a level of icebergs only, each refreshed | at most 4 | 4 | yes | `make test` (`IcebergOnlyLevelRateTest`) |
 | The same, a long level mixing plain orders, icebergs and self-trade cancels | at most 4 | 5 (10 of 64 fills late) | no | `make test` (`MixedLevelRateTest`, known failing) |
-| Cycles between uncross fills, by book shape (table below) | at most 4 | 3 to 7 | no | `make test` (`dv/unit/book` `test_uncross_fill_rate`, `UncrossEmptyLevelsRateTest`, `WindowUncrossTest`, `UncrossIcebergRateTest`, known failing) |
+| Cycles between uncross fills, by book shape (table below) | at most 4 | 2 to 6 | no, where every fill empties a level on both sides for more than 16 fills, and where a refresh finds the keep full | `make test` (`dv/unit/book` `test_uncross_fill_rate`, `UncrossEmptyLevelsRateTest` and `WindowUncrossTest`, known failing, and `UncrossIcebergRateTest`) |
 | Cycles from sequencer release to the first report beat, one level crossed | at most 48 | 28 | yes | `make test` (`PerfTest`) |
 | Cycles that a killed FOK holds the sequence beyond a limit IOC that does not cross, 40 levels, no STP group | at most 176 (the specification's bound) | 54 | yes | `make test` (`FokPassTimeTest`) |
 | The same, one level of 24 orders with 6 icebergs, with an STP group | at most 124 | 90 | yes | `make test` (`FokPassTimeTest`) |
 | Bulk cancels, cycles per cancelled order (mass cancel, filtered mass cancel, session kill, instrument kill), also on sessions of more than 1,000 orders | at most 4 | 4.00 for each, worst gap 4 | yes | `make test` (`BulkCancelRateTest`, `FullSessionBulkRateTest`) |
 | Bulk cancels, cycles per order skipped by a filtered mass cancel | at most 2 (the specification's bound) | 1.03, and 2.40 with one order in each ownership word | yes, no with one order a word | `make test` (`BulkCancelRateTest`, `dv/unit/book` `test_bulk_pace`) |
-| Uncross of a book crossed on all 512 ticks, command to first fill | at most 1,744 (the specification's search bound and 20 cycles) | 1,718 | yes | `make test` (`dv/unit/book` `whole_window`) |
+| Uncross of a book crossed on all 512 ticks, command to first fill | at most 1,744 (the specification's search bound and 20 cycles) | 1,721 | yes | `make test` (`dv/unit/book` `whole_window`) |
 | Storage of the state that sizes a partition | at most 3 Mbit | 3,075,337 bits (2.933 Mbit) | yes | `make synth` (its storage step, `syn/storage_report.py`) |
 | Message buffers (ingress, egress, output FIFOs) | | 573,670 bits (0.547 Mbit) | | the same |
 | All memory bits | | 3,652,788 bits (3.484 Mbit) | | the same |
 | Line and branch coverage, cover points | at least 90 % | 99.6 % of lines, 97.8 % of branches, 66 of 66 cover points | yes | `make coverage` |
-| Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason | 73 of 73 killed, none waived | yes | `make mutants` |
+| Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason | 74 of 74 killed, none waived (the 11 rows on the uncross units run again on this tree, every other row's file unchanged) | yes | `make mutants` |
 
 The grand total of memory bits is above 3 Mbit because the message buffers
 alone take more than 0.5 Mbit. The reduced build holds 3,649,842 memory bits.
 
 Uncross fills, cycles between two fills in the engine, from
-`dv/unit/book/test_uncross.py` in `make test`, after the level-remove drain:
+`dv/unit/book/test_uncross.py` in `make test` (`test_uncross_fill_rate`):
 
 | Book shape | Worst | Target met |
 |---|---:|---|
-| Every fill empties a level on both sides, 10 fills | 5 | no |
-| Whole window, 256 fills | 5 | no |
+| Every fill empties a level on both sides, 10 fills | 4 | yes |
+| Whole window, 256 fills | 6 | no |
 | Deep levels | 4 | yes |
-| Bid icebergs refreshing, ask icebergs refreshing | 5 and 5 | no |
-| A level of icebergs taking turns at the head, first pass | 7 | no |
-| Self-fills | 3 | yes |
-| End of a volatility interruption | 3 | yes |
+| Bid icebergs refreshing, ask icebergs refreshing | 4 and 4 | yes |
+| A level of icebergs taking turns at the head, first pass, and eight of them, so that the keep of four fills | 4 and 5 | no |
+| The first fill empties the best bid level and an unread iceberg heads the next, six and three levels a side, also after earlier books were killed | 4 | yes |
+| Self-fills | 2 | yes |
+| End of a volatility interruption | 2 | yes |
 
 `UncrossIcebergRateTest` (icebergs heading four levels on each side) gives a
-worst gap of 7 on the journal port with 3 of 36 gaps over 4, and
-`UncrossEmptyLevelsRateTest` a worst gap of 5.
+worst gap of 4 on the journal port. `UncrossEmptyLevelsRateTest` (30 fills
+that each empty a level on both sides) gives 4 for the first 16 gaps and 5
+after them, and `WindowUncrossTest` takes 1,266 cycles for its 256 fills, both
+held back by the level index (known issues).
 
 ## Synthesis and layout
 
@@ -249,16 +253,16 @@ tree, against their port budgets, with no wires and no clock tree:
 | ame_match_sweep | 22,673 | +110.2 ps |
 | ame_match_order | 6,189 | +18.9 ps |
 | ame_match_unlink | 32,059 | +26.9 ps |
-| ame_match_uncross | 35,465 | +231.9 ps |
+| ame_match_uncross | 49,905 | +138.3 ps |
 | ame_level_stream | 18,231 | -5.9 ps |
 | ame_level_dir | 9,233 | +890.0 ps |
 | ame_level_leaf | 2,676 | +286.8 ps |
 | ame_level_entry | 6,082 | +44.2 ps |
 
 The sweep, order and unlink figures were measured on their branch
-before the other changes were merged, and the uncross figure on the tree with
-the iceberg layout. `make synth` was not run on this tree, so the cells, area
-and setup slack of the whole top are not given here.
+before the other changes were merged, and the uncross figure on this tree.
+`make synth` was not run on this tree, so the cells, area and setup slack of
+the whole top are not given here.
 
 ## Known issues
 
@@ -273,14 +277,20 @@ reason. The failing tests stay in `make test` as expected failures, listed in
   behind two plain orders is read a cycle late. A 4-cycle cancel and a
   deeper chase were tried and not landed, because the second broke a level
   list in a random uncross test and the sweep's timing.
-- Uncross fills miss 4 cycles in four shapes, after two designs each: 5 where
-  every fill empties a level on both sides (also on the whole window), 5 with
-  refreshing icebergs heading one side, and 7 when a level of unread icebergs
-  takes turns at the head or a fill ends one side's plain head while the other
-  side's iceberg refreshes. The level index no longer sets the rate. Each
-  side has one store read out, and an unread iceberg at the head needs its
-  main record and then its extension. A read-ahead of two orders per side with
-  two reads out would be needed.
+- Uncross fills that each empty a level on both sides come 5 cycles apart
+  after the first 16 such fills, and 6 where the walks cross a leaf word
+  (`whole_window`, `UncrossEmptyLevelsRateTest`, `WindowUncrossTest`). Each
+  such fill sends two level removes, and with both walks running the level
+  index takes a remove about every 2.5 cycles, so its remove queue fills and
+  the uncross waits for it.
+- An uncross fill that refreshes an iceberg while the keep of four is full
+  comes 5 cycles after the one before (`keep_full`). The issue unit writes the
+  iceberg's main record, its extension and the old tail's link, and the
+  iceberg is read again when it comes round, 5 store requests for the one
+  port. Random call books run on the book engine testbench outside the suite
+  also gave single gaps of 5 to 7 where a fill needs more requests than 4
+  cycles leave room for, for example that refresh while the orders behind
+  both heads are unread icebergs.
 - `ame_level_stream` misses setup after synthesis by 5.9 ps, from
   `pending_key_i` to `walk_valid_o`, after two designs of that compare.
 - The bound of a bulk cancel keeps 2 cycles per ownership word for a session
