@@ -9,19 +9,17 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
 import ame_sim  # noqa: E402
 
 TESTS = ["one_order_levels", "deep_levels", "bid_icebergs", "ask_icebergs", "kept_tail_taken", "keep_full",
-         "self_fill", "whole_window", "interruption_end", "random_books"]
+         "iceberg_behind_level", "self_fill", "whole_window", "interruption_end", "random_books"]
 OTHERS = ("ame_top", "ame_ingress", "ame_seq", "ame_session", "ame_report", "ame_egress",
           "ame_journal", "ame_regs", "ame_reset_sync")
 
 # Tests that miss the fill rate today. Only the FigureMiss that such a test
 # raises after all its outcomes have been checked is expected.
-UNREAD_ICEBERG = ("fills come 5 cycles apart when an iceberg not yet read becomes the head at once, because the "
-                  "uncross head waits for its main record and then its extension")
-ICEBERG_LEVEL = "fills come 7 cycles apart on the first pass over a level of unread icebergs taking turns at the head"
+KEEP_FULL = ("a fill that refreshes an iceberg while the keep of refreshed icebergs is full comes 5 cycles after "
+             "the one before")
 EMPTIED_LEVELS = ("fills come up to 6 cycles apart where every fill empties a level on each side, because the "
-                  "uncross heads wait for the order reads of both sides")
-KNOWN_FAILING = {"bid_icebergs": UNREAD_ICEBERG, "ask_icebergs": UNREAD_ICEBERG, "kept_tail_taken": ICEBERG_LEVEL,
-                 "keep_full": ICEBERG_LEVEL, "whole_window": EMPTIED_LEVELS}
+                  "level index takes a remove about every 2.5 cycles")
+KNOWN_FAILING = {"keep_full": KEEP_FULL, "whole_window": EMPTIED_LEVELS}
 
 
 def run(check_rate, test=None):
