@@ -532,12 +532,33 @@ faults found while building them.
        tail puts the iceberg into the chain behind the old tail instead of
        dropping what lies beyond. The issue unit lets an extension's free
        follow a main record's free at once. Every uncross shape of the unit
-       tests gives 4 except those where the level index sets the pace and
-       a refresh that finds the keep full (5).
+       tests gives 4 except those where the level index sets the pace.
      - ``unit/book::test_uncross_units`` (``iceberg_behind_level``, checked
        at 4 cycles in every run), ``unit/book::test_uncross_fill_rate``,
        ``top::UncrossIcebergRateTest``, ``top::UncrossSecondFillTest``,
        ``top::UncrossKilledBookTest``
+   * - An uncross fill that refreshed an iceberg while the keep was full came
+       5 cycles after the fill before. The issue unit wrote the iceberg's main
+       record, its extension and the old tail's next link, and the head unit
+       read the main record and extension again when the chain came round to
+       the iceberg, 5 store requests where a fill has room for 4.
+     - serious
+     - The extension goes out as a pair write that also sets the old tail's
+       next link, as the sweep does for its refreshes, so the refresh takes
+       two requests and the fill 4 cycles.
+     - ``unit/book::test_uncross_fill_rate`` (``keep_full``)
+   * - On a level of refreshing icebergs with a plain order among them, the
+       fill of the iceberg in front of the plain order came 3 cycles after
+       the one before, and the plain order's fill 5 cycles after that,
+       because the iceberg behind the plain order had not been read in
+       time.
+     - serious
+     - A fill 3 cycles after the one before also waits until the read of the
+       order after the next has been out for a cycle, as a fill 2 cycles
+       after it did, so the two gaps come out at 4.
+     - ``unit/book::test_uncross_fill_rate`` (``keep_full``, which sweeps
+       the level after the uncross so that the links written back are
+       followed)
    * - The link-following loop (the order store's answer naming the next store
        read, through the share's capture select to its request register) has
        no cycle to spare. At one read every 4 cycles an added register would

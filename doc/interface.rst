@@ -2402,11 +2402,12 @@ A fill is decided in one cycle once both heads are ready, the order behind
 each head is settled (its kind known and its last read out, or no order
 left), the order after that has its first read out, both next levels are
 known, and the last request of the fill before goes out in that cycle at the
-latest. The first fill of an uncross, and a fill that would come less than 3
+latest. The first fill of an uncross, and a fill that would come at most 3
 cycles after the one before, also wait until the read of the order after the
 next has been out for a cycle, because an iceberg there needs its extension
 and the order behind it read before the fill after next. Waiting then evens
-out two gaps that would otherwise be, for example, 2 and 5 cycles. The level
+out two gaps that would otherwise be, for example, 3 and 5 cycles, as on a
+level of refreshing icebergs with a plain order among them. The level
 records and head quantities are updated in the next cycle, in which the issue
 unit also loads the fill's frees, links, map deletes and outcomes. Its level
 removes are loaded in the decision cycle. A fill that empties a level moves
@@ -2427,8 +2428,9 @@ later. The level is followed in order and refreshed icebergs reach the tail
 in refresh order, so the chain meets the oldest kept iceberg first and takes
 it from the keep without a read. A refresh behind the last kept iceberg also
 sets that copy's next link. When the keep is full, the issue unit writes the
-iceberg's main record and extension at once and the iceberg is read again
-when the chain comes round to it. A done head is freed, main record first, and
+iceberg's main record at once and then its extension as a pair write that
+also sets the old tail's next link, and the iceberg is read again when the
+chain comes round to it. A done head is freed, main record first, and
 any copy of it is dropped. After the last fill the head units write back the
 held records, bids first, each main record (body and previous link) before its
 extension (hidden quantity), and only then are the two level records written
@@ -2478,7 +2480,7 @@ both sides' requests, and 4 cycles a fill leave room for 4.
      - 1 (old tail's next link)
      - 0 to 2 for the order the chain takes on
    * - iceberg refreshed to the tail with the keep full
-     - 3 (main record, extension, link)
+     - 2 (main record, extension with the link)
      - 0 to 2, and 2 when it comes round
    * - plain order done
      - 1 (free)
@@ -2516,9 +2518,9 @@ fills (``test_uncross_fill_rate``):
      - 1 link and 2 reads
      - 4
    * - ``keep_full``, eight icebergs refreshing in turn, so that the keep
-       fills
-     - 3 writes and 2 reads
-     - 5
+       fills, with a plain order between the fourth and the fifth
+     - 2 writes and 2 reads
+     - 4
    * - ``iceberg_behind_level``, the first fill empties the best bid level
        and an unread iceberg heads the next
      - 1 to 4

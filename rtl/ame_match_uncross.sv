@@ -96,6 +96,7 @@ module ame_match_uncross
   // The fill being posted, with copies of its heads
   logic post_q, post_d;
   logic soon_q;
+  logic third_q;
   logic late;
   logic adjust_q, adjust_d;
   qty_t fill_q, fill_d;
@@ -292,7 +293,7 @@ module ame_match_uncross
 
   // A fill within 3 cycles of the one before, and the first fill, wait while an iceberg behind
   // either next head could be read too late for the fill after, so that the two gaps even out
-  assign late = !post_q && !soon_q && volume_q != '0;
+  assign late = !post_q && !soon_q && !third_q && volume_q != '0;
   assign decide = running && !post_q && head_ready[Bid] && head_ready[Ask] &&
       next_known[Bid] && next_known[Ask] && (late || next_sure[Bid] && next_sure[Ask]) &&
       nl_valid_q[Bid] && nl_valid_q[Ask] && issue_drained;
@@ -540,6 +541,7 @@ module ame_match_uncross
       state_q  <= UX_IDLE;
       post_q   <= 1'b0;
       soon_q   <= 1'b0;
+      third_q  <= 1'b0;
       adjust_q <= 1'b0;
       last_q   <= 1'b0;
       stuck_q  <= 1'b0;
@@ -553,6 +555,7 @@ module ame_match_uncross
       state_q    <= state_d;
       post_q     <= post_d;
       soon_q     <= post_q;
+      third_q    <= soon_q;
       adjust_q   <= adjust_d;
       last_q     <= last_d;
       stuck_q    <= stuck_d;

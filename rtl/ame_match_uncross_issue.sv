@@ -101,14 +101,16 @@ module ame_match_uncross_issue
   store_req_t op_req[NumOps];
   logic picked;
   logic written[NumSides];
+  logic paired[NumSides];
 
   // Requests of the fill
   always_comb begin
     for (int s = 0; s < NumSides; s++) begin
       written[s]               = to_tail_i[s] && !kept_i[s];
+      paired[s]                = written[s] && ext_op_i[s];
       ops[s*OpsPerSide+OpMain] = done_i[s] || written[s];
       ops[s*OpsPerSide+OpExt]  = ext_op_i[s] && (done_i[s] || written[s]);
-      ops[s*OpsPerSide+OpLink] = to_tail_i[s];
+      ops[s*OpsPerSide+OpLink] = to_tail_i[s] && !paired[s];
       free_ops[s*OpsPerSide+OpMain] = done_i[s];
       free_ops[s*OpsPerSide+OpExt]  = done_i[s];
       free_ops[s*OpsPerSide+OpLink] = 1'b0;
@@ -140,15 +142,20 @@ module ame_match_uncross_issue
         op_req[s*OpsPerSide+OpMain].prev    = old_tail_i[s];
       end
 
+      // A rewritten iceberg's extension carries the old tail's next link as a pair write, so
+      // that a refresh with the keep full takes two requests and its reads when it comes round
+      // still fit the 4 cycles of a fill.
       op_req[s*OpsPerSide+OpExt].handle = body_extension(head_i[s].body);
       if (done_i[s]) begin
         op_req[s*OpsPerSide+OpExt].op = STORE_FREE_EXT;
       end else begin
-        op_req[s*OpsPerSide+OpExt].op = STORE_WRITE;
+        op_req[s*OpsPerSide+OpExt].op = paired[s] ? STORE_WRITE_PAIR : STORE_WRITE;
         op_req[s*OpsPerSide+OpExt].we_body = 1'b1;
         op_req[s*OpsPerSide+OpExt].body = order_body_t'(iceberg_ext_t
 '{display_low: ext_low_i[s], hidden_qty: hidden_o[s]}
         );
+        op_req[s*OpsPerSide+OpExt].prev = old_tail_i[s];
+        op_req[s*OpsPerSide+OpExt].next = head_i[s].handle;
       end
 
       op_req[s*OpsPerSide+OpLink].op      = STORE_WRITE;
@@ -206,7 +213,7 @@ module ame_match_uncross_issue
             store_push_o = 1'b1;
             free_pushed  = free_ops_q[op] && op % OpsPerSide == OpMain;
             ops_d[op]    = 1'b0;
-            if (op % OpsPerSide == OpLink) begin
+            if (op % OpsPerSide == OpLink || op_req_q[op].op == STORE_WRITE_PAIR) begin
               link_issued_o[op/OpsPerSide] = 1'b1;
             end
           end

@@ -15,11 +15,9 @@ OTHERS = ("ame_top", "ame_ingress", "ame_seq", "ame_session", "ame_report", "ame
 
 # Tests that miss the fill rate today. Only the FigureMiss that such a test
 # raises after all its outcomes have been checked is expected.
-KEEP_FULL = ("a fill that refreshes an iceberg while the keep of refreshed icebergs is full comes 5 cycles after "
-             "the one before")
 EMPTIED_LEVELS = ("fills come up to 6 cycles apart where every fill empties a level on each side, because the "
                   "level index takes a remove about every 2.5 cycles")
-KNOWN_FAILING = {"keep_full": KEEP_FULL, "whole_window": EMPTIED_LEVELS}
+KNOWN_FAILING = {"whole_window": EMPTIED_LEVELS}
 
 
 def run(check_rate, test=None):

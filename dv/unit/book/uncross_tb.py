@@ -138,13 +138,28 @@ async def keep_full(dut):
     """Eight bid icebergs refresh one after another, so the fifth finds the keep of four full.
 
     The head unit reads two orders ahead, so it first takes a kept iceberg back only when the fifth
-    refreshes behind the eighth.
+    refreshes behind the eighth. The second book has a plain bid of 2 between the fourth and the
+    fifth iceberg and ends once the eighth has refreshed, so the fourth's next link in the store
+    names the freed plain order unless the fifth's refresh wrote it.
     """
-    env = await setup(dut, "keep_full", (11,))
+    env = await setup(dut, "keep_full", (11, 12))
     s = env.stream
     resting = [s.new(port, 11, BUY, 205, 20, orig=2) for port in range(8)]
     resting += [s.new(0, 11, SELL, 200, 64)]
     await uncross(env, 11, resting, fills=32)
+
+    resting = [s.new(port, 12, BUY, 205, 20, orig=2) for port in range(4)]
+    resting += [s.new(4, 12, BUY, 205, 2)]
+    resting += [s.new(port, 12, BUY, 205, 20, orig=2) for port in range(4, 8)]
+    resting += [s.new(0, 12, SELL, 200, 18)]
+    await uncross(env, 12, resting, fills=9)
+
+    # Sweep both levels, which follows the links the uncross left in the store
+    for instrument, quantity in ((11, 96), (12, 144)):
+        _, outs = await env.run([s.new(0, instrument, SELL, 205, quantity, tif=TIF_IOC)])
+        sweep_fills = sum(kind == OC_FILL for _, kind, _ in outs)
+        assert sweep_fills == quantity // 2, f"{sweep_fills} fills in the sweep, expected {quantity // 2}"
+    env.assert_clean()
     check_rate(env)
 
 

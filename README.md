@@ -152,7 +152,7 @@ engine's output and on the journal port, and the worse of the two is given.
 | The same, a level alternating plain orders and refreshing icebergs, six and twenty pairs | at most 4 | 4 and 4 | yes | `make test` (`IcebergLevelRateTest`, `LongIcebergLevelRateTest`) |
 | The same, a level of icebergs only, each refreshed | at most 4 | 4 | yes | `make test` (`IcebergOnlyLevelRateTest`) |
 | The same, a long level mixing plain orders, icebergs and self-trade cancels | at most 4 | 5 (10 of 64 fills late) | no | `make test` (`MixedLevelRateTest`, known failing) |
-| Cycles between uncross fills, by book shape (table below) | at most 4 | 2 to 6 | no, where every fill empties a level on both sides for more than 16 fills, and where a refresh finds the keep full | `make test` (`dv/unit/book` `test_uncross_fill_rate`, `UncrossEmptyLevelsRateTest` and `WindowUncrossTest`, known failing, and `UncrossIcebergRateTest`, `UncrossSecondFillTest`, `UncrossKilledBookTest`) |
+| Cycles between uncross fills, by book shape (table below) | at most 4 | 2 to 6 | no, where every fill empties a level on both sides for more than 16 fills | `make test` (`dv/unit/book` `test_uncross_fill_rate`, `UncrossEmptyLevelsRateTest` and `WindowUncrossTest`, known failing, and `UncrossIcebergRateTest`, `UncrossSecondFillTest`, `UncrossKilledBookTest`) |
 | Cycles from sequencer release to the first report beat, one level crossed | at most 48 | 28 | yes | `make test` (`PerfTest`) |
 | Cycles that a killed FOK holds the sequence beyond a limit IOC that does not cross, 40 levels, no STP group | at most 176 (the specification's bound) | 54 | yes | `make test` (`FokPassTimeTest`) |
 | The same, one level of 24 orders with 6 icebergs, with an STP group | at most 124 | 90 | yes | `make test` (`FokPassTimeTest`) |
@@ -164,7 +164,7 @@ engine's output and on the journal port, and the worse of the two is given.
 | Of that, the state that sizes a partition | | 3,075,337 bits (2.933 Mbit) | | the same |
 | Of that, message buffers (ingress, egress, output FIFOs) | | 573,670 bits (0.547 Mbit) | | the same |
 | Line and branch coverage, cover points | at least 90 % | 99.6 % of lines, 97.8 % of branches, 66 of 66 cover points, on an earlier tree | yes, not measured on this tree | `make coverage` |
-| Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason | 73 of 73 killed, none waived, on an earlier tree, and the rows added since (99, and 300 to 302 on the uncross head) each killed by `dv/mutants/run.sh` | yes, the whole table not run on this tree | `make mutants` |
+| Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason | 73 of 73 killed, none waived, on an earlier tree, and the rows added since (99, and 300 to 304 on the uncross units) each killed by `dv/mutants/run.sh` | yes, the whole table not run on this tree | `make mutants` |
 
 The reduced build holds 3,649,842 memory bits.
 
@@ -177,7 +177,7 @@ Uncross fills, cycles between two fills in the engine, from
 | Whole window, 256 fills | 6 | no |
 | Deep levels | 4 | yes |
 | Bid icebergs refreshing, ask icebergs refreshing | 4 and 4 | yes |
-| A level of icebergs taking turns at the head, first pass, and eight of them, so that the keep of four fills | 4 and 5 | no |
+| A level of icebergs taking turns at the head, first pass, and eight of them with a plain order among them, so that the keep of four fills | 4 and 4 | yes |
 | The first fill empties the best bid level and an unread iceberg heads the next, six and three levels a side, also after earlier books were killed | 4 | yes |
 | Self-fills | 2 | yes |
 | End of a volatility interruption | 2 | yes |
@@ -268,15 +268,15 @@ tree, against their port budgets, with no wires and no clock tree:
 | ame_match_sweep | 22,673 | +110.2 ps |
 | ame_match_order | 6,189 | +18.9 ps |
 | ame_match_unlink | 32,059 | +26.9 ps |
-| ame_match_uncross | 49,905 | +138.3 ps |
+| ame_match_uncross | 48,992 | +166.9 ps |
 | ame_level_stream | 28,121 | +13.4 ps |
 | ame_level_dir | 9,233 | +890.0 ps |
 | ame_level_leaf | 2,676 | +286.8 ps |
 | ame_level_entry | 6,082 | +44.2 ps |
 
 The sweep, order and unlink figures were measured on their branch
-before the other changes were merged, and the uncross figure on its branch
-before the 8-bit instrument field was merged. `make synth` was not run on this tree, so the cells, area and setup slack of
+before the other changes were merged, and the uncross figure on this tree.
+`make synth` was not run on this tree, so the cells, area and setup slack of
 the whole top are not given here.
 
 ## Known issues
@@ -307,14 +307,13 @@ have passed, and any other failure of them fails.
   such fill sends two level removes, and with both walks running the level
   index takes a remove about every 2.5 cycles, so its remove queue fills and
   the uncross waits for it.
-- An uncross fill that refreshes an iceberg while the keep of four is full
-  comes 5 cycles after the one before (`keep_full`). The issue unit writes the
-  iceberg's main record, its extension and the old tail's link, and the
-  iceberg is read again when it comes round, 5 store requests for the one
-  port. Random call books run on the book engine testbench outside the suite
-  also gave single gaps of 5 to 7 where a fill needs more requests than 4
-  cycles leave room for, for example that refresh while the orders behind
-  both heads are unread icebergs.
+- Random call books give single uncross gaps of 5 to 7 cycles. A run
+  of 160 books on the book engine testbench with every output ready (8 to 48
+  orders over 9 ticks, half of them icebergs, about 7,000 fills), made by
+  hand outside `make test`, gave 66 such gaps, 54 of them 5. Their causes
+  have not been traced. A fill can need up to 4 store requests on each side
+  while 4 cycles leave room for 4 in all, so fills in which both sides end or
+  refresh their heads with unread icebergs behind them may be among them.
 - A bulk cancel whose every cancel removes its side's best level runs at 8
   cycles a cancel, about twice the specification's bound (`BulkCancelPaceTest`).
   A remove of the best level that no best-first walk covers searches the
