@@ -559,6 +559,17 @@ faults found while building them.
      - ``unit/book::test_uncross_fill_rate`` (``keep_full``, which sweeps
        the level after the uncross so that the links written back are
        followed)
+   * - An uncross fill that ends a bid and an ask iceberg, each alone on its
+       level, frees both main records and both extensions, and with the read
+       the next fill needs that is 5 store requests, so the next fill comes 5
+       cycles later. Random call books give gaps of 5 to 7 in about one fill
+       in a hundred.
+     - serious
+     - Not fixed. Deferring the extension frees to the end of the uncross
+       could keep such fills within 4 cycles and has not been designed.
+       Listed as a known issue.
+     - ``unit/book::test_uncross_fill_rate`` (``icebergs_done``), known
+       failing
    * - The link-following loop (the order store's answer naming the next store
        read, through the share's capture select to its request register) has
        no cycle to spare. At one read every 4 cycles an added register would

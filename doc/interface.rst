@@ -2525,13 +2525,18 @@ fills (``test_uncross_fill_rate``):
        and an unread iceberg heads the next
      - 1 to 4
      - 4
+   * - ``icebergs_done``, the first fill ends a bid and an ask iceberg, each
+       alone on its level
+     - 4 frees and 1 read
+     - 5
    * - ``whole_window``, every fill empties a level on each side
      - 2 frees and 2 reads
      - 6
 
-The whole-window case waits for the level index, which takes the two level
-removes of a fill about every 5 cycles there and a cycle later where the walks
-cross a leaf word.
+The ``icebergs_done`` case needs 5 requests for one gap, because an iceberg
+that ends is freed as its main record and its extension. The whole-window case
+waits for the level index, which takes the two level removes of a fill about
+every 5 cycles there and a cycle later where the walks cross a leaf word.
 
 Order pipeline
 ~~~~~~~~~~~~~~

@@ -588,9 +588,9 @@ only when every failure in the run's results file is one, and the expected
 failure names that class (``xfail(raises=FigureMiss)``), so any other failure
 of the same test, a hang or a build error fails ``make test``. The expected
 failures are ``top::UncrossEmptyLevelsRateTest``, ``top::WindowUncrossTest``
-and ``unit/book::test_uncross_fill_rate`` for ``whole_window`` (the uncross
-fill spacing; the whole-window search bound of the specification,
-``9 * NA / 4 + NB + 60`` cycles, stays a functional check),
+and ``unit/book::test_uncross_fill_rate`` for ``icebergs_done`` and
+``whole_window`` (the uncross fill spacing; the whole-window search bound of
+the specification, ``9 * NA / 4 + NB + 60`` cycles, stays a functional check),
 ``top::MixedLevelRateTest`` (a level with icebergs refreshing to the tail and
 self-trade cancels), ``top::BulkCancelPaceTest`` (removes of the best level
 back to back) and ``top::SweepLastFillTest`` (the last fill of a sweep).

@@ -9,7 +9,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
 import ame_sim  # noqa: E402
 
 TESTS = ["one_order_levels", "deep_levels", "bid_icebergs", "ask_icebergs", "kept_tail_taken", "keep_full",
-         "iceberg_behind_level", "self_fill", "whole_window", "interruption_end", "random_books"]
+         "iceberg_behind_level", "icebergs_done", "self_fill", "whole_window", "interruption_end", "random_books"]
 OTHERS = ("ame_top", "ame_ingress", "ame_seq", "ame_session", "ame_report", "ame_egress",
           "ame_journal", "ame_regs", "ame_reset_sync")
 
@@ -17,7 +17,9 @@ OTHERS = ("ame_top", "ame_ingress", "ame_seq", "ame_session", "ame_report", "ame
 # raises after all its outcomes have been checked is expected.
 EMPTIED_LEVELS = ("fills come up to 6 cycles apart where every fill empties a level on each side, because the "
                   "level index takes a remove about every 2.5 cycles")
-KNOWN_FAILING = {"whole_window": EMPTIED_LEVELS}
+ICEBERGS_DONE = ("the fill after one that ends an iceberg on each side comes 5 cycles later, because the four frees "
+                 "and the read it needs share the store port")
+KNOWN_FAILING = {"icebergs_done": ICEBERGS_DONE, "whole_window": EMPTIED_LEVELS}
 
 
 def run(check_rate, test=None):

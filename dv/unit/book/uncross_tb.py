@@ -207,6 +207,21 @@ async def iceberg_behind_level(dut):
 
 
 @cocotb.test()
+async def icebergs_done(dut):
+    """A bid and an ask iceberg, each alone on its level, end in the first fill.
+
+    Their main records and extensions take four frees, and the fill after needs a read as well.
+    """
+    env = await setup(dut, "icebergs_done", (11,))
+    s = env.stream
+    resting = [s.new(0, 11, BUY, 252, 4, orig=6), s.new(0, 11, BUY, 251, 8), s.new(6, 11, BUY, 246, 28),
+               s.new(0, 11, SELL, 246, 4, orig=5), s.new(2, 11, SELL, 250, 30), s.new(2, 11, SELL, 250, 25),
+               s.new(6, 11, SELL, 250, 20)]
+    await uncross(env, 11, resting, fills=2)
+    check_rate(env)
+
+
+@cocotb.test()
 async def self_fill(dut):
     """Orders of one session on both sides trade as self-fills."""
     env = await setup(dut, "self_fill", (5,))

@@ -152,7 +152,7 @@ engine's output and on the journal port, and the worse of the two is given.
 | The same, a level alternating plain orders and refreshing icebergs, six and twenty pairs | at most 4 | 4 and 4 | yes | `make test` (`IcebergLevelRateTest`, `LongIcebergLevelRateTest`) |
 | The same, a level of icebergs only, each refreshed | at most 4 | 4 | yes | `make test` (`IcebergOnlyLevelRateTest`) |
 | The same, a long level mixing plain orders, icebergs and self-trade cancels | at most 4 | 5 (10 of 64 fills late) | no | `make test` (`MixedLevelRateTest`, known failing) |
-| Cycles between uncross fills, by book shape (table below) | at most 4 | 2 to 6 | no, where every fill empties a level on both sides for more than 16 fills | `make test` (`dv/unit/book` `test_uncross_fill_rate`, `UncrossEmptyLevelsRateTest` and `WindowUncrossTest`, known failing, and `UncrossIcebergRateTest`, `UncrossSecondFillTest`, `UncrossKilledBookTest`) |
+| Cycles between uncross fills, by book shape (table below) | at most 4 | 2 to 6 | no, where every fill empties a level on both sides for more than 16 fills, and where one fill ends an iceberg on each side | `make test` (`dv/unit/book` `test_uncross_fill_rate`, `UncrossEmptyLevelsRateTest` and `WindowUncrossTest`, known failing, and `UncrossIcebergRateTest`, `UncrossSecondFillTest`, `UncrossKilledBookTest`) |
 | Cycles from sequencer release to the first report beat, one level crossed | at most 48 | 28 | yes | `make test` (`PerfTest`) |
 | Cycles that a killed FOK holds the sequence beyond a limit IOC that does not cross, 40 levels, no STP group | at most 176 (the specification's bound) | 54 | yes | `make test` (`FokPassTimeTest`) |
 | The same, one level of 24 orders with 6 icebergs, with an STP group | at most 124 | 90 | yes | `make test` (`FokPassTimeTest`) |
@@ -179,6 +179,7 @@ Uncross fills, cycles between two fills in the engine, from
 | Bid icebergs refreshing, ask icebergs refreshing | 4 and 4 | yes |
 | A level of icebergs taking turns at the head, first pass, and eight of them with a plain order among them, so that the keep of four fills | 4 and 4 | yes |
 | The first fill empties the best bid level and an unread iceberg heads the next, six and three levels a side, also after earlier books were killed | 4 | yes |
+| A bid and an ask iceberg, each alone on its level, ended by one fill | 5 | no |
 | Self-fills | 2 | yes |
 | End of a volatility interruption | 2 | yes |
 
@@ -307,13 +308,16 @@ have passed, and any other failure of them fails.
   such fill sends two level removes, and with both walks running the level
   index takes a remove about every 2.5 cycles, so its remove queue fills and
   the uncross waits for it.
-- Random call books give single uncross gaps of 5 to 7 cycles. A run
-  of 160 books on the book engine testbench with every output ready (8 to 48
-  orders over 9 ticks, half of them icebergs, about 7,000 fills), made by
-  hand outside `make test`, gave 66 such gaps, 54 of them 5. Their causes
-  have not been traced. A fill can need up to 4 store requests on each side
-  while 4 cycles leave room for 4 in all, so fills in which both sides end or
-  refresh their heads with unread icebergs behind them may be among them.
+- Random call books give single uncross gaps of 5 to 7 cycles. A run of 160
+  books on the book engine testbench with every output ready (8 to 48 orders
+  over 9 ticks, half of them icebergs, about 7,000 fills), made by hand
+  outside `make test`, gave 66 such gaps, 54 of them 5. A fill can need up to
+  4 store requests on each side while 4 cycles leave room for 4 in all. For
+  example, a bid and an ask iceberg that each end alone on their levels in
+  the same fill take four frees (main records and extensions), and with one
+  read for the fill after, the next fill comes 5 cycles later
+  (`icebergs_done`, known failing). Deferring the extension frees to the end
+  of the uncross could avoid this and has not been designed.
 - A bulk cancel whose every cancel removes its side's best level runs at 8
   cycles a cancel, about twice the specification's bound (`BulkCancelPaceTest`).
   A remove of the best level that no best-first walk covers searches the
