@@ -177,7 +177,7 @@ Uncross fills, cycles between two fills in the engine, from
 | Whole window, 256 fills | 6 | no |
 | Deep levels | 4 | yes |
 | Bid icebergs refreshing, ask icebergs refreshing | 4 and 4 | yes |
-| A level of icebergs taking turns at the head, first pass, and eight of them with a plain order among them, so that the keep of four fills | 4 and 4 | yes |
+| A level of icebergs taking turns at the head, first pass, and eight of them, so that the keep of four fills, also with a plain order among them | 4 and 4 | yes |
 | The first fill empties the best bid level and an unread iceberg heads the next, six and three levels a side, also after earlier books were killed | 4 | yes |
 | A bid and an ask iceberg, each alone on its level, ended by one fill | 5 | no |
 | Self-fills | 2 | yes |
@@ -189,8 +189,8 @@ worst gap of 4 on the journal port, and `UncrossSecondFillTest` and
 the first fill, on a fresh book and after an earlier book on the instrument
 was killed) 4 between every two fills. `UncrossEmptyLevelsRateTest` (30 fills
 that each empty a level on both sides) gives 4 for the first 16 gaps and up
-to 5 after them, and `WindowUncrossTest` takes 1,266 cycles for its 256 fills, both
-held back by the level index (known issues).
+to 5 after them, and `WindowUncrossTest` takes 1,266 cycles for its 256
+fills, both held back by the level index (known issues).
 
 ## Synthesis and layout
 
