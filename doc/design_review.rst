@@ -445,13 +445,11 @@ faults found while building them.
        tail, so a refresh costs at most the old tail's link. Frees are spread
        and the issue unit yields the port to the head reads for its last
        request. A read of the old tail that goes out before its link write
-       takes the new link with it. Fills now come 5 cycles apart when an
-       iceberg not yet read becomes the head at once and its two chained reads
-       take 8 cycles, and 7 when a level of unread icebergs takes turns at the
-       head. Listed as a known issue with the measured figures.
+       takes the new link with it. An iceberg not yet read that becomes the
+       head at once still took 5 to 9 cycles (see the read-ahead row below).
      - ``unit/book::test_uncross_fill_rate`` (``bid_icebergs``,
        ``ask_icebergs``, ``kept_tail_taken``) and
-       ``top::UncrossIcebergRateTest``, known failing
+       ``top::UncrossIcebergRateTest``
    * - The display an iceberg refresh gives back to its level was added in
        the cycle after the fill, also when the next fill, decided in that
        cycle, moved the side to its next level. The new level then took the
@@ -519,6 +517,61 @@ faults found while building them.
        cycle.
      - ``unit/book::test_uncross_units`` (``kept_tail_taken``),
        ``top::DeepUncrossRandomTest``
+   * - An uncross whose first fill empties the best bid level, with an
+       unread iceberg heading the next one. Each side read one order ahead
+       with one read out, so the iceberg's main record, its extension and the
+       head of the level behind it were read one after another once the
+       iceberg became the head, and the read of the level behind took the
+       side's read before the extension. The second fill came 8 cycles after
+       the first, 9 in other book states, and a level of unread icebergs
+       taking turns gave 7.
+     - serious
+     - Each side keeps three levels and a chain of three orders, the head and
+       the two behind it, with two reads out per side, main records before
+       extensions. A fill waits until the order behind each head is settled
+       and the read of the one after it is out, for a cycle when the fill
+       would come less than 3 cycles after the one before. A refresh to the
+       tail puts the iceberg into the chain behind the old tail instead of
+       dropping what lies beyond. The issue unit lets an extension's free
+       follow a main record's free at once. Every uncross shape of the unit
+       tests gives 4 except those where the level index sets the pace.
+     - ``unit/book::test_uncross_units`` (``iceberg_behind_level``, checked
+       at 4 cycles in every run), ``unit/book::test_uncross_fill_rate``,
+       ``top::UncrossIcebergRateTest``, ``top::UncrossSecondFillTest``,
+       ``top::UncrossKilledBookTest``
+   * - An uncross fill that refreshed an iceberg while the keep was full came
+       5 cycles after the fill before. The issue unit wrote the iceberg's main
+       record, its extension and the old tail's next link, and the head unit
+       read the main record and extension again when the chain came round to
+       the iceberg, 5 store requests where a fill has room for 4.
+     - serious
+     - The extension goes out as a pair write that also sets the old tail's
+       next link, as the sweep does for its refreshes, so the refresh takes
+       two requests and the fill 4 cycles.
+     - ``unit/book::test_uncross_fill_rate`` (``keep_full``)
+   * - On a level of refreshing icebergs with a plain order among them, the
+       fill of the iceberg in front of the plain order came 3 cycles after
+       the one before, and the plain order's fill 5 cycles after that,
+       because the iceberg behind the plain order had not been read in
+       time.
+     - serious
+     - A fill 3 cycles after the one before also waits until the read of the
+       order after the next has been out for a cycle, as a fill 2 cycles
+       after it did, so the two gaps come out at 4.
+     - ``unit/book::test_uncross_fill_rate`` (``keep_full``, which sweeps
+       the level after the uncross so that the links written back are
+       followed)
+   * - An uncross fill that ends a bid and an ask iceberg, each alone on its
+       level, frees both main records and both extensions, and with the read
+       the next fill needs that is 5 store requests, so the next fill comes 5
+       cycles later. Random call books give gaps of 5 to 7 in about one fill
+       in a hundred.
+     - serious
+     - Not fixed. Deferring the extension frees to the end of the uncross
+       could keep such fills within 4 cycles and has not been designed.
+       Listed as a known issue.
+     - ``unit/book::test_uncross_fill_rate`` (``icebergs_done``), known
+       failing
    * - The link-following loop (the order store's answer naming the next store
        read, through the share's capture select to its request register) has
        no cycle to spare. At one read every 4 cycles an added register would

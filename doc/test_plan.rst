@@ -609,15 +609,13 @@ for a figure over its target. ``ame_sim.run`` raises ``FigureMiss`` in pytest
 only when every failure in the run's results file is one, and the expected
 failure names that class (``xfail(raises=FigureMiss)``), so any other failure
 of the same test, a hang or a build error fails ``make test``. The expected
-failures are ``unit/book::test_uncross_fill_rate`` for ``bid_icebergs``,
-``ask_icebergs``, ``kept_tail_taken`` and ``keep_full`` (the uncross fill
-spacing with unread or refreshing iceberg heads), ``top::MixedLevelRateTest``
-(a level with icebergs refreshing to the tail and self-trade cancels),
-``top::UncrossIcebergRateTest`` (uncross heads refreshing to the tail),
-``top::SweepLastFillTest`` (the last fill of a sweep that leaves a
-remainder), ``top::UncrossSecondFillTest`` and
-``top::UncrossKilledBookTest`` (the second uncross fill, onto an unread
-iceberg head), and ``top::RandomShapeRateTest`` (random book shapes).
+failures are ``unit/book::test_uncross_fill_rate`` for ``icebergs_done``
+(an uncross fill that ends an iceberg on each side; the whole-window search
+bound of the specification, ``9 * NA / 4 + NB + 60`` cycles, stays a
+functional check), ``top::MixedLevelRateTest`` (a level with icebergs
+refreshing to the tail and self-trade cancels), ``top::SweepLastFillTest``
+(the last fill of a sweep that leaves a remainder) and
+``top::RandomShapeRateTest`` (random book shapes).
 
 Every top-level test also checks that no execution report or market data
 message leaves before the journal port has taken the record of its outcome,

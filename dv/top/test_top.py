@@ -66,21 +66,14 @@ SUITES = {
 MIXED_LEVEL = ("a level mixing plain orders, refreshing icebergs and orders of the aggressor's STP group has further "
                "fills 5 cycles apart where a plain order is followed by an iceberg and where a fill follows an STP "
                "cancel")
-UNCROSS_ICEBERG = ("uncross fills whose heads refresh to the tail on both sides come up to 7 cycles apart on the "
-                   "journal port, where a fill ends one side's plain head and refreshes the other side's iceberg head")
 RANDOM_SHAPES = ("random book shapes give further fills up to 9 cycles apart on the journal port in continuous "
                  "trading and up to 7 in the uncross, in the shapes of the other known failures, on a level move "
                  "between short levels of plain orders, where a sweep leaves a level of one plain order for a level "
                  "headed by an iceberg, and where a fill is followed by a self-trade cancel")
 KNOWN_FAILING = {
     ("default", "MixedLevelRateTest"): MIXED_LEVEL,
-    ("default", "UncrossIcebergRateTest"): UNCROSS_ICEBERG,
     ("default", "SweepLastFillTest"): "the last fill of a sweep that leaves a remainder comes 5 cycles after the fill "
                                       "before it on the journal port, and 9 when the remainder rests",
-    ("default", "UncrossSecondFillTest"): "the second uncross fill, onto an iceberg head not yet read, comes 8 cycles "
-                                          "after the first",
-    ("default", "UncrossKilledBookTest"): "the second uncross fill comes 9 cycles after the first once an earlier book "
-                                          "on the instrument was built and killed",
     ("default", "RandomShapeRateTest"): RANDOM_SHAPES,
 }
 

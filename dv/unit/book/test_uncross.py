@@ -9,17 +9,15 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
 import ame_sim  # noqa: E402
 
 TESTS = ["one_order_levels", "deep_levels", "bid_icebergs", "ask_icebergs", "kept_tail_taken", "keep_full",
-         "self_fill", "whole_window", "interruption_end", "random_books"]
+         "iceberg_behind_level", "icebergs_done", "self_fill", "whole_window", "interruption_end", "random_books"]
 OTHERS = ("ame_top", "ame_ingress", "ame_seq", "ame_session", "ame_report", "ame_egress",
           "ame_journal", "ame_regs", "ame_reset_sync")
 
 # Tests that miss the fill rate today. Only the FigureMiss that such a test
 # raises after all its outcomes have been checked is expected.
-UNREAD_ICEBERG = ("fills come 5 cycles apart when an iceberg not yet read becomes the head at once, because the "
-                  "uncross head waits for its main record and then its extension")
-ICEBERG_LEVEL = "fills come 7 cycles apart on the first pass over a level of unread icebergs taking turns at the head"
-KNOWN_FAILING = {"bid_icebergs": UNREAD_ICEBERG, "ask_icebergs": UNREAD_ICEBERG, "kept_tail_taken": ICEBERG_LEVEL,
-                 "keep_full": ICEBERG_LEVEL}
+ICEBERGS_DONE = ("the fill after one that ends an iceberg on each side comes 5 cycles later, because the four frees "
+                 "and the read it needs share the store port")
+KNOWN_FAILING = {"icebergs_done": ICEBERGS_DONE}
 
 
 def run(check_rate, test=None):

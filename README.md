@@ -61,8 +61,9 @@ targets are missed (see the known issues).
   order while the order ahead of it sweeps or rests.
 - The auction uncross: the price search (`ame_auction`) and the execution
   (`ame_match_uncross`), which fills the best bid head against the best ask
-  head at the uncross price, with a prefetched next order and a keep of
-  refreshed icebergs per side.
+  head at the uncross price, with the two orders behind each head read
+  ahead on two store reads per side, and a keep of refreshed icebergs per
+  side.
 - Level removes drained at one every two cycles, also while walks look up
   levels, through one-word write buffers with read forwarding on the
   directory tables and the leaf RAM, and a remove of a level that a walk has
@@ -153,7 +154,7 @@ engine's output and on the journal port, and the worse of the two is given.
 | The same, a level of icebergs only, each refreshed | at most 4 | 4 | yes | `make test` (`IcebergOnlyLevelRateTest`) |
 | The same, a long level mixing plain orders, icebergs and self-trade cancels | at most 4 | 5 (10 of 64 fills late) | no | `make test` (`MixedLevelRateTest`, known failing) |
 | The same on the journal port, random books on three fixed seeds, swept by limit, market, IOC and FOK orders and uncrossed from pre-open, with icebergs and self-trade cancels (4 cycles more for each cancel between two fills) | at most 4 | 9 in sweeps (37 of 316 fills late) and 7 in uncrosses (11 of 152 late) | no | `make test` (`RandomShapeRateTest`, known failing) |
-| Cycles between uncross fills, by book shape (table below) | at most 4 | 3 to 9 | no | `make test` (`dv/unit/book` `test_uncross_fill_rate`, `UncrossEmptyLevelsRateTest`, `WindowUncrossTest`, and the known failing `UncrossIcebergRateTest`, `UncrossSecondFillTest` and `UncrossKilledBookTest`) |
+| Cycles between uncross fills, by book shape (table below) | at most 4 | 2 to 5 | no, where one fill ends an iceberg on each side | `make test` (`dv/unit/book` `test_uncross_fill_rate`, `UncrossEmptyLevelsRateTest` and `WindowUncrossTest`, known failing, and `UncrossIcebergRateTest`, `UncrossSecondFillTest`, `UncrossKilledBookTest`) |
 | The same, every fill emptying a level on each side: 30 fills, and the whole window of 256 | at most 4 | 4 and 4 (1,024 cycles for 256 fills) | yes | `make test` (`UncrossEmptyLevelsRateTest`, `WindowUncrossTest`) |
 | Cycles between level removes leaving the level index's queue while two walks look up levels | at most 2 | 2.00 | yes | `make test` (`dv/unit/level_index` `removes_beside_walks`) |
 | Cycles from sequencer release to the first report beat, one level crossed | at most 48 | 28 | yes | `make test` (`PerfTest`) |
@@ -163,34 +164,35 @@ engine's output and on the journal port, and the worse of the two is given.
 | Bulk cancels whose every cancel removes its side's best level, cycles from the input record to the mass-cancel-done: 100 bids, 150 bids and 150 asks, the same 300 by a session kill | at most 428, 1,236 and 1,234 (the specification's bound) | 413, 1,213 and 1,214, every cancel 4 cycles after the one before | yes | `make test` (`BulkCancelPaceTest`) |
 | The same in the book engine, cycles from taking the item to its last outcome | at most 430, 1,234 and 1,236 | 415, 1,215 and 1,216 | yes | `make test` (`dv/unit/book` `test_bulk_best_levels`) |
 | Bulk cancels, cycles per order skipped by a filtered mass cancel | at most 2 (the specification's bound) | 1.03, and 2.40 with one order in each ownership word | yes, no with one order a word | `make test` (`BulkCancelRateTest`, `dv/unit/book` `test_bulk_pace`) |
-| Uncross of a book crossed on all 512 ticks, command to first fill | at most 1,744 (the specification's search bound and 20 cycles) | 1,718 | yes | `make test` (`dv/unit/book` `whole_window`) |
+| Uncross of a book crossed on all 512 ticks, command to first fill | at most 1,744 (the specification's search bound and 20 cycles) | 1,721 | yes | `make test` (`dv/unit/book` `whole_window`) |
 | Total storage at full size, every memory bit | at most 3 Mbit | 3,652,788 bits (3.484 Mbit) | no | `make synth` (its storage step, `syn/storage_report.py`) |
 | Of that, the state that sizes a partition | | 3,075,337 bits (2.933 Mbit) | | the same |
 | Of that, message buffers (ingress, egress, output FIFOs) | | 573,670 bits (0.547 Mbit) | | the same |
 | Line and branch coverage, cover points | at least 90 % | 99.6 % of lines, 97.9 % of branches, 71 of 71 cover points, on the level-index branch before it was merged | yes, not measured on this tree | `make coverage` |
-| Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason | 73 of 73 killed, none waived, on an earlier tree; row 99 killed on the tree before this one, and rows 400 to 406 killed by `dv/mutants/run.sh` on this tree | yes, the whole table not run on this tree | `make mutants` |
+| Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason | 73 of 73 killed, none waived, on an earlier tree; row 99 killed on the tree before this one, and rows 300 to 304 and 400 to 406 killed by `dv/mutants/run.sh` on this tree | yes, the whole table not run on this tree | `make mutants` |
 
 The reduced build holds 3,649,842 memory bits.
 
 Uncross fills, cycles between two fills in the engine, from
-`dv/unit/book/test_uncross.py` in `make test`, after the level-remove drain:
+`dv/unit/book/test_uncross.py` in `make test` (`test_uncross_fill_rate`):
 
 | Book shape | Worst | Target met |
 |---|---:|---|
 | Every fill empties a level on both sides, 10 fills | 4 | yes |
 | Whole window, 256 fills | 4 | yes |
 | Deep levels | 4 | yes |
-| Bid icebergs refreshing, ask icebergs refreshing | 5 and 5 | no |
-| A level of icebergs taking turns at the head, first pass | 7 | no |
-| Self-fills | 3 | yes |
-| End of a volatility interruption | 3 | yes |
+| Bid icebergs refreshing, ask icebergs refreshing | 4 and 4 | yes |
+| A level of icebergs taking turns at the head, first pass, and eight of them, so that the keep of four fills, also with a plain order among them | 4 and 4 | yes |
+| The first fill empties the best bid level and an unread iceberg heads the next, six and three levels a side, also after earlier books were killed | 4 | yes |
+| A bid and an ask iceberg, each alone on its level, ended by one fill | 5 | no |
+| Self-fills | 2 | yes |
+| End of a volatility interruption | 2 | yes |
 
 `UncrossIcebergRateTest` (icebergs heading four levels on each side) gives a
-worst gap of 7 on the journal port with 3 of 36 gaps over 4, and
-`UncrossSecondFillTest` and `UncrossKilledBookTest` (a level move onto an
-unread iceberg head right after the first fill, on a fresh book and after an
-earlier book on the instrument was killed) 8 and 9 between the first two
-fills.
+worst gap of 4 on the journal port, and `UncrossSecondFillTest` and
+`UncrossKilledBookTest` (a level move onto an unread iceberg head right after
+the first fill, on a fresh book and after an earlier book on the instrument
+was killed) 4 between every two fills.
 
 ## Synthesis and layout
 
@@ -265,7 +267,7 @@ tree, against their port budgets, with no wires and no clock tree:
 | ame_match_sweep | 22,673 | +110.2 ps |
 | ame_match_order | 6,189 | +18.9 ps |
 | ame_match_unlink | 32,059 | +26.9 ps |
-| ame_match_uncross | 35,465 | +231.9 ps |
+| ame_match_uncross | 48,992 | +166.9 ps |
 | ame_level_stream | 28,121 | +13.4 ps |
 | ame_level_dir | 9,233 | +890.0 ps |
 | ame_level_leaf | 2,676 | +286.8 ps |
@@ -275,10 +277,10 @@ tree, against their port budgets, with no wires and no clock tree:
 | ame_level_summary | 26,150 | +663.1 ps |
 
 The sweep, order and unlink figures were measured on their branch
-before the other changes were merged, the uncross figure on the tree with
-the iceberg layout, and the figures of `ame_level_entry`, `ame_level_best`,
-`ame_level_pipeline` and `ame_level_summary` on this tree. `make synth` was not run on this tree, so the cells, area
-and setup slack of the whole top are not given here.
+before the other changes were merged, and the figures of `ame_match_uncross`,
+`ame_level_entry`, `ame_level_best`, `ame_level_pipeline` and
+`ame_level_summary` on this tree. `make synth` was not run on this tree, so
+the cells, area and setup slack of the whole top are not given here.
 
 ## Known issues
 
@@ -302,14 +304,16 @@ have passed, and any other failure of them fails.
   behind two plain orders is read a cycle late. A 4-cycle cancel and a
   deeper chase were tried and not landed, because the second broke a level
   list in a random uncross test and the sweep's timing.
-- Uncross fills with iceberg heads miss 4 cycles, after two designs each: 5
-  with refreshing icebergs heading one side, 7 when a level of unread
-  icebergs takes turns at the head or a fill ends one side's plain head while
-  the other side's iceberg refreshes, and 8 or 9 when the first fill empties
-  a level and moves onto an unread iceberg head, a gap that grows with the
-  price search before it. Each side has one store read out, and an unread
-  iceberg at the head needs its main record and then its extension. A
-  read-ahead of two orders per side with two reads out would be needed.
+- Random call books give single uncross gaps of 5 to 7 cycles. A run of 160
+  books on the book engine testbench with every output ready (8 to 48 orders
+  over 9 ticks, half of them icebergs, about 7,000 fills), made by hand
+  outside `make test`, gave 66 such gaps, 54 of them 5. A fill can need up to
+  4 store requests on each side while 4 cycles leave room for 4 in all. For
+  example, a bid and an ask iceberg that each end alone on their levels in
+  the same fill take four frees (main records and extensions), and with one
+  read for the fill after, the next fill comes 5 cycles later
+  (`icebergs_done`, known failing). Deferring the extension frees to the end
+  of the uncross could avoid this and has not been designed.
 - The last fill of a sweep that leaves a remainder reaches the journal port 5
   cycles after the fill before it, and 9 when the remainder rests
   (`SweepLastFillTest`). The report stage holds each trade record until the
