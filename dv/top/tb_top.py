@@ -10,7 +10,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from pyuvm import uvm_test
 
 from common.ame_tb import Figures
-from model.codes import NUM_PORTS, Ev, Msg, Rsn, Rtype, Side, StateCmd, Tif
+from model.codes import NUM_PORTS, Ev, Msg, Oc, Rsn, Rtype, Side, StateCmd, Tif
 from model.layouts import JournalRecord, OrderMsg, Report, SessionCfg
 from model.scenario import expectations, load, order_message
 from model.traffic import PortTraffic, TrafficMix
@@ -799,26 +799,33 @@ def write_perf(lines, path=PERF_FILE):
     return path
 
 
+def watch_outcomes(env, kinds=None):
+    """A list that fills with (kind, edge) of every outcome leaving the book engine, or of those of the given
+    kinds."""
+    valid, ready, outcome = env.dut.outcome_valid, env.dut.outcome_ready, env.dut.outcome
+    shift = len(outcome) - 4
+    seen = []
+
+    async def watch():
+        while True:
+            await RisingEdge(env.dut.clk_i)
+            if int(valid.value) and int(ready.value):
+                kind = int(outcome.value) >> shift
+                if kinds is None or kind in kinds:
+                    seen.append((kind, env.time.edge - 1))
+    cocotb.start_soon(watch())
+    return seen
+
+
 @pyuvm.test()
 class PerfTest(AmeTest):
     """Sequencer rate, fill spacing in sweeps of several book shapes and release-to-report latency, reported
     against the targets."""
 
     FIGURE_FILE = PERF_FILE
-    OC_FILL = 3
 
     def watch_fills(self, env):
-        """Cycles of every fill outcome that leaves the book engine."""
-        valid, ready, outcome = env.dut.outcome_valid, env.dut.outcome_ready, env.dut.outcome
-        shift = len(outcome) - 4
-        self.book_fills = []
-
-        async def watch():
-            while True:
-                await RisingEdge(env.dut.clk_i)
-                if int(valid.value) and int(ready.value) and int(outcome.value) >> shift == self.OC_FILL:
-                    self.book_fills.append(env.time.edge - 1)
-        cocotb.start_soon(watch())
+        self.book_fills = watch_outcomes(env, (Oc.FILL,))
 
     async def sweep_shape(self, env, instrument, resting, quantity, price, fills=None):
         """Rest the (price, quantity) or (price, quantity, display) orders from port 2, sweep them with one buy
@@ -850,7 +857,7 @@ class PerfTest(AmeTest):
             await env.cycles(16)
         await env.quiesce()
         trades = trades()
-        book = self.book_fills[book_start:]
+        book = [edge for _, edge in self.book_fills[book_start:]]
         assert len(trades) == fills and len(book) == fills, (
             f"instrument {instrument}: {len(book)} fills out of the book and {len(trades)} in the journal, "
             f"expected {fills}")

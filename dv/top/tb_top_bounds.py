@@ -1,15 +1,12 @@
 """Top-level tests of the instrument field of rejects and of the cycle bounds of bulk cancels, sweep ends and uncross
 fills."""
 
-import cocotb
 import pyuvm
-from cocotb.triggers import RisingEdge
 
 from model.codes import WIRE_NO_HANDLE, Ev, Msg, Oc, OrdType, Rsn, Rtype, Side, StateCmd, Tif
 from model.layouts import JournalRecord, OrderMsg
 from tb_book import BookTest, arg_limits, port_reports
-from common.ame_tb import FigureMiss
-from tb_top import BUILD, over_target, wait_sent, write_perf
+from tb_top import BUILD, over_target, wait_sent, watch_outcomes, write_perf
 from tb_top_auction import CallTest
 from tb_top_rates import uncross_fills
 
@@ -54,39 +51,25 @@ def item_outcomes(outcomes, start):
 
 
 class BoundTest(BookTest):
-    """BookTest that also measures cycle figures. The scenario records them, and they are judged only after the
-    model comparison and the directed checks have passed, with FigureMiss for a figure over its target."""
+    """BookTest that also measures cycle figures. The scenario records them, and a figure over its target is
+    raised as a FigureMiss only after the model comparison and the directed checks have passed."""
 
     async def body(self, env):
         self.measured = []
-        self.watch_outcomes(env)
+        self.outcomes = watch_outcomes(env)
         await super().body(env)
-        self.check_figures(env)
-
-    def watch_outcomes(self, env):
-        """Kind and edge of every outcome that leaves the book engine."""
-        valid, ready, outcome = env.dut.outcome_valid, env.dut.outcome_ready, env.dut.outcome
-        shift = len(outcome) - 4
-        self.outcomes = []
-
-        async def watch():
-            while True:
-                await RisingEdge(env.dut.clk_i)
-                if int(valid.value) and int(ready.value):
-                    self.outcomes.append((int(outcome.value) >> shift, env.time.edge - 1))
-        cocotb.start_soon(watch())
 
     def figure(self, name, measured, target=None):
-        self.measured.append((name, str(measured) if target is None else f"{measured} target<={target}"))
+        value = str(measured) if target is None else f"{measured} target<={target}"
+        self.measured.append((name, value))
+        self.figures.expect(not over_target(value), f"{name} {value}")
 
-    def check_figures(self, env):
+    def check(self, env):
+        super().check(env)
         path = write_perf(self.measured, BOUNDS_FILE)
         for key, value in self.measured:
             env.log.info("figure %s %s", key, value)
         env.log.info("figures written to %s", path)
-        missed = [f"{key} {value}" for key, value in self.measured if over_target(value)]
-        if missed:
-            raise FigureMiss(f"{type(self).__name__}: figures over their targets: {missed}")
 
     async def wait_records(self, env, start, done, limit=40000):
         """Wait until a journal record from frame start on satisfies done."""
