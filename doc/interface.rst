@@ -1246,7 +1246,11 @@ Each execution report is 32 bytes in four beats, ``tlast`` on the fourth.
      - 63:32
      - match number, or the passive leaves quantity of a self-fill
 
-Unlisted bits are zero.
+Unlisted bits are zero. The session field names the session that the report
+goes to. A report about one order (accepted, fill, cancelled, replaced)
+carries that order's instrument and side, and its handle and leaves are that
+order's own. For example, the resting side's fill report has the resting
+side, the resting handle and the resting order's leaves.
 
 .. list-table:: Report types
    :header-rows: 1
@@ -1256,11 +1260,11 @@ Unlisted bits are zero.
      - Content
    * - 0x01
      - accepted
-     - client order ID, handle, price, quantity, leaves = quantity
+     - reason 0, client order ID, handle, price, quantity, leaves = quantity
    * - 0x02
      - rejected
      - reason, the message's client order ID, instrument (the whole 8-bit
-       field, also above 63), side, price, quantity
+       field, also above 63), side, price, quantity, no handle
    * - 0x03
      - fill
      - price, fill quantity, leaves, match number, other session 0. The
@@ -1270,9 +1274,13 @@ Unlisted bits are zero.
    * - 0x04
      - self-fill
      - one report when both sides belong to the session: the aggressor bit
-       (clear in the uncross) and the aggressor's side, aggressor client
-       order ID, resting handle, the session itself as other session, price,
-       quantity, aggressor leaves, resting leaves
+       and the aggressor's side, aggressor client order ID, resting handle,
+       the session itself as other session, price, quantity, aggressor
+       leaves, resting leaves. The uncross has no aggressor, so there the bit
+       is clear and the buy order counts as the aggressor. The report then
+       has the buy side, the buy order's handle as client order ID, the sell
+       order's handle, and the buy order's leaves as aggressor leaves and the
+       sell order's as resting leaves.
    * - 0x05
      - cancelled
      - reason, handle, price, cancelled quantity, leaves 0. The client order ID
@@ -1281,8 +1289,8 @@ Unlisted bits are zero.
        prevention.
    * - 0x06
      - replaced
-     - new client order ID, handle, new price, new quantity, leaves = new
-       quantity
+     - reason 0, new client order ID, handle, new price, new quantity,
+       leaves = new quantity
    * - 0x07
      - mass cancel done
      - the reason of its cancels, quantity = number of orders cancelled, no
@@ -1295,8 +1303,9 @@ Unlisted bits are zero.
        unkill)
    * - 0x09
      - disconnected
-     - reason ``DISCONNECT``, sent in place of the slow-consumer session
-       report of a shut session and the last report of its connection
+     - reason ``DISCONNECT``, no handle, sent in place of the slow-consumer
+       session report of a shut session and the last report of its
+       connection
 
 Match numbers count fills from 1 after reset and appear on both sides' reports.
 A self-fill takes a match number as well, which its report does not show.
@@ -1563,7 +1572,8 @@ Market data is not journaled, because replay rebuilds it.
    * - trade (0x20)
      - 4
      - execution report layout with the aggressor's session, side, client order
-       ID, the resting handle and session (bits 50:48 of beat 1), price,
+       ID, the instrument, the aggressor bit (set, and clear in the uncross),
+       the resting handle and session (bits 50:48 of beat 1), price,
        quantity, aggressor leaves and resting leaves (beat 3 bits 63:32).
        The reason (beat 0 bits 47:40) is zero, or the reason of a cancel
        that the record carries (below).
