@@ -526,3 +526,68 @@ faults found while building them.
        ``make sta-top`` names this path, but most of its units have no layout
        of this tree, so it has not been timed on layouts.
      - ``make sta-top`` (path ``link_loop``), not yet run on layouts
+
+Review of the sweep end marks, the uncross read-ahead and the overlapped best-level search
+------------------------------------------------------------------------------------------
+
+The specification of three closure changes was reviewed from the requirements
+and the specification alone: the sweep marking how each fill's trade record
+ends, the uncross reading two orders ahead on each side with two reads out,
+and the level index overlapping its best-level searches for bulk cancels. The
+tests below are written from the specification and the model and run on this
+tree, which has none of the three changes, so each gives the figure of this
+tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - An uncross of eight one-lot icebergs showing their whole quantity at
+       one bid price against eight at one ask price. Every fill ends the
+       iceberg at each head, which frees two handles a side, and each head
+       takes on an iceberg not yet read, whose main record and extension must
+       be read. That is eight store requests a fill on a store that takes one
+       a cycle, so no read-ahead gives 4 cycles a fill, while the uncross
+       execution is specified at 4. The request table of the read-ahead
+       allows it (2 frees and 0 to 2 reads a side), but neither it nor the
+       known issues name the shape. On this tree the fills come 9 cycles
+       apart, and the second 11 after the first.
+     - serious
+     - Open. Both records of an iceberg would have to be freed in one request
+       and read in one, or the store would need a second port. Listed as a
+       known issue.
+     - ``top::UncrossIcebergEndsTest``, known failing
+   * - A market IOC whose session cancels the aggressor on a self-trade sweeps
+       eight bid levels and meets a bid of its own STP group, at the head of
+       the next level or behind the last order filled in the same level. The
+       sweep has not read that order when the last fill leaves, so the trade
+       record waits for the STP cancel that folds into it, and it reaches the
+       journal port 6 and 5 cycles after the fill before it. The sweep end
+       change gives the same two figures but records them without a target,
+       so a missed figure of further fills is neither judged nor listed as a
+       known failure.
+     - serious
+     - The figures are judged against 4 cycles in a test of their own, which
+       is listed as a known failure. The miss itself is open.
+     - ``top::StpStopLastFillTest``, known failing
+   * - A limit day buy of 2 at 100 against a single ask of 1 at 100, with no
+       level id left for a new bid level. Under the sweep end change the
+       ``LEVEL_FULL`` cancel of the remainder keeps a record of its own, so
+       the order journals 18 beats, while the journal section still says
+       that a limit order with one fill journals 14 beats whether it rests or
+       is cancelled. The change also says a rest refusal keeps its record
+       because it is decided after the trade record has left. That is not so
+       when the record is held because the sweep ended on a level that the
+       lookahead had not found, and the rule for that case can only be read
+       from the list of reasons.
+     - minor
+     - Open. The journal section should say that ``MAP_FULL``,
+       ``LEVEL_FULL`` and ``LEVEL_TOTAL`` keep their own record also when the
+       trade record is held, and give the beat count of such an order. The
+       model already decides by the reason alone.
+     - none. ``top::FullRemainderTest`` and ``top::DirectoryFullTest``
+       reach rest refusals only on orders that did not fill

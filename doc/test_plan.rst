@@ -457,7 +457,8 @@ Features and rules
        ``top::FokPassTimeTest``, ``top::SnapshotTimeTest``,
        ``top::ReportLatencyTest``, ``top::BulkCancelPaceTest``,
        ``top::SweepLastFillTest``, ``top::UncrossSecondFillTest``,
-       ``top::UncrossKilledBookTest``
+       ``top::UncrossKilledBookTest``, ``top::StpStopLastFillTest``,
+       ``top::UncrossIcebergEndsTest``
    * - Total storage at full size
      - ``top/test_storage.py::test_total_storage`` on both builds
 
@@ -1034,6 +1035,19 @@ it.
        an unread iceberg head, on a fresh book and after an earlier book on
        the instrument was built and killed. Every further uncross fill must
        come at most 4 cycles after the one before
+   * - ``StpStopLastFillTest``
+     - eight bids of 2 lots one a level from other sessions, swept by a
+       market IOC for 74 whose session cancels the aggressor on a self-trade,
+       and stopped by a bid of its own STP group at the head of the next
+       level, then by one behind the last order filled in the same level. The
+       last trade record must carry the ``STP`` cancel, and every further
+       fill, the last included, must come at most 4 cycles after the one
+       before at the book output and on the journal port
+   * - ``UncrossIcebergEndsTest``
+     - an uncross of eight one-lot icebergs showing their whole quantity at
+       one bid price against eight at one ask price, so that every fill ends
+       an iceberg on each side with an unread iceberg behind each head. Every
+       further uncross fill must come at most 4 cycles after the one before
 
 Three scenario files in ``dv/tests/cases`` hold the uncross example of the
 specification, an FOK over two levels and a replace that keeps priority, and

@@ -54,6 +54,8 @@ class BoundTest(BookTest):
     """BookTest that also measures cycle figures. The scenario records them, and a figure over its target is
     raised as a FigureMiss only after the model comparison and the directed checks have passed."""
 
+    FIGURE_FILE = BOUNDS_FILE
+
     async def body(self, env):
         self.measured = []
         self.outcomes = watch_outcomes(env)
@@ -66,7 +68,7 @@ class BoundTest(BookTest):
 
     def check(self, env):
         super().check(env)
-        path = write_perf(self.measured, BOUNDS_FILE)
+        path = write_perf(self.measured, self.FIGURE_FILE)
         for key, value in self.measured:
             env.log.info("figure %s %s", key, value)
         env.log.info("figures written to %s", path)

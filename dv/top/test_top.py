@@ -53,6 +53,7 @@ SUITES = {
     ("tb_top_rates", "default"): ["MixedLevelRateTest", "IcebergOnlyLevelRateTest", "UncrossIcebergRateTest"],
     ("tb_top_bounds", "default"): ["RejectInstrumentTest", "BulkCancelPaceTest", "SweepLastFillTest",
                                    "UncrossSecondFillTest", "UncrossKilledBookTest"],
+    ("tb_top_review", "default"): ["StpStopLastFillTest", "UncrossIcebergEndsTest"],
 }
 
 # Tests that miss a cycle figure today. Each is a known issue of the README,
@@ -79,6 +80,12 @@ KNOWN_FAILING = {
                                           "after the first",
     ("default", "UncrossKilledBookTest"): "the second uncross fill comes 9 cycles after the first once an earlier book "
                                           "on the instrument was built and killed",
+    ("default", "StpStopLastFillTest"): "the last fill before a self-trade stop of the aggressor comes 6 cycles after "
+                                        "the fill before it on the journal port when the stopping order heads the next "
+                                        "level, and 5 when it sits behind the last order filled",
+    ("default", "UncrossIcebergEndsTest"): "uncross fills that each end an iceberg on both sides with an unread iceberg "
+                                           "behind each head come 9 cycles apart, 11 for the second, because each "
+                                           "fill needs four frees and four reads on the one store port",
 }
 
 

@@ -147,11 +147,12 @@ engine's output and on the journal port, and the worse of the two is given.
 | Cycles per message, cancels and cancel-replaces | none | 15.00 and 38.00 | | `make test` (`MessageRateTest`) |
 | Cycles between further fills, one order per level over the whole window, 16 levels of 4 orders, levels with gaps in every leaf word | at most 4 | 4 in each | yes | `make test` (`PerfTest`) |
 | The same on the journal port, the last fill of a sweep that leaves a remainder: market IOC, limit IOC stopped at its limit, limit day whose remainder rests | at most 4 | 5, 5 and 9 | no | `make test` (`SweepLastFillTest`, known failing) |
+| The same on the journal port, the last fill before a self-trade stop of the aggressor, the stopping order heading the next level and behind the last order filled in the same level | at most 4 | 6 and 5 | no | `make test` (`StpStopLastFillTest`, known failing) |
 | The same, an iceberg refreshing in the middle of a sweep | at most 4 | 4 | yes | `make test` (`RefreshFillTest`) |
 | The same, a level alternating plain orders and refreshing icebergs, six and twenty pairs | at most 4 | 4 and 4 | yes | `make test` (`IcebergLevelRateTest`, `LongIcebergLevelRateTest`) |
 | The same, a level of icebergs only, each refreshed | at most 4 | 4 | yes | `make test` (`IcebergOnlyLevelRateTest`) |
 | The same, a long level mixing plain orders, icebergs and self-trade cancels | at most 4 | 5 (10 of 64 fills late) | no | `make test` (`MixedLevelRateTest`, known failing) |
-| Cycles between uncross fills, by book shape (table below) | at most 4 | 3 to 9 | no | `make test` (`dv/unit/book` `test_uncross_fill_rate`, `UncrossEmptyLevelsRateTest`, `WindowUncrossTest`, `UncrossIcebergRateTest`, `UncrossSecondFillTest`, `UncrossKilledBookTest`, known failing) |
+| Cycles between uncross fills, by book shape (table below) | at most 4 | 3 to 11 | no | `make test` (`dv/unit/book` `test_uncross_fill_rate`, `UncrossEmptyLevelsRateTest`, `WindowUncrossTest`, `UncrossIcebergRateTest`, `UncrossSecondFillTest`, `UncrossKilledBookTest`, `UncrossIcebergEndsTest`, known failing) |
 | Cycles from sequencer release to the first report beat, one level crossed | at most 48 | 28 | yes | `make test` (`PerfTest`) |
 | Cycles that a killed FOK holds the sequence beyond a limit IOC that does not cross, 40 levels, no STP group | at most 176 (the specification's bound) | 54 | yes | `make test` (`FokPassTimeTest`) |
 | The same, one level of 24 orders with 6 icebergs, with an STP group | at most 124 | 90 | yes | `make test` (`FokPassTimeTest`) |
@@ -186,6 +187,8 @@ worst gap of 7 on the journal port with 3 of 36 gaps over 4,
 and `UncrossKilledBookTest` (a level move onto an unread iceberg head right
 after the first fill, on a fresh book and after an earlier book on the
 instrument was killed) 8 and 9 between the first two fills.
+`UncrossIcebergEndsTest` (one-lot icebergs showing their whole quantity at the
+head of both sides) gives 9 between fills and 11 between the first two.
 
 ## Synthesis and layout
 
@@ -320,7 +323,18 @@ have passed, and any other failure of them fails.
   (`SweepLastFillTest`). The report stage holds each trade record until the
   next outcome shows whether it folds a remainder cancel, and the last one
   waits for that outcome, or for the rest engine's level update. The book
-  engine's own output keeps 4.
+  engine's own output keeps 4. The last fill before a self-trade stop of the
+  aggressor comes 6 cycles after the fill before it when the stopping order
+  heads the next level, and 5 when it sits behind the last order filled
+  (`StpStopLastFillTest`).
+- Uncross fills that end an iceberg on both sides, with an unread iceberg
+  behind each head, come 9 cycles apart, and the second 11 cycles after the
+  first (`UncrossIcebergEndsTest`). Each such fill needs four frees (main
+  record and extension on each side) and four reads (main record and
+  extension of the iceberg each head takes on) on the order store, which
+  takes one request a cycle, so no read-ahead brings it to 4 cycles. It would
+  need both records of an iceberg freed in one request and read in one, or a
+  second store port, and neither has been designed.
 - The bound of a bulk cancel keeps 2 cycles per ownership word for a session
   spread thinly over the handles. A session with one order in each ownership
   word takes 2.40 cycles per skipped order, because every order needs a find.
