@@ -577,15 +577,15 @@ tree.
    * - A limit day buy of 2 at 100 against a single ask of 1 at 100, with no
        level id left for a new bid level. Under the sweep end change the
        ``LEVEL_FULL`` cancel of the remainder keeps a record of its own, so
-       the order journals 18 beats, while the journal section still says
-       that a limit order with one fill journals 14 beats whether it rests or
-       is cancelled. The change also says a rest refusal keeps its record
-       because it is decided after the trade record has left. That is not so
-       when the record is held because the sweep ended on a level that the
-       lookahead had not found, and the rule for that case can only be read
-       from the list of reasons.
+       the order journals 18 beats, while the specification's Journal
+       section still says that a limit order with one fill journals 14 beats
+       whether it rests or is cancelled. The change also says a rest refusal
+       keeps its record because it is decided after the trade record has
+       left. That is not so when the record is held because the sweep ended
+       on a level that the lookahead had not found, and the rule for that case
+       can only be read from the list of reasons.
      - minor
-     - Open. The journal section should say that ``MAP_FULL``,
+     - Open. The Journal section should say that ``MAP_FULL``,
        ``LEVEL_FULL`` and ``LEVEL_TOTAL`` keep their own record also when the
        trade record is held, and give the beat count of such an order. The
        model already decides by the reason alone.
