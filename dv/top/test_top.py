@@ -57,6 +57,7 @@ SUITES = {
     ("tb_top_reset_ops", "default"): ["UncrossResetTest", "MassCancelResetTest", "HeldSweepResetTest",
                                       "SessionKillResetTest"],
     ("tb_top_reset_ops", "reduced"): ["MassCancelResetTest", "HeldSweepResetTest", "SessionKillResetTest"],
+    ("tb_top_review", "default"): ["StpStopLastFillTest", "UncrossIcebergEndsTest"],
 }
 
 # Tests that miss a cycle figure today. Each is a known issue of the README,
@@ -75,6 +76,12 @@ KNOWN_FAILING = {
     ("default", "SweepLastFillTest"): "the last fill of a sweep that leaves a remainder comes 5 cycles after the fill "
                                       "before it on the journal port, and 9 when the remainder rests",
     ("default", "RandomShapeRateTest"): RANDOM_SHAPES,
+    ("default", "StpStopLastFillTest"): "the last fill before a self-trade stop of the aggressor comes 6 cycles after "
+                                        "the fill before it on the journal port when the stopping order heads the next "
+                                        "level, and 5 when it sits behind the last order filled",
+    ("default", "UncrossIcebergEndsTest"): "uncross fills that each end an iceberg on both sides with an unread iceberg "
+                                           "behind each head come 9 cycles apart, 11 for the second, because each "
+                                           "fill needs four frees and four reads on the one store port",
 }
 
 

@@ -149,6 +149,7 @@ engine's output and on the journal port, and the worse of the two is given.
 | Cycles per message, cancels and cancel-replaces | none | 15.00 and 38.00 | | `make test` (`MessageRateTest`) |
 | Cycles between further fills, one order per level over the whole window, 16 levels of 4 orders, levels with gaps in every leaf word | at most 4 | 4 in each | yes | `make test` (`PerfTest`) |
 | The same on the journal port, the last fill of a sweep that leaves a remainder: market IOC, limit IOC stopped at its limit, limit day whose remainder rests | at most 4 | 5, 5 and 9 | no | `make test` (`SweepLastFillTest`, known failing) |
+| The same on the journal port, the last fill before a self-trade stop of the aggressor, the stopping order heading the next level and behind the last order filled in the same level | at most 4 | 6 and 5 | no | `make test` (`StpStopLastFillTest`, known failing) |
 | The same, an iceberg refreshing in the middle of a sweep | at most 4 | 4 | yes | `make test` (`RefreshFillTest`) |
 | The same, a level alternating plain orders and refreshing icebergs, six and twenty pairs | at most 4 | 4 and 4 | yes | `make test` (`IcebergLevelRateTest`, `LongIcebergLevelRateTest`) |
 | The same, a level of icebergs only, each refreshed | at most 4 | 4 | yes | `make test` (`IcebergOnlyLevelRateTest`) |
@@ -193,6 +194,8 @@ worst gap of 4 on the journal port, and `UncrossSecondFillTest` and
 `UncrossKilledBookTest` (a level move onto an unread iceberg head right after
 the first fill, on a fresh book and after an earlier book on the instrument
 was killed) 4 between every two fills.
+`UncrossIcebergEndsTest` (one-lot icebergs showing their whole quantity at the
+head of both sides) gives 9 between fills and 11 between the first two.
 
 ## Synthesis and layout
 
@@ -319,7 +322,10 @@ have passed, and any other failure of them fails.
   (`SweepLastFillTest`). The report stage holds each trade record until the
   next outcome shows whether it folds a remainder cancel, and the last one
   waits for that outcome, or for the rest engine's level update. The book
-  engine's own output keeps 4.
+  engine's own output keeps 4. The last fill before a self-trade stop of the
+  aggressor comes 6 cycles after the fill before it when the stopping order
+  heads the next level, and 5 when it sits behind the last order filled
+  (`StpStopLastFillTest`).
 - Random book shapes give further fills up to 9 cycles apart on the journal
   port, 37 of 316 late in sweeps, and up to 7 with 11 of 152 late in uncrosses
   (`RandomShapeRateTest`, `make test`). Many late fills take the shapes above:
@@ -337,6 +343,14 @@ have passed, and any other failure of them fails.
   - A fill followed by a self-trade cancel of a resting order reaches the
     journal port 6 to 10 cycles after the fill before it while the engine
     keeps 4 (10 when the cancelled order is an iceberg).
+- Uncross fills that end an iceberg on both sides, with an unread iceberg
+  behind each head, come 9 cycles apart, and the second 11 cycles after the
+  first (`UncrossIcebergEndsTest`). Each such fill needs four frees (main
+  record and extension on each side) and four reads (main record and
+  extension of the iceberg each head takes on) on the order store, which
+  takes one request a cycle, so no read-ahead brings it to 4 cycles. It would
+  need both records of an iceberg freed in one request and read in one, or a
+  second store port, and neither has been designed.
 - The bound of a bulk cancel keeps 2 cycles per ownership word for a session
   spread thinly over the handles. A session with one order in each ownership
   word takes 2.40 cycles per skipped order, because every order needs a find.
