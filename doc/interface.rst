@@ -1551,10 +1551,12 @@ sequence numbers are 32 bits, start at 1, have no gaps and wrap from
 After a trade outcome, we look at the next outcome of the same item that takes
 a record of its own, and outcomes without a record in between are passed over.
 When that outcome is the cancel of the trade's aggressor remainder, the cancel
-gets no record of its own and the trade record carries it. This holds whatever
-the cancel's reason is (``IOC_REMAINDER``, ``MARKET_REMAINDER``, ``MAP_FULL``,
-``LEVEL_FULL``, ``LEVEL_TOTAL``, ``STORE_FULL``, ``STP``, ``BAND_BREACH`` and
-so on). The trade record's reason field then holds the cancel's reason, and
+gets no record of its own and the trade record carries it. This holds for
+every reason decided when matching stops (``IOC_REMAINDER``,
+``MARKET_REMAINDER``, ``STORE_FULL``, ``STP``, ``BAND_BREACH`` and so on), but
+not for a remainder that the book refuses to rest (``MAP_FULL``,
+``LEVEL_FULL``, ``LEVEL_TOTAL``), which is decided only after the trade record
+has left and keeps a record of its own. The trade record's reason field then holds the cancel's reason, and
 the cancelled quantity is the trade record's aggressor leaves. Because the
 journal sequence number counts records, the cancel takes no number. Its
 execution report is still sent to the session's egress queue and numbered
@@ -2335,6 +2337,19 @@ For example, a limit IOC order that fills one resting order of 1 lot and has
 1 lot left ends its sweep in the cycle of that fill when the level stream has
 already said that no level follows, and its remainder cancel goes out in the
 next cycle. The same order for 1 lot is done in the cycle of its fill.
+
+The fill that ends a sweep also tells the report stage how its trade record
+ends, from the same registers. The order engine keeps in registers what it
+does with a remainder when no further level crosses and when the band stops
+it: the reason of the cancel, or none when the remainder goes to rest. A fill
+that uses the aggressor up or leaves a remainder to rest is sent at once, and
+a fill whose remainder is cancelled carries that cancel's reason, so its
+record goes out whole and the cancel writes none. A fill after which the
+sweep goes on, or ends only later (on a level that the lookahead had not
+found yet, or by self-trade prevention), is left open, and the report stage
+holds its record until the next outcome shows whether a cancel folds into
+it. The last fill's record therefore keeps the 4-cycle pace of further fills
+on the journal port whether the remainder rests or is cancelled.
 
 Uncross execution
 ~~~~~~~~~~~~~~~~~

@@ -330,13 +330,14 @@ Features and rules
      - ``unit/session::reject_reasons``, ``unit/session::sequence_numbers``,
        ``unit/session::throttle_windows``, ``unit/session::back_to_back``,
        ``unit/session::number_wrap``, ``unit/session::throttle_count_full``,
-       ``top::SessionRulesTest``
+       ``unit/book::test_wide_instrument_fields``, ``top::SessionRulesTest``
    * - Session events, kill, cancel on disconnect
      - ``unit/session::session_events``, ``unit/book::test_mass_cancel``,
        ``top::SessionRulesTest``, ``top::SlowConsumerTest``,
        ``top::KillReconnectTest``
    * - Instrument states and commands
-     - ``unit/book::test_states_and_rejects``, ``top::InstrumentRulesTest``,
+     - ``unit/book::test_states_and_rejects``,
+       ``unit/book::test_wide_instrument_fields``, ``top::InstrumentRulesTest``,
        ``top::CallPhaseTest``
    * - Entry checks of a new order
      - ``unit/book::test_states_and_rejects``, ``top::InstrumentRulesTest``,
@@ -381,7 +382,8 @@ Features and rules
    * - Cancels, including a cancel after the fill that ended the order
      - ``unit/book::test_cancel_positions``, ``top::CancelFilledTest``
    * - Mass cancel with filters and on session events
-     - ``unit/book::test_mass_cancel``, ``top::SessionRulesTest``
+     - ``unit/book::test_mass_cancel``,
+       ``unit/book::test_wide_instrument_fields``, ``top::SessionRulesTest``
    * - Handles, bump then free FIFO
      - ``unit/order_store::alloc_until_full``,
        ``unit/order_store::reuse_order``,
@@ -453,7 +455,8 @@ Features and rules
        ``top::LongIcebergLevelRateTest``, ``top::BulkCancelRateTest``,
        ``top::FullSessionBulkRateTest``, ``top::UncrossEmptyLevelsRateTest``,
        ``top::MixedLevelRateTest``, ``top::IcebergOnlyLevelRateTest``,
-       ``top::UncrossIcebergRateTest``,
+       ``top::UncrossIcebergRateTest``, ``top::RemainderSweepRateTest``,
+       ``unit/report::last_fill_pace``, ``unit/book::test_last_fill_marks``,
        ``top::FokPassTimeTest``, ``top::SnapshotTimeTest``,
        ``top::ReportLatencyTest``
    * - Storage of the state that sizes a partition
@@ -927,6 +930,19 @@ eight ports send back to back.
        fills). The fills must match our own execution of the book, and the
        uncross trade records must be at most 4 cycles apart on the journal
        port
+   * - ``RemainderSweepRateTest``
+     - sweeps that leave a remainder, one order of 2 lots a level from
+       several sessions and one sell of 74: a market IOC, a limit day whose
+       remainder rests and a limit IOC and a limit day that stop at their
+       limit with a level beyond, over 32 levels, and a market IOC and a
+       limit day over seven levels spread over the window and a market IOC
+       over two levels. Every further fill, the last one included, must come
+       at most 4 cycles after the one before it at the book output and on
+       the journal port, and the last trade record must carry the remainder
+       cancel when the remainder is cancelled. Two market IOCs stopped by
+       self-trade prevention, at an order behind the last one filled and at
+       the next level's head, are recorded without a target (a known issue
+       of the README)
    * - ``ReconnectHeldJournalTest``
      - with ``HIGH_WATER`` at 8 and the report port of session 1 held, the
        journal port is held while six more reports queue, then the port is
@@ -1168,8 +1184,21 @@ with the real structure units, is named by its pytest function
      - ``unit/report::test_report``
    * - ``ame_report``
      - ``RemainderFold_C``
-     - the remainder cancel that follows a trade is folded into its
+     - the remainder cancel that follows a trade left open is folded into
+       its held record
+     - ``unit/report::test_report``
+   * - ``ame_report``
+     - ``MarkedFold_C``
+     - the remainder cancel after a fill that carries its reason writes no
        record
+     - ``unit/report::test_report``, ``top::RemainderSweepRateTest``
+   * - ``ame_report``
+     - ``MarkedSend_C``
+     - a fill that is not the last outcome of its item is sent at once
+     - ``unit/report::test_report``, ``top::RemainderSweepRateTest``
+   * - ``ame_report``
+     - ``WideInstrumentReject_C``
+     - a reject names an instrument above 63
      - ``unit/report::test_report``
    * - ``ame_level_dir``
      - ``KickIntoStash_C``

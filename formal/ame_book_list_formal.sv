@@ -760,6 +760,8 @@ module ame_book_list_formal
         .req_i          (sweep_req),
         .base_i         ('0),
         .fill_oc_i      ('0),
+        .stop_reason_i  (RSN_NONE),
+        .breach_reason_i(RSN_NONE),
         .stp_group_i    (stp_table_q),
         .busy_o         (sweep_busy),
         .done_o         (sweep_done),

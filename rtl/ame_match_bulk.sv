@@ -276,7 +276,8 @@ module ame_match_bulk
   logic start;
 
   assign head = head_q;
-  assign filter_instr = instr_t'(msg_i.instrument);
+  // The session stage has checked the filter's instrument whenever the filter is set
+  assign filter_instr = table_instr(msg_i.instrument);
   assign head_ready = used_q != '0 && main_back_q[head] && (!ext_need_q[head] || ext_back_q[head])
       && lx_back_q[head];
   assign start = state_q == BK_IDLE && (mass_i || kill_i);
@@ -473,7 +474,7 @@ module ame_match_bulk
         emit_oc_o.last     = !is_event_i;
         if (!is_event_i) begin
           emit_oc_o.clordid    = msg_i.clordid;
-          emit_oc_o.instrument = filter_instr;
+          emit_oc_o.instrument = msg_i.instrument;
           emit_oc_o.side       = msg_i.side;
         end
         if (drained && (kill_q || out_free_i)) begin

@@ -187,7 +187,7 @@ module ame_match_bulk_cancel
     emit_oc_o.kind         = OC_CANCELLED;
     emit_oc_o.reason       = reason_i;
     emit_oc_o.session      = session_q;
-    emit_oc_o.instrument   = rec_q.key.instrument;
+    emit_oc_o.instrument   = msg_instr_t'(rec_q.key.instrument);
     emit_oc_o.side         = rec_q.key.side;
     emit_oc_o.handle_valid = 1'b1;
     emit_oc_o.handle       = handle_q;

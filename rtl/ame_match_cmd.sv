@@ -202,7 +202,7 @@ module ame_match_cmd
   always_comb begin
     for (int w = 0; w < NumWalks; w++) begin
       walk_req_o[w]            = '0;
-      walk_req_o[w].instrument = instr_t'(event_i.instrument);
+      walk_req_o[w].instrument = table_instr(event_i.instrument);
       walk_req_o[w].side       = w == 0 ? SIDE_BUY : SIDE_SELL;
       walk_req_o[w].base       = tc_cmd_base_i;
     end
@@ -220,7 +220,7 @@ module ame_match_cmd
     done_o               = 1'b0;
     emit_o               = 1'b0;
     emit_oc_o            = '0;
-    emit_oc_o.instrument = instr_t'(event_i.instrument);
+    emit_oc_o.instrument = event_i.instrument;
     emit_oc_o.last       = 1'b1;
     lx_push_o            = 1'b0;
     lx_capture_o         = 1'b0;
@@ -306,7 +306,7 @@ module ame_match_cmd
       CM_END: begin
         emit_o               = out_free_i;
         emit_oc_o.kind       = OC_STATE;
-        emit_oc_o.instrument = instr_q;
+        emit_oc_o.instrument = msg_instr_t'(instr_q);
         emit_oc_o.quantity   = qty_t'(INSTR_CONTINUOUS);
         emit_oc_o.price      = ref_price_q;
         emit_oc_o.last       = pending_q == '0 && !snap_on;
@@ -350,7 +350,7 @@ module ame_match_cmd
             state_d = CM_RECENTER;
           end else if (tc_cmd_to_continuous_i) begin
             from_tick_d = 1'b0;
-            unx_instr_d = instr_t'(event_i.instrument);
+            unx_instr_d = table_instr(event_i.instrument);
             unx_base_d  = tc_cmd_base_i;
             unx_ref_d   = tc_cmd_ref_price_i;
             uncrossed_d = 1'b0;
@@ -389,7 +389,7 @@ module ame_match_cmd
           lx_push_o               = 1'b1;
           lx_capture_o            = 1'b1;
           lx_req_o.op             = LX_RECENTER;
-          lx_req_o.key.instrument = instr_t'(event_i.instrument);
+          lx_req_o.key.instrument = table_instr(event_i.instrument);
           lx_req_o.old_base       = tc_cmd_old_base_i;
           lx_req_o.new_base       = tc_cmd_base_i;
           state_d                 = CM_RECENTER_WAIT;
@@ -464,7 +464,7 @@ module ame_match_cmd
       CM_UNX_EMIT: begin
         emit_o               = out_free_i;
         emit_oc_o.kind       = OC_AUCTION;
-        emit_oc_o.instrument = unx_instr_q;
+        emit_oc_o.instrument = msg_instr_t'(unx_instr_q);
         emit_oc_o.price      = unx_price_q;
         emit_oc_o.quantity   = unx_volume_q[45:32] != '0 ? '1 : qty_t'(unx_volume_q);
         emit_oc_o.last       = 1'b0;

@@ -168,7 +168,7 @@ module ame_match_ctrl
     msg_oc.reason     = reason_q;
     msg_oc.last       = 1'b1;
     msg_oc.session    = session;
-    msg_oc.instrument = instr_t'(msg.instrument);
+    msg_oc.instrument = msg.instrument;
     msg_oc.side       = msg.side;
     msg_oc.clordid    = msg.clordid;
     msg_oc.price      = msg.price;
@@ -201,7 +201,7 @@ module ame_match_ctrl
     cmd_tick_o       = 1'b0;
 
     tc_read_valid_o  = 1'b0;
-    tc_read_instr_o  = instr_t'(msg.instrument);
+    tc_read_instr_o  = table_instr(msg.instrument);
     tc_halt_set_o    = 1'b0;
     tc_halt_clear_o  = 1'b0;
 
@@ -215,14 +215,14 @@ module ame_match_ctrl
           req_d           = next_q;
           next_valid_d    = 1'b0;
           tc_read_valid_o = 1'b1;
-          tc_read_instr_o = next_q.item.is_event ? instr_t'(next_event.instrument) :
-              instr_t'(next_msg.instrument);
+          tc_read_instr_o = next_q.item.is_event ? table_instr(next_event.instrument) :
+              table_instr(next_msg.instrument);
           state_d         = S_START;
         end else if (in_ready_o && in_valid_i) begin
           req_d = in_i;
           tc_read_valid_o = 1'b1;
-          tc_read_instr_o = in_i.item.is_event ? instr_t'(in_event.instrument) :
-              instr_t'(in_msg.instrument);
+          tc_read_instr_o = in_i.item.is_event ? table_instr(in_event.instrument) :
+              table_instr(in_msg.instrument);
           front_start_o = in_front;
           state_d = S_START;
         end
@@ -317,7 +317,7 @@ module ame_match_ctrl
             next_valid_d    = 1'b0;
             kick_d          = order_kick_i;
             tc_read_valid_o = 1'b1;
-            tc_read_instr_o = instr_t'(next_msg.instrument);
+            tc_read_instr_o = table_instr(next_msg.instrument);
             state_d         = S_START;
           end
         end

@@ -47,6 +47,10 @@ module ame_match_order
     output level_id_t         own_level_o,
     output price_t            base_o,
     output sweep_req_t        sweep_req_o,
+    // What becomes of a remainder when the sweep stops without a crossing level, and when it
+    // stops at the band: a cancel with this reason, or none when the remainder goes to rest
+    output reason_e           stop_reason_o,
+    output reason_e           breach_reason_o,
 
     // Structure channels
     input  logic              map_ready_i,
@@ -170,6 +174,8 @@ module ame_match_order
   logic       is_iceberg;
   logic       handle_free;
   reason_e    end_reason;
+  reason_e    stop_reason_q;
+  reason_e    breach_reason_q;
   logic       entry_step;
   logic       finish;
   reason_e    entry_reason;
@@ -211,7 +217,7 @@ module ame_match_order
   // Request fields
   assign msg = msg_i;
   assign session = session_i;
-  assign instr = instr_t'(msg.instrument);
+  assign instr = table_instr(msg.instrument);
   assign is_buy = msg.side == SIDE_BUY;
   assign is_market = msg.msg_type == MSG_NEW_ORDER && msg.ord_type == ORD_MARKET;
   assign is_ioc = msg.tif == TIF_IOC;
@@ -278,11 +284,24 @@ module ame_match_order
     end
   end
 
+  // What the order path does with a remainder when the sweep stops, in registers for the sweep,
+  // which marks its last fill with it. A band breach rests a limit day remainder in the call of
+  // an auction build. A remainder that is to rest and has no handle is cancelled for want of one.
+  always_ff @(posedge clk_i) begin
+    stop_reason_q   <= end_reason != RSN_NONE ? end_reason :
+        !handle_valid_d ? RSN_STORE_FULL : RSN_NONE;
+    breach_reason_q <= !FeatAuction || end_reason != RSN_NONE ? RSN_BAND_BREACH :
+        !handle_valid_d ? RSN_STORE_FULL : RSN_NONE;
+  end
+
+  assign stop_reason_o   = stop_reason_q;
+  assign breach_reason_o = breach_reason_q;
+
   // Order outcome template
   always_comb begin
     order_oc              = '0;
     order_oc.session      = session;
-    order_oc.instrument   = instr;
+    order_oc.instrument   = msg.instrument;
     order_oc.side         = msg.side;
     order_oc.clordid      = msg.clordid;
     order_oc.handle_valid = handle_valid_q;
@@ -433,16 +452,8 @@ module ame_match_order
           unique case (sweep_rsp_i.end_cause)
             SWEEP_FILLED: state_d = S_RELEASE;
             SWEEP_NO_CROSS, SWEEP_BREACH: begin
-              if (end_reason != RSN_NONE && sweep_rsp_i.end_cause == SWEEP_NO_CROSS) begin
-                reason_d = end_reason;
-                state_d  = S_CANCEL_REM;
-              end else if (sweep_rsp_i.end_cause == SWEEP_BREACH &&
-                           (!FeatAuction || end_reason != RSN_NONE)) begin
-                reason_d = RSN_BAND_BREACH;
-                state_d  = S_CANCEL_REM;
-              end else begin
-                state_d = S_REST_START;
-              end
+              reason_d = sweep_rsp_i.end_cause == SWEEP_BREACH ? breach_reason_q : stop_reason_q;
+              state_d  = reason_d != RSN_NONE ? S_CANCEL_REM : S_REST_START;
             end
             SWEEP_STP: begin
               reason_d = RSN_STP;
@@ -456,11 +467,9 @@ module ame_match_order
         end
       end
 
+      // A remainder without a handle has been cancelled with STORE_FULL when the sweep stopped
       S_REST_START: begin
-        if (!handle_valid_q) begin
-          reason_d = RSN_STORE_FULL;
-          state_d  = S_CANCEL_REM;
-        end else if (map_ready_i && lx_ready_i) begin
+        if (map_ready_i && lx_ready_i) begin
           rest_start_o = 1'b1;
           state_d      = S_REST;
         end
@@ -504,7 +513,7 @@ module ame_match_order
         emit_o               = out_free_i;
         emit_oc_o            = '0;
         emit_oc_o.kind       = OC_STATE;
-        emit_oc_o.instrument = instr;
+        emit_oc_o.instrument = msg.instrument;
         emit_oc_o.quantity   = qty_t'(INSTR_VOLATILITY);
         emit_oc_o.price      = irec_q.ref_price;
         emit_oc_o.last       = 1'b1;
@@ -601,5 +610,6 @@ module ame_match_order
   `AME_ASSERT(ReplaceOnlyInReplace, replace_busy_i |-> state_q inside {S_REPLACE, S_RELEASE},
               clk_i, rst_ni)
   `AME_ASSERT(EnterOnBreach, vi_enter_o |-> vi_q, clk_i, rst_ni)
+  `AME_ASSERT(RestWithHandle, state_q == S_REST_START |-> handle_valid_q, clk_i, rst_ni)
 
 endmodule

@@ -144,6 +144,7 @@ module ame_match_orders
   logic       sweep_start, sweep_done, sweep_done_filled;
   sweep_req_t sweep_req;
   sweep_rsp_t sweep_rsp;
+  reason_e    stop_reason, breach_reason;
 
   // Replace and the unlink engine's side of it
   logic replace_start, replace_check, replace_reject, replace_finish, replace_run;
@@ -202,6 +203,8 @@ module ame_match_orders
       .own_level_o      (own_level),
       .base_o           (base),
       .sweep_req_o      (sweep_req),
+      .stop_reason_o    (stop_reason),
+      .breach_reason_o  (breach_reason),
       .map_ready_i,
       .map_push_o       (path_map_push_o[PathOrder]),
       .map_capture_o    (path_map_capture_o[PathOrder]),
@@ -266,7 +269,7 @@ module ame_match_orders
 
   always_comb begin
     early_walk_req_o            = '0;
-    early_walk_req_o.instrument = instr_t'(msg_i.instrument);
+    early_walk_req_o.instrument = table_instr(msg_i.instrument);
     early_walk_req_o.side       = msg_i.side == SIDE_BUY ? SIDE_SELL : SIDE_BUY;
     early_walk_req_o.base       = front_rec_i.base;
   end
@@ -299,6 +302,8 @@ module ame_match_orders
       .req_i          (sweep_req),
       .base_i         (base),
       .fill_oc_i      (order_oc),
+      .stop_reason_i  (stop_reason),
+      .breach_reason_i(breach_reason),
       .stp_group_i,
       .busy_o         (sweep_busy_o),
       .done_o         (sweep_done),
@@ -335,7 +340,7 @@ module ame_match_orders
       .rst_ni,
       .start_i            (replace_start),
       .session_i,
-      .instrument_i       (instr_t'(msg_i.instrument)),
+      .instrument_i       (table_instr(msg_i.instrument)),
       .side_i             (msg_i.side),
       .clordid_i          (msg_i.clordid),
       .orig_clordid_i     (msg_i.orig_or_display),

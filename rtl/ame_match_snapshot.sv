@@ -101,7 +101,7 @@ module ame_match_snapshot
     emit_oc_o            = '0;
 
     emit_oc_o.kind       = OC_SNAPSHOT;
-    emit_oc_o.instrument = instrument_q;
+    emit_oc_o.instrument = msg_instr_t'(instrument_q);
 
     unique case (state_q)
       SN_IDLE: begin

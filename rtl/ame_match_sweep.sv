@@ -22,6 +22,10 @@ module ame_match_sweep
     input  sweep_req_t       req_i,
     input  price_t           base_i,
     input  outcome_t         fill_oc_i,
+    // Reason of the remainder cancel when matching stops without a crossing level and at the
+    // band, none when the remainder rests
+    input  reason_e          stop_reason_i,
+    input  reason_e          breach_reason_i,
     input  logic       [7:0] stp_group_i[NumPorts],
     output logic             busy_o,
     output logic             done_o,
@@ -224,7 +228,7 @@ module ame_match_sweep
       walk_req_o[w] = '0;
     end
     walk_start_o[0] = (state_q == SW_IDLE && start_i) || fok_restart;
-    walk_req_o[0].instrument = fill_oc_i.instrument;
+    walk_req_o[0].instrument = table_instr(fill_oc_i.instrument);
     walk_req_o[0].side = (fok_restart ? req_q.side : req_i.side) == SIDE_BUY ? SIDE_SELL : SIDE_BUY;
     walk_req_o[0].base = base_i;
     walk_ready_o[0] = walk_pop || fok_pop;
@@ -507,6 +511,21 @@ module ame_match_sweep
 
     if (ice_sizing) begin
       state_d = SW_ICE_SIZE;
+    end
+
+    // A fill tells the report stage how its trade record ends, from the same registers that end
+    // the sweep: a fill that uses the aggressor up or leaves a remainder to rest sends its record
+    // at once, the last fill of a remainder that is cancelled carries the cancel's reason, and a
+    // fill with more of the sweep to come leaves it open.
+    if (state_q == SW_EMIT) begin
+      emit_oc_o.fill_end = FILL_END_OPEN;
+      emit_oc_o.reason   = RSN_NONE;
+      if (remaining_q == '0) begin
+        emit_oc_o.fill_end = FILL_END_SEND;
+      end else if (level_end) begin
+        emit_oc_o.reason   = next_end_cause == SWEEP_BREACH ? breach_reason_i : stop_reason_i;
+        emit_oc_o.fill_end = emit_oc_o.reason != RSN_NONE ? FILL_END_FOLD : FILL_END_SEND;
+      end
     end
 
     // Level move, straight from the last fill of a level when the next one is ready

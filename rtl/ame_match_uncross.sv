@@ -444,7 +444,7 @@ module ame_match_uncross
           lx_req_o.rec         = lv_rec_q[state_q==UX_END_ASK];
           emit_o               = 1'b1;
           emit_oc_o.kind       = OC_LEVEL;
-          emit_oc_o.instrument = instrument_q;
+          emit_oc_o.instrument = msg_instr_t'(instrument_q);
           emit_oc_o.side       = state_q == UX_END_ASK ? SIDE_SELL : SIDE_BUY;
           emit_oc_o.price      = lv_price_q[state_q==UX_END_ASK];
           emit_oc_o.quantity   = lv_rec_q[state_q==UX_END_ASK].display_qty;

@@ -241,7 +241,7 @@ module ame_match_uncross_issue
       emit_oc_o.kind            = OC_FILL;
       emit_oc_o.uncross         = 1'b1;
       emit_oc_o.session         = session_q[Bid];
-      emit_oc_o.instrument      = instrument_i;
+      emit_oc_o.instrument      = msg_instr_t'(instrument_i);
       emit_oc_o.side            = SIDE_BUY;
       emit_oc_o.clordid         = clordid_t'(party_q[Bid]);
       emit_oc_o.handle_valid    = 1'b1;
@@ -259,7 +259,7 @@ module ame_match_uncross_issue
     end else if (out_free_i && emit_q[1]) begin
       emit_o               = 1'b1;
       emit_oc_o.kind       = OC_LEVEL;
-      emit_oc_o.instrument = instrument_i;
+      emit_oc_o.instrument = msg_instr_t'(instrument_i);
       emit_oc_o.side       = SIDE_SELL;
       emit_oc_o.price      = md_price_q[Ask];
       emit_oc_o.md_valid   = 1'b1;

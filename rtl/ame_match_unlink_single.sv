@@ -138,7 +138,7 @@ module ame_match_unlink_single
     replaced_oc              = '0;
     replaced_oc.kind         = OC_REPLACED;
     replaced_oc.session      = order_rsp_q.body.session;
-    replaced_oc.instrument   = level_rec_q.key.instrument;
+    replaced_oc.instrument   = msg_instr_t'(level_rec_q.key.instrument);
     replaced_oc.side         = level_rec_q.key.side;
     replaced_oc.clordid      = msg_i.clordid;
     replaced_oc.handle_valid = 1'b1;
@@ -377,7 +377,7 @@ module ame_match_unlink_single
         emit_oc_o.reason       = full_q ? RSN_MAP_FULL : RSN_USER_CANCEL;
         emit_oc_o.last         = 1'b1;
         emit_oc_o.session      = order_rsp_q.body.session;
-        emit_oc_o.instrument   = level_rec_q.key.instrument;
+        emit_oc_o.instrument   = msg_instr_t'(level_rec_q.key.instrument);
         emit_oc_o.side         = level_rec_q.key.side;
         emit_oc_o.clordid      = full_q ? msg_i.clordid : msg_i.orig_or_display;
         emit_oc_o.handle_valid = 1'b1;

@@ -52,6 +52,9 @@ package ame_pkg;
   typedef logic [HandleW-1:0] handle_t;
   typedef logic [LevelW-1:0] level_id_t;
   typedef logic [InstrW-1:0] instr_t;
+  // Instrument field of a message, report or journal record. Only values
+  // below NumInstr name an instrument, and a reject repeats any other value.
+  typedef logic [7:0] msg_instr_t;
   typedef logic [PortW-1:0] session_t;
   typedef logic [SlotW-1:0] slot_t;
   typedef logic [ConnW-1:0] conn_t;
@@ -102,7 +105,7 @@ package ame_pkg;
     tif_e      tif;              // beat 1 [51:50]
     ord_type_e ord_type;         // beat 1 [49]
     side_e     side;             // beat 1 [48]
-    logic [7:0] instrument;      // beat 1 [47:40]
+    msg_instr_t instrument;      // beat 1 [47:40]
     msg_type_e msg_type;         // beat 1 [39:32]
     logic [31:0] session_seq;    // beat 1 [31:0]
     ts_t       timestamp;        // beat 0
@@ -145,7 +148,7 @@ package ame_pkg;
     logic [63:0] reserved_hi;  // beat 3
     logic [63:0] arg;          // beat 2
     logic [39:0] reserved;     // beat 1 [63:24]
-    logic [7:0]  instrument;   // beat 1 [23:16]
+    msg_instr_t  instrument;   // beat 1 [23:16]
     logic [7:0]  session;      // beat 1 [15:8]
     event_code_e code;         // beat 1 [7:0]
     ts_t         timestamp;    // beat 0
@@ -155,7 +158,7 @@ package ame_pkg;
   typedef struct packed {
     event_code_e code;
     logic [7:0]  session;
-    logic [7:0]  instrument;
+    msg_instr_t  instrument;
     logic [63:0] arg;
   } command_t;
 
@@ -541,14 +544,24 @@ package ame_pkg;
     SNAP_END   = 2'd3
   } snap_part_e;
 
+  // How a fill's trade record ends, as the engine knows it when the fill
+  // goes out
+  typedef enum logic [1:0] {
+    FILL_END_OPEN = 2'd0,  // not known: the next outcome shows whether a cancel folds in
+    FILL_END_SEND = 2'd1,  // no cancel folds into this record
+    FILL_END_FOLD = 2'd2   // the aggressor's remainder cancel comes next and folds in,
+                           // with the reason the fill carries
+  } fill_end_e;
+
   typedef struct packed {
     outcome_kind_e kind;
     snap_part_e    snap_part;       // OC_SNAPSHOT
     logic          uncross;         // OC_FILL of the auction uncross
-    reason_e       reason;
+    fill_end_e     fill_end;        // OC_FILL
+    reason_e       reason;          // for OC_FILL, the reason of a folded cancel
     logic          last;            // last outcome of this sequenced item
     session_t      session;         // owner, aggressor for a fill
-    instr_t        instrument;
+    msg_instr_t    instrument;
     side_e         side;            // side of that order
     clordid_t      clordid;
     logic          handle_valid;
@@ -601,7 +614,7 @@ package ame_pkg;
     session_t     session;           // beat 0 [60:58]
     logic         aggressor;         // beat 0 [57]
     side_e        side;              // beat 0 [56]
-    logic [7:0]   instrument;        // beat 0 [55:48]
+    msg_instr_t   instrument;        // beat 0 [55:48]
     reason_e      reason;            // beat 0 [47:40]
     record_type_e rtype;             // beat 0 [39:32]
     logic [31:0]  seq;               // beat 0 [31:0]
@@ -624,7 +637,7 @@ package ame_pkg;
     price_t      price;       // beat 1 [31:0]
     logic [14:0] reserved;    // beat 0 [63:49]
     side_e       side;        // beat 0 [48]
-    logic [7:0]  instrument;  // beat 0 [47:40]
+    msg_instr_t  instrument;  // beat 0 [47:40]
     md_type_e    mtype;       // beat 0 [39:32]
     logic [31:0] seq;         // beat 0 [31:0]
   } md_msg_t;
@@ -656,6 +669,20 @@ package ame_pkg;
   function automatic slot_t price_slot(price_t price);
     return slot_t'(price[SlotW-1:0]);
   endfunction
+
+  // Index of a 64-entry instrument table from a message field: its low bits.
+  // A field above 63 is rejected before it can name an instrument, so an index
+  // taken from one is only ever read for a result that is then dropped.
+  function automatic instr_t table_instr(msg_instr_t instrument);
+    return instrument[InstrW-1:0];
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // A remainder cancel that the book decides when it tries to rest the
+  // remainder comes after the last trade record has gone out, so it keeps a
+  // record of its own.
+  function automatic logic rest_refusal(reason_e reason);
+    return reason inside {RSN_MAP_FULL, RSN_LEVEL_FULL, RSN_LEVEL_TOTAL};
+  endfunction
 
 endpackage

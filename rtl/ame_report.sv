@@ -6,7 +6,10 @@
 // while the reports and market data wait in queues until the journal port has
 // taken the record at their journal position, so nothing leaves ahead of its
 // record. A remainder cancel right after its trade is folded into the trade
-// record, which is held back until the next outcome shows whether one comes.
+// record. The book engine marks each fill with what it knows of that: a fill
+// that a cancel folds into carries the cancel's reason and goes out at once,
+// as does a fill that nothing folds into, and only a fill whose end the engine
+// does not know yet is held back until the next outcome shows it.
 module ame_report
   import ame_pkg::*;
 #(
@@ -62,7 +65,7 @@ module ame_report
     session_t    session;
     logic        aggressor;
     side_e       side;
-    instr_t      instrument;
+    msg_instr_t  instrument;
     reason_e     reason;
     logic [3:0]  rcode;
   } held_report_t;
@@ -78,6 +81,10 @@ module ame_report
     qty_t         passive_leaves;
     held_report_t owner;
   } held_t;
+
+  if ($bits(held_t) > 256) begin : g_held_too_wide
+    $error("ame_report: release queue entry wider than one 256-bit macro");
+  end
 
   // Input buffer
   // The two-entry buffer keeps in_ready_o a flop output, so the journal and
@@ -115,7 +122,7 @@ module ame_report
     rec            = '0;
     rec.rtype      = rtype;
     rec.reason     = oc.reason;
-    rec.instrument = 8'(oc.instrument);
+    rec.instrument = oc.instrument;
     rec.side       = oc.side;
     rec.session    = oc.session;
     rec.clordid    = oc.clordid;
@@ -141,7 +148,7 @@ module ame_report
     held.session          = rpt.session;
     held.aggressor        = rpt.aggressor;
     held.side             = rpt.side;
-    held.instrument       = instr_t'(rpt.instrument);
+    held.instrument       = rpt.instrument;
     held.reason           = rpt.reason;
     held.rcode            = rpt.rtype[3:0];
     return held;
@@ -161,19 +168,20 @@ module ame_report
     rpt.session          = held.session;
     rpt.aggressor        = held.aggressor;
     rpt.side             = held.side;
-    rpt.instrument       = 8'(held.instrument);
+    rpt.instrument       = held.instrument;
     rpt.reason           = held.reason;
     rpt.rtype            = record_type_e'(8'(held.rcode));
     return rpt;
   endfunction
 
-  // The wire type codes all fit the three bits kept.
+  // The wire type codes all fit the three bits kept, and market data names
+  // only instruments below NumInstr, so the queue keeps the index bits.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic md_entry_t md_message(md_type_e mtype, instr_t instrument, side_e side,
+  function automatic md_entry_t md_message(md_type_e mtype, msg_instr_t instrument, side_e side,
                                            price_t price, qty_t quantity);
     md_entry_t msg;
     msg.mcode      = mtype[2:0];
-    msg.instrument = instrument;
+    msg.instrument = table_instr(instrument);
     msg.side       = side;
     msg.price      = price;
     msg.quantity   = quantity;
@@ -192,6 +200,7 @@ module ame_report
   report_t                  owner_rpt;
   logic                     passive_valid;
   logic                     jnl_needed;
+  logic                     record_due;
   logic                     jnl_long;
   /* verilator lint_off UNUSEDSIGNAL */
   // The journal fills in the sequence number half of beat 0.
@@ -202,6 +211,7 @@ module ame_report
   md_entry_t                md_level;
   logic                     is_fill;
   logic                     trade_open_q;
+  logic                     fold_due_q;
   session_t                 open_session_q;
   clordid_t                 open_clordid_q;
   logic                     open_handle_valid_q;
@@ -284,7 +294,7 @@ module ame_report
 
   always_comb begin
     trade_rec                  = outcome_record(head, JNL_TRADE);
-    trade_rec.reason           = RSN_NONE;
+    trade_rec.reason           = head.fill_end == FILL_END_FOLD ? head.reason : RSN_NONE;
     trade_rec.aggressor        = fill_aggressor;
     trade_rec.clordid          = fill_clordid;
     trade_rec.handle           = 16'(head.passive_handle);
@@ -384,19 +394,26 @@ module ame_report
       default: ;
     endcase
 
+    record_due = jnl_needed;
     if (fold) begin
       jnl_needed = 1'b0;
     end
   end
 
   // Remainder fold
-  // A trade whose item goes on is held unsent. If the next outcome cancels
-  // that trade's aggressor remainder, the cancel's reason goes into the held
-  // record and the cancel writes no record of its own. Anything else sends the
-  // trade as it is.
-  assign fold = trade_open_q && head_valid && head.kind == OC_CANCELLED &&
-      head.session == open_session_q && head.clordid == open_clordid_q &&
-      head.handle_valid == open_handle_valid_q && head.handle == open_handle_q;
+  // A fill marked FILL_END_FOLD carries the reason of the remainder cancel
+  // that comes next, so its record goes out whole at once and the cancel then
+  // writes no record of its own. A fill marked FILL_END_SEND goes out as it
+  // is. A fill whose item goes on and whose end the engine did not know is
+  // held unsent: if the next outcome cancels that trade's aggressor remainder,
+  // the cancel's reason goes into the held record and the cancel writes no
+  // record of its own, and anything else sends the trade as it is. A rest
+  // refusal never folds, because the engine has already sent the fill before
+  // it there.
+  assign fold = (trade_open_q || fold_due_q) && head_valid && head.kind == OC_CANCELLED &&
+      !rest_refusal(head.reason) && head.session == open_session_q &&
+      head.clordid == open_clordid_q && head.handle_valid == open_handle_valid_q &&
+      head.handle == open_handle_q;
   assign close_trade = trade_open_q && head_valid && !fold;
   assign has_reports = owner_valid || passive_valid;
 
@@ -446,13 +463,15 @@ module ame_report
       ser_long_q   <= 1'b0;
       ser_beat_q   <= '0;
       trade_open_q <= 1'b0;
+      fold_due_q   <= 1'b0;
       last_pos_q   <= '0;
     end else begin
       if (jnl_load) begin
         ser_valid_q  <= 1'b1;
         ser_long_q   <= jnl_long;
         ser_beat_q   <= '0;
-        trade_open_q <= is_fill && !head.last && !head.uncross;
+        trade_open_q <= is_fill && !head.last && !head.uncross && head.fill_end == FILL_END_OPEN;
+        fold_due_q   <= is_fill && head.fill_end == FILL_END_FOLD;
         last_pos_q   <= position;
       end else begin
         if (ser_done) begin
@@ -462,6 +481,9 @@ module ame_report
         end
         if ((advance && fold) || close_trade) begin
           trade_open_q <= 1'b0;
+        end
+        if (advance && fold) begin
+          fold_due_q <= 1'b0;
         end
       end
     end
@@ -476,7 +498,7 @@ module ame_report
       open_handle_valid_q <= head.handle_valid;
       open_handle_q       <= head.handle;
       open_leaves_q       <= head.leaves;
-    end else if (advance && fold) begin
+    end else if (advance && fold && trade_open_q) begin
       ser_head_q[ReasonLsb+:8] <= head.reason;
     end
   end
@@ -692,6 +714,15 @@ module ame_report
               (head_valid && passive_valid) |-> head.passive_session != head.session, clk_i, rst_ni)
   `AME_ASSERT(OpenTradeUnsent_A, trade_open_q |-> ser_valid_q && ser_beat_q == '0, clk_i, rst_ni)
   `AME_ASSERT(FoldQuantity_A, (advance && fold) |-> head.quantity == open_leaves_q, clk_i, rst_ni)
+  `AME_ASSERT(FoldDue_A, (head_valid && fold_due_q && record_due) |-> fold, clk_i, rst_ni)
+  `AME_ASSERT(FoldDueReason_A, (advance && fold && fold_due_q) |-> ser_head_q[ReasonLsb+:8] ==
+              head.reason, clk_i, rst_ni)
+  `AME_ASSERT(FoldEndsOne_A, !(trade_open_q && fold_due_q), clk_i, rst_ni)
+  `AME_ASSERT(FoldFillGoesOn_A, (head_valid && is_fill && head.fill_end == FILL_END_FOLD) |->
+              !head.last && !head.uncross && head.reason != RSN_NONE && !rest_refusal(head.reason),
+              clk_i, rst_ni)
+  `AME_ASSERT(MdInstrument_A, (advance && md_needed != 2'd0) |-> head.instrument < 8'(NumInstr),
+              clk_i, rst_ni)
   `AME_ASSERT(InFlightBound_A, $signed(last_pos_q - jnl_taken_i) >= 0 && $signed
               (last_pos_q - jnl_taken_i) < 64, clk_i, rst_ni)
   `AME_ASSERT_KNOWN(InReadyKnown_A, in_ready_o, clk_i, rst_ni)
@@ -712,6 +743,11 @@ module ame_report
       clk_i, rst_ni)
   `AME_COVER(SnapshotEnd_C, advance && head.kind == OC_SNAPSHOT && head.snap_part == SNAP_END,
              clk_i, rst_ni)
-  `AME_COVER(RemainderFold_C, advance && fold, clk_i, rst_ni)
+  `AME_COVER(RemainderFold_C, advance && fold && trade_open_q, clk_i, rst_ni)
+  `AME_COVER(MarkedFold_C, advance && fold && fold_due_q, clk_i, rst_ni)
+  `AME_COVER(MarkedSend_C,
+             advance && is_fill && !head.last && head.fill_end == FILL_END_SEND, clk_i, rst_ni)
+  `AME_COVER(WideInstrumentReject_C,
+             advance && head.kind == OC_REJECTED && head.instrument >= 8'(NumInstr), clk_i, rst_ni)
 
 endmodule

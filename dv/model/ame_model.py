@@ -489,7 +489,7 @@ class Book:
         return True
 
     def reject(self, item, msg, reason):
-        return Outcome(kind=Oc.REJECTED, reason=reason, session=item.port, instrument=msg.instrument % NUM_INSTR,
+        return Outcome(kind=Oc.REJECTED, reason=reason, session=item.port, instrument=msg.instrument,
                        side=msg.side, clordid=msg.clordid, price=msg.price,
                        quantity=msg.quantity, open_fields="rejected")
 
@@ -832,7 +832,7 @@ class Book:
     def instrument_command(self, event, outcomes):
         def bad(reason=Rsn.BAD_COMMAND):
             outcomes.append(Outcome(kind=Oc.REJECTED, reason=reason, session=0,
-                                    instrument=event.instrument % NUM_INSTR, open_fields="rejected_event"))
+                                    instrument=event.instrument, open_fields="rejected_event"))
 
         if event.instrument >= NUM_INSTR:
             return bad()
@@ -1001,6 +1001,9 @@ class Book:
         check(self.free_list.in_use() == handles, "handles in use disagree with the resting orders")
 
 
+# Remainder cancels that the book decides when it tries to rest the remainder
+REST_REFUSALS = frozenset({Rsn.MAP_FULL, Rsn.LEVEL_FULL, Rsn.LEVEL_TOTAL})
+
 REPORT_TYPES = {Oc.ACCEPTED: Rtype.ACCEPTED, Oc.REJECTED: Rtype.REJECTED, Oc.CANCELLED: Rtype.CANCELLED,
                 Oc.REPLACED: Rtype.REPLACED, Oc.MASS_DONE: Rtype.MASS_DONE, Oc.SESSION: Rtype.SESSION}
 
@@ -1034,9 +1037,11 @@ class Streams:
 
     @staticmethod
     def compacts(previous, outcome):
-        """Whether the outcome is an aggressor's remainder cancel right after a trade of that aggressor."""
+        """Whether the outcome is an aggressor's remainder cancel right after a trade of that aggressor. A rest
+        refusal is decided after the trade record has gone, so it keeps its own record."""
         return (previous is not None and previous.kind == Oc.FILL and not previous.auction
                 and outcome.kind == Oc.CANCELLED and outcome.remainder
+                and outcome.reason not in REST_REFUSALS
                 and (outcome.session, outcome.clordid) == (previous.session, previous.clordid))
 
     def emit(self, outcomes):

@@ -5,9 +5,9 @@ from dataclasses import dataclass, field
 from .codes import MASK32, WIRE_NO_HANDLE, Ev, InstrState, Msg, OrdType, Rsn, Rtype, Side
 from .layouts import Report
 
-# Reasons that a trade record can carry for the aggressor's remainder
-REMAINDER_REASONS = frozenset({Rsn.IOC_REMAINDER, Rsn.MARKET_REMAINDER, Rsn.MAP_FULL, Rsn.LEVEL_FULL,
-                               Rsn.LEVEL_TOTAL, Rsn.STORE_FULL, Rsn.STP, Rsn.BAND_BREACH})
+# Reasons that a trade record can carry for the aggressor's remainder. A rest refusal (MAP_FULL, LEVEL_FULL,
+# LEVEL_TOTAL) is decided after the last trade record has gone and keeps its own record.
+REMAINDER_REASONS = frozenset({Rsn.IOC_REMAINDER, Rsn.MARKET_REMAINDER, Rsn.STORE_FULL, Rsn.STP, Rsn.BAND_BREACH})
 
 
 @dataclass

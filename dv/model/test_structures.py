@@ -1,6 +1,7 @@
 import random
 
-from .codes import Ev, Msg, Oc, Rsn, Side
+from .checks import check_journal
+from .codes import Ev, Msg, Oc, Rsn, Rtype, Side
 from .structures import (DIR_WAYS, MAP_WAYS, FreeList, LevelDirectory, LevelPool, OrderMap, dir_hash, level_key,
                          map_hash, map_key)
 from .test_model import Driver, self_check
@@ -201,6 +202,25 @@ def test_full_reasons_in_order():
     assert d.new(1, BUY, 99, 1, 2)[-1].reason == Rsn.LEVEL_FULL
     assert d.new(1, BUY, 100, 1, 3)[-1].reason == Rsn.LEVEL_TOTAL
     self_check(d.model)
+
+
+def test_rest_refusal_after_a_fill_keeps_its_record():
+    """A limit day buy that fills once and whose remainder finds no room in the order-ID map: the trade record
+    carries no reason, and the MAP_FULL cancel has a record of its own."""
+    d = Driver()
+    d.up(0, 1)
+    d.open(1)
+    d.new(1, SELL, 100, 1, 1)
+    d.model.book.order_map.can_insert = lambda key: False
+    start = len(d.model.journal)
+    outcomes = d.new(0, BUY, 101, 3, 2)
+    assert [(o.kind, o.reason) for o in outcomes[1:]] == [
+        (Oc.ACCEPTED, Rsn.NONE), (Oc.FILL, Rsn.NONE), (Oc.CANCELLED, Rsn.MAP_FULL)], outcomes
+    records = [r.report for r in d.model.journal[start:]]
+    assert [(r.rtype, r.reason, r.leaves) for r in records] == [
+        (Rtype.JNL_INPUT_MSG, Rsn.NONE, 0), (Rtype.ACCEPTED, Rsn.NONE, 3), (Rtype.JNL_TRADE, Rsn.NONE, 2),
+        (Rtype.CANCELLED, Rsn.MAP_FULL, 0)], records
+    assert check_journal(list(d.model.journal)) == []
 
 
 def test_relocation_runs_once_per_book_request():

@@ -6,7 +6,7 @@ import cocotb
 import pyuvm
 from cocotb.triggers import RisingEdge
 
-from model.codes import Ev, Msg, Oc, Rsn, Rtype, Side, StateCmd
+from model.codes import Ev, Msg, Oc, OrdType, Rsn, Rtype, Side, StateCmd, Tif
 from model.layouts import JournalRecord, OrderMsg, SessionCfg
 from tb_top import BUILD, PerfTest, wait_sent, write_perf
 from tb_top_auction import CallTest
@@ -295,3 +295,94 @@ class UncrossIcebergRateTest(CallTest):
                     ("uncross_iceberg_journal_fills_late", str(late))], RATES_FILE)
         self.errors.expect(worst <= FILL_BUDGET, f"uncross trade records up to {worst} cycles apart on the journal "
                                                  f"port, gaps {gaps}")
+
+
+@pyuvm.test()
+class RemainderSweepRateTest(PerfTest):
+    """Sweeps that leave a remainder, each on an instrument of its own: bids of 2 lots, one order a level, rested
+    from several sessions, then one sell of 74 from another session. On 32 bids at 31 down to 0: a market IOC, a
+    limit day at 0 whose remainder of 10 rests, a limit IOC at 8 that stops at its limit with a level beyond, and
+    a limit day at 8 that stops there and rests. Then a market IOC and a limit day over seven bids spread over
+    the window, a market IOC over two bids, and market IOCs stopped by self-trade prevention (cancel aggressor)
+    at an order of the aggressor's group behind the last bid filled in its level and at the head of the next
+    level. Fails on any trade record, the last one included, more than 4 cycles after the one before it on the
+    journal port or at the book output, except in the self-trade stops, whose gaps are recorded without a target
+    (a known issue: the stop is found only after the last fill has gone out, so its trade record waits for the
+    cancel)."""
+
+    FIGURE_FILE = RATES_FILE
+    RESTING_PORTS = (0, 1, 2, 3, 4, 5)
+    GROUP_PORT = 6
+    AGGRESSOR_PORT = 7
+    STP_GROUP = 5
+    LOTS = 2
+    QUANTITY = 74
+    RUN = tuple(range(31, -1, -1))
+    SPREAD = (500, 431, 300, 257, 130, 64, 3)
+    TWELVE = tuple(range(31, 19, -1))
+    UNTARGETED = ("stp_stop_in_level", "stp_stop_next_level")
+
+    # (name, instrument, bid prices, prices of the group's bids rested after them, order type, tif, price, fills,
+    # remainder cancel reason or None if it rests)
+    SHAPES = (("market_ioc", 20, RUN, (), OrdType.MARKET, Tif.IOC, 0, 32, Rsn.MARKET_REMAINDER),
+              ("limit_day_rests", 21, RUN, (), OrdType.LIMIT, Tif.DAY, 0, 32, None),
+              ("limit_ioc_at_limit", 22, RUN, (), OrdType.LIMIT, Tif.IOC, 8, 24, Rsn.IOC_REMAINDER),
+              ("limit_day_at_limit", 23, RUN, (), OrdType.LIMIT, Tif.DAY, 8, 24, None),
+              ("spread_market_ioc", 24, SPREAD, (), OrdType.MARKET, Tif.IOC, 0, 7, Rsn.MARKET_REMAINDER),
+              ("spread_limit_day", 25, SPREAD, (), OrdType.LIMIT, Tif.DAY, 0, 7, None),
+              ("two_levels_market_ioc", 26, (31, 30), (), OrdType.MARKET, Tif.IOC, 0, 2, Rsn.MARKET_REMAINDER),
+              ("stp_stop_in_level", 27, TWELVE, (20,), OrdType.MARKET, Tif.IOC, 0, 12, Rsn.STP),
+              ("stp_stop_next_level", 28, TWELVE, (19,), OrdType.MARKET, Tif.IOC, 0, 12, Rsn.STP))
+
+    async def body(self, env):
+        cfg = SessionCfg(stp_group=self.STP_GROUP, stp_action=1)
+        for port in (self.GROUP_PORT, self.AGGRESSOR_PORT):
+            await env.host.session_cfg(port, cfg)
+        await env.join(*self.RESTING_PORTS, self.GROUP_PORT, self.AGGRESSOR_PORT)
+        await self.open_instruments(env, [shape[1] for shape in self.SHAPES])
+        self.watch_fills(env)
+        figures = []
+        for shape in self.SHAPES:
+            figures += await self.remainder_sweep(env, *shape)
+        await self.report(env, figures)
+
+    async def remainder_sweep(self, env, name, instrument, bids, group_bids, ord_type, tif, price, fills, reason):
+        resting = [(self.RESTING_PORTS[level % len(self.RESTING_PORTS)], bid) for level, bid in enumerate(bids)]
+        resting += [(self.GROUP_PORT, bid) for bid in group_bids]
+        for index, (port, bid) in enumerate(resting):
+            env.gateways[port].gap = (0, 0)
+            env.gateways[port].post(OrderMsg(msg_type=Msg.NEW_ORDER, instrument=instrument, side=BUY, price=bid,
+                                             quantity=self.LOTS, clordid=instrument * 1000 + index))
+            await wait_sent(env, (port,))
+        await env.quiesce()
+        journal_start = len(env.jnl.frames)
+        book_start = len(self.book_fills)
+        env.gateways[self.AGGRESSOR_PORT].post(OrderMsg(msg_type=Msg.NEW_ORDER, instrument=instrument, side=SELL,
+                                                        ord_type=ord_type, tif=tif, price=price,
+                                                        quantity=self.QUANTITY, clordid=instrument * 1000 + 999))
+        await wait_sent(env, (self.AGGRESSOR_PORT,))
+        for _ in range(fills * 4):
+            if sum(JournalRecord.from_beats(f.beats).report.rtype == Rtype.JNL_TRADE
+                   for f in env.jnl.frames[journal_start:]) >= fills:
+                break
+            await env.cycles(16)
+        await env.quiesce()
+
+        records = [(JournalRecord.from_beats(f.beats).report, f.first) for f in env.jnl.frames[journal_start:]]
+        trades = [(report, edge) for report, edge in records if report.rtype == Rtype.JNL_TRADE]
+        book = self.book_fills[book_start:]
+        remainder = self.QUANTITY - fills * self.LOTS
+        assert len(trades) == fills and len(book) == fills, (
+            f"{name}: {len(book)} fills out of the book and {len(trades)} trade records, expected {fills}")
+        last = trades[-1][0]
+        assert (last.leaves, last.reason) == (remainder, reason or Rsn.NONE), (
+            f"{name}: last trade record has leaves {last.leaves} and reason {last.reason}, expected {remainder} and "
+            f"{reason or Rsn.NONE}")
+        figures = [(f"remainder_{name}_fills", str(fills))]
+        target = "" if name in self.UNTARGETED else f" target<={FILL_BUDGET}"
+        for where, edges in (("book", book), ("journal", [edge for _, edge in trades])):
+            gaps = [b - a for a, b in zip(edges, edges[1:])]
+            env.log.info("%s %s gaps: %s", name, where, gaps)
+            figures += [(f"remainder_{name}_{where}_cycles_per_fill_worst", f"{max(gaps)}{target}"),
+                        (f"remainder_{name}_{where}_last_fill_cycles", f"{gaps[-1]}{target}")]
+        return figures

@@ -50,7 +50,8 @@ SUITES = {
     ("tb_top_spec2", "default"): ["ReportLatencyTest", "StaleHeartbeatTest", "KillReconnectTest", "TimerRulesTest"],
     ("tb_top_soak", "default"): ["SessionMixRandomTest"],
     ("tb_top_soak", "reduced"): ["SessionMixRandomTest"],
-    ("tb_top_rates", "default"): ["MixedLevelRateTest", "IcebergOnlyLevelRateTest", "UncrossIcebergRateTest"],
+    ("tb_top_rates", "default"): ["MixedLevelRateTest", "IcebergOnlyLevelRateTest", "UncrossIcebergRateTest",
+                                   "RemainderSweepRateTest"],
 }
 
 # Tests that fail today. Each is a known issue of the README, and stays in the

@@ -7,9 +7,14 @@ from cocotb.triggers import FallingEdge
 
 import ame_tb
 from book_model import (
-    BookModel, COMPARED, MSG_CANCEL, MSG_MASS_CANCEL, MSG_NEW_ORDER, MSG_REPLACE, OC_ACCEPTED,
-    OC_CANCELLED, OC_FILL, OC_INPUT, OC_LEVEL, RSN_NONE, s32,
+    BookModel, COMPARED, MSG_CANCEL, MSG_MASS_CANCEL, MSG_NEW_ORDER, MSG_REPLACE, OC_ACCEPTED, OC_AUCTION,
+    OC_CANCELLED, OC_FILL, OC_INPUT, OC_LEVEL, OC_SNAPSHOT, RSN_LEVEL_FULL, RSN_LEVEL_TOTAL, RSN_MAP_FULL,
+    RSN_NONE, s32,
 )
+
+# How a fill's trade record ends, as the sweep marks it (fill_end_e)
+FILL_END_OPEN, FILL_END_SEND, FILL_END_FOLD = 0, 1, 2
+REST_REFUSALS = (RSN_MAP_FULL, RSN_LEVEL_FULL, RSN_LEVEL_TOTAL)
 
 
 def pack(fields, values):
@@ -42,8 +47,8 @@ OUTCOME_FIELDS = [("item", 324), ("md_qty", 32), ("md_price", 32), ("md_side", 1
                   ("md_valid", 1), ("passive_leaves", 32), ("passive_handle", 14),
                   ("passive_session", 3), ("leaves", 32), ("quantity", 32), ("price", 32),
                   ("handle", 14), ("handle_valid", 1), ("clordid", 32), ("side", 1),
-                  ("instrument", 6), ("session", 3), ("last", 1), ("reason", 8),
-                  ("uncross", 1), ("snap_part", 2), ("kind", 4)]
+                  ("instrument", 8), ("session", 3), ("last", 1), ("reason", 8),
+                  ("fill_end", 2), ("uncross", 1), ("snap_part", 2), ("kind", 4)]
 
 
 @dataclass
@@ -174,6 +179,8 @@ class BookEnv:
         self.checked = 0
         self.accept_cycles = []
         self.outcomes = []
+        self.fill_ends = {FILL_END_OPEN: 0, FILL_END_SEND: 0, FILL_END_FOLD: 0}
+        self.last_fills = []
 
     async def start(self):
         dut = self.dut
@@ -199,6 +206,7 @@ class BookEnv:
         if len(expected) != len(got):
             self.errors.append(f"gseq {req.gseq}: {len(got)} outcomes, expected {len(expected)}")
             return
+        self.check_fill_ends(req, got)
         # Quantity conservation, from the outcomes alone
         if not req.is_event and req.msg.msg_type == MSG_NEW_ORDER and got[1]["kind"] == OC_ACCEPTED:
             # Resting orders cancelled by self-trade prevention carry client order ID 0
@@ -206,6 +214,32 @@ class BookEnv:
                        or (o["kind"] == OC_CANCELLED and o["clordid"] == req.msg.clordid))
             if done != req.msg.quantity:
                 self.errors.append(f"gseq {req.gseq}: {done} of {req.msg.quantity} accounted for")
+
+    def check_fill_ends(self, req, got):
+        """Each fill of a sweep tells how its trade record ends. One marked to fold carries the reason of the
+        cancel of its aggressor's remainder, which must be the next outcome that takes a record, and one marked
+        to send must not be followed by a cancel that folds into it. Only a fill marked to fold has a reason."""
+        fills = [(index, o) for index, o in enumerate(got) if o["kind"] == OC_FILL and not o["uncross"]]
+        for index, fill in fills:
+            after = next((o for o in got[index + 1:] if o["kind"] not in (OC_LEVEL, OC_AUCTION, OC_SNAPSHOT)),
+                         None)
+            ident = ("session", "clordid", "handle_valid", "handle")
+            folds = (after is not None and after["kind"] == OC_CANCELLED and after["reason"] not in REST_REFUSALS
+                     and all(after[name] == fill[name] for name in ident))
+            end = fill["fill_end"]
+            self.fill_ends[end] = self.fill_ends.get(end, 0) + 1
+            if end == FILL_END_FOLD and not (folds and after["reason"] == fill["reason"]):
+                self.errors.append(f"gseq {req.gseq} outcome {index}: fill marked to fold with reason "
+                                   f"{fill['reason']}, followed by {after}")
+            elif end == FILL_END_SEND and folds:
+                self.errors.append(f"gseq {req.gseq} outcome {index}: fill marked to send, followed by the "
+                                   f"remainder cancel that folds into it")
+            elif end not in (FILL_END_OPEN, FILL_END_SEND, FILL_END_FOLD):
+                self.errors.append(f"gseq {req.gseq} outcome {index}: fill end {end}")
+            if end != FILL_END_FOLD and fill["reason"] != RSN_NONE:
+                self.errors.append(f"gseq {req.gseq} outcome {index}: fill carries reason {fill['reason']}")
+        if fills:
+            self.last_fills.append((req.gseq, fills[-1][1]["fill_end"], fills[-1][1]["reason"]))
 
     async def run(self, reqs, in_prob=1.0, out_prob=1.0, idle_limit=400):
         """Drive requests, check every outcome against the model, return per-request cycles."""

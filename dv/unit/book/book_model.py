@@ -61,7 +61,7 @@ COMPARED = {
                   "quantity", "leaves", "md_valid", "md_side", "md_price", "md_qty"),
     OC_LEVEL: ("session", "instrument", "side", "handle", "price", "quantity", "md_valid",
                "md_side", "md_price", "md_qty"),
-    OC_MASS_DONE: ("reason", "session", "quantity"),
+    OC_MASS_DONE: ("reason", "session", "quantity", "clordid", "instrument", "side"),
     OC_SESSION: ("session", "item"),
     OC_STATE: ("instrument", "quantity", "price"),
     OC_SNAPSHOT: ("snap_part", "instrument", "side", "price", "quantity"),
@@ -217,7 +217,7 @@ class BookModel:
             msg = req.msg
             self.mass_cancel(req.port, RSN_MASS_CANCEL, out,
                              msg.instrument if msg.mc_instr_filter else None,
-                             msg.side if msg.mc_side_filter else None)
+                             msg.side if msg.mc_side_filter else None, msg=msg)
         else:
             out.append(self.order_reject(req.msg, req.port, RSN_NOT_SUPPORTED))
         for record in out:
@@ -227,7 +227,7 @@ class BookModel:
 
     @staticmethod
     def order_reject(msg, port, reason):
-        return dict(kind=OC_REJECTED, reason=reason, session=port, instrument=msg.instrument & 63,
+        return dict(kind=OC_REJECTED, reason=reason, session=port, instrument=msg.instrument,
                     side=msg.side, clordid=msg.clordid, handle_valid=0,
                     price=s32(msg.price), quantity=msg.quantity)
 
@@ -522,7 +522,9 @@ class BookModel:
             return
         out.append(self.cancel_record(self.orders[handle], RSN_USER_CANCEL, msg.orig))
 
-    def mass_cancel(self, session, reason, out, instrument=None, side=None):
+    def mass_cancel(self, session, reason, out, instrument=None, side=None, msg=None):
+        """The cancels in handle order, then the done report, which repeats the client order ID, instrument and
+        side of a mass cancel message and has them zero after a session event."""
         count = 0
         for handle in sorted(self.orders):
             order = self.orders[handle]
@@ -534,7 +536,9 @@ class BookModel:
                 continue
             out.append(self.cancel_record(order, reason, 0))
             count += 1
-        out.append(dict(kind=OC_MASS_DONE, reason=reason, session=session, quantity=count))
+        out.append(dict(kind=OC_MASS_DONE, reason=reason, session=session, quantity=count,
+                        clordid=msg.clordid if msg else 0, instrument=msg.instrument if msg else 0,
+                        side=msg.side if msg else 0))
 
     def event(self, req, out):
         code = req.code
@@ -585,7 +589,7 @@ class BookModel:
     def command(self, req, out):
         code, instrument, arg = req.code, req.instrument, req.arg
         reject = dict(kind=OC_REJECTED, reason=RSN_BAD_COMMAND, session=0,
-                      instrument=instrument & 63, compare=COMMAND_REJECT)
+                      instrument=instrument, compare=COMMAND_REJECT)
         if instrument >= 64:
             out.append(reject)
             return

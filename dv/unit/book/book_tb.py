@@ -977,3 +977,63 @@ async def test_front_hazards(dut):
     missing = {"own remove", "own find again", "cache again", "last price",
                "interruption"} - set(counts)
     assert not missing, f"not exercised: {sorted(missing)}"
+
+
+@cocotb.test()
+async def test_last_fill_marks(dut):
+    """The sweep marks the last fill of a sweep that leaves a remainder from its own registers: with the reason
+    of the remainder cancel that folds into it (market IOC, limit IOC at its limit), or to send at once (limit
+    day whose remainder rests, and orders filled whole). Every fill is checked against what follows it."""
+    from book_env import FILL_END_FOLD, FILL_END_SEND
+    from book_model import RSN_IOC_REMAINDER, RSN_MARKET_REMAINDER
+    env = await setup(dut, "last-fill", instruments=(7,))
+    s = env.stream
+    bids = lambda: [s.new(1 + level % 3, 7, BUY, 31 - level, 2) for level in range(8)]
+    want = []
+    await env.run(bids())
+    await env.run([s.new(5, 7, SELL, 0, 20, ord_type=ORD_MARKET, tif=TIF_IOC)])
+    want.append((FILL_END_FOLD, RSN_MARKET_REMAINDER))
+    await env.run(bids())
+    await env.run([s.new(5, 7, SELL, 24, 20)])
+    want.append((FILL_END_SEND, 0))
+    await env.run([s.new(4, 7, BUY, 24, 4)])
+    want.append((FILL_END_SEND, 0))
+    await env.run(bids())
+    await env.run([s.new(5, 7, SELL, 28, 20, tif=TIF_IOC)])
+    want.append((FILL_END_FOLD, RSN_IOC_REMAINDER))
+    await env.run([s.new(5, 7, SELL, 26, 3)])
+    want.append((FILL_END_SEND, 0))
+    got = [(end, reason) for _, end, reason in env.last_fills]
+    assert got == want, f"last fills marked {got}, expected {want}"
+    dut._log.info("fills marked open, send, fold: %s", env.fill_ends)
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_wide_instrument_fields(dut):
+    """Instrument fields above 63 are repeated whole: the session stage's rejects of a new order, a cancel and
+    a filtered mass cancel, the mass-cancel-done of a mass cancel without the filter (with its client order ID
+    and side), and the reject of an instrument command. A session event's mass-cancel-done has them zero."""
+    from book_env import OrderMsg, Req
+    from book_model import MSG_MASS_CANCEL
+    env = await setup(dut, "wide-instrument", instruments=(3,))
+    s = env.stream
+
+    def mass(port, instrument, side, clordid, instr_filter, verdict=0):
+        msg = OrderMsg(MSG_MASS_CANCEL, instrument, side, 0, 0, clordid, mc_instr_filter=instr_filter)
+        return Req(s._next(), port, msg=msg, verdict=verdict)
+
+    await env.run([
+        s.new(1, 64, BUY, 100, 1, verdict=RSN_BAD_FIELD),
+        s.new(1, 200, SELL, 100, 1, verdict=RSN_BAD_FIELD),
+        s.cancel(1, 5, instrument=64, verdict=RSN_BAD_FIELD),
+        mass(1, 200, 0, 0x51, 1, verdict=RSN_BAD_FIELD),
+        s.new(2, 3, BUY, 100, 4),
+        s.new(2, 3, SELL, 120, 4),
+        mass(2, 200, 1, 0x52, 0),
+        s.event(CMD_INSTR_STATE, instrument=255, arg=STATE_HALT),
+        s.event(CMD_INSTR_STATE, instrument=64, arg=STATE_OPEN),
+        s.new(3, 3, BUY, 100, 4),
+        s.event(EV_PORT_DOWN, port=3, mass_cancel=1, cancel_reason=RSN_DISCONNECT),
+    ])
+    env.assert_clean()

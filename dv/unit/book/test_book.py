@@ -16,7 +16,7 @@ ENGINE = ["ame_pkg", "ame_match_chan", "ame_match_free", "ame_match_entry", "ame
           "ame_match", "ame_ram_sp", "ame_init_counter", "ame_trading_ctrl", "ame_book"]
 STANDINS = [HERE / "standins" / f"{name}.sv"
             for name in ("ame_order_map", "ame_order_store", "ame_level_index")]
-TESTS = 22
+TESTS = 24
 
 # Client order IDs from here up find no room in the stand-in map
 REFUSED = 0x7FFF0000

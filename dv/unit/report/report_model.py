@@ -5,12 +5,13 @@ from dataclasses import dataclass, field, replace
 from model.codes import MASK32, WIRE_NO_HANDLE, Ev, Md, Oc, Rsn, Rtype
 
 SNAP_BEGIN, SNAP_LEVEL, SNAP_END = 1, 2, 3
+FILL_END_OPEN, FILL_END_SEND, FILL_END_FOLD = 0, 1, 2
 from model.layouts import EventMsg, MdMsg, Report, to_beats
 
 # outcome_t fields, most significant first, as declared in ame_pkg
 OUTCOME_FIELDS = (
-    ("kind", 4), ("snap_part", 2), ("uncross", 1), ("reason", 8), ("last", 1), ("session", 3), ("instrument", 6),
-    ("side", 1),
+    ("kind", 4), ("snap_part", 2), ("uncross", 1), ("fill_end", 2), ("reason", 8), ("last", 1), ("session", 3),
+    ("instrument", 8), ("side", 1),
     ("clordid", 32), ("handle_valid", 1), ("handle", 14), ("price", 32), ("quantity", 32),
     ("leaves", 32), ("passive_session", 3), ("passive_handle", 14), ("passive_leaves", 32),
     ("md_valid", 1), ("md_side", 1), ("md_price", 32), ("md_qty", 32),
@@ -25,6 +26,7 @@ class Outcome:
     kind: int = Oc.INPUT
     snap_part: int = 0
     uncross: int = 0
+    fill_end: int = 0  # FILL_END_OPEN, FILL_END_SEND or FILL_END_FOLD
     reason: int = 0
     last: int = 0
     session: int = 0
@@ -89,10 +91,15 @@ def md_entry(word, seq):
     return MdMsg.unpack(beat0 | beat1 << 64)
 
 
+# Remainder cancels that the book decides when it tries to rest, after the last trade record has gone
+REST_REFUSALS = (Rsn.MAP_FULL, Rsn.LEVEL_FULL, Rsn.LEVEL_TOTAL)
+
+
 def folds(previous, o):
-    """Whether o is the cancel of the aggressor remainder of the trade just before it."""
+    """Whether o is the cancel of the aggressor remainder of the trade just before it, other than a rest
+    refusal."""
     return (previous is not None and previous.kind == Oc.FILL and not previous.uncross
-            and o.kind == Oc.CANCELLED
+            and o.kind == Oc.CANCELLED and o.reason not in REST_REFUSALS
             and (o.session, o.clordid, o.handle_valid, o.handle) ==
             (previous.session, previous.clordid, previous.handle_valid, previous.handle))
 
@@ -131,6 +138,10 @@ def expected_streams(outcomes):
         journal = None
         md = []
         folded = folds(previous, o)
+        if previous is not None and previous.kind == Oc.FILL and previous.fill_end == FILL_END_FOLD:
+            assert folded and o.reason == previous.reason, "a fill marked to fold is not followed by its cancel"
+        if previous is not None and previous.kind == Oc.FILL and previous.fill_end == FILL_END_SEND:
+            assert not folded, "a fill marked to send is followed by a cancel that folds"
         previous = o
 
         if o.kind == Oc.INPUT:
@@ -143,7 +154,8 @@ def expected_streams(outcomes):
             if not (o.kind == Oc.REJECTED and item_is_event):
                 reports[o.session] = (rec, False)
             if folded:
-                # Beat 0 bits 47:40 of the trade record take the cancel's reason
+                # Beat 0 bits 47:40 of the trade record take the cancel's reason, which a fill marked to
+                # fold already carries
                 exp.journal[-1][0] |= o.reason << 40
                 exp.folds += 1
             else:
@@ -184,7 +196,9 @@ def expected_streams(outcomes):
                 reports[o.passive_session] = (pas, False)
             match = (match + 1) & MASK32
             exp.fills += 1
-            journal = Report(rtype=Rtype.JNL_TRADE, reason=Rsn.NONE, instrument=o.instrument,
+            journal = Report(rtype=Rtype.JNL_TRADE,
+                             reason=o.reason if o.fill_end == FILL_END_FOLD and not o.uncross else Rsn.NONE,
+                             instrument=o.instrument,
                              side=o.side, aggressor=aggressor, session=o.session, clordid=clordid,
                              handle=o.passive_handle, other_session=o.passive_session,
                              price=o.price, quantity=o.quantity, leaves=o.leaves,

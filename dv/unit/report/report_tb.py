@@ -9,7 +9,8 @@ import ame_tb
 from model.codes import Ev, InstrState, Md, Oc, Rsn, Rtype, StateCmd
 from model.layouts import EventMsg, MdMsg, Report
 from model.codes import MASK32
-from report_model import SNAP_BEGIN, SNAP_END, SNAP_LEVEL, Outcome, expected_streams, md_entry
+from report_model import (FILL_END_FOLD, FILL_END_OPEN, FILL_END_SEND, REST_REFUSALS, SNAP_BEGIN, SNAP_END,
+                          SNAP_LEVEL, Outcome, expected_streams, md_entry)
 
 NUM_PORTS = 8
 SESSION_CODES = (Ev.PORT_UP, Ev.PORT_DOWN, Ev.PORT_DEAD, Ev.SLOW_CONSUMER, Ev.CMD_KILL_SESSION,
@@ -23,7 +24,7 @@ SNAPSHOT = os.environ.get("AME_FEAT_SNAPSHOT", "1") == "1"
 ALL_KINDS = (REPORT_KINDS + (Oc.INPUT, Oc.STATE, Oc.LEVEL) + ((Oc.AUCTION,) if AUCTION else ()) +
              ((Oc.SNAPSHOT,) if SNAPSHOT else ()))
 REMAINDER_REASONS = (Rsn.IOC_REMAINDER, Rsn.MARKET_REMAINDER, Rsn.BAND_BREACH, Rsn.STP,
-                     Rsn.MAP_FULL, Rsn.LEVEL_FULL)
+                     Rsn.MAP_FULL, Rsn.LEVEL_FULL, Rsn.LEVEL_TOTAL, Rsn.STORE_FULL)
 
 
 class Stream:
@@ -56,7 +57,9 @@ class Stream:
 
     def matching(self, port, clordid):
         """Fills and self-trade cancels of one aggressor, then its remainder. A remainder cancel
-        right after a fill is folded into that fill's trade record."""
+        right after a fill is folded into that fill's trade record, unless it is a rest refusal. Each
+        fill is marked as the book engine may mark it: open, to send when nothing folds into it, or to
+        fold with the reason of the cancel that comes next."""
         r = self.rng
         body = []
         aggressor = dict(session=port, clordid=clordid, handle_valid=self.field(1), handle=self.field(14))
@@ -69,12 +72,21 @@ class Stream:
             else:
                 left = self.field(31) + 1
                 body.append(self.outcome(Oc.FILL, passive_session=r.choice([port, r.randrange(NUM_PORTS)]),
-                                         leaves=left, **aggressor))
+                                         leaves=left, fill_end=r.choice((FILL_END_OPEN, FILL_END_SEND)),
+                                         **aggressor))
         if r.random() < 0.4:
-            body.append(self.outcome(Oc.LEVEL, session=port, md_valid=1))
+            end = self.outcome(Oc.LEVEL, session=port, md_valid=1)
         else:
-            body.append(self.outcome(Oc.CANCELLED, leaves=0, quantity=left,
-                                     reason=r.choice(REMAINDER_REASONS), **aggressor))
+            end = self.outcome(Oc.CANCELLED, leaves=0, quantity=left, reason=r.choice(REMAINDER_REASONS),
+                               **aggressor)
+        if body and body[-1].kind == Oc.FILL:
+            last = body[-1]
+            if end.kind == Oc.CANCELLED and end.reason not in REST_REFUSALS:
+                last.fill_end = r.choice((FILL_END_OPEN, FILL_END_FOLD))
+                last.reason = end.reason if last.fill_end == FILL_END_FOLD else last.reason
+            else:
+                last.fill_end = r.choice((FILL_END_OPEN, FILL_END_SEND))
+        body.append(end)
         if r.random() < 0.2:
             body.append(self.outcome(Oc.STATE, session=0, md_valid=0,
                                      quantity=InstrState.VOLATILITY))
@@ -117,7 +129,8 @@ class Stream:
             head = self.outcome(Oc.INPUT, is_event=0, port=port, gseq=self.gseq)
             shape = r.randrange(8)
             if shape == 0:
-                body.append(self.outcome(Oc.REJECTED, session=port, md_valid=0))
+                # The session stage repeats any instrument field
+                body.append(self.outcome(Oc.REJECTED, session=port, md_valid=0, instrument=self.field(8)))
             elif shape == 1:
                 clordid = self.field(32)
                 body.append(self.outcome(Oc.ACCEPTED, session=port, clordid=clordid, md_valid=0))
@@ -142,7 +155,7 @@ class Stream:
                 for _ in range(r.randrange(4)):
                     body.append(self.outcome(Oc.CANCELLED, session=port, clordid=0,
                                              reason=Rsn.MASS_CANCEL))
-                body.append(self.outcome(Oc.MASS_DONE, session=port, md_valid=0))
+                body.append(self.outcome(Oc.MASS_DONE, session=port, md_valid=0, instrument=self.field(8)))
             else:
                 body.append(self.outcome(Oc.REJECTED, session=port, md_valid=0,
                                          reason=Rsn.UNKNOWN_ORDER))
@@ -169,7 +182,7 @@ class Stream:
                     body.append(self.outcome(Oc.STATE, session=0, md_valid=0))
                 else:
                     body.append(self.outcome(Oc.REJECTED, session=0, md_valid=0,
-                                             reason=Rsn.BAD_COMMAND))
+                                             reason=Rsn.BAD_COMMAND, instrument=self.field(8)))
             elif code == Ev.CMD_KILL_INSTR:
                 for _ in range(r.randrange(4)):
                     body.append(self.outcome(Oc.CANCELLED, session=r.randrange(NUM_PORTS),
@@ -215,18 +228,22 @@ class Harness:
         self.md_seq = 1
         await ame_tb.start(dut)
 
-    async def run(self, outcomes, rng, in_rate, jnl_rate, md_rate, idle_after=40, jnl_pattern=None):
+    async def run(self, outcomes, rng, in_rate, jnl_rate, md_rate, idle_after=40, jnl_pattern=None, gaps=None):
         """Drive outcomes, collect every output, and return what was seen. jnl_pattern, when given, is
-        called with the cycle number and returns whether the journal port is ready."""
+        called with the cycle number and returns whether the journal port is ready. gaps, when given, holds
+        for each outcome the idle cycles between the one before it being taken and its offer."""
         dut = self.dut
         index = 0
         cycle = 0
         idle = 0
+        wait = 0
         seen = new_seen()
         valid = False
         while idle < idle_after:
             await FallingEdge(dut.clk_i)
-            if not valid and index < len(outcomes) and rng.random() < in_rate:
+            if wait:
+                wait -= 1
+            elif not valid and index < len(outcomes) and rng.random() < in_rate:
                 valid = True
                 dut.in_i.value = outcomes[index].pack()
             dut.in_valid_i.value = int(valid)
@@ -243,6 +260,8 @@ class Harness:
                 index += 1
                 valid = False
                 busy = True
+                if gaps and index < len(outcomes):
+                    wait = gaps[index]
 
             reports = {}
             for port in range(NUM_PORTS):
@@ -350,7 +369,9 @@ async def random_streams(dut):
         seen = await harness.run(part, rng, in_rate, jnl_rate, md_rate)
         merge_seen(seen_all, seen)
     exp = compare(outcomes, seen_all)
-    assert exp.folds > 10, f"only {exp.folds} remainder cancels folded into trade records"
+    assert exp.folds > 8, f"only {exp.folds} remainder cancels folded into trade records"
+    marked = sum(o.kind == Oc.FILL and o.fill_end == FILL_END_FOLD for o in outcomes)
+    assert 3 <= marked < exp.folds, f"{marked} of {exp.folds} folds marked on their fill"
     kinds = {o.kind for o in outcomes}
     assert set(ALL_KINDS) <= kinds
     self_fills = sum(1 for o in outcomes if o.kind == Oc.FILL and o.session == o.passive_session)
@@ -398,10 +419,22 @@ async def directed_kinds(dut):
                 quantity=3, leaves=3),
         Outcome(kind=Oc.LEVEL, session=5, instrument=1, handle_valid=1, handle=20, price=10,
                 quantity=3, md_valid=1, md_side=0, md_price=10, md_qty=3, last=1),
+        # Instrument fields above 63: a reject and a mass-cancel-done repeat the message's, and a refused
+        # command its own
+        Outcome(kind=Oc.INPUT, is_event=0, port=2, gseq=6, payload=6),
+        Outcome(kind=Oc.REJECTED, session=2, instrument=64, side=0, clordid=1, reason=Rsn.BAD_FIELD, price=100,
+                quantity=1, last=1),
+        Outcome(kind=Oc.INPUT, is_event=0, port=2, gseq=7, payload=7),
+        Outcome(kind=Oc.MASS_DONE, session=2, instrument=200, side=1, clordid=0x77, quantity=0, last=1),
+        Outcome(kind=Oc.INPUT, is_event=1, port=0, gseq=8, payload=cmd),
+        Outcome(kind=Oc.REJECTED, session=0, instrument=255, reason=Rsn.BAD_COMMAND, last=1),
     ]
     seen = await harness.run(outcomes, rng, 1.0, 1.0, 1.0)
     exp = compare(outcomes, seen)
-    assert [sorted(g) for g in exp.reports] == [[5], [5], [2, 5], [5], [5]]
+    assert [sorted(g) for g in exp.reports] == [[5], [5], [2, 5], [5], [5], [2], [2]]
+    assert [exp.reports[n][2][0].instrument for n in (5, 6)] == [64, 200]
+    instruments = [Report.unpack(rec[0]).instrument for rec in seen["journal"][-6:]]
+    assert instruments == [0, 64, 0, 200, 0, 255], instruments
     assert exp.reports[0][5][1], "port-up report must carry reopen"
     assert exp.reports[2][5][0].match_or_leaves2 == 1 and exp.reports[2][2][0].match_or_leaves2 == 1
     assert [m.mtype for m in exp.md] == [2, 1, 2, 1, 3, 1]
@@ -513,20 +546,29 @@ async def journal_held(dut):
                   taken_while_held, len(outcomes), len(exp.reports), len(exp.md))
 
 
-def fold_outcomes():
+FOLD_REASONS = (Rsn.IOC_REMAINDER, Rsn.MARKET_REMAINDER, Rsn.MAP_FULL, Rsn.LEVEL_FULL, Rsn.LEVEL_TOTAL,
+                Rsn.STORE_FULL, Rsn.STP, Rsn.BAND_BREACH)
+
+
+def fold_outcomes(marked=False):
     """Limit IOCs with one fill and a remainder cancel for each remainder reason, and the cases that
-    keep a cancel's own record."""
+    keep a cancel's own record. Marked, each fill says what the book engine knows of its end: a fill
+    before a cancel that folds carries the cancel's reason, and one before a rest refusal is sent as it
+    is."""
     outcomes = []
     gseq = 0
-    for reason in (Rsn.IOC_REMAINDER, Rsn.MARKET_REMAINDER, Rsn.MAP_FULL, Rsn.LEVEL_FULL,
-                   Rsn.LEVEL_TOTAL, Rsn.STORE_FULL, Rsn.STP, Rsn.BAND_BREACH):
+    for reason in FOLD_REASONS:
         gseq += 1
         order = dict(session=4, instrument=2, side=0, clordid=0x900 + gseq, handle_valid=1, handle=40 + gseq)
+        mark = {}
+        if marked:
+            mark = dict(fill_end=FILL_END_SEND) if reason in REST_REFUSALS else dict(fill_end=FILL_END_FOLD,
+                                                                                       reason=reason)
         outcomes += [
             Outcome(kind=Oc.INPUT, is_event=0, port=4, gseq=gseq, payload=gseq),
             Outcome(kind=Oc.ACCEPTED, price=100, quantity=10, leaves=10, **order),
             Outcome(kind=Oc.FILL, price=100, quantity=3, leaves=7, passive_session=1, passive_handle=9,
-                    passive_leaves=0, md_valid=1, md_side=1, md_price=100, md_qty=0, **order),
+                    passive_leaves=0, md_valid=1, md_side=1, md_price=100, md_qty=0, **mark, **order),
             Outcome(kind=Oc.CANCELLED, reason=reason, price=100, quantity=7, leaves=0, last=1, **order),
         ]
     order = dict(session=4, instrument=2, side=0, clordid=0x990, handle_valid=1, handle=90)
@@ -551,7 +593,7 @@ def fold_outcomes():
         Outcome(kind=Oc.INPUT, is_event=0, port=4, gseq=23, payload=23),
         Outcome(kind=Oc.ACCEPTED, price=100, quantity=10, leaves=10, **order),
         Outcome(kind=Oc.FILL, price=100, quantity=3, leaves=7, passive_session=1, passive_handle=9,
-                passive_leaves=0, **order),
+                passive_leaves=0, **(dict(fill_end=FILL_END_SEND) if marked else {}), **order),
         Outcome(kind=Oc.LEVEL, session=4, instrument=2, md_valid=1, md_side=0, md_price=100, md_qty=7,
                 last=1),
     ]
@@ -561,33 +603,108 @@ def fold_outcomes():
 @cocotb.test()
 async def remainder_fold(dut):
     """The cancel of an aggressor's remainder right after its trade writes no record: the trade record
-    carries its reason, and its report waits for the trade record."""
+    carries its reason, and its report waits for the trade record. A rest refusal keeps its own record.
+    The same holds whether the fills are marked by what the engine knows or left open."""
     harness = Harness(dut)
     rng = ame_tb.rng("report-fold")
     await harness.reset()
-    outcomes = fold_outcomes()
     seen_all = new_seen()
-    for in_rate, jnl_rate, md_rate in ((1.0, 1.0, 1.0), (0.5, 0.3, 0.6)):
-        seen = await harness.run(outcomes, rng, in_rate, jnl_rate, md_rate)
-        types = [Report.unpack(rec[0]).rtype for rec in seen["journal"]]
-        ioc = types[:24]
-        assert ioc == [Rtype.JNL_INPUT_MSG, Rtype.ACCEPTED, Rtype.JNL_TRADE] * 8, ioc
-        assert sum(len(rec) for rec in seen["journal"][:3]) == 14, "an IOC with one fill is not 14 beats"
-        reasons = [Report.unpack(rec[0]).reason for rec in seen["journal"][2:24:3]]
-        assert reasons == [Rsn.IOC_REMAINDER, Rsn.MARKET_REMAINDER, Rsn.MAP_FULL, Rsn.LEVEL_FULL,
-                           Rsn.LEVEL_TOTAL, Rsn.STORE_FULL, Rsn.STP, Rsn.BAND_BREACH], reasons
-        assert types[24:] == [Rtype.JNL_INPUT_MSG, Rtype.ACCEPTED, Rtype.JNL_TRADE, Rtype.CANCELLED,
-                              Rtype.CANCELLED, Rtype.JNL_INPUT_MSG, Rtype.ACCEPTED, Rtype.JNL_TRADE,
-                              Rtype.JNL_INPUT_MSG, Rtype.CANCELLED, Rtype.JNL_INPUT_MSG, Rtype.ACCEPTED,
-                              Rtype.JNL_TRADE], types[24:]
-        assert all(Report.unpack(rec[0]).reason == 0 for rec in seen["journal"][24:]
-                   if Report.unpack(rec[0]).rtype == Rtype.JNL_TRADE)
-        cancels = [Report.unpack(g[4][0]) for g in seen["reports"] if 4 in g
-                   and Report.unpack(g[4][0]).rtype == Rtype.CANCELLED]
-        assert len(cancels) == 8 + 3, f"{len(cancels)} cancel reports"
+    driven = []
+    folding = [reason for reason in FOLD_REASONS if reason not in REST_REFUSALS]
+    for marked in (False, True):
+        outcomes = fold_outcomes(marked)
+        for in_rate, jnl_rate, md_rate in ((1.0, 1.0, 1.0), (0.5, 0.3, 0.6)):
+            seen = await harness.run(outcomes, rng, in_rate, jnl_rate, md_rate)
+            records = [Report.unpack(rec[0]) for rec in seen["journal"]]
+            ioc = []
+            for reason in FOLD_REASONS:
+                ioc += [Rtype.JNL_INPUT_MSG, Rtype.ACCEPTED, Rtype.JNL_TRADE]
+                if reason in REST_REFUSALS:
+                    ioc.append(Rtype.CANCELLED)
+            count = len(ioc)
+            assert [r.rtype for r in records[:count]] == ioc, [r.rtype for r in records[:count]]
+            assert sum(len(rec) for rec in seen["journal"][:3]) == 14, "an IOC with one fill is not 14 beats"
+            reasons = [r.reason for r in records[:count] if r.rtype == Rtype.JNL_TRADE]
+            assert reasons == [reason if reason not in REST_REFUSALS else 0 for reason in FOLD_REASONS], reasons
+            refusals = [r.reason for r in records[:count] if r.rtype == Rtype.CANCELLED]
+            assert refusals == list(REST_REFUSALS), refusals
+            assert [r.rtype for r in records[count:]] == [
+                Rtype.JNL_INPUT_MSG, Rtype.ACCEPTED, Rtype.JNL_TRADE, Rtype.CANCELLED, Rtype.CANCELLED,
+                Rtype.JNL_INPUT_MSG, Rtype.ACCEPTED, Rtype.JNL_TRADE, Rtype.JNL_INPUT_MSG, Rtype.CANCELLED,
+                Rtype.JNL_INPUT_MSG, Rtype.ACCEPTED, Rtype.JNL_TRADE], [r.rtype for r in records[count:]]
+            assert all(r.reason == 0 for r in records[count:] if r.rtype == Rtype.JNL_TRADE)
+            cancels = [Report.unpack(g[4][0]) for g in seen["reports"] if 4 in g
+                       and Report.unpack(g[4][0]).rtype == Rtype.CANCELLED]
+            assert len(cancels) == 8 + 3, f"{len(cancels)} cancel reports"
+            merge_seen(seen_all, seen)
+            driven += outcomes
+    exp = compare(driven, seen_all)
+    assert exp.folds == 4 * len(folding)
+
+
+def sweep_end_outcomes(end, gseq):
+    """A new order's accept and eight fills, one every 4 cycles as the sweep sends them, then its end: a
+    remainder cancel that folds into the last fill (fold), a level update of a remainder that rests,
+    which the rest engine sends 9 cycles after the last fill (rest), or a rest refusal that comes as late
+    (refusal). The last fill is marked as the sweep marks it, or left open (open_fold, open_rest)."""
+    order = dict(session=3, instrument=5, side=1, clordid=0x700 + gseq, handle_valid=1, handle=60 + gseq)
+    outcomes = [Outcome(kind=Oc.INPUT, is_event=0, port=3, gseq=gseq, payload=gseq),
+                Outcome(kind=Oc.ACCEPTED, price=30, quantity=20, leaves=20, **order)]
+    gaps = [0, 0]
+    for fill in range(8):
+        outcomes.append(Outcome(kind=Oc.FILL, price=30 - fill, quantity=2, leaves=20 - 2 * (fill + 1),
+                                passive_session=fill % 3, passive_handle=fill, passive_leaves=0, md_valid=1,
+                                md_side=0, md_price=30 - fill, md_qty=0, **order))
+        gaps.append(0 if fill == 0 else 3)
+    last = outcomes[-1]
+    if end in ("fold", "open_fold"):
+        if end == "fold":
+            last.fill_end, last.reason = FILL_END_FOLD, Rsn.MARKET_REMAINDER
+        outcomes.append(Outcome(kind=Oc.CANCELLED, reason=Rsn.MARKET_REMAINDER, price=0, quantity=4, leaves=0,
+                                last=1, **order))
+        gaps.append(0)
+    elif end == "refusal":
+        last.fill_end = FILL_END_SEND
+        outcomes.append(Outcome(kind=Oc.CANCELLED, reason=Rsn.MAP_FULL, price=30, quantity=4, leaves=0, last=1,
+                                **order))
+        gaps.append(8)
+    else:
+        if end == "rest":
+            last.fill_end = FILL_END_SEND
+        outcomes.append(Outcome(kind=Oc.LEVEL, price=30, quantity=4, leaves=4, md_valid=1, md_side=1,
+                                md_price=30, md_qty=4, last=1, **order))
+        gaps.append(8)
+    return outcomes, gaps
+
+
+@cocotb.test()
+async def last_fill_pace(dut):
+    """With every output ready, the trade records of a sweep leave 4 cycles apart on the journal port, the
+    last one included, when the sweep marks its last fill: folded into by the remainder cancel that
+    follows at once, or sent at once before a rest or a rest refusal that comes later. Left open, the last
+    record waits for the next outcome, 5 cycles after the one before it for a cancel and 9 for a rest."""
+    harness = Harness(dut)
+    rng = ame_tb.rng("report-last-fill")
+    await harness.reset()
+    seen_all = new_seen()
+    driven = []
+    worst = {}
+    for gseq, end in enumerate(("fold", "rest", "refusal", "open_fold", "open_rest"), 1):
+        outcomes, gaps = sweep_end_outcomes(end, gseq)
+        seen = await harness.run(outcomes, rng, 1.0, 1.0, 1.0, gaps=gaps)
+        trades = [cycle for rec, cycle in zip(seen["journal"], seen["journal_cycles"])
+                  if Report.unpack(rec[0]).rtype == Rtype.JNL_TRADE]
+        assert len(trades) == 8, f"{end}: {len(trades)} trade records"
+        spacing = [b - a for a, b in zip(trades, trades[1:])]
+        worst[end] = spacing[-1]
+        dut._log.info("%s: trade records %s cycles apart", end, spacing)
+        assert max(spacing[:-1]) == 4, f"{end}: further fills {spacing[:-1]} cycles apart"
         merge_seen(seen_all, seen)
-    exp = compare(outcomes * 2, seen_all)
-    assert exp.folds == 16
+        driven += outcomes
+    assert (worst["fold"], worst["rest"], worst["refusal"]) == (4, 4, 4), worst
+    assert worst["open_fold"] > 4 and worst["open_rest"] > 4, worst
+    exp = compare(driven, seen_all)
+    assert exp.folds == 2
 
 
 @cocotb.test()

@@ -11,7 +11,7 @@ def test_report():
         "ame_report",
         ame_sim.rtl(*SOURCES),
         parameters={"FeatAuction": 1, "FeatSnapshot": 1},
-        expect_tests=8,
+        expect_tests=9,
     )
 
 
