@@ -159,7 +159,7 @@ engine's output and on the journal port, and the worse of the two is given.
 | Storage of the state that sizes a partition | at most 3 Mbit | 3,075,337 bits (2.933 Mbit) | yes | `make synth` (its storage step, `syn/storage_report.py`) |
 | Message buffers (ingress, egress, output FIFOs) | | 573,670 bits (0.547 Mbit) | | the same |
 | All memory bits | | 3,652,788 bits (3.484 Mbit) | | the same |
-| Line and branch coverage, cover points | at least 90 % | 99.6 % of lines, 97.8 % of branches, 66 of 66 cover points | yes | `make coverage` |
+| Line and branch coverage, cover points | at least 90 % | 99.6 % of lines, 97.9 % of branches, 69 of 69 cover points | yes | `make coverage` |
 | Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason | 73 of 73 killed, none waived | yes | `make mutants` |
 
 The grand total of memory bits is above 3 Mbit because the message buffers
