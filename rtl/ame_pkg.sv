@@ -543,11 +543,21 @@ package ame_pkg;
     SNAP_END   = 2'd3
   } snap_part_e;
 
+  // How a fill's trade record ends, as the engine knows it when the fill
+  // goes out
+  typedef enum logic [1:0] {
+    FILL_END_OPEN = 2'd0,  // not known: the next outcome shows whether a cancel folds in
+    FILL_END_SEND = 2'd1,  // no cancel folds into this record
+    FILL_END_FOLD = 2'd2   // the aggressor's remainder cancel comes next and folds in,
+                           // with the reason the fill carries
+  } fill_end_e;
+
   typedef struct packed {
     outcome_kind_e kind;
     snap_part_e    snap_part;       // OC_SNAPSHOT
     logic          uncross;         // OC_FILL of the auction uncross
-    reason_e       reason;
+    fill_end_e     fill_end;        // OC_FILL
+    reason_e       reason;          // for OC_FILL, the reason of a folded cancel
     logic          last;            // last outcome of this sequenced item
     session_t      session;         // owner, aggressor for a fill
     msg_instr_t    instrument;
@@ -659,5 +669,12 @@ package ame_pkg;
     return slot_t'(price[SlotW-1:0]);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // A remainder cancel that the book decides when it tries to rest the
+  // remainder comes after the last trade record has gone out, so it keeps a
+  // record of its own.
+  function automatic logic rest_refusal(reason_e reason);
+    return reason inside {RSN_MAP_FULL, RSN_LEVEL_FULL, RSN_LEVEL_TOTAL};
+  endfunction
 
 endpackage

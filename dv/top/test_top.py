@@ -50,7 +50,8 @@ SUITES = {
     ("tb_top_spec2", "default"): ["ReportLatencyTest", "StaleHeartbeatTest", "KillReconnectTest", "TimerRulesTest"],
     ("tb_top_soak", "default"): ["SessionMixRandomTest"],
     ("tb_top_soak", "reduced"): ["SessionMixRandomTest"],
-    ("tb_top_rates", "default"): ["MixedLevelRateTest", "IcebergOnlyLevelRateTest", "UncrossIcebergRateTest"],
+    ("tb_top_rates", "default"): ["MixedLevelRateTest", "IcebergOnlyLevelRateTest", "UncrossIcebergRateTest",
+                                   "RemainderSweepRateTest"],
     ("tb_top_bounds", "default"): ["RejectInstrumentTest", "BulkCancelPaceTest", "SweepLastFillTest",
                                    "UncrossSecondFillTest", "UncrossKilledBookTest"],
 }
@@ -73,8 +74,6 @@ KNOWN_FAILING = {
     ("default", "UncrossIcebergRateTest"): UNCROSS_ICEBERG,
     ("default", "BulkCancelPaceTest"): "a bulk cancel whose every cancel removes its side's best level runs at 8 "
                                        "cycles a cancel and takes about twice its bound",
-    ("default", "SweepLastFillTest"): "the last fill of a sweep that leaves a remainder comes 5 cycles after the fill "
-                                      "before it on the journal port, and 9 when the remainder rests",
     ("default", "UncrossSecondFillTest"): "the second uncross fill, onto an iceberg head not yet read, comes 8 cycles "
                                           "after the first",
     ("default", "UncrossKilledBookTest"): "the second uncross fill comes 9 cycles after the first once an earlier book "

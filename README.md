@@ -126,8 +126,11 @@ was found. The soak has not been repeated on this tree.
 On the tree before this one, a clean `.ci/run` took 26.7 minutes on this
 8-core machine with the apt packages already installed: install and `make
 venv` 0.2 minutes, `lint` and `elab` 1.0, `test` 17.1, `formal` 2.3,
-`coverage` under 0.1 and `mutants` 6.1. On this tree `lint`, `elab` and the
-start of `test` were run, and the whole of `.ci/run` was not run to its end
+`coverage` under 0.1 and `mutants` 6.1. On this tree `lint`, `elab`,
+`formal`, the model tests, the report and book engine unit tests, and the
+top-level `SweepLastFillTest`, `RemainderSweepRateTest`,
+`RejectInstrumentTest`, `PerfTest`, `IocRateTest`, `OneLevelRateTest` and
+`RandomTest` (suite seed) were run, and the whole of `.ci/run` was not run
 here.
 
 ## Measured results
@@ -146,10 +149,11 @@ engine's output and on the journal port, and the worse of the two is given.
 | The same, post-only orders, spread and on one level | at most 16 | 10.00 and 10.00 | yes | `make test` (`MessageRateTest`) |
 | Cycles per message, cancels and cancel-replaces | none | 15.00 and 38.00 | | `make test` (`MessageRateTest`) |
 | Cycles between further fills, one order per level over the whole window, 16 levels of 4 orders, levels with gaps in every leaf word | at most 4 | 4 in each | yes | `make test` (`PerfTest`) |
-| The same on the journal port, the last fill of a sweep that leaves a remainder: market IOC, limit IOC stopped at its limit, limit day whose remainder rests | at most 4 | 5, 5 and 9 | no | `make test` (`SweepLastFillTest`, known failing) |
 | The same, an iceberg refreshing in the middle of a sweep | at most 4 | 4 | yes | `make test` (`RefreshFillTest`) |
 | The same, a level alternating plain orders and refreshing icebergs, six and twenty pairs | at most 4 | 4 and 4 | yes | `make test` (`IcebergLevelRateTest`, `LongIcebergLevelRateTest`) |
 | The same, a level of icebergs only, each refreshed | at most 4 | 4 | yes | `make test` (`IcebergOnlyLevelRateTest`) |
+| The same, the last fill of a sweep that leaves a remainder: market IOC, limit day that rests, limit IOC and limit day stopped at their limit, over 32 levels, seven spread levels and two levels | at most 4 | 4 in each | yes | `make test` (`RemainderSweepRateTest`, `SweepLastFillTest`) |
+| The same, the last fill before a self-trade stop of the aggressor, the stopping order in the same level and at the next level's head | at most 4 | 5 and 6 | no | `make test` (`RemainderSweepRateTest`, recorded without a target) |
 | The same, a long level mixing plain orders, icebergs and self-trade cancels | at most 4 | 5 (10 of 64 fills late) | no | `make test` (`MixedLevelRateTest`, known failing) |
 | Cycles between uncross fills, by book shape (table below) | at most 4 | 3 to 9 | no | `make test` (`dv/unit/book` `test_uncross_fill_rate`, `UncrossEmptyLevelsRateTest`, `WindowUncrossTest`, `UncrossIcebergRateTest`, `UncrossSecondFillTest`, `UncrossKilledBookTest`, known failing) |
 | Cycles from sequencer release to the first report beat, one level crossed | at most 48 | 28 | yes | `make test` (`PerfTest`) |
@@ -163,7 +167,7 @@ engine's output and on the journal port, and the worse of the two is given.
 | Of that, the state that sizes a partition | | 3,075,337 bits (2.933 Mbit) | | the same |
 | Of that, message buffers (ingress, egress, output FIFOs) | | 573,670 bits (0.547 Mbit) | | the same |
 | Line and branch coverage, cover points | at least 90 % | 99.6 % of lines, 97.8 % of branches, 66 of 66 cover points, on the tree before this one | yes, not measured on this tree | `make coverage` |
-| Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason | 73 of 73 killed, none waived, on the tree before this one; the added row 99 killed by `dv/mutants/run.sh 99` | yes, the whole table not run on this tree | `make mutants` |
+| Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason | 73 of 73 killed, none waived, on the tree before this one; on this tree rows 59, 60, 61, 88, 89, 200 and 201 killed by `dv/mutants/run.sh`, and rows 99 and 202, whose tests are top-level, not run | no, the whole table not run on this tree | `make mutants` |
 
 The reduced build holds 3,649,842 memory bits.
 
@@ -297,6 +301,14 @@ have passed, and any other failure of them fails.
   behind two plain orders is read a cycle late. A 4-cycle cancel and a
   deeper chase were tried and not landed, because the second broke a level
   list in a random uncross test and the sweep's timing.
+- The last fill before a self-trade stop of the aggressor (cancel aggressor)
+  leaves the journal port 5 cycles after the fill before it, and 6 when the
+  stopping order heads the next level. The sweep has not read that order when
+  the fill goes out, so the fill cannot carry the stop's cancel, and the
+  report stage holds its trade record until the cancel shows that it folds
+  in. A last fill that empties its level before the lookahead knows whether
+  another level crosses would be held the same way, which no measured shape
+  shows.
 - Uncross fills miss 4 cycles in several shapes, after two designs each: 5
   and 6 where every fill empties a level on both sides (`UncrossEmptyLevelsRateTest`
   and the whole window), 5 with refreshing icebergs heading one side, 7 when a
@@ -315,12 +327,6 @@ have passed, and any other failure of them fails.
   pending. Mass cancels of a market maker's book rested best first take this
   shape. A design that overlaps the searches of back-to-back removes of the
   best level has not been finished.
-- The last fill of a sweep that leaves a remainder reaches the journal port 5
-  cycles after the fill before it, and 9 when the remainder rests
-  (`SweepLastFillTest`). The report stage holds each trade record until the
-  next outcome shows whether it folds a remainder cancel, and the last one
-  waits for that outcome, or for the rest engine's level update. The book
-  engine's own output keeps 4.
 - The bound of a bulk cancel keeps 2 cycles per ownership word for a session
   spread thinly over the handles. A session with one order in each ownership
   word takes 2.40 cycles per skipped order, because every order needs a find.
