@@ -459,7 +459,8 @@ Features and rules
        ``unit/report::last_fill_pace``, ``unit/book::test_last_fill_marks``,
        ``top::FokPassTimeTest``, ``top::SnapshotTimeTest``,
        ``top::ReportLatencyTest``, ``top::BulkCancelPaceTest``,
-       ``top::SweepLastFillTest``, ``top::UncrossSecondFillTest``,
+       ``top::SweepLastFillTest``, ``top::SweepStpStopTest``,
+       ``top::UncrossSecondFillTest``,
        ``top::UncrossKilledBookTest``
    * - Total storage at full size
      - ``top/test_storage.py::test_total_storage`` on both builds
@@ -596,8 +597,12 @@ and ``unit/book::test_uncross_fill_rate`` for ``bid_icebergs``,
 (the uncross fill spacing; the whole-window search bound of the
 specification, ``9 * NA / 4 + NB + 60`` cycles, stays a functional check),
 ``top::MixedLevelRateTest`` (a level with icebergs refreshing to the tail and
-self-trade cancels) and ``top::UncrossIcebergRateTest`` (uncross heads
-refreshing to the tail).
+self-trade cancels), ``top::UncrossIcebergRateTest``,
+``top::UncrossSecondFillTest`` and ``top::UncrossKilledBookTest`` (uncross
+heads refreshing to the tail, and a move onto an unread iceberg head),
+``top::BulkCancelPaceTest`` (bulk cancels that remove the best level each
+time) and ``top::SweepStpStopTest`` (the last fill before a self-trade
+stop).
 
 Every top-level test also checks that no execution report or market data
 message leaves before the journal port has taken the record of its outcome,
@@ -1045,6 +1050,15 @@ it.
        IOC stopped at its limit and a limit day order whose remainder rests.
        Every further fill, the last included, must reach the journal port at
        most 4 cycles after the one before
+   * - ``SweepStpStopTest``
+     - market IOC sells of 74 over 12 bids of 2 lots one a level, stopped by
+       self-trade prevention at a bid of the aggressor's group behind the
+       last bid filled in its level and at the head of the next level, once
+       for an aggressor that cancels itself and once for one that cancels
+       both. The last trade record must carry the STP cancel in the first
+       case, and both cancels keep records of their own in the second. Every
+       further fill, the last included, must come at most 4 cycles after the
+       one before at the book output and on the journal port
    * - ``UncrossSecondFillTest``, ``UncrossKilledBookTest``
      - an uncross whose first fill empties the best bid level and moves onto
        an unread iceberg head, on a fresh book and after an earlier book on

@@ -5,8 +5,8 @@ import cocotb
 import pyuvm
 from cocotb.triggers import RisingEdge
 
-from model.codes import WIRE_NO_HANDLE, Ev, Msg, Oc, OrdType, Rsn, Rtype, Side, StateCmd, Tif
-from model.layouts import JournalRecord, OrderMsg
+from model.codes import WIRE_NO_HANDLE, Ev, Msg, Oc, OrdType, Rsn, Rtype, Side, StateCmd, Stp, Tif
+from model.layouts import JournalRecord, OrderMsg, SessionCfg
 from tb_book import BookTest, arg_limits, port_reports
 from common.ame_tb import FigureMiss
 from tb_top import BUILD, over_target, wait_sent, write_perf
@@ -328,6 +328,84 @@ class SweepLastFillTest(BoundTest):
         self.figure(f"sweep_end_{name}_journal_cycles_per_fill_worst", max(journal_gaps), FILL_BUDGET)
         self.figure(f"sweep_end_{name}_journal_last_fill_gap", journal_gaps[-1], FILL_BUDGET)
         self.figure(f"sweep_end_{name}_book_cycles_per_fill_worst", max(book_gaps), FILL_BUDGET)
+
+
+@pyuvm.test()
+class SweepStpStopTest(BoundTest):
+    """Market IOC sells of 74 over 12 bids of 2 lots at 31 down to 20, one a level, stopped by self-trade
+    prevention at a bid of the aggressor's group: behind the last bid filled in its level (at 20), and at the head
+    of the next level (at 19), for an aggressor that cancels itself and one that cancels both. The last trade
+    record carries the STP cancel when the aggressor cancels itself, and both cancels keep their own records when
+    it cancels both. Every further fill, the last one included, must come at most 4 cycles after the one before,
+    at the book output and on the journal port."""
+
+    PORTS = tuple(range(8))
+    RESTING = (0, 1, 2, 3, 4)
+    GROUP_PORT = 5
+    STP_GROUP = 5
+    CONFIGS = {5: SessionCfg(stp_group=STP_GROUP, stp_action=Stp.CANCEL_RESTING),
+               6: SessionCfg(stp_group=STP_GROUP, stp_action=Stp.CANCEL_AGGRESSOR),
+               7: SessionCfg(stp_group=STP_GROUP, stp_action=Stp.CANCEL_BOTH)}
+    INSTRUMENTS = (0, 1, 2, 3)
+    BIDS = tuple(range(31, 19, -1))
+
+    # (name, instrument, aggressor port, price of the group's bid)
+    SHAPES = (("cancel_aggressor_in_level", 0, 6, 20),
+              ("cancel_aggressor_next_level", 1, 6, 19),
+              ("cancel_both_in_level", 2, 7, 20),
+              ("cancel_both_next_level", 3, 7, 19))
+
+    async def scenario(self, env):
+        for shape in self.SHAPES:
+            await self.stopped_sweep(env, *shape)
+
+    async def stopped_sweep(self, env, name, instrument, aggressor, group_price):
+        for index, price in enumerate(self.BIDS):
+            self.order(env, self.RESTING[index % len(self.RESTING)], BUY, price, 2, instrument)
+        await wait_sent(env, self.RESTING)
+        await env.quiesce()
+        group_bid = await self.rest(env, self.GROUP_PORT, BUY, group_price, 2, instrument)
+        await env.quiesce()
+
+        journal_start = len(env.jnl.frames)
+        book_start = len(self.outcomes)
+        clordid = self.market(env, aggressor, SELL, 74, instrument, tif=Tif.IOC)
+        await wait_sent(env, (aggressor,))
+        await env.cycles(400)
+        await env.quiesce()
+
+        _, records = item_records(env, journal_start, lambda item: not item.is_event and item.port == aggressor
+                                  and item.message().clordid == clordid)
+        trades = [(report, frame.first) for report, frame in records if report.rtype == Rtype.JNL_TRADE]
+        cancels = [(report.session, report.reason) for report, _ in records if report.rtype == Rtype.CANCELLED]
+        book_fills = [edge for kind, edge in item_outcomes(self.outcomes, book_start) if kind == Oc.FILL]
+
+        # Functional checks
+        fills = len(self.BIDS)
+        both = self.CONFIGS[aggressor].stp_action == Stp.CANCEL_BOTH
+        want_cancels = [(self.GROUP_PORT, Rsn.STP), (aggressor, Rsn.STP)] if both else []
+        self.errors.expect(len(trades) == fills and len(book_fills) == fills,
+                           f"{name}: {len(trades)} trade records and {len(book_fills)} fills at the book output, "
+                           f"expected {fills}")
+        last = trades[-1][0] if trades else None
+        want_last = (Rsn.NONE if both else Rsn.STP, 74 - 2 * fills)
+        self.errors.expect(last is not None and (last.reason, last.leaves) == want_last,
+                           f"{name}: last trade record has reason and leaves "
+                           f"{(last.reason, last.leaves) if last else None}, expected {want_last}")
+        self.errors.expect(cancels == want_cancels, f"{name}: cancel records {cancels}, expected {want_cancels}")
+        if not both:
+            self.cancel(env, self.GROUP_PORT, group_bid, instrument)
+            await self.settle(env, (self.GROUP_PORT,))
+        if len(trades) < 2 or len(book_fills) < 2:
+            return
+
+        journal_gaps = gaps([edge for _, edge in trades])
+        book_gaps = gaps(book_fills)
+        env.log.info("%s: fill gaps on the journal %s, at the book output %s", name, journal_gaps, book_gaps)
+        self.figure(f"stp_stop_{name}_fills", len(trades))
+        self.figure(f"stp_stop_{name}_journal_cycles_per_fill_worst", max(journal_gaps), FILL_BUDGET)
+        self.figure(f"stp_stop_{name}_journal_last_fill_gap", journal_gaps[-1], FILL_BUDGET)
+        self.figure(f"stp_stop_{name}_book_cycles_per_fill_worst", max(book_gaps), FILL_BUDGET)
 
 
 # Uncross fills

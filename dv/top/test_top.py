@@ -53,7 +53,7 @@ SUITES = {
     ("tb_top_rates", "default"): ["MixedLevelRateTest", "IcebergOnlyLevelRateTest", "UncrossIcebergRateTest",
                                    "RemainderSweepRateTest"],
     ("tb_top_bounds", "default"): ["RejectInstrumentTest", "BulkCancelPaceTest", "SweepLastFillTest",
-                                   "UncrossSecondFillTest", "UncrossKilledBookTest"],
+                                   "SweepStpStopTest", "UncrossSecondFillTest", "UncrossKilledBookTest"],
 }
 
 # Tests that miss a cycle figure today. Each is a known issue of the README,
@@ -74,6 +74,9 @@ KNOWN_FAILING = {
     ("default", "UncrossIcebergRateTest"): UNCROSS_ICEBERG,
     ("default", "BulkCancelPaceTest"): "a bulk cancel whose every cancel removes its side's best level runs at 8 "
                                        "cycles a cancel and takes about twice its bound",
+    ("default", "SweepStpStopTest"): "the last fill before a self-trade stop comes 5 to 7 cycles after the fill before "
+                                     "it on the journal port, because the report stage holds its trade record until the "
+                                     "next outcome shows whether the stop's cancel folds in",
     ("default", "UncrossSecondFillTest"): "the second uncross fill, onto an iceberg head not yet read, comes 8 cycles "
                                           "after the first",
     ("default", "UncrossKilledBookTest"): "the second uncross fill comes 9 cycles after the first once an earlier book "

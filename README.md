@@ -153,7 +153,7 @@ engine's output and on the journal port, and the worse of the two is given.
 | The same, a level alternating plain orders and refreshing icebergs, six and twenty pairs | at most 4 | 4 and 4 | yes | `make test` (`IcebergLevelRateTest`, `LongIcebergLevelRateTest`) |
 | The same, a level of icebergs only, each refreshed | at most 4 | 4 | yes | `make test` (`IcebergOnlyLevelRateTest`) |
 | The same, the last fill of a sweep that leaves a remainder: market IOC, limit day that rests, limit IOC and limit day stopped at their limit, over 32 levels, seven spread levels and two levels | at most 4 | 4 in each | yes | `make test` (`RemainderSweepRateTest`, `SweepLastFillTest`) |
-| The same, the last fill before a self-trade stop of the aggressor, the stopping order in the same level and at the next level's head | at most 4 | 5 and 6 | no | `make test` (`RemainderSweepRateTest`, recorded without a target) |
+| The same, the last fill before a self-trade stop, the stopping order behind it in its level and at the next level's head: cancel aggressor, cancel both | at most 4 | 5 and 6, 6 and 7 | no | `make test` (`SweepStpStopTest`, known failing) |
 | The same, a long level mixing plain orders, icebergs and self-trade cancels | at most 4 | 5 (10 of 64 fills late) | no | `make test` (`MixedLevelRateTest`, known failing) |
 | Cycles between uncross fills, by book shape (table below) | at most 4 | 3 to 9 | no | `make test` (`dv/unit/book` `test_uncross_fill_rate`, `UncrossEmptyLevelsRateTest`, `WindowUncrossTest`, `UncrossIcebergRateTest`, `UncrossSecondFillTest`, `UncrossKilledBookTest`, known failing) |
 | Cycles from sequencer release to the first report beat, one level crossed | at most 48 | 28 | yes | `make test` (`PerfTest`) |
@@ -301,14 +301,14 @@ have passed, and any other failure of them fails.
   behind two plain orders is read a cycle late. A 4-cycle cancel and a
   deeper chase were tried and not landed, because the second broke a level
   list in a random uncross test and the sweep's timing.
-- The last fill before a self-trade stop of the aggressor (cancel aggressor)
-  leaves the journal port 5 cycles after the fill before it, and 6 when the
-  stopping order heads the next level. The sweep has not read that order when
-  the fill goes out, so the fill cannot carry the stop's cancel, and the
-  report stage holds its trade record until the cancel shows that it folds
-  in. A last fill that empties its level before the lookahead knows whether
-  another level crosses would be held the same way, which no measured shape
-  shows.
+- The last fill before a self-trade stop leaves the journal port 5 cycles
+  after the fill before it when the aggressor cancels itself, and 6 when the
+  stopping order heads the next level, and 6 and 7 when the aggressor cancels
+  both (`SweepStpStopTest`). The sweep has not read that order when the fill
+  goes out, so the fill cannot say whether the stop's cancel folds in, and the
+  report stage holds its trade record until the next outcome shows it. A last
+  fill that empties its level before the lookahead knows whether another
+  level crosses would be held the same way, which no measured shape shows.
 - Uncross fills miss 4 cycles in several shapes, after two designs each: 5
   and 6 where every fill empties a level on both sides (`UncrossEmptyLevelsRateTest`
   and the whole window), 5 with refreshing icebergs heading one side, 7 when a
