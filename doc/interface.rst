@@ -2383,12 +2383,18 @@ does with a remainder when no further level crosses and when the band stops
 it: the reason of the cancel, or none when the remainder goes to rest. A fill
 that uses the aggressor up or leaves a remainder to rest is sent at once, and
 a fill whose remainder is cancelled carries that cancel's reason, so its
-record goes out whole and the cancel writes none. A fill after which the
-sweep goes on, or ends only later (on a level that the lookahead had not
-found yet, or by self-trade prevention), is left open, and the report stage
-holds its record until the next outcome shows whether a cancel folds into
-it. The last fill's record therefore keeps the 4-cycle pace of further fills
-on the journal port whether the remainder rests or is cancelled.
+record goes out whole and the cancel writes none. A self-trade stop is
+marked the same way when the order that stops the sweep has already been
+read as the fill goes out, either behind it in its level or at the head of
+the next level that it empties its own into. The fill then carries ``STP``
+when the aggressor cancels itself, and is sent at once when a resting
+order's STP cancel comes next. A fill after which the sweep goes on, or ends
+only later (on a level that the lookahead had not found yet, or at an order
+not yet read), is left open, and the report stage holds its record until the
+next outcome shows whether a cancel folds into it. The last fill's record
+therefore keeps the 4-cycle pace of further fills on the journal port
+whether the remainder rests or is cancelled, and also before a self-trade
+stop whose order was read in time.
 
 Uncross execution
 ~~~~~~~~~~~~~~~~~

@@ -457,6 +457,7 @@ Features and rules
        ``top::MixedLevelRateTest``, ``top::IcebergOnlyLevelRateTest``,
        ``top::UncrossIcebergRateTest``, ``top::RemainderSweepRateTest``,
        ``unit/report::last_fill_pace``, ``unit/book::test_last_fill_marks``,
+       ``unit/book::stp_stop_marks``,
        ``top::FokPassTimeTest``, ``top::SnapshotTimeTest``,
        ``top::ReportLatencyTest``, ``top::BulkCancelPaceTest``,
        ``top::SweepLastFillTest``, ``top::SweepStpStopTest``,
@@ -601,8 +602,9 @@ self-trade cancels), ``top::UncrossIcebergRateTest``,
 ``top::UncrossSecondFillTest`` and ``top::UncrossKilledBookTest`` (uncross
 heads refreshing to the tail, and a move onto an unread iceberg head),
 ``top::BulkCancelPaceTest`` (bulk cancels that remove the best level each
-time) and ``top::SweepStpStopTest`` (the last fill before a self-trade
-stop).
+time), and ``top::SweepStpStopTest`` and ``unit/book::stp_stop_marks`` (the
+last fill before a self-trade stop, and a fill in a level with a self-trade
+stop queued behind).
 
 Every top-level test also checks that no execution report or market data
 message leaves before the journal port has taken the record of its outcome,

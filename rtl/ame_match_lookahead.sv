@@ -68,7 +68,11 @@ module ame_match_lookahead
     output logic       head_valid_o,
     output logic       second_valid_o,
     output store_rsp_t head_main_o,
-    output store_rsp_t head_ext_o
+    output store_rsp_t head_ext_o,
+
+    // Head of the next level, once read
+    output logic     next_known_o,
+    output session_t next_owner_o
 );
 
   typedef enum logic [1:0] {
@@ -257,6 +261,9 @@ module ame_match_lookahead
   assign second_valid_o = role_q ? second_1 : second_0;
   assign head_main_o  = role_q ? main_1 : main_0;
   assign head_ext_o   = role_q ? ext_1 : ext_0;
+
+  assign next_known_o = state_q == LA_LEVEL && (role_q ? head_valid_0 : head_valid_1);
+  assign next_owner_o = role_q ? main_0.body.session : main_1.body.session;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -121,6 +121,7 @@ module ame_match_sweep
   logic              stp_hit;
   logic              stp_stop;
   logic              head_iceberg;
+  logic              stp_met;
 
   // FOK pass
   logic              fok_start;
@@ -143,6 +144,8 @@ module ame_match_sweep
   logic              second_valid;
   store_rsp_t        head_main;
   store_rsp_t        head_ext;
+  logic              next_known;
+  session_t          next_owner;
   logic              ahead_push;
   logic              ahead_urgent;
   logic        [1:0] ahead_capture;
@@ -216,6 +219,12 @@ module ame_match_sweep
       stp_group_i[head_main.body.session] == req_q.stp_group;
   assign stp_stop = req_q.stp_action inside {STP_CANCEL_AGGRESSOR, STP_RSVD};
   assign cancel_both = req_q.stp_action == STP_CANCEL_BOTH;
+
+  // The next order that the sweep meets after a plain fill is of the aggressor's group: the order
+  // behind it in its level, or the next level's head when the fill empties its level. Either is
+  // known only once the lookahead has read it.
+  assign stp_met = FeatStp && req_q.stp_group != '0 && !iceberg_q && (level_gone_q ?
+      next_known && stp_group_i[next_owner] == req_q.stp_group : head_valid && stp_hit);
 
   assign head_iceberg = FeatIceberg && head_main.body.kind == KIND_ICEBERG_MAIN;
 
@@ -307,7 +316,9 @@ module ame_match_sweep
       .head_valid_o    (head_valid),
       .second_valid_o  (second_valid),
       .head_main_o     (head_main),
-      .head_ext_o      (head_ext)
+      .head_ext_o      (head_ext),
+      .next_known_o    (next_known),
+      .next_owner_o    (next_owner)
   );
 
   ame_match_sweep_fill #(
@@ -516,7 +527,8 @@ module ame_match_sweep
     // A fill tells the report stage how its trade record ends, from the same registers that end
     // the sweep: a fill that uses the aggressor up or leaves a remainder to rest sends its record
     // at once, the last fill of a remainder that is cancelled carries the cancel's reason, and a
-    // fill with more of the sweep to come leaves it open.
+    // fill with more of the sweep to come leaves it open. A fill followed by a self-trade stop of
+    // the aggressor carries STP, and one followed by a resting order's STP cancel is sent.
     if (state_q == SW_EMIT) begin
       emit_oc_o.fill_end = FILL_END_OPEN;
       emit_oc_o.reason   = RSN_NONE;
@@ -525,6 +537,11 @@ module ame_match_sweep
       end else if (level_end) begin
         emit_oc_o.reason   = next_end_cause == SWEEP_BREACH ? breach_reason_i : stop_reason_i;
         emit_oc_o.fill_end = emit_oc_o.reason != RSN_NONE ? FILL_END_FOLD : FILL_END_SEND;
+      end else if (stp_met && stp_stop) begin
+        emit_oc_o.reason   = RSN_STP;
+        emit_oc_o.fill_end = FILL_END_FOLD;
+      end else if (stp_met) begin
+        emit_oc_o.fill_end = FILL_END_SEND;
       end
     end
 

@@ -126,12 +126,15 @@ was found. The soak has not been repeated on this tree.
 On the tree before this one, a clean `.ci/run` took 26.7 minutes on this
 8-core machine with the apt packages already installed: install and `make
 venv` 0.2 minutes, `lint` and `elab` 1.0, `test` 17.1, `formal` 2.3,
-`coverage` under 0.1 and `mutants` 6.1. On this tree `lint`, `elab`,
-`formal`, the model tests, the report and book engine unit tests, and the
-top-level `SweepLastFillTest`, `RemainderSweepRateTest`,
-`RejectInstrumentTest`, `PerfTest`, `IocRateTest`, `OneLevelRateTest` and
-`RandomTest` (suite seed) were run, and the whole of `.ci/run` was not run
-here.
+`coverage` under 0.1 and `mutants` 6.1. On this tree `lint`, `elab`, the
+book list proofs of `formal`, the book engine unit tests of
+`dv/unit/book/test_book.py` and `dv/unit/book/test_sweep.py`, and the
+top-level `SweepStpStopTest`, `SweepLastFillTest`, `RemainderSweepRateTest`,
+`MixedLevelRateTest`, `PerfTest`, `IocRateTest`, `OneLevelRateTest`,
+`RandomTest` (suite seed), `StpTest`, `StpRefreshTest`, `SliceStpTest`,
+`FokStpSliceTest` and `BandStpTest` were run. The tree before it also passed
+the whole of `formal`, the model tests, the report unit tests and
+`RejectInstrumentTest`. The whole of `.ci/run` was not run here.
 
 ## Measured results
 
@@ -154,6 +157,7 @@ engine's output and on the journal port, and the worse of the two is given.
 | The same, a level of icebergs only, each refreshed | at most 4 | 4 | yes | `make test` (`IcebergOnlyLevelRateTest`) |
 | The same, the last fill of a sweep that leaves a remainder: market IOC, limit day that rests, limit IOC and limit day stopped at their limit, over 32 levels, seven spread levels and two levels | at most 4 | 4 in each | yes | `make test` (`RemainderSweepRateTest`, `SweepLastFillTest`) |
 | The same, the last fill before a self-trade stop, the stopping order behind it in its level and at the next level's head: cancel aggressor, cancel both | at most 4 | 5 and 6, 6 and 7 | no | `make test` (`SweepStpStopTest`, known failing) |
+| The same at the book output, a level of three bids with a bid of the aggressor's group behind them, reached by a level move | at most 4 | 5 | no | `make test` (`dv/unit/book` `stp_stop_marks`, known failing) |
 | The same, a long level mixing plain orders, icebergs and self-trade cancels | at most 4 | 5 (10 of 64 fills late) | no | `make test` (`MixedLevelRateTest`, known failing) |
 | Cycles between uncross fills, by book shape (table below) | at most 4 | 3 to 9 | no | `make test` (`dv/unit/book` `test_uncross_fill_rate`, `UncrossEmptyLevelsRateTest`, `WindowUncrossTest`, `UncrossIcebergRateTest`, `UncrossSecondFillTest`, `UncrossKilledBookTest`, known failing) |
 | Cycles from sequencer release to the first report beat, one level crossed | at most 48 | 28 | yes | `make test` (`PerfTest`) |
@@ -167,7 +171,7 @@ engine's output and on the journal port, and the worse of the two is given.
 | Of that, the state that sizes a partition | | 3,075,337 bits (2.933 Mbit) | | the same |
 | Of that, message buffers (ingress, egress, output FIFOs) | | 573,670 bits (0.547 Mbit) | | the same |
 | Line and branch coverage, cover points | at least 90 % | 99.6 % of lines, 97.8 % of branches, 66 of 66 cover points, on the tree before this one | yes, not measured on this tree | `make coverage` |
-| Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason | 73 of 73 killed, none waived, on the tree before this one; on this tree rows 59, 60, 61, 88, 89, 200 and 201 killed by `dv/mutants/run.sh`, and rows 99 and 202, whose tests are top-level, not run | no, the whole table not run on this tree | `make mutants` |
+| Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason | 73 of 73 killed, none waived, on the tree before this one; on this tree and the one before, rows 59, 60, 61, 88, 89, 99, 200 and 201 killed and row 202 waived, by `dv/mutants/run.sh`, and rows 63 to 65, moved, not run | not known, the whole table not run on this tree | `make mutants` |
 
 The reduced build holds 3,649,842 memory bits.
 
@@ -265,7 +269,7 @@ tree, against their port budgets, with no wires and no clock tree:
 
 | Unit | Cells | Worst setup slack |
 |---|---:|---:|
-| ame_match_sweep | 22,673 | +110.2 ps |
+| ame_match_sweep | 21,934 | +74.1 ps |
 | ame_match_order | 6,189 | +18.9 ps |
 | ame_match_unlink | 32,059 | +26.9 ps |
 | ame_match_uncross | 35,465 | +231.9 ps |
@@ -274,9 +278,10 @@ tree, against their port budgets, with no wires and no clock tree:
 | ame_level_leaf | 2,676 | +286.8 ps |
 | ame_level_entry | 6,082 | +44.2 ps |
 
-The sweep, order and unlink figures were measured on their branch
-before the other changes were merged, and the uncross figure on the tree with
-the iceberg layout. `make synth` was not run on this tree, so the cells, area
+The sweep figure was measured on this tree, whose worst path is the walk's
+ready output, the order and unlink figures on their branch before the other
+changes were merged, and the uncross figure on the tree with the iceberg
+layout. `make synth` was not run on this tree, so the cells, area
 and setup slack of the whole top are not given here.
 
 ## Known issues
@@ -304,11 +309,20 @@ have passed, and any other failure of them fails.
 - The last fill before a self-trade stop leaves the journal port 5 cycles
   after the fill before it when the aggressor cancels itself, and 6 when the
   stopping order heads the next level, and 6 and 7 when the aggressor cancels
-  both (`SweepStpStopTest`). The sweep has not read that order when the fill
-  goes out, so the fill cannot say whether the stop's cancel folds in, and the
-  report stage holds its trade record until the next outcome shows it. A last
-  fill that empties its level before the lookahead knows whether another
-  level crosses would be held the same way, which no measured shape shows.
+  both (`SweepStpStopTest`). There the stopping order comes right after a
+  level move, or heads a level that follows a level of one order, and the
+  lookahead has not read it when the fill goes out. The fill cannot say
+  whether the stop's cancel folds in, so the report stage holds its trade
+  record until the next outcome shows it. The sweep does mark the fill when
+  the order has been read, as it has two orders into a level or at the head
+  of a level reached from one of several orders (`dv/unit/book`
+  `stp_stop_marks`). Reading it sooner needs the deeper read-ahead that the
+  uncross fills also want. A last fill that empties its level before the
+  lookahead knows whether another level crosses would be held the same way,
+  which no measured shape shows.
+- In a level of three bids with a bid of the aggressor's group behind them,
+  reached by a level move, the second fill comes 5 cycles after the first at
+  the book output (`dv/unit/book` `stp_stop_marks`).
 - Uncross fills miss 4 cycles in several shapes, after two designs each: 5
   and 6 where every fill empties a level on both sides (`UncrossEmptyLevelsRateTest`
   and the whole window), 5 with refreshing icebergs heading one side, 7 when a
@@ -335,6 +349,10 @@ have passed, and any other failure of them fails.
 - No test moves a directory entry by a cuckoo kick while a walk lookup is in
   flight or while a remove that carries the place a walk found waits in the
   queue. Two mutants aimed at that case survived and are not in the table.
+- No test sweeps a new order into a full store and leaves a remainder that
+  no level takes, so the `STORE_FULL` reason that the order engine gives as
+  the sweep ends is not reached by any test, and mutant row 202 aimed at it
+  is waived.
 - The uncross issue unit forms its own store frees rather than going
   through `ame_match_free`, because it needs up to four frees in a fill,
   interleaved with its link writes, which the free unit does not take.
