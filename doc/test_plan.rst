@@ -333,13 +333,14 @@ Features and rules
      - ``unit/session::reject_reasons``, ``unit/session::sequence_numbers``,
        ``unit/session::throttle_windows``, ``unit/session::back_to_back``,
        ``unit/session::number_wrap``, ``unit/session::throttle_count_full``,
-       ``top::SessionRulesTest``
+       ``unit/book::test_wide_instrument_fields``, ``top::SessionRulesTest``
    * - Session events, kill, cancel on disconnect
      - ``unit/session::session_events``, ``unit/book::test_mass_cancel``,
        ``top::SessionRulesTest``, ``top::SlowConsumerTest``,
        ``top::KillReconnectTest``
    * - Instrument states and commands
-     - ``unit/book::test_states_and_rejects``, ``top::InstrumentRulesTest``,
+     - ``unit/book::test_states_and_rejects``,
+       ``unit/book::test_wide_instrument_fields``, ``top::InstrumentRulesTest``,
        ``top::CallPhaseTest``
    * - Entry checks of a new order
      - ``unit/book::test_states_and_rejects``, ``top::InstrumentRulesTest``,
@@ -384,7 +385,8 @@ Features and rules
    * - Cancels, including a cancel after the fill that ended the order
      - ``unit/book::test_cancel_positions``, ``top::CancelFilledTest``
    * - Mass cancel with filters and on session events
-     - ``unit/book::test_mass_cancel``, ``top::SessionRulesTest``
+     - ``unit/book::test_mass_cancel``,
+       ``unit/book::test_wide_instrument_fields``, ``top::SessionRulesTest``
    * - Handles, bump then free FIFO
      - ``unit/order_store::alloc_until_full``,
        ``unit/order_store::reuse_order``,
@@ -475,10 +477,14 @@ Features and rules
        ``unit/level_index::removes_beside_walks``,
        ``top::UncrossEmptyLevelsRateTest``,
        ``top::MixedLevelRateTest``, ``top::IcebergOnlyLevelRateTest``,
-       ``top::UncrossIcebergRateTest``, ``top::RandomShapeRateTest``,
+       ``top::UncrossIcebergRateTest``, ``top::RemainderSweepRateTest``,
+       ``top::RandomShapeRateTest``,
+       ``unit/report::last_fill_pace``, ``unit/book::test_last_fill_marks``,
+       ``unit/book::stp_stop_marks``,
        ``top::FokPassTimeTest``, ``top::SnapshotTimeTest``,
        ``top::ReportLatencyTest``, ``top::BulkCancelPaceTest``,
-       ``top::SweepLastFillTest``, ``top::UncrossSecondFillTest``,
+       ``top::SweepLastFillTest``, ``top::SweepStpStopTest``,
+       ``top::UncrossSecondFillTest``,
        ``top::UncrossKilledBookTest``, ``top::StpStopLastFillTest``,
        ``top::UncrossIcebergEndsTest``
    * - Total storage at full size
@@ -614,9 +620,11 @@ failures are ``unit/book::test_uncross_fill_rate`` for ``icebergs_done``
 (an uncross fill that ends an iceberg on each side; the whole-window search
 bound of the specification, ``9 * NA / 4 + NB + 60`` cycles, stays a
 functional check), ``top::MixedLevelRateTest`` (a level with icebergs
-refreshing to the tail and self-trade cancels), ``top::SweepLastFillTest``
-(the last fill of a sweep that leaves a remainder) and
-``top::RandomShapeRateTest`` (random book shapes).
+refreshing to the tail and self-trade cancels), ``top::UncrossIcebergEndsTest``
+(uncross fills that end an iceberg on both sides), ``top::SweepStpStopTest``,
+``top::StpStopLastFillTest`` and ``unit/book::stp_stop_marks`` (the last fill
+before a self-trade stop, and a fill in a level with a self-trade stop queued
+behind) and ``top::RandomShapeRateTest`` (random book shapes).
 
 Every top-level test also checks that no execution report or market data
 message leaves before the journal port has taken the record of its outcome,
@@ -991,6 +999,19 @@ eight ports send back to back.
        4 cycles more for each self-trade cancel between them. Each late fill
        is written with its book and its aggressor or open to
        ``build/RandomShapeRateTest/late_fills.txt``
+   * - ``RemainderSweepRateTest``
+     - sweeps that leave a remainder, one order of 2 lots a level from
+       several sessions and one sell of 74: a market IOC, a limit day whose
+       remainder rests and a limit IOC and a limit day that stop at their
+       limit with a level beyond, over 32 levels, and a market IOC and a
+       limit day over seven levels spread over the window and a market IOC
+       over two levels. Every further fill, the last one included, must come
+       at most 4 cycles after the one before it at the book output and on
+       the journal port, and the last trade record must carry the remainder
+       cancel when the remainder is cancelled. Two market IOCs stopped by
+       self-trade prevention, at an order behind the last one filled and at
+       the next level's head, are recorded without a target (a known issue
+       of the README)
    * - ``ReconnectHeldJournalTest``
      - with ``HIGH_WATER`` at 8 and the report port of session 1 held, the
        journal port is held while six more reports queue, then the port is
@@ -1087,6 +1108,15 @@ it.
        IOC stopped at its limit and a limit day order whose remainder rests.
        Every further fill, the last included, must reach the journal port at
        most 4 cycles after the one before
+   * - ``SweepStpStopTest``
+     - market IOC sells of 74 over 12 bids of 2 lots one a level, stopped by
+       self-trade prevention at a bid of the aggressor's group behind the
+       last bid filled in its level and at the head of the next level, once
+       for an aggressor that cancels itself and once for one that cancels
+       both. The last trade record must carry the STP cancel in the first
+       case, and both cancels keep records of their own in the second. Every
+       further fill, the last included, must come at most 4 cycles after the
+       one before at the book output and on the journal port
    * - ``UncrossSecondFillTest``, ``UncrossKilledBookTest``
      - an uncross whose first fill empties the best bid level and moves onto
        an unread iceberg head, on a fresh book and after an earlier book on
@@ -1271,8 +1301,21 @@ step's three.
      - ``unit/report::test_report``
    * - ``ame_report``
      - ``RemainderFold_C``
-     - the remainder cancel that follows a trade is folded into its
+     - the remainder cancel that follows a trade left open is folded into
+       its held record
+     - ``unit/report::test_report``
+   * - ``ame_report``
+     - ``MarkedFold_C``
+     - the remainder cancel after a fill that carries its reason writes no
        record
+     - ``unit/report::test_report``, ``top::RemainderSweepRateTest``
+   * - ``ame_report``
+     - ``MarkedSend_C``
+     - a fill that is not the last outcome of its item is sent at once
+     - ``unit/report::test_report``, ``top::RemainderSweepRateTest``
+   * - ``ame_report``
+     - ``WideInstrumentReject_C``
+     - a reject names an instrument above 63
      - ``unit/report::test_report``
    * - ``ame_level_dir``
      - ``KickIntoStash_C``

@@ -50,10 +50,11 @@ SUITES = {
     ("tb_top_spec2", "default"): ["ReportLatencyTest", "StaleHeartbeatTest", "KillReconnectTest", "TimerRulesTest"],
     ("tb_top_soak", "default"): ["SessionMixRandomTest"],
     ("tb_top_soak", "reduced"): ["SessionMixRandomTest"],
-    ("tb_top_rates", "default"): ["MixedLevelRateTest", "IcebergOnlyLevelRateTest", "UncrossIcebergRateTest"],
+    ("tb_top_rates", "default"): ["MixedLevelRateTest", "IcebergOnlyLevelRateTest", "UncrossIcebergRateTest",
+                                   "RemainderSweepRateTest"],
     ("tb_top_shapes", "default"): ["RandomShapeRateTest"],
     ("tb_top_bounds", "default"): ["RejectInstrumentTest", "BulkCancelPaceTest", "SweepLastFillTest",
-                                   "UncrossSecondFillTest", "UncrossKilledBookTest"],
+                                   "SweepStpStopTest", "UncrossSecondFillTest", "UncrossKilledBookTest"],
     ("tb_top_reset_ops", "default"): ["UncrossResetTest", "MassCancelResetTest", "HeldSweepResetTest",
                                       "SessionKillResetTest"],
     ("tb_top_reset_ops", "reduced"): ["MassCancelResetTest", "HeldSweepResetTest", "SessionKillResetTest"],
@@ -73,8 +74,6 @@ RANDOM_SHAPES = ("random book shapes give further fills up to 9 cycles apart on 
                  "headed by an iceberg, and where a fill is followed by a self-trade cancel")
 KNOWN_FAILING = {
     ("default", "MixedLevelRateTest"): MIXED_LEVEL,
-    ("default", "SweepLastFillTest"): "the last fill of a sweep that leaves a remainder comes 5 cycles after the fill "
-                                      "before it on the journal port, and 9 when the remainder rests",
     ("default", "RandomShapeRateTest"): RANDOM_SHAPES,
     ("default", "StpStopLastFillTest"): "the last fill before a self-trade stop of the aggressor comes 6 cycles after "
                                         "the fill before it on the journal port when the stopping order heads the next "
@@ -82,6 +81,9 @@ KNOWN_FAILING = {
     ("default", "UncrossIcebergEndsTest"): "uncross fills that each end an iceberg on both sides with an unread iceberg "
                                            "behind each head come 9 cycles apart, 11 for the second, because each "
                                            "fill needs four frees and four reads on the one store port",
+    ("default", "SweepStpStopTest"): "the last fill before a self-trade stop comes 5 to 7 cycles after the fill before "
+                                     "it on the journal port, because the report stage holds its trade record until the "
+                                     "next outcome shows whether the stop's cancel folds in",
 }
 
 

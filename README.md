@@ -148,11 +148,13 @@ engine's output and on the journal port, and the worse of the two is given.
 | The same, post-only orders, spread and on one level | at most 16 | 10.00 and 10.00 | yes | `make test` (`MessageRateTest`) |
 | Cycles per message, cancels and cancel-replaces | none | 15.00 and 38.00 | | `make test` (`MessageRateTest`) |
 | Cycles between further fills, one order per level over the whole window, 16 levels of 4 orders, levels with gaps in every leaf word | at most 4 | 4 in each | yes | `make test` (`PerfTest`) |
-| The same on the journal port, the last fill of a sweep that leaves a remainder: market IOC, limit IOC stopped at its limit, limit day whose remainder rests | at most 4 | 5, 5 and 9 | no | `make test` (`SweepLastFillTest`, known failing) |
 | The same on the journal port, the last fill before a self-trade stop of the aggressor, the stopping order heading the next level and behind the last order filled in the same level | at most 4 | 6 and 5 | no | `make test` (`StpStopLastFillTest`, known failing) |
 | The same, an iceberg refreshing in the middle of a sweep | at most 4 | 4 | yes | `make test` (`RefreshFillTest`) |
 | The same, a level alternating plain orders and refreshing icebergs, six and twenty pairs | at most 4 | 4 and 4 | yes | `make test` (`IcebergLevelRateTest`, `LongIcebergLevelRateTest`) |
 | The same, a level of icebergs only, each refreshed | at most 4 | 4 | yes | `make test` (`IcebergOnlyLevelRateTest`) |
+| The same, the last fill of a sweep that leaves a remainder: market IOC, limit day that rests, limit IOC and limit day stopped at their limit, over 32 levels, seven spread levels and two levels | at most 4 | 4 in each | yes | `make test` (`RemainderSweepRateTest`, `SweepLastFillTest`) |
+| The same, the last fill before a self-trade stop, the stopping order behind it in its level and at the next level's head: cancel aggressor, cancel both | at most 4 | 5 and 6, 6 and 7 | no | `make test` (`SweepStpStopTest`, known failing) |
+| The same at the book output, a level of three bids with a bid of the aggressor's group behind them, reached by a level move | at most 4 | 5 | no | `make test` (`dv/unit/book` `stp_stop_marks`, known failing) |
 | The same, a long level mixing plain orders, icebergs and self-trade cancels | at most 4 | 5 (10 of 64 fills late) | no | `make test` (`MixedLevelRateTest`, known failing) |
 | The same on the journal port, random books on three fixed seeds, swept by limit, market, IOC and FOK orders and uncrossed from pre-open, with icebergs and self-trade cancels (4 cycles more for each cancel between two fills) | at most 4 | 9 in sweeps (37 of 316 fills late) and 7 in uncrosses (11 of 152 late) | no | `make test` (`RandomShapeRateTest`, known failing) |
 | Cycles between uncross fills, by book shape (table below) | at most 4 | 2 to 5 | no, where one fill ends an iceberg on each side | `make test` (`dv/unit/book` `test_uncross_fill_rate`, `UncrossEmptyLevelsRateTest` and `WindowUncrossTest`, known failing, and `UncrossIcebergRateTest`, `UncrossSecondFillTest`, `UncrossKilledBookTest`) |
@@ -267,7 +269,7 @@ tree, against their port budgets, with no wires and no clock tree:
 
 | Unit | Cells | Worst setup slack |
 |---|---:|---:|
-| ame_match_sweep | 22,673 | +110.2 ps |
+| ame_match_sweep | 21,934 | +74.1 ps |
 | ame_match_order | 6,189 | +18.9 ps |
 | ame_match_unlink | 32,059 | +26.9 ps |
 | ame_match_uncross | 48,992 | +166.9 ps |
@@ -279,11 +281,11 @@ tree, against their port budgets, with no wires and no clock tree:
 | ame_level_pipeline | 6,355 | +290.0 ps |
 | ame_level_summary | 26,150 | +663.1 ps |
 
-The sweep, order and unlink figures were measured on their branch
-before the other changes were merged, and the figures of `ame_match_uncross`,
-`ame_level_entry`, `ame_level_best`, `ame_level_pipeline` and
-`ame_level_summary` on this tree. `make synth` was not run on this tree, so
-the cells, area and setup slack of the whole top are not given here.
+The sweep, `ame_match_uncross`, `ame_level_entry`, `ame_level_best`,
+`ame_level_pipeline` and `ame_level_summary` figures were measured on this
+tree, and the order and unlink figures on their branch before the other
+changes were merged. `make synth` was not run on this tree, so the cells,
+area and setup slack of the whole top are not given here.
 
 ## Known issues
 
@@ -317,15 +319,24 @@ have passed, and any other failure of them fails.
   read for the fill after, the next fill comes 5 cycles later
   (`icebergs_done`, known failing). Deferring the extension frees to the end
   of the uncross could avoid this and has not been designed.
-- The last fill of a sweep that leaves a remainder reaches the journal port 5
-  cycles after the fill before it, and 9 when the remainder rests
-  (`SweepLastFillTest`). The report stage holds each trade record until the
-  next outcome shows whether it folds a remainder cancel, and the last one
-  waits for that outcome, or for the rest engine's level update. The book
-  engine's own output keeps 4. The last fill before a self-trade stop of the
-  aggressor comes 6 cycles after the fill before it when the stopping order
-  heads the next level, and 5 when it sits behind the last order filled
-  (`StpStopLastFillTest`).
+- The last fill before a self-trade stop leaves the journal port 5 cycles
+  after the fill before it when the aggressor cancels itself, and 6 when the
+  stopping order heads the next level, and 6 and 7 when the aggressor cancels
+  both (`SweepStpStopTest`). There the stopping order comes right after a
+  level move, or heads a level that follows a level of one order, and the
+  lookahead has not read it when the fill goes out. The fill cannot say
+  whether the stop's cancel folds in, so the report stage holds its trade
+  record until the next outcome shows it. The sweep does mark the fill when
+  the order has been read, as it has two orders into a level or at the head
+  of a level reached from one of several orders (`dv/unit/book`
+  `stp_stop_marks`). Reading it sooner needs the deeper read-ahead that the
+  uncross fills also want. A last fill that empties its level before the
+  lookahead knows whether another level crosses would be held the same way,
+  which no measured shape shows. `StpStopLastFillTest` measures the same
+  shapes from the specification alone.
+- In a level of three bids with a bid of the aggressor's group behind them,
+  reached by a level move, the second fill comes 5 cycles after the first at
+  the book output (`dv/unit/book` `stp_stop_marks`).
 - Random book shapes give further fills up to 9 cycles apart on the journal
   port, 37 of 316 late in sweeps, and up to 7 with 11 of 152 late in uncrosses
   (`RandomShapeRateTest`, `make test`). Many late fills take the shapes above:
@@ -359,6 +370,10 @@ have passed, and any other failure of them fails.
 - No test moves a directory entry by a cuckoo kick while a walk lookup is in
   flight or while a remove that carries the place a walk found waits in the
   queue. Two mutants aimed at that case survived and are not in the table.
+- No test sweeps a new order into a full store and leaves a remainder that
+  no level takes, so the `STORE_FULL` reason that the order engine gives as
+  the sweep ends is not reached by any test, and mutant row 202 aimed at it
+  is waived.
 - The uncross issue unit forms its own store frees rather than going
   through `ame_match_free`, because it needs up to four frees in a fill,
   interleaved with its link writes, which the free unit does not take.
