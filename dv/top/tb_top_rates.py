@@ -370,7 +370,7 @@ class RemainderSweepRateTest(PerfTest):
 
         records = [(JournalRecord.from_beats(f.beats).report, f.first) for f in env.jnl.frames[journal_start:]]
         trades = [(report, edge) for report, edge in records if report.rtype == Rtype.JNL_TRADE]
-        book = self.book_fills[book_start:]
+        book = [edge for _, edge in self.book_fills[book_start:]]
         remainder = self.QUANTITY - fills * self.LOTS
         assert len(trades) == fills and len(book) == fills, (
             f"{name}: {len(book)} fills out of the book and {len(trades)} trade records, expected {fills}")
