@@ -2210,6 +2210,21 @@ The store has one request port, which is given in this order of priority:
 #. any other read of the current level's unit,
 #. the reads of the next level's unit.
 
+A further fill record that is ready 4 cycles or more after the fill before
+it goes ahead of the first kind of read when that read is for an order
+further back than the next one. This is the case once the next order's
+main record is landing or has landed, the read is not an extension and the
+next order is not an iceberg still waiting for its extension. The read then
+takes its turn with the third kind. It only paces the fills further on,
+while waiting for it would make this fill late. A short level shows the
+difference. Two one-lot bids at 200 are filled 2 cycles apart from orders
+read before the sweep, and the move to 199 finds only that level's head
+read. Without the rule, the read of the third order at 199 would put the
+first fill at 199 5 cycles after the fill before it (``SweepLevelMoveTest``,
+``make test``). The first fill of a message still waits for the read,
+because it has its own budget and an iceberg behind a plain head would
+otherwise be late for the second fill.
+
 A chase unit stops after the record whose handle equals the level's working
 tail, and goes on when a refresh moves the tail. The sweep ends a level only
 when the handle it has just consumed (a plain order or an iceberg's main

@@ -484,6 +484,7 @@ Features and rules
        ``top::FokPassTimeTest``, ``top::SnapshotTimeTest``,
        ``top::ReportLatencyTest``, ``top::BulkCancelPaceTest``,
        ``top::SweepLastFillTest``, ``top::SweepStpStopTest``,
+       ``top::SweepLevelMoveTest``, ``top::SweepIcebergMoveTest``,
        ``top::UncrossSecondFillTest``,
        ``top::UncrossKilledBookTest``, ``top::StpStopLastFillTest``,
        ``top::UncrossIcebergEndsTest``
@@ -624,7 +625,9 @@ refreshing to the tail and self-trade cancels), ``top::UncrossIcebergEndsTest``
 (uncross fills that end an iceberg on both sides), ``top::SweepStpStopTest``,
 ``top::StpStopLastFillTest`` and ``unit/book::stp_stop_marks`` (the last fill
 before a self-trade stop, and a fill in a level with a self-trade stop queued
-behind) and ``top::RandomShapeRateTest`` (random book shapes).
+behind), ``top::SweepIcebergMoveTest`` and ``unit/book::iceberg_moves`` (a
+sweep that moves from a level of one plain order onto an iceberg head) and
+``top::RandomShapeRateTest`` (random book shapes).
 
 Every top-level test also checks that no execution report or market data
 message leaves before the journal port has taken the record of its outcome,
@@ -1117,6 +1120,16 @@ it.
        case, and both cancels keep records of their own in the second. Every
        further fill, the last included, must come at most 4 cycles after the
        one before at the book output and on the journal port
+   * - ``SweepLevelMoveTest``
+     - one-lot bids of two at 200 and three at 199 swept by a limit sell of 5
+       at 199, and the mirror on the ask side, each on a fresh instrument.
+       Every further fill must come at most 4 cycles after the one before,
+       at the book output and on the journal port
+   * - ``SweepIcebergMoveTest``
+     - asks of 2 at 200, 5 at 201 and an iceberg of 6 showing 2 at 202 swept
+       by a market buy of 12 and by a limit buy of 9 at 202, and again with
+       two plain orders at 201. Every further fill must come at most 4 cycles
+       after the one before, at the book output and on the journal port
    * - ``UncrossSecondFillTest``, ``UncrossKilledBookTest``
      - an uncross whose first fill empties the best bid level and moves onto
        an unread iceberg head, on a fresh book and after an earlier book on

@@ -6,7 +6,8 @@
 // starts at the next level's head. A level move swaps their roles, so reads in flight carry on,
 // and the unit that held the old level starts on the level after the next. A read for the current
 // level goes ahead of the fill engine's requests while that unit holds no complete order, because
-// its link chain then paces the fills. Reads for the next level take cycles that both leave free.
+// its link chain then paces the fills, unless a fill is due and the read is for an order further
+// back. Reads for the next level take cycles that both leave free.
 
 `include "ame_assert.svh"
 
@@ -29,6 +30,7 @@ module ame_match_lookahead
     input logic clear_i,
     input logic move_fire_i,
     input logic fill_push_i,
+    input logic fill_due_i,
     input logic first_i,
     input qty_t remaining_i,
 
@@ -104,6 +106,9 @@ module ame_match_lookahead
   logic ready_0, ready_1;
   logic want_0, want_1;
   logic urgent_0, urgent_1;
+  logic extension_0, extension_1;
+  logic waiting_0, waiting_1;
+  logic yield_0, yield_1;
   logic settled_0, settled_1;
   logic take_0, take_1;
   qty_t display_0, display_1;
@@ -176,10 +181,19 @@ module ame_match_lookahead
   assign cache_0 = cache_valid_i && role_q == 1'b0;
   assign cache_1 = cache_valid_i && role_q == 1'b1;
 
+  // A fill due 4 cycles after the one before goes ahead of an urgent read once the next order's
+  // main record is landing, because the read is then for the order after it and only paces the
+  // fills further on. A read of the next order itself or of its extension still goes first, and
+  // so does any read while the next order is an iceberg, which needs the time to its own fill.
+  assign yield_0 = fill_due_i && coming_0 && !extension_0 && !waiting_0;
+  assign yield_1 = fill_due_i && coming_1 && !extension_1 && !waiting_1;
+
   // Taken from the wants, which do not depend on any grant
-  assign current_urgent = role_q ? urgent_1 : urgent_0;
-  assign ready_0 = store_ready_i && (role_q ? !want_1 && !fill_push_i : urgent_0 || !fill_push_i);
-  assign ready_1 = store_ready_i && (role_q ? urgent_1 || !fill_push_i : !want_0 && !fill_push_i);
+  assign current_urgent = role_q ? urgent_1 && !yield_1 : urgent_0 && !yield_0;
+  assign ready_0 = store_ready_i &&
+      (role_q ? !want_1 && !fill_push_i : (urgent_0 && !yield_0) || !fill_push_i);
+  assign ready_1 = store_ready_i &&
+      (role_q ? (urgent_1 && !yield_1) || !fill_push_i : !want_0 && !fill_push_i);
 
   ame_match_sweep_chase #(
       .FeatIceberg(FeatIceberg)
@@ -204,6 +218,8 @@ module ame_match_lookahead
       .store_rsp_i       (store_rsp_i[0]),
       .store_want_o      (want_0),
       .store_urgent_o    (urgent_0),
+      .store_extension_o (extension_0),
+      .extension_wait_o  (waiting_0),
       .store_push_o      (push_0),
       .store_handle_o    (handle_0),
       .head_main_coming_o(coming_0),
@@ -238,6 +254,8 @@ module ame_match_lookahead
       .store_rsp_i       (store_rsp_i[1]),
       .store_want_o      (want_1),
       .store_urgent_o    (urgent_1),
+      .store_extension_o (extension_1),
+      .extension_wait_o  (waiting_1),
       .store_push_o      (push_1),
       .store_handle_o    (handle_1),
       .head_main_coming_o(coming_1),

@@ -85,6 +85,7 @@ module ame_match_sweep
   // verilator lint_on UNUSEDSIGNAL
   logic [2:0] since_q, since_d;
   logic        hold;
+  logic        fill_due;
   logic [33:0] band_low_q;
   logic [33:0] band_high_q;
   logic        cancel_both;
@@ -214,6 +215,11 @@ module ame_match_sweep
   assign hold = !iceberg_q && !level_gone_q && remaining_q != '0 && since_q < 3'd4 &&
       (!head_valid || (head_iceberg && !second_valid));
 
+  // A further fill past its hold, which the lookahead lets go ahead of an urgent read for an order
+  // further back. The first fill has its own budget and leaves the reads first, so that an iceberg
+  // behind a plain head is not late for the second fill.
+  assign fill_due = state_q == SW_EMIT && since_q == 3'd4 && filled_q;
+
   // Cancel aggressor, and the reserved action, stop at once
   assign stp_hit = FeatStp && req_q.stp_group != '0 &&
       stp_group_i[head_main.body.session] == req_q.stp_group;
@@ -283,6 +289,7 @@ module ame_match_sweep
       .clear_i         (ahead_stop),
       .move_fire_i     (move_fire),
       .fill_push_i     (fill_push),
+      .fill_due_i      (fill_due),
       .first_i         (!filled_q),
       .remaining_i     (remaining_q),
       .tail_i          (level_rec_q.tail),

@@ -39,6 +39,8 @@ module ame_match_sweep_chase
     input  store_rsp_t store_rsp_i,
     output logic       store_want_o,
     output logic       store_urgent_o,
+    output logic       store_extension_o,
+    output logic       extension_wait_o,
     output logic       store_push_o,
     output handle_t    store_handle_o,
 
@@ -209,6 +211,10 @@ module ame_match_sweep_chase
   // Only a read that the sweep is about to wait for goes ahead of its writes, which is any read
   // while we hold no complete order
   assign store_urgent_o = store_want_o && !head_valid_o;
+  assign store_extension_o = push_ext;
+
+  // Iceberg at the head whose extension is still out
+  assign extension_wait_o = head_main_valid && !head_valid_o;
 
   // Entries, with the arrival first and the pop last
   always_comb begin

@@ -393,6 +393,79 @@ class SweepStpStopTest(BoundTest):
         self.figure(f"stp_stop_{name}_book_cycles_per_fill_worst", max(book_gaps), FILL_BUDGET)
 
 
+class LevelMoveTest(BoundTest):
+    """Sweeps that move between short levels, each book on an instrument of its own with every output ready. Every
+    further fill must come at most 4 cycles after the one before, at the book output and on the journal port."""
+
+    PORTS = tuple(range(8))
+    AGGRESSOR = 7
+
+    # (name, instrument, resting side, [(price, quantity, display)] in time order, aggressor fields, fills)
+    SHAPES = ()
+
+    async def scenario(self, env):
+        for name, instrument, side, resting, fields, fills in self.SHAPES:
+            for port, (price, quantity, display) in enumerate(resting):
+                await self.rest(env, port, side, price, quantity, instrument, display=display)
+            await env.quiesce()
+            await self.sweep(env, name, instrument, BUY if side == SELL else SELL, fields, fills)
+
+    async def sweep(self, env, name, instrument, side, fields, fills):
+        journal_start = len(env.jnl.frames)
+        book_start = len(self.outcomes)
+        fields = dict(fields)
+        price, quantity = fields.pop("price"), fields.pop("quantity")
+        clordid = self.order(env, self.AGGRESSOR, side, price, quantity, instrument, **fields)
+        await wait_sent(env, (self.AGGRESSOR,))
+        await env.cycles(200)
+        await env.quiesce()
+
+        _, records = item_records(env, journal_start, lambda item: not item.is_event and item.port == self.AGGRESSOR
+                                  and item.message().clordid == clordid)
+        trades = [frame.first for report, frame in records if report.rtype == Rtype.JNL_TRADE]
+        book_fills = [edge for kind, edge in item_outcomes(self.outcomes, book_start) if kind == Oc.FILL]
+
+        # Functional checks
+        self.errors.expect(len(trades) == fills and len(book_fills) == fills,
+                           f"{name}: {len(trades)} trade records and {len(book_fills)} fills at the book output, "
+                           f"expected {fills}")
+        if len(trades) < 2 or len(book_fills) < 2:
+            return
+
+        journal_gaps = gaps(trades)
+        book_gaps = gaps(book_fills)
+        env.log.info("%s: fill gaps on the journal %s, at the book output %s", name, journal_gaps, book_gaps)
+        self.figure(f"sweep_move_{name}_fills", len(trades))
+        self.figure(f"sweep_move_{name}_journal_cycles_per_fill_worst", max(journal_gaps), FILL_BUDGET)
+        self.figure(f"sweep_move_{name}_book_cycles_per_fill_worst", max(book_gaps), FILL_BUDGET)
+
+
+@pyuvm.test()
+class SweepLevelMoveTest(LevelMoveTest):
+    """Plain one-lot bids of two at 200 and three at 199 swept by a limit sell of 5 at 199, and the mirror on the ask
+    side."""
+
+    INSTRUMENTS = (0, 1)
+    SHAPES = (("plain_bids", 0, BUY, [(200, 1, 0), (200, 1, 0), (199, 1, 0), (199, 1, 0), (199, 1, 0)],
+               dict(price=199, quantity=5), 5),
+              ("plain_asks", 1, SELL, [(200, 1, 0), (200, 1, 0), (201, 1, 0), (201, 1, 0), (201, 1, 0)],
+               dict(price=201, quantity=5), 5))
+
+
+@pyuvm.test()
+class SweepIcebergMoveTest(LevelMoveTest):
+    """Asks of 2 at 200, 5 at 201 and an iceberg of 6 showing 2 at 202 swept by a market buy of 12 and by a limit buy
+    of 9 at 202, and once more with two plain orders at 201."""
+
+    INSTRUMENTS = (2, 3, 4)
+    SHAPES = (("iceberg_market", 2, SELL, [(200, 2, 0), (201, 5, 0), (202, 6, 2)],
+               dict(price=0, quantity=12, ord_type=OrdType.MARKET), 5),
+              ("iceberg_limit", 3, SELL, [(200, 2, 0), (201, 5, 0), (202, 6, 2)],
+               dict(price=202, quantity=9), 3),
+              ("iceberg_two_plain", 4, SELL, [(200, 2, 0), (201, 3, 0), (201, 2, 0), (202, 6, 2)],
+               dict(price=0, quantity=12, ord_type=OrdType.MARKET), 6))
+
+
 # Uncross fills
 
 

@@ -54,7 +54,8 @@ SUITES = {
                                    "RemainderSweepRateTest"],
     ("tb_top_shapes", "default"): ["RandomShapeRateTest"],
     ("tb_top_bounds", "default"): ["RejectInstrumentTest", "BulkCancelPaceTest", "SweepLastFillTest",
-                                   "SweepStpStopTest", "UncrossSecondFillTest", "UncrossKilledBookTest"],
+                                   "SweepStpStopTest", "UncrossSecondFillTest", "UncrossKilledBookTest",
+                                   "SweepLevelMoveTest", "SweepIcebergMoveTest"],
     ("tb_top_reset_ops", "default"): ["UncrossResetTest", "MassCancelResetTest", "HeldSweepResetTest",
                                       "SessionKillResetTest"],
     ("tb_top_reset_ops", "reduced"): ["MassCancelResetTest", "HeldSweepResetTest", "SessionKillResetTest"],
@@ -84,6 +85,8 @@ KNOWN_FAILING = {
     ("default", "SweepStpStopTest"): "the last fill before a self-trade stop comes 5 to 7 cycles after the fill before "
                                      "it on the journal port, because the report stage holds its trade record until the "
                                      "next outcome shows whether the stop's cancel folds in",
+    ("default", "SweepIcebergMoveTest"): "a sweep that leaves a level of one plain order for a level headed by an "
+                                         "iceberg takes 9 cycles at the book engine and on the journal port",
 }
 
 

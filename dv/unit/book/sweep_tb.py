@@ -242,3 +242,30 @@ async def stp_stop_marks(dut):
         await env.run([s.mass(5)])
     env.assert_clean()
     env.figures.check("stp_stop_marks")
+
+
+@cocotb.test()
+async def level_moves(dut):
+    """One-lot bids of two at 200 and three at 199 swept by a sell of 5 at 199, and the mirror on the
+    ask side, so that the sweep moves on after two quick fills of a short level."""
+    env = await setup(dut, "level_moves", (14, 15))
+    s = env.stream
+    await sweep(env, [s.new(1 + order, 14, BUY, price, 1) for order, price in enumerate((200, 200, 199, 199, 199))],
+                s.new(0, 14, SELL, 199, 5), 5)
+    await sweep(env, [s.new(1 + order, 15, SELL, price, 1) for order, price in enumerate((200, 200, 201, 201, 201))],
+                s.new(0, 15, BUY, 201, 5), 5)
+    env.figures.check("level_moves")
+
+
+@cocotb.test()
+async def iceberg_moves(dut):
+    """Asks of 2 at 200, 5 at 201 and an iceberg showing 2 of 6 at 202, swept by a buy of 12 and by a
+    buy of 9, so that the sweep leaves a level of one plain order for a level headed by an iceberg."""
+    env = await setup(dut, "iceberg_moves", (16, 17))
+    s = env.stream
+    await env.run([s.event(CMD_SET_LIMITS, instrument=i, arg=3 << 32) for i in (16, 17)])
+    for instrument, quantity, fills in ((16, 12, 5), (17, 9, 3)):
+        resting = [s.new(1, instrument, SELL, 200, 2), s.new(2, instrument, SELL, 201, 5),
+                   s.new(3, instrument, SELL, 202, 6, orig=2)]
+        await sweep(env, resting, s.new(0, instrument, BUY, 202, quantity), fills)
+    env.figures.check("iceberg_moves")

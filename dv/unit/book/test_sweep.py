@@ -11,11 +11,12 @@ import ame_sim  # noqa: E402
 OTHERS = ("ame_top", "ame_ingress", "ame_seq", "ame_session", "ame_report", "ame_egress",
           "ame_journal", "ame_regs", "ame_reset_sync")
 TESTS = ["thin_window", "deep_levels", "spread_words", "iceberg_refresh", "alternating_refresh",
-         "alternating_stp", "iceberg_level", "head_fills_whole", "stops", "stp_stop_marks"]
+         "alternating_stp", "iceberg_level", "head_fills_whole", "stops", "stp_stop_marks", "level_moves",
+         "iceberg_moves"]
 
 # Tests that miss a cycle figure today. Only the FigureMiss that such a test
 # raises after all its functional checks have passed is expected.
-KNOWN_FAILING = {"stp_stop_marks"}
+KNOWN_FAILING = {"stp_stop_marks", "iceberg_moves"}
 
 
 def cases():

@@ -269,7 +269,7 @@ tree, against their port budgets, with no wires and no clock tree:
 
 | Unit | Cells | Worst setup slack |
 |---|---:|---:|
-| ame_match_sweep | 21,934 | +74.1 ps |
+| ame_match_sweep | 21,888 | +93.5 ps |
 | ame_match_order | 6,189 | +18.9 ps |
 | ame_match_unlink | 32,059 | +26.9 ps |
 | ame_match_uncross | 48,992 | +166.9 ps |
@@ -337,20 +337,30 @@ have passed, and any other failure of them fails.
 - In a level of three bids with a bid of the aggressor's group behind them,
   reached by a level move, the second fill comes 5 cycles after the first at
   the book output (`dv/unit/book` `stp_stop_marks`).
+- A sweep that leaves a level of one plain order for a level headed by an
+  iceberg takes 9 cycles between the two fills, at the book engine and on
+  the journal port (`SweepIcebergMoveTest` and the book unit test
+  `iceberg_moves`, `make test`). Asks of 2 at 200, 5 at 201 and an iceberg of
+  6 showing 2 at 202 give this gap both for a market buy of 12 and for a limit buy of 9
+  at 202, and with two plain orders at 201 the engine gives 6 and the
+  journal port 5. The lookahead holds one level beyond the current one, so
+  the head of 202 is read only from the move onto 201. An iceberg head then
+  needs its main record and then its extension, 7 cycles from the first
+  read, and 3 cycles of sizing before its fill. The level stream has the
+  level ready well before, so the level index does not set this gap.
+  Reading the head of 202 from the move onto 200 would need a third chase
+  unit on a third capture slot of the store, and by our count would still
+  leave 5 cycles unless an iceberg head is also sized in fewer cycles.
 - Random book shapes give further fills up to 9 cycles apart on the journal
   port, 37 of 316 late in sweeps, and up to 7 with 11 of 152 late in uncrosses
   (`RandomShapeRateTest`, `make test`). Many late fills take the shapes above:
   the last fill of a sweep with a remainder, an iceberg behind plain orders,
   self-trade cancels of icebergs, and an uncross fill that moves onto an
-  iceberg head not yet read. Three shapes are new. In each, the trade record
+  iceberg head not yet read. Two shapes are new. In each, the trade record
   of a fill waits for the outcome after it, so the journal shows a slow next
   outcome one fill early.
-  - Plain orders alone: bids of 1 at 200 twice and 1 at 199 three times,
-    taken by a limit sell of 5 at 199, give engine gaps of 2, 5, 3 and 2, and
-    5 cycles between the first two trade records.
   - A sweep that leaves a level of one plain order for a level headed by an
-    iceberg takes 9 cycles at the engine, for example asks of 2 at 200, 5 at
-    201 and an iceberg of 6 showing 2 at 202 swept by a market buy of 12.
+    iceberg takes 9 cycles at the engine (`SweepIcebergMoveTest` above).
   - A fill followed by a self-trade cancel of a resting order reaches the
     journal port 6 to 10 cycles after the fill before it while the engine
     keeps 4 (10 when the cancelled order is an iceberg).
