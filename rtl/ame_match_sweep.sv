@@ -217,8 +217,11 @@ module ame_match_sweep
 
   // A further fill past its hold, which the lookahead lets go ahead of an urgent read for an order
   // further back. The first fill has its own budget and leaves the reads first, so that an iceberg
-  // behind a plain head is not late for the second fill.
-  assign fill_due = state_q == SW_EMIT && since_q == 3'd4 && filled_q;
+  // behind a plain head is not late for the second fill. An aggressor with an STP group keeps its
+  // reads first too, because the order behind the next one may stop the sweep, and the last fill
+  // can only say how its record ends once that order has been read.
+  assign fill_due = state_q == SW_EMIT && since_q == 3'd4 && filled_q &&
+      !(FeatStp && req_q.stp_group != '0);
 
   // Cancel aggressor, and the reserved action, stop at once
   assign stp_hit = FeatStp && req_q.stp_group != '0 &&
