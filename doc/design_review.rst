@@ -705,9 +705,55 @@ tests below are written from the specification and the model.
        on a level that the lookahead had not found, and the rule for that case
        can only be read from the list of reasons.
      - minor
-     - Open. The Journal section should say that ``MAP_FULL``,
-       ``LEVEL_FULL`` and ``LEVEL_TOTAL`` keep their own record also when the
-       trade record is held, and give the beat count of such an order. The
-       model already decides by the reason alone.
+     - The Journal section now says that ``MAP_FULL``, ``LEVEL_FULL`` and
+       ``LEVEL_TOTAL`` keep their own record also when the trade record is
+       held, and gives 18 beats for such an order. The model already decides
+       by the reason alone.
      - none. ``top::FullRemainderTest`` and ``top::DirectoryFullTest``
        reach rest refusals only on orders that did not fill
+
+Faults found by the random book-shape rate test
+-----------------------------------------------
+
+``top::RandomShapeRateTest`` draws books and aggressors at random and judges
+every further fill on the journal port. These are the shapes it found that no
+listed shape covered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Bids of 1 lot at 200 twice and at 199 three times, swept by a limit
+       sell of 5 at 199. After two quick fills of the short level, an urgent
+       lookahead read for the order two behind took the store port in the
+       cycle the next fill was due, so the move to 199 took 5 cycles at the
+       book output and on the journal port.
+     - serious
+     - A fill that is due goes ahead of an urgent read for an order two or
+       more behind it, except for an aggressor with an STP group, whose last
+       fill needs the order behind the next one read to say how its record
+       ends. The gaps are now 4.
+     - ``top::SweepLevelMoveTest``, ``unit/book::level_moves``,
+       ``unit/book::stp_stop_marks`` (the marks that the exception keeps)
+   * - Asks of 2 at 200, 5 at 201 and an iceberg of 6 showing 2 at 202, swept
+       by a market buy of 12. The lookahead holds one level beyond the current
+       one, so the iceberg head of 202 is first read at the move onto 201 and
+       needs its main record and then its extension. The fill onto it comes
+       9 cycles after the one before.
+     - serious
+     - Open. It needs the head of the level after next read earlier, which
+       takes a third chase unit on a third capture slot of the store. Listed
+       as a known issue.
+     - ``top::SweepIcebergMoveTest`` and ``unit/book::iceberg_moves``, known
+       failing
+   * - A fill followed by a self-trade cancel of a resting order of the
+       aggressor's group. The engine keeps 4 cycles, but the trade record
+       waits for the cancel to show whether it folds, and reaches the journal
+       port 6 to 10 cycles after the one before.
+     - moderate
+     - Open. Listed as a known issue.
+     - ``top::RandomShapeRateTest``, known failing

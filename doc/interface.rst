@@ -1600,10 +1600,11 @@ gets no record of its own and the trade record carries it. The trade
 record's reason field then holds the cancel's reason, and the cancelled
 quantity is the trade record's aggressor leaves. This holds for every reason
 decided when matching stops (``IOC_REMAINDER``, ``MARKET_REMAINDER``,
-``STORE_FULL``, ``STP``, ``BAND_BREACH`` and so on), but not for a remainder
-that the book refuses to rest (``MAP_FULL``, ``LEVEL_FULL``, ``LEVEL_TOTAL``),
-which is decided only after the trade record has left and keeps a record of
-its own. Because the
+``STORE_FULL``, ``STP``, ``BAND_BREACH`` and so on). A remainder that the
+book refuses to rest (``MAP_FULL``, ``LEVEL_FULL``, ``LEVEL_TOTAL``) is
+decided by the rest after matching has stopped, so its cancel always keeps a
+record of its own, also when the trade record before it is still held in the
+report stage. Because the
 journal sequence number counts records, the cancel takes no number. Its
 execution report is still sent to the session's egress queue and numbered
 there as before, and its journal position is that of the trade record. A
@@ -1617,7 +1618,8 @@ the cancel is folded into the trade record.
 For example, a limit IOC that fills once and cancels its remainder journals
 14 beats: the input record (6), the accept (4) and the trade carrying the
 cancel (4). A limit order with one fill journals 14 beats whether it rests
-or is cancelled.
+or is cancelled, except when the book refuses its remainder, which adds the
+cancel's own record (4) and makes 18.
 
 Records leave the journal port in order, one beat a cycle while the port is
 ready. The journal port counts the records it has taken (the last beat of

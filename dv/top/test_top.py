@@ -69,10 +69,10 @@ SUITES = {
 MIXED_LEVEL = ("a level mixing plain orders, refreshing icebergs and orders of the aggressor's STP group has further "
                "fills 5 cycles apart where a plain order is followed by an iceberg and where a fill follows an STP "
                "cancel")
-RANDOM_SHAPES = ("random book shapes give further fills up to 9 cycles apart on the journal port in continuous "
-                 "trading and up to 7 in the uncross, in the shapes of the other known failures, on a level move "
-                 "between short levels of plain orders, where a sweep leaves a level of one plain order for a level "
-                 "headed by an iceberg, and where a fill is followed by a self-trade cancel")
+RANDOM_SHAPES = ("random book shapes give further fills up to 8 cycles apart on the journal port in continuous "
+                 "trading and up to 5 in the uncross, in the shapes of the other known failures, where a sweep leaves "
+                 "a level of one plain order for a level headed by an iceberg, and where a fill is followed by a "
+                 "self-trade cancel")
 KNOWN_FAILING = {
     ("default", "MixedLevelRateTest"): MIXED_LEVEL,
     ("default", "RandomShapeRateTest"): RANDOM_SHAPES,
@@ -80,7 +80,7 @@ KNOWN_FAILING = {
                                         "the fill before it on the journal port when the stopping order heads the next "
                                         "level, and 5 when it sits behind the last order filled",
     ("default", "UncrossIcebergEndsTest"): "uncross fills that each end an iceberg on both sides with an unread iceberg "
-                                           "behind each head come 9 cycles apart, 11 for the second, because each "
+                                           "behind each head come up to 9 cycles apart, because each "
                                            "fill needs four frees and four reads on the one store port",
     ("default", "SweepStpStopTest"): "the last fill before a self-trade stop comes 5 to 7 cycles after the fill before "
                                      "it on the journal port, because the report stage holds its trade record until the "

@@ -156,7 +156,9 @@ engine's output and on the journal port, and the worse of the two is given.
 | The same, the last fill before a self-trade stop, the stopping order behind it in its level and at the next level's head: cancel aggressor, cancel both | at most 4 | 5 and 6, 6 and 7 | no | `make test` (`SweepStpStopTest`, known failing) |
 | The same at the book output, a level of three bids with a bid of the aggressor's group behind them, reached by a level move | at most 4 | 5 | no | `make test` (`dv/unit/book` `stp_stop_marks`, known failing) |
 | The same, a long level mixing plain orders, icebergs and self-trade cancels | at most 4 | 5 (10 of 64 fills late) | no | `make test` (`MixedLevelRateTest`, known failing) |
-| The same on the journal port, random books on three fixed seeds, swept by limit, market, IOC and FOK orders and uncrossed from pre-open, with icebergs and self-trade cancels (4 cycles more for each cancel between two fills) | at most 4 | 9 in sweeps (37 of 316 fills late) and 7 in uncrosses (11 of 152 late) | no | `make test` (`RandomShapeRateTest`, known failing) |
+| The same, a sweep that moves on after two fills of a short level of plain orders, bids and asks | at most 4 | 4 | yes | `make test` (`SweepLevelMoveTest`, `dv/unit/book` `level_moves`) |
+| The same, a sweep that leaves a level of one plain order for a level headed by an iceberg: market buy, limit buy, and with two plain orders before the iceberg | at most 4 | 9, 9 and 6 | no | `make test` (`SweepIcebergMoveTest`, `dv/unit/book` `iceberg_moves`, known failing) |
+| The same on the journal port, random books on three fixed seeds, swept by limit, market, IOC and FOK orders and uncrossed from pre-open, with icebergs and self-trade cancels (4 cycles more for each cancel between two fills) | at most 4 | 8 in sweeps (30 of 316 fills late) and 5 in uncrosses (2 of 151 late) | no | `make test` (`RandomShapeRateTest`, known failing) |
 | Cycles between uncross fills, by book shape (table below) | at most 4 | 2 to 5 | no, where one fill ends an iceberg on each side | `make test` (`dv/unit/book` `test_uncross_fill_rate`, `UncrossEmptyLevelsRateTest` and `WindowUncrossTest`, known failing, and `UncrossIcebergRateTest`, `UncrossSecondFillTest`, `UncrossKilledBookTest`) |
 | The same, every fill emptying a level on each side: 30 fills, and the whole window of 256 | at most 4 | 4 and 4 (1,024 cycles for 256 fills) | yes | `make test` (`UncrossEmptyLevelsRateTest`, `WindowUncrossTest`) |
 | Cycles between level removes leaving the level index's queue while two walks look up levels | at most 2 | 2.00 | yes | `make test` (`dv/unit/level_index` `removes_beside_walks`) |
@@ -197,7 +199,7 @@ worst gap of 4 on the journal port, and `UncrossSecondFillTest` and
 the first fill, on a fresh book and after an earlier book on the instrument
 was killed) 4 between every two fills.
 `UncrossIcebergEndsTest` (one-lot icebergs showing their whole quantity at the
-head of both sides) gives 9 between fills and 11 between the first two.
+head of both sides) gives 9 between fills and 7 between the first two.
 
 ## Synthesis and layout
 
@@ -351,8 +353,8 @@ have passed, and any other failure of them fails.
   Reading the head of 202 from the move onto 200 would need a third chase
   unit on a third capture slot of the store, and by our count would still
   leave 5 cycles unless an iceberg head is also sized in fewer cycles.
-- Random book shapes give further fills up to 9 cycles apart on the journal
-  port, 37 of 316 late in sweeps, and up to 7 with 11 of 152 late in uncrosses
+- Random book shapes give further fills up to 8 cycles apart on the journal
+  port, 30 of 316 late in sweeps, and up to 5 with 2 of 151 late in uncrosses
   (`RandomShapeRateTest`, `make test`). Many late fills take the shapes above:
   the last fill of a sweep with a remainder, an iceberg behind plain orders,
   self-trade cancels of icebergs, and an uncross fill that moves onto an
@@ -365,8 +367,8 @@ have passed, and any other failure of them fails.
     journal port 6 to 10 cycles after the fill before it while the engine
     keeps 4 (10 when the cancelled order is an iceberg).
 - Uncross fills that end an iceberg on both sides, with an unread iceberg
-  behind each head, come 9 cycles apart, and the second 11 cycles after the
-  first (`UncrossIcebergEndsTest`). Each such fill needs four frees (main
+  behind each head, come up to 9 cycles apart, and the second 7 cycles after
+  the first (`UncrossIcebergEndsTest`). Each such fill needs four frees (main
   record and extension on each side) and four reads (main record and
   extension of the iceberg each head takes on) on the order store, which
   takes one request a cycle, so no read-ahead brings it to 4 cycles. It would
