@@ -386,6 +386,12 @@ have passed, and any other failure of them fails.
   no level takes, so the `STORE_FULL` reason that the order engine gives as
   the sweep ends is not reached by any test, and mutant row 202 aimed at it
   is waived.
+- A remainder that the book refuses to rest after a fill (`MAP_FULL`,
+  `LEVEL_FULL`, `LEVEL_TOTAL`) keeps its own cancel record. Only the report
+  stage and book engine unit testbenches reach that case. The top-level tests
+  reach these refusals only on orders without a fill, and the random tests on
+  seeds 1 to 20 of every random test reach none, so at the top level the rule
+  is checked only through the model.
 - The uncross issue unit forms its own store frees rather than going
   through `ame_match_free`, because it needs up to four frees in a fill,
   interleaved with its link writes, which the free unit does not take.
