@@ -66,6 +66,17 @@ class BoundTest(BookTest):
         self.measured.append((name, value))
         self.figures.expect(not over_target(value), f"{name} {value}")
 
+    def fill_figures(self, env, name, journal_edges, book_fills, last=True):
+        """The fill gaps of one message on the journal port and at the book output, against the budget."""
+        journal_gaps = gaps(journal_edges)
+        book_gaps = gaps(book_fills)
+        env.log.info("%s: fill gaps on the journal %s, at the book output %s", name, journal_gaps, book_gaps)
+        self.figure(f"{name}_fills", len(journal_edges))
+        self.figure(f"{name}_journal_cycles_per_fill_worst", max(journal_gaps), FILL_BUDGET)
+        if last:
+            self.figure(f"{name}_journal_last_fill_gap", journal_gaps[-1], FILL_BUDGET)
+        self.figure(f"{name}_book_cycles_per_fill_worst", max(book_gaps), FILL_BUDGET)
+
     def check(self, env):
         super().check(env)
         path = write_perf(self.measured, self.FIGURE_FILE)
@@ -306,13 +317,7 @@ class SweepLastFillTest(BoundTest):
         if len(trades) < 2 or len(book_fills) < 2:
             return
 
-        journal_gaps = gaps([edge for _, edge in trades])
-        book_gaps = gaps(book_fills)
-        env.log.info("%s: fill gaps on the journal %s, at the book output %s", name, journal_gaps, book_gaps)
-        self.figure(f"sweep_end_{name}_fills", len(trades))
-        self.figure(f"sweep_end_{name}_journal_cycles_per_fill_worst", max(journal_gaps), FILL_BUDGET)
-        self.figure(f"sweep_end_{name}_journal_last_fill_gap", journal_gaps[-1], FILL_BUDGET)
-        self.figure(f"sweep_end_{name}_book_cycles_per_fill_worst", max(book_gaps), FILL_BUDGET)
+        self.fill_figures(env, f"sweep_end_{name}", [edge for _, edge in trades], book_fills)
 
 
 @pyuvm.test()
@@ -384,13 +389,7 @@ class SweepStpStopTest(BoundTest):
         if len(trades) < 2 or len(book_fills) < 2:
             return
 
-        journal_gaps = gaps([edge for _, edge in trades])
-        book_gaps = gaps(book_fills)
-        env.log.info("%s: fill gaps on the journal %s, at the book output %s", name, journal_gaps, book_gaps)
-        self.figure(f"stp_stop_{name}_fills", len(trades))
-        self.figure(f"stp_stop_{name}_journal_cycles_per_fill_worst", max(journal_gaps), FILL_BUDGET)
-        self.figure(f"stp_stop_{name}_journal_last_fill_gap", journal_gaps[-1], FILL_BUDGET)
-        self.figure(f"stp_stop_{name}_book_cycles_per_fill_worst", max(book_gaps), FILL_BUDGET)
+        self.fill_figures(env, f"stp_stop_{name}", [edge for _, edge in trades], book_fills)
 
 
 class LevelMoveTest(BoundTest):
@@ -432,12 +431,7 @@ class LevelMoveTest(BoundTest):
         if len(trades) < 2 or len(book_fills) < 2:
             return
 
-        journal_gaps = gaps(trades)
-        book_gaps = gaps(book_fills)
-        env.log.info("%s: fill gaps on the journal %s, at the book output %s", name, journal_gaps, book_gaps)
-        self.figure(f"sweep_move_{name}_fills", len(trades))
-        self.figure(f"sweep_move_{name}_journal_cycles_per_fill_worst", max(journal_gaps), FILL_BUDGET)
-        self.figure(f"sweep_move_{name}_book_cycles_per_fill_worst", max(book_gaps), FILL_BUDGET)
+        self.fill_figures(env, f"sweep_move_{name}", trades, book_fills, last=False)
 
 
 @pyuvm.test()

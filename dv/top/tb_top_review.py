@@ -5,7 +5,7 @@ import pyuvm
 from model.codes import OrdType, Oc, Rsn, Rtype, Side, Stp, Tif
 from model.layouts import SessionCfg
 from tb_top import BUILD, wait_sent
-from tb_top_bounds import FILL_BUDGET, BoundTest, UncrossGapTest, gaps, item_outcomes, item_records
+from tb_top_bounds import BoundTest, UncrossGapTest, item_outcomes, item_records
 
 BUY, SELL = Side.BUY, Side.SELL
 REVIEW_FILE = BUILD / "PerfTest" / "review.txt"
@@ -70,13 +70,7 @@ class StpStopLastFillTest(BoundTest):
         if len(trades) < 2 or len(book_fills) < 2:
             return
 
-        journal_gaps = gaps([edge for _, edge in trades])
-        book_gaps = gaps(book_fills)
-        env.log.info("%s: fill gaps on the journal %s, at the book output %s", name, journal_gaps, book_gaps)
-        self.figure(f"stp_stop_{name}_fills", len(trades))
-        self.figure(f"stp_stop_{name}_journal_last_fill_gap", journal_gaps[-1], FILL_BUDGET)
-        self.figure(f"stp_stop_{name}_journal_cycles_per_fill_worst", max(journal_gaps), FILL_BUDGET)
-        self.figure(f"stp_stop_{name}_book_cycles_per_fill_worst", max(book_gaps), FILL_BUDGET)
+        self.fill_figures(env, f"stp_stop_{name}", [edge for _, edge in trades], book_fills)
 
 
 @pyuvm.test()

@@ -226,9 +226,9 @@ clock insertion delay, from which the block's ports are timed.
 
 The table gives every unit with a finished layout whose RTL and constraints
 have not changed since, from `make pnr-report` (slack in ps, WC the slow and
-BC the fast corner). Every such unit meets every check. The row of
-`ame_sequencer` was laid out on the tree before the level index's search
-was overlapped, and the others on earlier trees.
+BC the fast corner). Every such unit meets every check. `ame_order_map`, the
+level index parts and `ame_match_snapshot` were laid out on this tree, and
+the others on earlier trees.
 
 | Unit | Cells | Area (um2) | Util. | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|
@@ -240,31 +240,29 @@ was overlapped, and the others on earlier trees.
 | ame_auction | 7,630 | 1,186 | 43 % | +1012.3 | +32.1 | +1284.9 | +28.2 | 0 | 0 |
 | ame_match_front | 5,152 | 683 | 45 % | +29.9 | +37.5 | +284.7 | +28.9 | 0 | 0 |
 | ame_sequencer | 39,696 | 5,138 | 44 % | +14.4 | +36.5 | +315.1 | +25.8 | 0 | 0 |
+| ame_order_map | 18,494 | 60,165 | 40 % | +87.1 | +82.8 | +863.4 | +28.9 | 0 | 0 |
+| ame_level_best | 1,417 | 202 | 45 % | +1098.0 | +49.6 | +1320.4 | +31.0 | 0 | 0 |
+| ame_level_entry | 4,536 | 553 | 47 % | +53.2 | +54.5 | +295.7 | +33.8 | 0 | 0 |
+| ame_level_leaf | 3,102 | 3,261 | 41 % | +180.9 | +54.8 | +356.7 | +33.5 | 0 | 0 |
+| ame_level_pipeline | 7,417 | 1,037 | 46 % | +152.2 | +41.3 | +341.3 | +30.3 | 0 | 0 |
+| ame_match_snapshot | 1,646 | 152 | 44 % | +214.9 | +46.9 | +368.7 | +31.6 | 0 | 0 |
+@@MORE@@
+So @@COUNT@@ of the 30 units have a valid layout. The others changed in this tree
+or an earlier one, or never passed, and have none: @@MISSING@@.
 
-So 8 of the 30 units have a valid layout. The outcome record carries the
-message's whole 8-bit instrument field, which changed the ports of every
-engine that forms or passes outcomes. The units whose RTL or constraints
-changed in this tree or the two before (`ame_match_sweep`,
-`ame_match_unlink`, `ame_match_uncross`, `ame_match_order`,
-`ame_match_replace`, `ame_match_share`, `ame_match_cmd`, `ame_match_ctrl`,
-`ame_match_snapshot`, `ame_match_rest`, `ame_report`, `ame_order_store`,
-`ame_order_map`, `ame_level_dir`, `ame_level_leaf`, `ame_level_entry`,
-`ame_level_stream`, `ame_level_best`, `ame_level_pipeline`,
-`ame_level_summary`) and the units never laid out (`ame_trading_ctrl`,
-`ame_level_pool`) have no valid layout.
+Layouts of this tree that did not pass:
 
-Three layouts were started on an earlier tree and none finished.
-`ame_order_store` reached global routing with the 40 % budget on its request
-and missed slow-corner setup there by 449.1 ps, from `req_i` across the die
-to the data pins of the next-link macros. That request comes straight from
-the request register of the store channel in `ame_match_share`, as the order
-map's does, so both now have the 15 % budget of registered inputs, which
-gives the path 625 ps more. Neither has been laid out with it. The detailed
-routes of `ame_order_map` and `ame_trading_ctrl` were stopped unfinished
-because the machine ran out of memory with simulations running beside them.
-A unit takes 10 to 90 minutes on a quiet machine, and the largest need up to
-12 GB while routing, so only two or three fit on a build machine at once, and
-none beside a full test run.
+| Unit | Result | Cause |
+|---|---|---|
+| ame_order_store | WC setup -424.9 ps after clock tree synthesis at 40 % utilisation; -271.6 ps after the repair at 50 % with 60 um clock buffer spacing, where detailed placement then failed on 6 hold buffers | its 34 macros of 16,384-deep RAMs spread over a die about 540 um across, the clock reached the macros about 1.1 ns after the flip-flops, and the RAM outputs cross the die to the response register and `rsp_o` |
+| ame_match_order | all timing met (WC setup +25.7 ps), 2 router DRC violations | M5 spacing between `clk_i` and the next pin at the die edge, from a pin on every track |
+| ame_match_cmd | all timing met (WC setup +98.0 ps), 2 router DRC violations | the same, `clk_i` beside two `event_i` pins |
+
+`ame_match_uncross` now synthesizes to 48,992 cells, above the 40,000 cells
+that `syn/config.mk` allows a layout unit, so it must be split into parts
+before its layout. A unit takes 10 to 90 minutes on a quiet machine, and the
+largest need up to 12 GB while routing, so only two or three fit on a build
+machine at once, and none beside a full test run.
 
 Setup slack after `make synth-unit` of the units whose RTL changed in this
 tree, against their port budgets, with no wires and no clock tree:
