@@ -275,7 +275,7 @@ tree, against their port budgets, with no wires and no clock tree:
 
 | Unit | Cells | Worst setup slack |
 |---|---:|---:|
-| ame_match_sweep | 21,888 | +93.5 ps |
+| ame_match_sweep | 21,753 | +78.5 ps |
 | ame_match_order | 6,189 | +18.9 ps |
 | ame_match_unlink | 32,059 | +26.9 ps |
 | ame_match_uncross | 48,992 | +166.9 ps |
