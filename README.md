@@ -125,12 +125,15 @@ of both builds on seeds 1 to 30. The failing run (reduced
 to see, and the testbench now opens its commands with one. No design fault
 was found. The soak has not been repeated on this tree.
 
-On the tree before this one, a clean `.ci/run` took 26.7 minutes on this
-8-core machine with the apt packages already installed: install and `make
-venv` 0.2 minutes, `lint` and `elab` 1.0, `test` 17.1, `formal` 2.3,
-`coverage` under 0.1 and `mutants` 6.1. On this tree `lint`, `elab` and
-`formal` were run, with the level index and bulk cancel unit tests and the
-top-level tests whose figures changed, and the whole of `.ci/run` was not run.
+On this tree `.ci/run` was run on a clean clone, with `JOBS=3` and
+`MUTANT_JOBS=3` beside two layouts on this 8-core machine. `lint`, `elab`,
+`test` (451 passed and the 11 listed expected failures, 54 minutes),
+`formal` and `coverage` passed on the tree before the last changes to the
+mutant table, the bound tests' figure helper and the documents. `mutants`
+stopped there on three sweep rows that had moved, and was then run whole on
+this tree with `MUTANT_JOBS=2` and passed. The five bound and review tests
+whose figure helper changed were run again and give the same results. On a
+quiet machine the whole of `.ci/run` took 26.7 minutes on an earlier tree.
 
 ## Measured results
 
@@ -173,8 +176,8 @@ engine's output and on the journal port, and the worse of the two is given.
 | Total storage at full size, every memory bit | at most 3 Mbit | 3,652,788 bits (3.484 Mbit) | no | `make synth` (its storage step, `syn/storage_report.py`) |
 | Of that, the state that sizes a partition | | 3,075,337 bits (2.933 Mbit) | | the same |
 | Of that, message buffers (ingress, egress, output FIFOs) | | 573,670 bits (0.547 Mbit) | | the same |
-| Line and branch coverage, cover points | at least 90 % | 99.6 % of lines, 97.9 % of branches, 71 of 71 cover points, on the level-index branch before it was merged | yes, not measured on this tree | `make coverage` |
-| Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason | 73 of 73 killed, none waived, on an earlier tree; row 99 killed on the tree before this one, and rows 300 to 304 and 400 to 406 killed by `dv/mutants/run.sh` on this tree | yes, the whole table not run on this tree | `make mutants` |
+| Line and branch coverage, cover points | at least 90 % | 99.6 % of lines (7,305 of 7,335), 97.9 % of branches (2,770 of 2,829), 76 of 76 cover points | yes | `make coverage` |
+| Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason, at most two waived | 84 of 85 killed, row 202 waived with its reason | yes | `make mutants` |
 
 The reduced build holds 3,649,842 memory bits.
 
