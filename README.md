@@ -113,17 +113,13 @@ make lint elab test formal coverage mutants
 | `netlist-test` | a short `RandomTest` on the synthesized default netlist with the cell models, outside CI |
 
 `dv/top/soak.py` runs the random top-level tests over many seeds in both
-builds, with the power-up seed equal to the run seed, outside CI. It was run
-on the RTL before this tree's iceberg layout, level-remove drain and sweep
-end changes, with the assertions held off until the first reset. Of 538
-runs, 537 passed: `RandomTest`, `DeepUncrossRandomTest`, `SessionMixRandomTest`
-and `CallRandomTest` of the default build and `RandomTest` and
-`SessionMixRandomTest` of the reduced build on seeds 1 to 60, the other random
-tests on seeds 1 to 6 or 7, and `FeatureRandomTest` and `SnapshotRandomTest`
-of both builds on seeds 1 to 30. The failing run (reduced
-`SnapshotRandomTest`, seed 3) drew no instrument kill, which the test wants
-to see, and the testbench now opens its commands with one. No design fault
-was found. The soak has not been repeated on this tree.
+builds, with the power-up seed equal to the run seed, outside CI. On this
+tree, before its last sweep change (an STP aggressor keeps its lookahead
+reads first), all 326 runs passed: `RandomTest`, `SessionMixRandomTest`,
+`FeatureRandomTest`, `SnapshotRandomTest` and `StateRandomTest` of both builds
+and `CallRandomTest` and `DeepUncrossRandomTest` of the default build on
+seeds 1 to 20, and longer runs of `RandomTest`, `SessionMixRandomTest` and
+`DeepUncrossRandomTest` on seeds 21 to 29. No design fault was found.
 
 On this tree `.ci/run` was run on a clean clone, with `JOBS=3` and
 `MUTANT_JOBS=3` beside two layouts on this 8-core machine. `lint`, `elab`,
