@@ -227,7 +227,8 @@ The table gives every unit with a finished layout whose RTL and constraints
 have not changed since, from `make pnr-report` (slack in ps, WC the slow and
 BC the fast corner). Every such unit meets every check. `ame_order_map`,
 `ame_level_dir`, `ame_level_best`, `ame_level_entry`, `ame_level_leaf`,
-`ame_level_pipeline` and `ame_match_snapshot` were laid out on this tree, and
+`ame_level_pipeline`, `ame_match_snapshot` and `ame_trading_ctrl` were laid
+out on this tree, and
 the others on earlier trees.
 
 | Unit | Cells | Area (um2) | Util. | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |
@@ -247,10 +248,11 @@ the others on earlier trees.
 | ame_level_pipeline | 7,417 | 1,037 | 46 % | +152.2 | +41.3 | +341.3 | +30.3 | 0 | 0 |
 | ame_match_snapshot | 1,646 | 152 | 44 % | +214.9 | +46.9 | +368.7 | +31.6 | 0 | 0 |
 | ame_level_dir | 10,519 | 12,623 | 41 % | +296.3 | +41.7 | +975.0 | +29.9 | 0 | 0 |
+| ame_trading_ctrl | 30,334 | 5,667 | 42 % | +91.6 | +36.2 | +805.8 | +19.2 | 0 | 0 |
 
-So 15 of the 30 units have a valid layout. The others changed in this tree
+So 16 of the 30 units have a valid layout. The others changed in this tree
 or an earlier one, or have not passed, and have none: `ame_order_store`,
-`ame_report`, `ame_trading_ctrl`, `ame_level_pool`, `ame_level_stream`,
+`ame_report`, `ame_level_pool`, `ame_level_stream`,
 `ame_level_summary`, `ame_match_sweep`, `ame_match_unlink`,
 `ame_match_uncross`, `ame_match_cmd`, `ame_match_order`, `ame_match_replace`,
 `ame_match_rest`, `ame_match_ctrl` and `ame_match_share`.
@@ -425,7 +427,7 @@ have passed, and any other failure of them fails.
 - At the top level the order-ID map and the level directory are filled only
   in one corner, with keys chosen from their hashes. The full paths with
   ordinary keys are tested only in the book engine testbench.
-- `make pnr` has passed 15 of the 30 units on this tree or an unchanged
+- `make pnr` has passed 16 of the 30 units on this tree or an unchanged
   earlier one (see Synthesis and layout). `ame_order_store` misses
   slow-corner setup by 271.6 ps at best after two layouts, because its
   macros spread over a large die and the clock reaches them late.
