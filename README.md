@@ -228,8 +228,7 @@ have not changed since, from `make pnr-report` (slack in ps, WC the slow and
 BC the fast corner). Every such unit meets every check. `ame_order_map`,
 `ame_level_dir`, `ame_level_best`, `ame_level_entry`, `ame_level_leaf`,
 `ame_level_pipeline`, `ame_match_snapshot` and `ame_trading_ctrl` were laid
-out on this tree, and
-the others on earlier trees.
+out on this tree, and the others on earlier trees.
 
 | Unit | Cells | Area (um2) | Util. | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|
