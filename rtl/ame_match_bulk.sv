@@ -119,6 +119,7 @@ module ame_match_bulk
   logic [Slots-1:0] ext_back_q;
   logic [Slots-1:0] lx_ask_q;
   logic [Slots-1:0] lx_back_q;
+  logic [Slots-1:0] skip_q;
   logic [Slots-1:0] own_rec_q;
   handle_t slot_handle_q[Slots];
   handle_t slot_prev_q[Slots];
@@ -285,11 +286,9 @@ module ame_match_bulk
   assign head_arriving = used_q != '0 && main_back_q[head] &&
       (!ext_need_q[head] || ext_back_q[head]) && lx_mine && lx_rsp_tag == head;
 
-  // The filter is compared twice, on the held record and on the one landing, so that the take
-  // and the cancel step's outputs see only the held one
-  assign head_skip = mass_q && !is_event_i && ((msg_i.mc_instr_filter &&
-      slot_rec_q[head].key.instrument != filter_instr) || (msg_i.mc_side_filter &&
-      slot_rec_q[head].key.side != msg_i.side));
+  // The filter is compared on the level record as it lands, and the verdict is held with the
+  // slot, so that the message's filter fields never reach the take and the cancel step's outputs
+  assign head_skip = skip_q[head];
   assign arriving_skip = mass_q && !is_event_i && ((msg_i.mc_instr_filter &&
       lx_rsp_i.rec.key.instrument != filter_instr) || (msg_i.mc_side_filter &&
       lx_rsp_i.rec.key.side != msg_i.side));
@@ -503,6 +502,7 @@ module ame_match_bulk
       ext_back_q  <= '0;
       lx_ask_q    <= '0;
       lx_back_q   <= '0;
+      skip_q      <= '0;
       own_rec_q   <= '0;
     end else begin
       state_q <= state_d;
@@ -540,6 +540,7 @@ module ame_match_bulk
       end
       if (lx_mine) begin
         lx_back_q[lx_rsp_tag] <= 1'b1;
+        skip_q[lx_rsp_tag]    <= arriving_skip;
         own_rec_q[lx_rsp_tag] <= 1'b1;
       end
 
@@ -552,6 +553,7 @@ module ame_match_bulk
         ext_back_q[tail_q]  <= 1'b0;
         lx_ask_q[tail_q]    <= 1'b0;
         lx_back_q[tail_q]   <= kill_q;
+        skip_q[tail_q]      <= 1'b0;
         own_rec_q[tail_q]   <= kill_q && chain_first;
       end
     end
@@ -613,6 +615,9 @@ module ame_match_bulk
               store_main_back |-> store_rsp_i.body.kind inside {KIND_PLAIN, KIND_ICEBERG_MAIN},
               clk_i, rst_ni)
   `AME_ASSERT(WritesWhenReady_A, store_write |-> store_ready_i, clk_i, rst_ni)
+  `AME_ASSERT(SkipHeld_A, (state_q == BK_RUN && head_ready) |-> head_skip == (mass_q && !is_event_i &&
+              ((msg_i.mc_instr_filter && slot_rec_q[head].key.instrument != filter_instr) ||
+              (msg_i.mc_side_filter && slot_rec_q[head].key.side != msg_i.side))), clk_i, rst_ni)
   `AME_ASSERT(WriteWhenDue_A, (write_due && store_ready_i) |-> store_write, clk_i, rst_ni)
   `AME_ASSERT(SkipOutsideCancel_A, skip_pop |-> !cancel_pop, clk_i, rst_ni)
 

@@ -225,6 +225,8 @@ module ame_match_unlink_single
 
       // Cancel by client order id, whose map delete is already on its way
       UL_KEY: begin
+        access_req.op     = STORE_READ;
+        access_req.handle = map_rsp_i.handle;
         if (map_got_i) begin
           if (map_rsp_i.status != MAP_OK && replace_q) begin
             missing_d = 1'b1;
@@ -234,12 +236,10 @@ module ame_match_unlink_single
             done_unknown_o = 1'b1;
             state_d        = UL_IDLE;
           end else if (store_ready_i) begin
-            order_d                 = map_rsp_i.handle;
-            access_push       = 1'b1;
-            store_capture_o         = 1'b1;
-            access_req.op     = STORE_READ;
-            access_req.handle = map_rsp_i.handle;
-            state_d                 = UL_ORDER;
+            order_d         = map_rsp_i.handle;
+            access_push     = 1'b1;
+            store_capture_o = 1'b1;
+            state_d         = UL_ORDER;
           end
         end
       end
@@ -249,23 +249,23 @@ module ame_match_unlink_single
         extension_d = body_extension(store_rsp_i.body);
         after_d     = store_rsp_i.next;
         open_d      = store_rsp_i.body.display_qty;
+        access_req.op     = STORE_READ;
+        access_req.handle = body_extension(store_rsp_i.body);
+        lx_req_o.op       = LX_READ;
+        lx_req_o.level    = store_rsp_i.body.level;
         if (store_got_i && store_rsp_i.body.kind == KIND_ICEBERG_MAIN) begin
           if (store_ready_i) begin
-            order_rsp_d       = store_rsp_i;
-            access_push       = 1'b1;
-            store_capture_o   = 1'b1;
-            access_req.op     = STORE_READ;
-            access_req.handle = body_extension(store_rsp_i.body);
-            state_d           = UL_EXT;
+            order_rsp_d     = store_rsp_i;
+            access_push     = 1'b1;
+            store_capture_o = 1'b1;
+            state_d         = UL_EXT;
           end
         end else if (store_got_i && lx_ready_i) begin
-          order_rsp_d         = store_rsp_i;
-          lx_push_o      = 1'b1;
-          lx_capture_o        = 1'b1;
-          lx_req_o.op    = LX_READ;
-          lx_req_o.level = store_rsp_i.body.level;
-          level_d             = store_rsp_i.body.level;
-          state_d             = UL_LEVEL;
+          order_rsp_d  = store_rsp_i;
+          lx_push_o    = 1'b1;
+          lx_capture_o = 1'b1;
+          level_d      = store_rsp_i.body.level;
+          state_d      = UL_LEVEL;
         end
       end
 
@@ -274,13 +274,13 @@ module ame_match_unlink_single
         iceberg_d = 1'b1;
         open_d    = order_rsp_q.body.display_qty + ext_body.hidden_qty;
         display_d = {store_rsp_i.prev[ExtDisplayHighW-1:0], ext_body.display_low};
+        lx_req_o.op    = LX_READ;
+        lx_req_o.level = extension_level(store_rsp_i.next);
         if (store_got_i && lx_ready_i) begin
-          lx_push_o      = 1'b1;
-          lx_capture_o   = 1'b1;
-          lx_req_o.op    = LX_READ;
-          lx_req_o.level = extension_level(store_rsp_i.next);
-          level_d        = extension_level(store_rsp_i.next);
-          state_d        = UL_LEVEL;
+          lx_push_o    = 1'b1;
+          lx_capture_o = 1'b1;
+          level_d      = extension_level(store_rsp_i.next);
+          state_d      = UL_LEVEL;
         end
       end
 
@@ -325,35 +325,36 @@ module ame_match_unlink_single
           emit_oc_o.md_price = '0;
           emit_oc_o.md_qty   = '0;
         end
+        access_req.op               = STORE_WRITE;
+        access_req.handle           = order_q;
+        access_req.we_body          = 1'b1;
+        access_req.body             = order_rsp_q.body;
+        access_req.body.display_qty = shown_q;
+        lx_req_o.op                 = LX_WRITE;
+        lx_req_o.level              = level_q;
+        lx_req_o.rec                = level_rec_q;
         if (out_free_i && store_ready_i && lx_ready_i) begin
-          emit_o                       = 1'b1;
-          access_push                 = 1'b1;
-          access_req.op               = STORE_WRITE;
-          access_req.handle           = order_q;
-          access_req.we_body          = 1'b1;
-          access_req.body             = order_rsp_q.body;
-          access_req.body.display_qty = shown_q;
-          lx_push_o                    = 1'b1;
-          lx_req_o.op                  = LX_WRITE;
-          lx_req_o.level               = level_q;
-          lx_req_o.rec                 = level_rec_q;
-          done_o                       = !iceberg_q;
-          state_d                           = iceberg_q ? UL_REDUCE_EXT : UL_IDLE;
+          emit_o      = 1'b1;
+          access_push = 1'b1;
+          lx_push_o   = 1'b1;
+          done_o      = !iceberg_q;
+          state_d     = iceberg_q ? UL_REDUCE_EXT : UL_IDLE;
         end
       end
 
       // The display quantity stays as it is, split over the body and the previous link
       UL_REDUCE_EXT: begin
+        access_req.op      = STORE_WRITE;
+        access_req.handle  = extension_q;
+        access_req.we_body = 1'b1;
+        access_req.body    = order_body_t'(iceberg_ext_t'{
+            display_low: display_q[ExtDisplayLowW-1:0],
+            hidden_qty: hidden_q
+        });
         if (store_ready_i) begin
           access_push = 1'b1;
-          access_req.op = STORE_WRITE;
-          access_req.handle = extension_q;
-          access_req.we_body = 1'b1;
-          access_req.body = order_body_t'(iceberg_ext_t
-'{display_low: display_q[ExtDisplayLowW-1:0], hidden_qty: hidden_q}
-          );
-          done_o = 1'b1;
-          state_d = UL_IDLE;
+          done_o      = 1'b1;
+          state_d     = UL_IDLE;
         end
       end
 
@@ -392,25 +393,24 @@ module ame_match_unlink_single
           emit_oc_o        = replaced_oc;
           emit_oc_o.md_qty = level_gone_q ? '0 : level_rec_q.display_qty;
         end
+        lx_req_o.level = level_q;
+        if (level_gone_q) begin
+          lx_req_o.op  = LX_REMOVE;
+          lx_req_o.key = level_rec_q.key;
+        end else begin
+          lx_req_o.op  = LX_WRITE;
+          lx_req_o.rec = level_rec_q;
+        end
+        access_req.op      = STORE_WRITE;
+        access_req.handle  = order_rsp_q.prev;
+        access_req.we_next = 1'b1;
+        access_req.next    = after_q;
         if (out_free_i && store_ready_i && lx_ready_i) begin
           emit_o    = 1'b1;
           lx_push_o = 1'b1;
-          if (level_gone_q) begin
-            lx_req_o.op    = LX_REMOVE;
-            lx_req_o.key   = level_rec_q.key;
-            lx_req_o.level = level_q;
-          end else begin
-            lx_req_o.op    = LX_WRITE;
-            lx_req_o.level = level_q;
-            lx_req_o.rec   = level_rec_q;
-          end
           if (middle_q) begin
-            access_push        = 1'b1;
-            access_req.op      = STORE_WRITE;
-            access_req.handle  = order_rsp_q.prev;
-            access_req.we_next = 1'b1;
-            access_req.next    = after_q;
-            state_d                  = UL_UNLINK_B;
+            access_push = 1'b1;
+            state_d     = UL_UNLINK_B;
           end else begin
             free_start  = 1'b1;
             state_d     = free_last ? UL_IDLE : UL_FREE;
@@ -420,13 +420,13 @@ module ame_match_unlink_single
       end
 
       UL_UNLINK_B: begin
+        access_req.op      = STORE_WRITE;
+        access_req.handle  = after_q;
+        access_req.we_prev = 1'b1;
+        access_req.prev    = order_rsp_q.prev;
         if (store_ready_i) begin
-          access_push        = 1'b1;
-          access_req.op      = STORE_WRITE;
-          access_req.handle  = after_q;
-          access_req.we_prev = 1'b1;
-          access_req.prev    = order_rsp_q.prev;
-          state_d                  = UL_UNLINK_C;
+          access_push = 1'b1;
+          state_d     = UL_UNLINK_C;
         end
       end
 
@@ -448,12 +448,12 @@ module ame_match_unlink_single
 
       // A replaced order that found no room in the map is cancelled by its handle
       UL_FULL: begin
+        access_req.op     = STORE_READ;
+        access_req.handle = order_q;
         if (store_ready_i) begin
-          access_push       = 1'b1;
-          store_capture_o         = 1'b1;
-          access_req.op     = STORE_READ;
-          access_req.handle = order_q;
-          state_d                 = UL_ORDER;
+          access_push     = 1'b1;
+          store_capture_o = 1'b1;
+          state_d         = UL_ORDER;
         end
       end
 
@@ -535,8 +535,17 @@ module ame_match_unlink_single
   end
 
   // Reads and writes of the order, and its free
+  //
+  // The free's request is chosen by the state, so that the store's ready gates only the push.
+  logic free_select;
+
+  assign free_select  = state_q == UL_FREE || state_q == UL_UNLINK_C ||
+      (state_q == UL_UNLINK_A && !middle_q);
   assign store_push_o = access_push || free_push;
-  assign store_req_o  = free_push ? free_req : access_req;
+  assign store_req_o  = free_select ? free_req : access_req;
+
+  `AME_ASSERT(FreeSelected_A, free_push |-> free_select, clk_i, rst_ni)
+  `AME_ASSERT(AccessSelected_A, access_push |-> !free_select, clk_i, rst_ni)
 
   `AME_ASSERT(VerdictInHold, (replace_go_i || replace_drop_i) |-> state_q == UL_HOLD, clk_i, rst_ni)
 
