@@ -393,7 +393,8 @@ Features and rules
      - ``unit/order_store::alloc_until_full``,
        ``unit/order_store::reuse_order``,
        ``unit/order_store::random_mixed``, ``formal/free_list.sby``,
-       ``top::HazardTest``
+       ``top::HazardTest``, ``top::UncrossHandleOrderTest``,
+       ``top::SweepHandleOrderTest``
    * - Level lists, iceberg extension placement and refresh
      - ``formal/level_list.sby``, ``unit/order_store::random_lists``
    * - Order-ID map, duplicates and hazards
@@ -489,7 +490,9 @@ Features and rules
        ``top::SweepLevelMoveTest``, ``top::SweepIcebergMoveTest``,
        ``top::UncrossSecondFillTest``,
        ``top::UncrossKilledBookTest``, ``top::StpStopLastFillTest``,
-       ``top::UncrossIcebergEndsTest``
+       ``top::UncrossIcebergEndsTest``, ``top::UncrossOneSideEndsTest``,
+       ``top::UncrossEndsLevelsTest``, ``top::UncrossLastSliceTest``,
+       ``top::UncrossMixedEndsTest``, ``top::UncrossPartialEndTest``
    * - Total storage at full size
      - ``top/test_storage.py::test_total_storage`` on both builds
 
@@ -655,7 +658,11 @@ failures are ``unit/book::test_uncross_fill_rate`` for ``icebergs_done``
 bound of the specification, ``9 * NA / 4 + NB + 60`` cycles, stays a
 functional check), ``top::MixedLevelRateTest`` (a level with icebergs
 refreshing to the tail and self-trade cancels), ``top::UncrossIcebergEndsTest``
-(uncross fills that end an iceberg on both sides), ``top::SweepStpStopTest``,
+(uncross fills that end an iceberg on both sides),
+``top::UncrossOneSideEndsTest``, ``top::UncrossEndsLevelsTest``,
+``top::UncrossLastSliceTest``,
+``top::UncrossMixedEndsTest`` and ``top::UncrossPartialEndTest`` (further
+uncross shapes in which fills end icebergs), ``top::SweepStpStopTest``,
 ``top::StpStopLastFillTest`` and ``unit/book::stp_stop_marks`` (the last fill
 before a self-trade stop, and a fill in a level with a self-trade stop queued
 behind), ``top::SweepIcebergMoveTest`` and ``unit/book::iceberg_moves`` (a
@@ -1181,6 +1188,56 @@ it.
        one bid price against eight at one ask price, so that every fill ends
        an iceberg on each side with an unread iceberg behind each head. Every
        further uncross fill must come at most 4 cycles after the one before
+   * - ``UncrossOneSideEndsTest``
+     - one-lot icebergs showing their whole quantity, five at each of two bid
+       levels, against one-lot plain asks at two levels, so that every fill
+       ends an iceberg on one side and a plain order on the other, and then
+       the same with the sides swapped. In this test and the four below,
+       each side of a call comes from one port, so time order within a level
+       is the order of entry, the fills must match our own execution of the
+       book and every further uncross fill must reach the journal port at
+       most 4 cycles after the one before, with every output ready
+   * - ``UncrossEndsLevelsTest``
+     - three one-lot icebergs at each of four bid and four ask levels, so
+       that every fill ends an iceberg on both sides and every third fill
+       also empties a level on both sides
+   * - ``UncrossLastSliceTest``
+     - icebergs of 3 to 7 lots showing 1 to 3, which refresh during the
+       uncross until their hidden quantity is used up and end on their last
+       slice, at two levels a side. A second call has four icebergs of two
+       one-lot slices at each of two levels a side, so the last slices end
+       one after another on both sides and the next fill moves to a level of
+       unread icebergs
+   * - ``UncrossMixedEndsTest``
+     - two levels a side that mix one-lot and two-lot icebergs showing their
+       whole quantity with plain orders, so that fills end an iceberg against
+       a plain order, two icebergs or two plain orders, and some take part of
+       an order only
+   * - ``UncrossPartialEndTest``
+     - eight one-lot bid icebergs at 101 and a plain bid of 5 at 100 against
+       ten one-lot ask icebergs at 99, so that the icebergs end on both sides
+       and the last two fills take part of the plain bid, and then the same
+       with the sides swapped
+   * - ``UncrossHandleOrderTest``
+     - a call book of 24 one-lot icebergs and 24 icebergs of 3 showing 1 on
+       each side, then icebergs of 5 showing 1 on eight other instruments
+       until every one of the 16,384 handles has been handed out. The uncross
+       ends all 96 icebergs and frees 192 handles. Plain orders and icebergs entered in
+       turn must then take exactly those handles, in the order in which the
+       fills freed them (bid before ask in a fill, and each main record
+       before its extension), and the next order must find the store full.
+       The test replays the free list from the trade records and compares
+       the handle of every accept report, and the scoreboard compares every
+       handle against the model
+   * - ``SweepHandleOrderTest``
+     - the same full store, with three ask and three bid levels that mix
+       icebergs and plain orders swept whole by an IOC buy and then by an
+       IOC sell. After each sweep, plain orders and icebergs entered in turn
+       must take exactly the freed handles in the order of the fills. Their
+       session is then mass cancelled, which frees handles taken from the
+       free list in ascending handle order rather than in entry order, and
+       new orders must take those in that order. The handles are checked as
+       in ``UncrossHandleOrderTest``
 
 Three scenario files in ``dv/tests/cases`` hold the uncross example of the
 specification, an FOK over two levels and a replace that keeps priority, and

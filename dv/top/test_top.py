@@ -60,6 +60,9 @@ SUITES = {
                                       "SessionKillResetTest"],
     ("tb_top_reset_ops", "reduced"): ["MassCancelResetTest", "HeldSweepResetTest", "SessionKillResetTest"],
     ("tb_top_review", "default"): ["StpStopLastFillTest", "UncrossIcebergEndsTest"],
+    ("tb_top_uncross_pace", "default"): ["UncrossOneSideEndsTest", "UncrossEndsLevelsTest", "UncrossLastSliceTest",
+                                         "UncrossMixedEndsTest", "UncrossPartialEndTest", "UncrossHandleOrderTest",
+                                         "SweepHandleOrderTest"],
     ("tb_top_refusals", "default"): ["MapRefusalTest", "DirectoryRefusalTest", "StoreRefusalTest", "FreedLevelTest"],
     ("tb_top_refusals", "reduced"): ["MapRefusalTest", "DirectoryRefusalTest", "StoreRefusalTest", "FreedLevelTest"],
 }
@@ -84,6 +87,19 @@ KNOWN_FAILING = {
     ("default", "UncrossIcebergEndsTest"): "uncross fills that each end an iceberg on both sides with an unread iceberg "
                                            "behind each head come up to 9 cycles apart, because each "
                                            "fill needs four frees and four reads on the one store port",
+    ("default", "UncrossOneSideEndsTest"): "uncross fills that each end a one-lot iceberg on one side and a one-lot "
+                                           "plain order on the other come up to 7 cycles apart on the journal port "
+                                           "when the bids are the icebergs and up to 6 when the asks are",
+    ("default", "UncrossEndsLevelsTest"): "uncross fills that each end a one-lot iceberg on both sides, over four "
+                                          "levels of three a side, come up to 9 cycles apart on the journal port",
+    ("default", "UncrossLastSliceTest"): "uncross fills that end the last one-lot slices of icebergs on both sides, "
+                                         "one after another, and then move to a level of unread icebergs come up to "
+                                         "8 cycles apart on the journal port",
+    ("default", "UncrossMixedEndsTest"): "uncross fills over levels that mix ending one-lot icebergs with plain "
+                                         "orders come up to 8 cycles apart on the journal port",
+    ("default", "UncrossPartialEndTest"): "uncross fills that end one-lot icebergs on both sides ahead of a plain "
+                                          "order filled in part come up to 9 cycles apart on the journal port, with "
+                                          "the plain order on either side",
     ("default", "SweepStpStopTest"): "the last fill before a self-trade stop comes 5 to 7 cycles after the fill before "
                                      "it on the journal port, because the report stage holds its trade record until the "
                                      "next outcome shows whether the stop's cancel folds in",

@@ -383,7 +383,14 @@ have passed, and any other failure of them fails.
   extension of the iceberg each head takes on) on the order store, which
   takes one request a cycle, so no read-ahead brings it to 4 cycles. It would
   need both records of an iceberg freed in one request and read in one, or a
-  second store port, and neither has been designed.
+  second store port, and neither has been designed. The same cause gives
+  further shapes. One-lot icebergs ending on one side against plain orders on
+  the other give gaps up to 7 (`UncrossOneSideEndsTest`), icebergs ending on
+  both sides at four levels up to 9 (`UncrossEndsLevelsTest`), last slices of
+  two-slice icebergs ending in turn before a move to a level of unread
+  icebergs up to 8 (`UncrossLastSliceTest`), ending icebergs mixed with plain
+  orders up to 8 (`UncrossMixedEndsTest`), and ending icebergs ahead of a
+  plain order filled in part up to 9 (`UncrossPartialEndTest`).
 - The bound of a bulk cancel keeps 2 cycles per ownership word for a session
   spread thinly over the handles. A session with one order in each ownership
   word takes 2.40 cycles per skipped order, because every order needs a find.
