@@ -105,8 +105,8 @@ search over the candidate prices.
 The default build runs the whole suite. The reduced build runs the smoke,
 random, register, iceberg build, call-phase, instrument-rule, build-option,
 removed-option, random feature and random snapshot tests, the two-instrument
-stress test and the reduced-state and random state tests, with the model
-configured for the reduced build.
+stress test, the reduced-state and random state tests and the plain-level
+pace tests, with the model configured for the reduced build.
 
 Formal
 ~~~~~~
@@ -489,7 +489,11 @@ Features and rules
        ``top::SweepLevelMoveTest``, ``top::SweepIcebergMoveTest``,
        ``top::UncrossSecondFillTest``,
        ``top::UncrossKilledBookTest``, ``top::StpStopLastFillTest``,
-       ``top::UncrossIcebergEndsTest``
+       ``top::UncrossIcebergEndsTest``, ``top::StpIcebergStopTest``,
+       ``top::StpDeepLevelStopTest``, ``top::StpAskStopTest``,
+       ``top::StpRestingMoveTest``, ``top::IcebergMoveTest``,
+       ``top::RefreshedIcebergMoveTest``, ``top::ShortLevelChainTest``,
+       ``top::GapLastFillTest``, ``top::PlainLevelMoveTest``
    * - Total storage at full size
      - ``top/test_storage.py::test_total_storage`` on both builds
 
@@ -1181,6 +1185,61 @@ it.
        one bid price against eight at one ask price, so that every fill ends
        an iceberg on each side with an unread iceberg behind each head. Every
        further uncross fill must come at most 4 cycles after the one before
+   * - ``StpIcebergStopTest``
+     - market IOC sells of 40 over bids of 2 lots one a level, from a session
+       that cancels itself on a self-trade, stopped by an iceberg of its own
+       STP group at the head of the next level or behind the last bid filled,
+       by a plain bid of the group that an iceberg of 4 showing 2 refreshes
+       behind, and by one heading the level after that iceberg was filled out
+       in two slices. The last trade record must carry the ``STP`` cancel
+   * - ``StpDeepLevelStopTest``
+     - sells stopped by a bid of their own group heading the level after
+       levels of two and of three orders, by market IOC and limit IOC
+       aggressors that cancel themselves and a market IOC that cancels both,
+       and by a bid of the group behind three orders of one level
+   * - ``StpAskStopTest``
+     - buys over eight asks one a level, stopped by an ask of their group
+       heading the next level, so the stop is two levels ahead of the fill
+       before the last. A market IOC and a limit IOC cancel themselves, a
+       market IOC cancels both, and a last case stops at an iceberg head of
+       the group after four one-lot levels
+   * - ``StpRestingMoveTest``
+     - sweeps by a session that cancels the resting order on a self-trade,
+       where a level move lands on plain orders and icebergs of its group
+       that are cancelled before the sweep fills on, with a level of two
+       icebergs and one of two group orders and a one-lot ask. For example
+       the bids 210, then a group bid, two bids at 209, then a group iceberg
+       and a bid at 208 and a bid at 207 give five fills and two cancels
+   * - ``IcebergMoveTest``
+     - sweeps that leave levels of one, two and three plain orders for a
+       level headed by an iceberg, on both sides, with limit, limit IOC and
+       market aggressors, and with a plain order behind the iceberg in some
+       levels, so the iceberg refreshes behind it
+   * - ``RefreshedIcebergMoveTest``
+     - level moves onto an iceberg whose extension was refreshed by an
+       earlier fill from another session, before the better level was rested:
+       an iceberg alone in its level refreshed once and twice, and an iceberg
+       refreshed behind a second one, after levels of one and two orders
+   * - ``ShortLevelChainTest``
+     - chains of levels of one order each that alternate plain orders and
+       icebergs of one to three slices, eight dense levels on each side and
+       five asks spread over several leaf words, each swept whole
+   * - ``GapLastFillTest``
+     - limit IOC and limit day sweeps whose last fill empties a level while
+       the next level lies across a run of empty price slots, beyond the
+       limit (eight bids at 210 down to 203 with the next at 150, sold at
+       180) or inside it, on both sides. Also in the reduced build
+   * - ``PlainLevelMoveTest``
+     - plain one-lot levels of one, two and three orders in changing order,
+       dense and spread over the window, swept by limit and market orders on
+       both sides. Also in the reduced build
+
+Every test of ``dv/top/tb_top_pace.py`` rests each book on an instrument of
+its own and checks the sweep's trade records and self-trade cancels, then
+requires every further fill to reach the journal port at most 4 cycles after
+the fill before it, plus 4 for each resting self-trade cancel between the
+two. The gaps at the book output are written beside them without a target.
+The figures go to ``build/PerfTest/pace.txt``.
 
 Three scenario files in ``dv/tests/cases`` hold the uncross example of the
 specification, an FOK over two levels and a replace that keeps priority, and
