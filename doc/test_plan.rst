@@ -663,8 +663,13 @@ refreshing to the tail and self-trade cancels), ``top::UncrossIcebergEndsTest``
 ``top::StpStopLastFillTest`` and ``unit/book::stp_stop_marks`` (the last fill
 before a self-trade stop, and a fill in a level with a self-trade stop queued
 behind), ``top::SweepIcebergMoveTest`` and ``unit/book::iceberg_moves`` (a
-sweep that moves from a level of one plain order onto an iceberg head) and
-``top::RandomShapeRateTest`` (random book shapes).
+sweep that moves from a level of one plain order onto an iceberg head),
+``top::RandomShapeRateTest`` (random book shapes), and
+``top::StpIcebergStopTest``, ``top::StpDeepLevelStopTest``,
+``top::StpAskStopTest``, ``top::StpRestingMoveTest``,
+``top::IcebergMoveTest``, ``top::RefreshedIcebergMoveTest`` and
+``top::ShortLevelChainTest`` (further shapes of the self-trade stop and the
+move onto an iceberg head).
 
 Every top-level test also checks that no execution report or market data
 message leaves before the journal port has taken the record of its outcome,
@@ -1205,11 +1210,11 @@ it.
        the group after four one-lot levels
    * - ``StpRestingMoveTest``
      - sweeps by a session that cancels the resting order on a self-trade,
-       where a level move lands on plain orders and icebergs of its group
-       that are cancelled before the sweep fills on, with a level of two
-       icebergs and one of two group orders and a one-lot ask. For example
-       the bids 210, then a group bid, two bids at 209, then a group iceberg
-       and a bid at 208 and a bid at 207 give five fills and two cancels
+       where a level move lands on a plain order or an iceberg of its group,
+       which is cancelled before the sweep fills on, on both sides and in
+       levels of icebergs. For example a bid at 210, then at 209 a group bid
+       and two others, at 208 a group iceberg and a bid, and a bid at 207,
+       swept by a market sell, give five fills and two cancels
    * - ``IcebergMoveTest``
      - sweeps that leave levels of one, two and three plain orders for a
        level headed by an iceberg, on both sides, with limit, limit IOC and
@@ -1228,7 +1233,8 @@ it.
      - limit IOC and limit day sweeps whose last fill empties a level while
        the next level lies across a run of empty price slots, beyond the
        limit (eight bids at 210 down to 203 with the next at 150, sold at
-       180) or inside it, on both sides. Also in the reduced build
+       180) or inside it, on both sides, and IOCs over one-lot levels that
+       each sit in a leaf word of their own. Also in the reduced build
    * - ``PlainLevelMoveTest``
      - plain one-lot levels of one, two and three orders in changing order,
        dense and spread over the window, swept by limit and market orders on

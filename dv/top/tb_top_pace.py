@@ -73,15 +73,15 @@ class PaceTest(BoundTest):
     """Rests each book on an instrument of its own, sweeps it with one aggressor and checks the trade records and
     self-trade cancels of the sweep. Every further fill must reach the journal port at most 4 cycles after the
     fill before it, plus 4 for each resting self-trade cancel between the two, with every output ready. The gaps
-    at the book output are recorded too, without a target, because the report stage can take up a burst there."""
+    at the book output are recorded too, without a target, because the figure is taken on the journal port."""
 
     FIGURE_FILE = PACE_FILE
     PORTS = tuple(range(8))
     SHAPES = ()
 
-    @property
-    def INSTRUMENTS(self):  # noqa: N802
-        return tuple(sweep["instrument"] for sweep in self.SHAPES)
+    async def body(self, env):
+        self.INSTRUMENTS = tuple(sweep["instrument"] for sweep in self.SHAPES)
+        await super().body(env)
 
     async def scenario(self, env):
         self.worst = []
@@ -318,7 +318,8 @@ class ShortLevelChainTest(PaceTest):
 @pyuvm.test()
 class GapLastFillTest(PaceTest):
     """Limit sweeps whose last fill empties a level while the next level lies across a run of empty price slots,
-    either beyond the limit or inside it, on both sides and with IOC and day aggressors."""
+    either beyond the limit or inside it, on both sides and with IOC and day aggressors, and one-lot levels each
+    in a leaf word of its own."""
 
     SHAPES = (
         shape("gap_beyond_limit_bids", 28, BUY, [plain(price) for price in range(210, 202, -1)] + [plain(150)],
@@ -331,6 +332,11 @@ class GapLastFillTest(PaceTest):
               CANCEL_AGGRESSOR_PORT, 300, 40, IOC, 4, last_reason=Rsn.IOC_REMAINDER),
         shape("gap_beyond_limit_day", 32, BUY, [plain(price) for price in range(210, 202, -1)] + [plain(150)],
               CANCEL_AGGRESSOR_PORT, 180, 40, LIMIT, 8, last_reason=Rsn.NONE),
+        shape("gap_word_moves_bids", 36, BUY, [plain(price, 1) for price in (450, 380, 300, 230, 150, 70, 5)],
+              CANCEL_AGGRESSOR_PORT, 60, 20, IOC, 6, last_reason=Rsn.IOC_REMAINDER),
+        shape("gap_word_moves_asks", 37, SELL,
+              [plain(price, 1) for price in (10, 80, 150, 220, 290, 360, 430, 500)],
+              CANCEL_AGGRESSOR_PORT, 440, 20, IOC, 7, last_reason=Rsn.IOC_REMAINDER),
     )
 
 

@@ -363,6 +363,24 @@ have passed, and any other failure of them fails.
   Reading the head of 202 from the move onto 200 would need a third chase
   unit on a third capture slot of the store, and by our count would still
   leave 5 cycles unless an iceberg head is also sized in fewer cycles.
+- Further sweep shapes written from the specification show the same two
+  causes on the journal port (`dv/top/tb_top_pace.py`, `make test`). A
+  self-trade stop at an iceberg of the aggressor's group gives a last fill 9
+  cycles after the fill before it when the iceberg heads the next level and
+  8 when it sits behind the last order filled (`StpIcebergStopTest`). On the
+  ask side a stop at the head of the next level gives 6 when the aggressor
+  cancels itself, 7 when it cancels both and 9 when the stopping order is an
+  iceberg (`StpAskStopTest`). A move from a level of two plain orders onto an
+  iceberg head gives 8, also when an earlier fill refreshed the iceberg
+  (`IcebergMoveTest`, `RefreshedIcebergMoveTest`), and a chain of one-order
+  levels that alternate plain orders and icebergs gives 7 on the journal
+  port and 9 at the engine (`ShortLevelChainTest`). An iceberg that
+  refreshes behind itself right after a level move or a resting self-trade
+  cancel gives 5 beyond the cancels' allowance (`StpRestingMoveTest`), and
+  the level of three bids with a bid of the aggressor's group behind them
+  gives 5 on the journal port too (`StpDeepLevelStopTest`). Limit sweeps
+  whose last fill empties a level in front of a run of empty price slots
+  keep 4 (`GapLastFillTest`).
 - Random book shapes give further fills up to 8 cycles apart on the journal
   port, 30 of 316 late in sweeps, and up to 5 with 2 of 151 late in uncrosses
   (`RandomShapeRateTest`, `make test`). Many late fills take the shapes above:
