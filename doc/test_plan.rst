@@ -1245,7 +1245,8 @@ its own and checks the sweep's trade records and self-trade cancels, then
 requires every further fill to reach the journal port at most 4 cycles after
 the fill before it, plus 4 for each resting self-trade cancel between the
 two. The gaps at the book output are written beside them without a target.
-The figures go to ``build/PerfTest/pace.txt``.
+The figures go to ``build/PerfTest/pace_1111.txt``, and those of the reduced
+build to ``pace_0000.txt``.
 
 Three scenario files in ``dv/tests/cases`` hold the uncross example of the
 specification, an FOK over two levels and a replace that keeps priority, and

@@ -1,5 +1,6 @@
-"""Top-level tests of the further-fill pace of continuous-trading sweeps over short levels, icebergs and self-trade
-stops."""
+"""Top-level pace tests of sweeps over short levels, icebergs and self-trade stops."""
+
+import os
 
 import pyuvm
 
@@ -9,7 +10,8 @@ from tb_top import BUILD, wait_sent
 from tb_top_bounds import FILL_BUDGET, BoundTest, item_outcomes, item_records
 
 BUY, SELL = Side.BUY, Side.SELL
-PACE_FILE = BUILD / "PerfTest" / "pace.txt"
+# Both builds run these tests side by side, so each writes a figure file of its own
+PACE_FILE = BUILD / "PerfTest" / f"pace_{os.environ.get('AME_FEATURES', '1111')}.txt"
 STP_GROUP = 5
 
 # Who sends a book entry: a session outside any STP group, a session of the aggressors' group, or a session
