@@ -105,8 +105,8 @@ search over the candidate prices.
 The default build runs the whole suite. The reduced build runs the smoke,
 random, register, iceberg build, call-phase, instrument-rule, build-option,
 removed-option, random feature and random snapshot tests, the two-instrument
-stress test and the reduced-state and random state tests, with the model
-configured for the reduced build.
+stress test, the reduced-state and random state tests and the plain-level
+pace tests, with the model configured for the reduced build.
 
 Formal
 ~~~~~~
@@ -492,7 +492,12 @@ Features and rules
        ``top::UncrossKilledBookTest``, ``top::StpStopLastFillTest``,
        ``top::UncrossIcebergEndsTest``, ``top::UncrossOneSideEndsTest``,
        ``top::UncrossEndsLevelsTest``, ``top::UncrossLastSliceTest``,
-       ``top::UncrossMixedEndsTest``, ``top::UncrossPartialEndTest``
+       ``top::UncrossMixedEndsTest``, ``top::UncrossPartialEndTest``,
+       ``top::StpIcebergStopTest``,
+       ``top::StpDeepLevelStopTest``, ``top::StpAskStopTest``,
+       ``top::StpRestingMoveTest``, ``top::IcebergMoveTest``,
+       ``top::RefreshedIcebergMoveTest``, ``top::ShortLevelChainTest``,
+       ``top::GapLastFillTest``, ``top::PlainLevelMoveTest``
    * - Total storage at full size
      - ``top/test_storage.py::test_total_storage`` on both builds
 
@@ -666,8 +671,13 @@ uncross shapes in which fills end icebergs), ``top::SweepStpStopTest``,
 ``top::StpStopLastFillTest`` and ``unit/book::stp_stop_marks`` (the last fill
 before a self-trade stop, and a fill in a level with a self-trade stop queued
 behind), ``top::SweepIcebergMoveTest`` and ``unit/book::iceberg_moves`` (a
-sweep that moves from a level of one plain order onto an iceberg head) and
-``top::RandomShapeRateTest`` (random book shapes).
+sweep that moves from a level of one plain order onto an iceberg head),
+``top::RandomShapeRateTest`` (random book shapes), and
+``top::StpIcebergStopTest``, ``top::StpDeepLevelStopTest``,
+``top::StpAskStopTest``, ``top::StpRestingMoveTest``,
+``top::IcebergMoveTest``, ``top::RefreshedIcebergMoveTest`` and
+``top::ShortLevelChainTest`` (further shapes of the self-trade stop and the
+move onto an iceberg head).
 
 Every top-level test also checks that no execution report or market data
 message leaves before the journal port has taken the record of its outcome,
@@ -1238,6 +1248,63 @@ it.
        free list in ascending handle order rather than in entry order, and
        new orders must take those in that order. The handles are checked as
        in ``UncrossHandleOrderTest``
+   * - ``StpIcebergStopTest``
+     - market IOC sells of 40 over bids of 2 lots one a level, from a session
+       that cancels itself on a self-trade, stopped by an iceberg of its own
+       STP group at the head of the next level or behind the last bid filled,
+       by a plain bid of the group that an iceberg of 4 showing 2 refreshes
+       behind, and by one heading the level after that iceberg was filled out
+       in two slices. The last trade record must carry the ``STP`` cancel
+   * - ``StpDeepLevelStopTest``
+     - sells stopped by a bid of their own group heading the level after
+       levels of two and of three orders, by market IOC and limit IOC
+       aggressors that cancel themselves and a market IOC that cancels both,
+       and by a bid of the group behind three orders of one level
+   * - ``StpAskStopTest``
+     - buys over eight asks one a level, stopped by an ask of their group
+       heading the next level, so the stop is two levels ahead of the fill
+       before the last. A market IOC and a limit IOC cancel themselves, a
+       market IOC cancels both, and a last case stops at an iceberg head of
+       the group after four one-lot levels
+   * - ``StpRestingMoveTest``
+     - sweeps by a session that cancels the resting order on a self-trade,
+       where a level move lands on a plain order or an iceberg of its group,
+       which is cancelled before the sweep fills on, on both sides and in
+       levels of icebergs. For example a bid at 210, then at 209 a group bid
+       and two others, at 208 a group iceberg and a bid, and a bid at 207,
+       swept by a market sell, give five fills and two cancels
+   * - ``IcebergMoveTest``
+     - sweeps that leave levels of one, two and three plain orders for a
+       level headed by an iceberg, on both sides, with limit, limit IOC and
+       market aggressors, and with a plain order behind the iceberg in some
+       levels, so the iceberg refreshes behind it
+   * - ``RefreshedIcebergMoveTest``
+     - level moves onto an iceberg whose extension was refreshed by an
+       earlier fill from another session, before the better level was rested:
+       an iceberg alone in its level refreshed once and twice, and an iceberg
+       refreshed behind a second one, after levels of one and two orders
+   * - ``ShortLevelChainTest``
+     - chains of levels of one order each that alternate plain orders and
+       icebergs of one to three slices, eight dense levels on each side and
+       five asks spread over several leaf words, each swept whole
+   * - ``GapLastFillTest``
+     - limit IOC and limit day sweeps whose last fill empties a level while
+       the next level lies across a run of empty price slots, beyond the
+       limit (eight bids at 210 down to 203 with the next at 150, sold at
+       180) or inside it, on both sides, and IOCs over one-lot levels that
+       each sit in a leaf word of their own. Also in the reduced build
+   * - ``PlainLevelMoveTest``
+     - plain one-lot levels of one, two and three orders in changing order,
+       dense and spread over the window, swept by limit and market orders on
+       both sides. Also in the reduced build
+
+Every test of ``dv/top/tb_top_pace.py`` rests each book on an instrument of
+its own and checks the sweep's trade records and self-trade cancels, then
+requires every further fill to reach the journal port at most 4 cycles after
+the fill before it, plus 4 for each resting self-trade cancel between the
+two. The gaps at the book output are written beside them without a target.
+The figures go to ``build/PerfTest/pace_1111.txt``, and those of the reduced
+build to ``pace_0000.txt``.
 
 Three scenario files in ``dv/tests/cases`` hold the uncross example of the
 specification, an FOK over two levels and a replace that keeps priority, and
