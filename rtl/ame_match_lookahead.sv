@@ -3,8 +3,10 @@
 // We pop the next level from the walk while the sweep still fills in the current one and test it
 // against the limit and the dynamic band. Two chase units read orders ahead, one on each capture
 // slot of the store. One follows the current level behind the order being filled, and the other
-// starts at the next level's head. A level move swaps their roles, so reads in flight carry on,
-// and the unit that held the old level starts on the level after the next. A read for the current
+// starts at the next level's head. Once the sweep has taken the last order of the current level,
+// its unit has nothing left to read, so we pop the level after the next and start that unit on
+// it. A level move swaps the roles, so reads in flight carry on, and a unit that has not yet
+// started on the level after the next starts on it at the move. A read for the current
 // level goes ahead of the fill engine's requests while that unit holds no complete order, because
 // its link chain then paces the fills, unless a fill is due and the read is for an order further
 // back. Reads for the next level take cycles that both leave free.
@@ -29,8 +31,10 @@ module ame_match_lookahead
     input logic active_i,
     input logic clear_i,
     input logic move_fire_i,
+    input logic level_done_i,
     input logic fill_push_i,
     input logic fill_due_i,
+    input logic fill_early_i,
     input logic first_i,
     input qty_t remaining_i,
 
@@ -85,6 +89,17 @@ module ame_match_lookahead
 
   lookahead_state_e state_q, state_d;
   logic role_q, role_d;
+
+  // Level after the next, once the current unit has been started on it
+  logic done_q, done_d;
+  logic early_q, early_d;
+  logic early_end_q;
+  logic early_pop;
+  level_id_t early_level_q;
+  level_rec_t early_rec_q;
+  price_t early_price_q;
+  sweep_end_e early_cause_q;
+  handle_t early_tail;
   logic crosses;
   logic breaches;
   logic seed;
@@ -137,24 +152,38 @@ module ame_match_lookahead
   always_comb begin
     state_d      = state_q;
     role_d       = role_q;
+    done_d       = done_q || level_done_i;
+    early_d      = early_q;
     walk_ready_o = 1'b0;
     seed         = 1'b0;
+    early_pop    = 1'b0;
     if (start_i || clear_i || move_fire_i) begin
       state_d = LA_IDLE;
+      done_d  = 1'b0;
+      early_d = 1'b0;
     end
     if (move_fire_i && state_q == LA_LEVEL) begin
       role_d = !role_q;
     end
-    if (active_i && walk_valid_i && (state_q == LA_IDLE || (move_fire_i && state_q != LA_END)))
-    begin
+    if (move_fire_i && state_q == LA_LEVEL && early_q) begin
+      state_d = early_end_q ? LA_END : LA_LEVEL;
+    end else if (active_i && walk_valid_i &&
+                 (state_q == LA_IDLE || (move_fire_i && state_q != LA_END))) begin
       walk_ready_o = 1'b1;
       seed         = walk_inside_o;
       state_d      = walk_inside_o ? LA_LEVEL : LA_END;
+    end else if (active_i && walk_valid_i && done_q && !early_q && state_q == LA_LEVEL &&
+                 !start_i && !clear_i && !move_fire_i) begin
+      walk_ready_o = 1'b1;
+      seed         = walk_inside_o;
+      early_pop    = 1'b1;
+      early_d      = 1'b1;
     end
   end
 
-  // The unit that holds the next level after this cycle
-  assign seed_unit = role_d ^ 1'b1;
+  // The unit that holds the next level after this cycle, or the current unit for the level after
+  // the next
+  assign seed_unit = early_pop ? role_q : role_d ^ 1'b1;
 
   // A level move waits for the next level's head, or for the news that there is none. The head
   // may move in the cycle its record arrives. Before the first fill, when the head cannot fill
@@ -170,16 +199,20 @@ module ame_match_lookahead
   // One assign each, so that no signal here waits on the fill engine through a shared block
   assign seed_0 = seed && seed_unit == 1'b0;
   assign seed_1 = seed && seed_unit == 1'b1;
-  assign clear_0 = start_i || clear_i || (move_fire_i && role_q == 1'b0);
-  assign clear_1 = start_i || clear_i || (move_fire_i && role_q == 1'b1);
-  assign tail_0 = role_q == 1'b0 ? tail_i : rec_o.tail;
-  assign tail_1 = role_q == 1'b1 ? tail_i : rec_o.tail;
+  // A unit that already holds the level after the next carries on at the move
+  assign clear_0 = start_i || clear_i ||
+      (move_fire_i && role_q == 1'b0 && !(early_q && !early_end_q));
+  assign clear_1 = start_i || clear_i ||
+      (move_fire_i && role_q == 1'b1 && !(early_q && !early_end_q));
+  assign early_tail = early_q && !early_end_q ? early_rec_q.tail : tail_i;
+  assign tail_0 = role_q == 1'b0 ? early_tail : rec_o.tail;
+  assign tail_1 = role_q == 1'b1 ? early_tail : rec_o.tail;
   assign pop_0 = pop_i && role_q == 1'b0;
   assign pop_1 = pop_i && role_q == 1'b1;
-  assign forward_0 = forward_valid_i && role_q == 1'b0;
-  assign forward_1 = forward_valid_i && role_q == 1'b1;
-  assign cache_0 = cache_valid_i && role_q == 1'b0;
-  assign cache_1 = cache_valid_i && role_q == 1'b1;
+  assign forward_0 = forward_valid_i && role_q == 1'b0 && !done_q;
+  assign forward_1 = forward_valid_i && role_q == 1'b1 && !done_q;
+  assign cache_0 = cache_valid_i && role_q == 1'b0 && !done_q;
+  assign cache_1 = cache_valid_i && role_q == 1'b1 && !done_q;
 
   // A fill due 4 cycles after the one before goes ahead of an urgent read once the next order's
   // main record is landing, because the read is then for the order after it and only paces the
@@ -188,12 +221,31 @@ module ame_match_lookahead
   assign yield_0 = fill_due_i && coming_0 && !extension_0 && !waiting_0;
   assign yield_1 = fill_due_i && coming_1 && !extension_1 && !waiting_1;
 
-  // Taken from the wants, which do not depend on any grant
-  assign current_urgent = role_q ? urgent_1 && !yield_1 : urgent_0 && !yield_0;
-  assign ready_0 = store_ready_i &&
-      (role_q ? !want_1 && !fill_push_i : (urgent_0 && !yield_0) || !fill_push_i);
-  assign ready_1 = store_ready_i &&
-      (role_q ? (urgent_1 && !yield_1) || !fill_push_i : !want_0 && !fill_push_i);
+  // Taken from the wants, which do not depend on any grant. Once the current level is done, the
+  // next level's reads go first and the level after the next takes what is left.
+  assign current_urgent = !done_q && (role_q ? urgent_1 && !yield_1 : urgent_0 && !yield_0);
+  always_comb begin
+    unique case ({role_q, done_q})
+      2'b00: begin
+        ready_0 = (urgent_0 && !yield_0) || !fill_push_i;
+        ready_1 = !want_0 && !fill_push_i;
+      end
+      2'b10: begin
+        ready_0 = !want_1 && !fill_push_i;
+        ready_1 = (urgent_1 && !yield_1) || !fill_push_i;
+      end
+      2'b01: begin
+        ready_0 = !want_1 && !fill_push_i;
+        ready_1 = !fill_push_i;
+      end
+      default: begin
+        ready_0 = !fill_push_i;
+        ready_1 = !want_0 && !fill_push_i;
+      end
+    endcase
+    ready_0 = ready_0 && store_ready_i;
+    ready_1 = ready_1 && store_ready_i;
+  end
 
   ame_match_sweep_chase #(
       .FeatIceberg(FeatIceberg)
@@ -267,16 +319,16 @@ module ame_match_lookahead
       .head_ext_o        (ext_1)
   );
 
-  // The current level's read goes first
+  // The current level's read goes first, and while a fill could wait a cycle, any read does
   assign store_push_o    = push_0 || push_1;
-  assign store_urgent_o  = current_urgent;
+  assign store_urgent_o  = current_urgent || (fill_early_i && (want_0 || want_1));
   assign store_capture_o = {push_1, push_0};
   assign store_handle_o  = push_1 ? handle_1 : handle_0;
 
   assign cache_take_o = role_q ? take_1 : take_0;
 
-  assign head_valid_o = role_q ? head_valid_1 : head_valid_0;
-  assign second_valid_o = role_q ? second_1 : second_0;
+  assign head_valid_o = !done_q && (role_q ? head_valid_1 : head_valid_0);
+  assign second_valid_o = !done_q && (role_q ? second_1 : second_0);
   assign head_main_o  = role_q ? main_1 : main_0;
   assign head_ext_o   = role_q ? ext_1 : ext_0;
 
@@ -287,14 +339,30 @@ module ame_match_lookahead
     if (!rst_ni) begin
       state_q <= LA_IDLE;
       role_q  <= 1'b0;
+      done_q  <= 1'b0;
+      early_q <= 1'b0;
     end else begin
       state_q <= state_d;
       role_q  <= role_d;
+      done_q  <= done_d;
+      early_q <= early_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (walk_ready_o) begin
+    if (early_pop) begin
+      early_level_q <= walk_i.level;
+      early_rec_q   <= walk_i.rec;
+      early_price_q <= walk_i.price;
+      early_cause_q <= walk_i.last || !crosses ? SWEEP_NO_CROSS : SWEEP_BREACH;
+      early_end_q   <= !walk_inside_o;
+    end
+    if (move_fire_i && state_q == LA_LEVEL && early_q) begin
+      level_o     <= early_level_q;
+      rec_o       <= early_rec_q;
+      price_o     <= early_price_q;
+      end_cause_o <= early_cause_q;
+    end else if (walk_ready_o && !early_pop) begin
       level_o     <= walk_i.level;
       rec_o       <= walk_i.rec;
       price_o     <= walk_i.price;
@@ -312,5 +380,7 @@ module ame_match_lookahead
       clk_i, rst_ni)
   `AME_ASSERT(UrgentAlone_A, store_urgent_o |-> !fill_push_i, clk_i, rst_ni)
   `AME_ASSERT(CurrentPopOnly_A, pop_i |-> head_valid_o, clk_i, rst_ni)
+  `AME_ASSERT(NoPopWhenDone_A, pop_i |-> !done_q, clk_i, rst_ni)
+  `AME_ASSERT(EarlyAfterDone_A, early_q |-> done_q && state_q == LA_LEVEL, clk_i, rst_ni)
 
 endmodule

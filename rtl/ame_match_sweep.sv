@@ -86,6 +86,7 @@ module ame_match_sweep
   logic [2:0] since_q, since_d;
   logic        hold;
   logic        fill_due;
+  logic        fill_early;
   logic [33:0] band_low_q;
   logic [33:0] band_high_q;
   logic        cancel_both;
@@ -123,6 +124,7 @@ module ame_match_sweep
   logic              stp_stop;
   logic              head_iceberg;
   logic              stp_met;
+  logic              stp_wait;
 
   // FOK pass
   logic              fok_start;
@@ -152,6 +154,7 @@ module ame_match_sweep
   logic        [1:0] ahead_capture;
   handle_t           ahead_handle;
   logic              ahead_pop;
+  logic              level_done;
 
   // Write-back
   logic              back_advance;
@@ -212,8 +215,12 @@ module ame_match_sweep
   // A plain fill waits up to 4 cycles after the fill before it while the order behind it is
   // still being read, or is an iceberg with nothing read behind it. The chain of reads then paces
   // the level, and the time it needs is spread over the fills instead of making one long gap.
-  assign hold = !iceberg_q && !level_gone_q && remaining_q != '0 && since_q < 3'd4 &&
-      (!head_valid || (head_iceberg && !second_valid));
+  assign hold = !iceberg_q && remaining_q != '0 && since_q < 3'd4 && (level_gone_q ? stp_wait :
+      !head_valid || (head_iceberg && !second_valid));
+
+  // An aggressor with an STP group also holds a plain fill that empties its level until the next
+  // level's head is read, so that the fill can say whether a self-trade stop folds into its record
+  assign stp_wait = FeatStp && req_q.stp_group != '0 && next_ready && !next_known;
 
   // A further fill past its hold, which the lookahead lets go ahead of an urgent read for an order
   // further back. The first fill has its own budget and leaves the reads first, so that an iceberg
@@ -222,6 +229,11 @@ module ame_match_sweep
   // can only say how its record ends once that order has been read.
   assign fill_due = state_q == SW_EMIT && since_q == 3'd4 && filled_q &&
       !(FeatStp && req_q.stp_group != '0);
+
+  // A further fill less than 4 cycles after the one before can wait a cycle, so every read of the
+  // lookahead goes first then. The head of the level after the next is read a cycle sooner this
+  // way, which the fill needs to know whether a self-trade stop follows it.
+  assign fill_early = state_q == SW_EMIT && filled_q && since_q < 3'd4;
 
   // Cancel aggressor, and the reserved action, stop at once
   assign stp_hit = FeatStp && req_q.stp_group != '0 &&
@@ -236,6 +248,9 @@ module ame_match_sweep
       next_known && stp_group_i[next_owner] == req_q.stp_group : head_valid && stp_hit);
 
   assign head_iceberg = FeatIceberg && head_main.body.kind == KIND_ICEBERG_MAIN;
+
+  // A plain order at the working tail is the last of its level, whether it is filled or cancelled
+  assign level_done = ahead_pop && !head_iceberg && head_main.handle == level_rec_q.tail;
 
   // Walk over the opposite side
   always_comb begin
@@ -291,8 +306,10 @@ module ame_match_sweep
       .active_i        (!(state_q inside {SW_IDLE, SW_FOK}) && !ahead_stop),
       .clear_i         (ahead_stop),
       .move_fire_i     (move_fire),
+      .level_done_i    (level_done),
       .fill_push_i     (fill_push),
       .fill_due_i      (fill_due),
+      .fill_early_i    (fill_early),
       .first_i         (!filled_q),
       .remaining_i     (remaining_q),
       .tail_i          (level_rec_q.tail),

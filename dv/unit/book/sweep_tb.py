@@ -215,11 +215,10 @@ async def stops(dut):
 @cocotb.test()
 async def stp_stop_marks(dut):
     """Market IOC sells of 74 over 12 bids of 2 lots at 31 down to 20, one a level, stopped by a bid of the
-    aggressor's group, for an aggressor that cancels itself and one that cancels both. With two more bids at 20
-    ahead of the group's bid, or ahead of a group's bid heading the level at 19, the sweep has read the stopping
-    order when the last fill goes out, which must then carry the STP cancel or be sent at once. With the group's
-    bid right behind the only bid at 20, or heading the level at 19, the order is read too late and the last fill
-    is left open, which is only logged."""
+    aggressor's group, for an aggressor that cancels itself and one that cancels both. The group's bid sits right
+    behind the only bid at 20, heads the level at 19, or comes after two more bids at 20 in either place. The
+    sweep has read the stopping order when the last fill goes out in every shape, so that fill must carry the
+    STP cancel or be sent at once."""
     from book_env import FILL_END_FOLD, FILL_END_SEND
     from book_model import ORD_MARKET, RSN_STP, STP_CANCEL_AGGRESSOR, STP_CANCEL_BOTH, TIF_IOC
     env = await setup(dut, "stp_stop_marks", tuple(range(14, 22)))
@@ -229,7 +228,7 @@ async def stp_stop_marks(dut):
     fold, send = (FILL_END_FOLD, RSN_STP), (FILL_END_SEND, 0)
 
     # (instrument, aggressor port, price of the group's bid, bids at 20 ahead of it beyond the first, mark wanted)
-    shapes = ((14, 6, 20, 0, None), (15, 6, 19, 0, None), (16, 7, 20, 0, None), (17, 7, 19, 0, None),
+    shapes = ((14, 6, 20, 0, fold), (15, 6, 19, 0, fold), (16, 7, 20, 0, send), (17, 7, 19, 0, send),
               (18, 6, 20, 2, fold), (19, 7, 20, 2, send), (20, 6, 19, 2, fold), (21, 7, 19, 2, send))
     for instrument, aggressor, group_price, more, want in shapes:
         await env.run([s.new(level % 5, instrument, BUY, 31 - level, 2) for level in range(12)]
@@ -238,7 +237,7 @@ async def stp_stop_marks(dut):
                     s.new(aggressor, instrument, SELL, 0, 74, ord_type=ORD_MARKET, tif=TIF_IOC), 12 + more)
         mark = env.last_fills[-1][1:]
         dut._log.info("instrument %d: last fill marked %s", instrument, mark)
-        assert want is None or mark == want, f"instrument {instrument}: last fill marked {mark}, expected {want}"
+        assert mark == want, f"instrument {instrument}: last fill marked {mark}, expected {want}"
         await env.run([s.mass(5)])
     env.assert_clean()
     env.figures.check("stp_stop_marks")
