@@ -224,28 +224,10 @@ module ame_match_lookahead
   // Taken from the wants, which do not depend on any grant. Once the current level is done, the
   // next level's reads go first and the level after the next takes what is left.
   assign current_urgent = !done_q && (role_q ? urgent_1 && !yield_1 : urgent_0 && !yield_0);
-  always_comb begin
-    unique case ({role_q, done_q})
-      2'b00: begin
-        ready_0 = (urgent_0 && !yield_0) || !fill_push_i;
-        ready_1 = !want_0 && !fill_push_i;
-      end
-      2'b10: begin
-        ready_0 = !want_1 && !fill_push_i;
-        ready_1 = (urgent_1 && !yield_1) || !fill_push_i;
-      end
-      2'b01: begin
-        ready_0 = !want_1 && !fill_push_i;
-        ready_1 = !fill_push_i;
-      end
-      default: begin
-        ready_0 = !fill_push_i;
-        ready_1 = !want_0 && !fill_push_i;
-      end
-    endcase
-    ready_0 = ready_0 && store_ready_i;
-    ready_1 = ready_1 && store_ready_i;
-  end
+  assign ready_0 = store_ready_i && ((role_q == 1'b0 && !done_q && urgent_0 && !yield_0) ||
+      (!fill_push_i && (role_q == done_q || !want_1)));
+  assign ready_1 = store_ready_i && ((role_q == 1'b1 && !done_q && urgent_1 && !yield_1) ||
+      (!fill_push_i && (role_q != done_q || !want_0)));
 
   ame_match_sweep_chase #(
       .FeatIceberg(FeatIceberg)

@@ -203,7 +203,8 @@ module ame_match_sweep_chase
   assign push_ext = active_q && want_ext;
   assign push_main = want_main && !take_cache && !push_ext;
   assign store_want_o = (push_ext || push_main) && slot_free;
-  assign store_push_o = store_want_o && store_ready_i && !restart;
+  // A seed without a clear only meets a unit that wants no read, so only the clear gates the push
+  assign store_push_o = store_want_o && store_ready_i && !clear_i;
   assign store_handle_o = push_ext ? ext_handle : main_handle;
   assign push = store_push_o;
   assign cache_take_o = take_cache && !restart;
@@ -361,6 +362,7 @@ module ame_match_sweep_chase
   end
 
   `AME_ASSERT(PopComplete_A, pop_i |-> head_valid_o, clk_i, rst_ni)
+  `AME_ASSERT(SeedIdle_A, seed_i && !clear_i |-> !store_want_o, clk_i, rst_ni)
   `AME_ASSERT(ReadsBound_A, reads_q <= $bits(reads_q)'(Reads), clk_i, rst_ni)
   `AME_ASSERT(OneMainOut_A,
               reads_q == 2'd2 |-> read_q[0].stale || read_q[0].ext || read_q[1].stale ||

@@ -78,17 +78,11 @@ RANDOM_SHAPES = ("random book shapes give further fills up to 8 cycles apart on 
 KNOWN_FAILING = {
     ("default", "MixedLevelRateTest"): MIXED_LEVEL,
     ("default", "RandomShapeRateTest"): RANDOM_SHAPES,
-    ("default", "StpStopLastFillTest"): "the last fill before a self-trade stop of the aggressor comes 6 cycles after "
-                                        "the fill before it on the journal port when the stopping order heads the next "
-                                        "level, and 5 when it sits behind the last order filled",
     ("default", "UncrossIcebergEndsTest"): "uncross fills that each end an iceberg on both sides with an unread iceberg "
                                            "behind each head come up to 9 cycles apart, because each "
                                            "fill needs four frees and four reads on the one store port",
-    ("default", "SweepStpStopTest"): "the last fill before a self-trade stop comes 5 to 7 cycles after the fill before "
-                                     "it on the journal port, because the report stage holds its trade record until the "
-                                     "next outcome shows whether the stop's cancel folds in",
     ("default", "SweepIcebergMoveTest"): "a sweep that leaves a level of one plain order for a level headed by an "
-                                         "iceberg takes 9 cycles at the book engine and on the journal port",
+                                         "iceberg takes 8 cycles at the book engine and on the journal port",
 }
 
 

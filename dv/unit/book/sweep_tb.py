@@ -218,10 +218,11 @@ async def stp_stop_marks(dut):
     aggressor's group, for an aggressor that cancels itself and one that cancels both. The group's bid sits right
     behind the only bid at 20, heads the level at 19, or comes after two more bids at 20 in either place. The
     sweep has read the stopping order when the last fill goes out in every shape, so that fill must carry the
-    STP cancel or be sent at once."""
+    STP cancel or be sent at once. An aggressor that cancels the resting order instead is checked on the first
+    two places, where the fill before the cancel must be sent at once."""
     from book_env import FILL_END_FOLD, FILL_END_SEND
     from book_model import ORD_MARKET, RSN_STP, STP_CANCEL_AGGRESSOR, STP_CANCEL_BOTH, TIF_IOC
-    env = await setup(dut, "stp_stop_marks", tuple(range(14, 22)))
+    env = await setup(dut, "stp_stop_marks", tuple(range(14, 24)))
     s = env.stream
     await env.run([s.event(EV_PORT_UP, port=port, cfg=5 | action << 8)
                    for port, action in ((5, STP_CANCEL_RESTING), (6, STP_CANCEL_AGGRESSOR), (7, STP_CANCEL_BOTH))])
@@ -229,16 +230,17 @@ async def stp_stop_marks(dut):
 
     # (instrument, aggressor port, price of the group's bid, bids at 20 ahead of it beyond the first, mark wanted)
     shapes = ((14, 6, 20, 0, fold), (15, 6, 19, 0, fold), (16, 7, 20, 0, send), (17, 7, 19, 0, send),
-              (18, 6, 20, 2, fold), (19, 7, 20, 2, send), (20, 6, 19, 2, fold), (21, 7, 19, 2, send))
+              (18, 6, 20, 2, fold), (19, 7, 20, 2, send), (20, 6, 19, 2, fold), (21, 7, 19, 2, send),
+              (22, 5, 20, 0, send), (23, 5, 19, 0, send))
     for instrument, aggressor, group_price, more, want in shapes:
         await env.run([s.new(level % 5, instrument, BUY, 31 - level, 2) for level in range(12)]
                       + [s.new(4, instrument, BUY, 20, 2) for _ in range(more)])
-        await sweep(env, [s.new(5, instrument, BUY, group_price, 2)],
+        await sweep(env, [s.new(6 if aggressor == 5 else 5, instrument, BUY, group_price, 2)],
                     s.new(aggressor, instrument, SELL, 0, 74, ord_type=ORD_MARKET, tif=TIF_IOC), 12 + more)
         mark = env.last_fills[-1][1:]
         dut._log.info("instrument %d: last fill marked %s", instrument, mark)
         assert mark == want, f"instrument {instrument}: last fill marked {mark}, expected {want}"
-        await env.run([s.mass(5)])
+        await env.run([s.mass(5), s.mass(6)])
     env.assert_clean()
     env.figures.check("stp_stop_marks")
 
