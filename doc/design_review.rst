@@ -691,9 +691,12 @@ tests below are written from the specification and the model.
        so a missed figure of further fills is neither judged nor listed as a
        known failure.
      - serious
-     - The figures are judged against 4 cycles in a test of their own, which
-       is listed as a known failure. The miss itself is open.
-     - ``top::StpStopLastFillTest``, known failing
+     - The sweep starts the unit of a level whose last order it has taken
+       on the level after the next, lets the lookahead's reads go ahead of
+       a fill that could wait a cycle, and holds such a fill until the next
+       head is read. The stopping order is read in time and both gaps are 4.
+     - ``top::StpStopLastFillTest``, ``top::SweepStpStopTest``,
+       ``unit/book::stp_stop_marks``
    * - A limit day buy of 2 at 100 against a single ask of 1 at 100, with no
        level id left for a new bid level. Under the sweep end change the
        ``LEVEL_FULL`` cancel of the remainder keeps a record of its own, so
@@ -745,9 +748,10 @@ listed shape covered.
        needs its main record and then its extension. The fill onto it comes
        9 cycles after the one before.
      - serious
-     - Open. It needs the head of the level after next read earlier, which
-       takes a third chase unit on a third capture slot of the store. Listed
-       as a known issue.
+     - Open. The head of the level after the next is read once the sweep
+       takes the last order of 200, and the gap is 8. The iceberg head still
+       needs its main record, its extension and 3 cycles of sizing after
+       the fill at 201. Listed as a known issue.
      - ``top::SweepIcebergMoveTest`` and ``unit/book::iceberg_moves``, known
        failing
    * - A fill followed by a self-trade cancel of a resting order of the

@@ -2187,9 +2187,18 @@ level being filled and holds up to two orders behind the order being filled,
 each complete with its extension when it is an iceberg. The other starts at
 the head of the next level as soon as the level stream gives that level and
 it passes the limit and band tests, and reads the first two orders of that
-level in the same way. A level move swaps the two roles, so the reads in
-flight carry on, and the unit that held the old level starts on the level
-after the next.
+level in the same way.
+
+Once the sweep has taken the last order of its level (a plain order whose
+handle is the working tail), the current level's unit has nothing left to
+read. We then pop the level after the next from the level stream, test it in
+the same way and start that unit on its head, so a level of one order no
+longer leaves the head two levels on unread until the move. A level move
+swaps the two roles, so the reads in flight carry on. When the old level's
+unit already holds the level after the next it keeps it, and otherwise it is
+cleared and starts on the level after the next at the move. For example,
+bids of one order each at 31 down to 20 are read two levels ahead, and the
+head of 20 is read while the sweep still fills at 22.
 
 A store read takes 3 cycles from its push to the cycle in which its record
 can be used, and a chase unit pushes the read that a record names in the
@@ -2210,7 +2219,14 @@ The store has one request port, which is given in this order of priority:
    because the fill engine is about to wait for it,
 #. the fill engine's writes, frees and fill records,
 #. any other read of the current level's unit,
-#. the reads of the next level's unit.
+#. the reads of the next level's unit,
+#. the reads of the level after the next.
+
+A further fill that is ready less than 4 cycles after the fill before it can
+wait a cycle and still keep the pace, so every read of the lookahead goes
+ahead of it. This takes the head of the level after the next and the order
+behind the next head off the cycles of short fills, where they were a cycle
+late for the fill that needs them.
 
 A further fill record that is ready 4 cycles or more after the fill before
 it goes ahead of the first kind of read when that read is for an order
@@ -2387,8 +2403,13 @@ which no chase unit holds, or is resolved as below.
        to land before it reads
    * - level move, end of the sweep
      - the old level's unit, or both
-     - cleared, reads in flight land and are dropped, and the forwarded link
-       and the kept icebergs are cleared
+     - cleared unless it holds the level after the next, reads in flight
+       land and are dropped, and the forwarded link and the kept icebergs
+       are cleared
+   * - the last order of the level taken
+     - the current level's unit
+     - started on the level after the next, and takes no forwarded link or
+       kept iceberg from then on
    * - the fill that uses up the aggressor
      - both units
      - cleared when that order is taken, or in the level write-back cycle of
@@ -2440,17 +2461,20 @@ it: the reason of the cancel, or none when the remainder goes to rest. A fill
 that uses the aggressor up or leaves a remainder to rest is sent at once, and
 a fill whose remainder is cancelled carries that cancel's reason, so its
 record goes out whole and the cancel writes none. A self-trade stop is
-marked the same way when the order that stops the sweep has already been
-read as the fill goes out, either behind it in its level or at the head of
-the next level that it empties its own into. The fill then carries ``STP``
-when the aggressor cancels itself, and is sent at once when a resting
-order's STP cancel comes next. A fill after which the sweep goes on, or ends
-only later (on a level that the lookahead had not found yet, or at an order
-not yet read), is left open, and the report stage holds its record until the
-next outcome shows whether a cancel folds into it. The last fill's record
-therefore keeps the 4-cycle pace of further fills on the journal port
-whether the remainder rests or is cancelled, and also before a self-trade
-stop whose order was read in time.
+marked the same way from the order that comes after the fill, either behind
+it in its level or at the head of the next level that it empties its own
+into. The fill then carries ``STP`` when the aggressor cancels itself, and
+is sent at once when a resting order's STP cancel comes next. For an
+aggressor with an STP group, a fill that empties its level waits for the
+next level's head to be read, but never past 4 cycles after the fill before
+it. With the level after the next read ahead, that order has been read in
+every shape we measure, including a level of one order followed by a group's
+order behind it or at the next head. A fill after which the sweep goes on,
+or ends at an order that was still not read, is left open, and the report
+stage holds its record until the next outcome shows whether a cancel folds
+into it. The last fill's record therefore keeps the 4-cycle pace of further
+fills on the journal port whether the remainder rests or is cancelled, and
+also before a self-trade stop.
 
 Uncross execution
 ~~~~~~~~~~~~~~~~~

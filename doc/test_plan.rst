@@ -655,11 +655,9 @@ failures are ``unit/book::test_uncross_fill_rate`` for ``icebergs_done``
 bound of the specification, ``9 * NA / 4 + NB + 60`` cycles, stays a
 functional check), ``top::MixedLevelRateTest`` (a level with icebergs
 refreshing to the tail and self-trade cancels), ``top::UncrossIcebergEndsTest``
-(uncross fills that end an iceberg on both sides), ``top::SweepStpStopTest``,
-``top::StpStopLastFillTest`` and ``unit/book::stp_stop_marks`` (the last fill
-before a self-trade stop, and a fill in a level with a self-trade stop queued
-behind), ``top::SweepIcebergMoveTest`` and ``unit/book::iceberg_moves`` (a
-sweep that moves from a level of one plain order onto an iceberg head) and
+(uncross fills that end an iceberg on both sides),
+``top::SweepIcebergMoveTest`` and ``unit/book::iceberg_moves`` (a sweep that
+moves from a level of one plain order onto an iceberg head) and
 ``top::RandomShapeRateTest`` (random book shapes).
 
 Every top-level test also checks that no execution report or market data
