@@ -667,10 +667,7 @@ refreshing to the tail and self-trade cancels), ``top::UncrossIcebergEndsTest``
 ``top::UncrossOneSideEndsTest``, ``top::UncrossEndsLevelsTest``,
 ``top::UncrossLastSliceTest``,
 ``top::UncrossMixedEndsTest`` and ``top::UncrossPartialEndTest`` (further
-uncross shapes in which fills end icebergs), ``top::SweepStpStopTest``,
-``top::StpStopLastFillTest`` and ``unit/book::stp_stop_marks`` (the last fill
-before a self-trade stop, and a fill in a level with a self-trade stop queued
-behind), ``top::SweepIcebergMoveTest`` and ``unit/book::iceberg_moves`` (a
+uncross shapes in which fills end icebergs), ``top::SweepIcebergMoveTest`` and ``unit/book::iceberg_moves`` (a
 sweep that moves from a level of one plain order onto an iceberg head),
 ``top::RandomShapeRateTest`` (random book shapes), and
 ``top::StpIcebergStopTest``, ``top::StpDeepLevelStopTest``,
