@@ -190,7 +190,9 @@ pnr-report:
 # PNR_WORK lists the flow work folders that hold layouts, and a unit's layout
 # is taken from the first that has it. Models are always written to this
 # build's own results folder of the unit, so another clone's work folder is
-# only read.
+# only read. The flow's run target pipes OpenROAD through tee, which hides its
+# exit status, so the old models are removed first and the final ls fails if
+# no new ones were written.
 PNR_WORK ?= $(BUILD)/orfs
 MODEL_HOME = $(abspath $(BUILD))/orfs/results/asap7/arberth_me
 STA_WIRE_MARGIN ?= 100
@@ -207,6 +209,7 @@ timing-model:
 	done); \
 	test -n "$$results" || { echo "timing-model: no layout of $(AME_UNIT) in $(PNR_WORK)"; exit 1; }; \
 	echo "timing-model $(AME_UNIT) from $$results"; \
+	rm -f $(MODEL_HOME)/$(AME_UNIT)/$(AME_UNIT)_WC.lib $(MODEL_HOME)/$(AME_UNIT)/$(AME_UNIT)_BC.lib; \
 	UNIT_ODB=$$results/6_final.odb UNIT_SDC=$$results/6_final.sdc UNIT_SPEF=$$results/6_final.spef \
 	MODEL_DIR=$(MODEL_HOME)/$(AME_UNIT) $(MAKE) -j1 -C $(FLOW_HOME) \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(BUILD))/orfs \

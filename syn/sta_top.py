@@ -72,6 +72,7 @@ def read_report(path):
         latency = re.fullmatch(r"io latency (WC|BC) (none|-?[0-9.]+) units (.*)", line)
         port_hold = re.fullmatch(r"port hold (inputs|outputs) (WC|BC) (none|-?[0-9.]+)(?: (.*))?", line)
         margin = re.fullmatch(r"margin arcs (\d+)", line)
+        open_inputs = re.fullmatch(r"open inputs (\d+) ?(.*)", line)
         slack = re.fullmatch(r"(WC|BC) (setup|hold) (-?[0-9.]+)", line)
         path_line = re.fullmatch(r"path (\w+) (WC|BC) setup (none|-?[0-9.]+)(?: (.*))?", line)
         worst_line = re.fullmatch(r"worst (\d+) (WC|BC) (-?[0-9.]+) (.*)", line)
@@ -87,6 +88,8 @@ def read_report(path):
                 None if value == "none" else float(value), port_hold.group(4) or "")
         elif margin:
             arcs = int(margin.group(1))
+        elif open_inputs:
+            ports["open"] = (int(open_inputs.group(1)), open_inputs.group(2))
         elif slack:
             slacks[(slack.group(1), slack.group(2))] = float(slack.group(3))
         elif path_line:
@@ -99,6 +102,7 @@ def read_report(path):
             raise ValueError(f"{path.name}: cannot read '{line}'")
     missing = ["margin arcs"] if arcs is None else []
     missing += ["port clock"] if "clock" not in ports else []
+    missing += ["open inputs"] if "open" not in ports else []
     missing += [f"{k} {c}" for c in CORNERS for k in ("latency", "inputs", "outputs")
                 if (k, c) not in ports]
     missing += [f"{c} {k}" for c in CORNERS for k in ("setup", "hold") if (c, k) not in slacks]
@@ -171,6 +175,12 @@ def main():
         slacks, named, worst, arcs, ports = read_report(report)
     except (OSError, ValueError) as error:
         sys.exit(f"sta-top: {error}")
+
+    # Model inputs without a net
+    count, examples = ports["open"]
+    if count:
+        faults.setdefault("model inputs left open by the glue", []).append(
+            f"{count}" + (f", such as {examples}" if examples else ""))
 
     # Block ports
     # The top's data ports are timed from io_clock, whose latency at each

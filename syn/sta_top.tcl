@@ -151,6 +151,21 @@ dict for {name unit} $modelled {
 }
 puts $report "margin arcs $arcs"
 
+# Model inputs that the glue leaves open
+# A layout of other RTL can have an input that the glue does not connect,
+# and OpenSTA times nothing into an open pin without a word. The models list
+# the supply pins as plain inputs, so those are left out.
+set open {}
+dict for {name unit} $modelled {
+  foreach pin [get_pins -of_objects [get_cells $name] -filter "direction == input"] {
+    if {[get_property $pin lib_pin_name] ni {VDD VSS}
+        && [get_nets -quiet -of_objects $pin] in {{} NULL}} {
+      lappend open [get_full_name $pin]
+    }
+  }
+}
+puts $report "open inputs [llength $open] [join [lrange $open 0 2] {, }]"
+
 proc ps {seconds} {
   format %.1f [sta::time_sta_ui $seconds]
 }
