@@ -380,14 +380,13 @@ exists.
 Status of sta-top
 ~~~~~~~~~~~~~~~~~
 
-``make sta-top`` was brought up on four small units laid out for it, whose
-boundaries with each other are timed. The other 27 units of
-``AME_PNR_UNITS`` had no layout with models, so the run fails on them and
-none of the named paths has been timed on layouts yet. Those four units do
-not include any of the five on the block's ports, so the ``io_clock``
-latency and the hold at the block's ports have not been timed on layouts
-either, and the run fails on that as well. On this tree's glue all 1,502 data
-ports of ``ame_top`` are timed from ``io_clock``.
+``make sta-top`` still fails, because not every unit has a layout. The
+figures below are from the 11 units that had one on this tree, with their
+models, timed together with the glue. The other 20 units are black boxes, so
+none of the named paths and none of the block's ports could be timed, because
+all five units on the ports are among them. On this tree's glue all 1,502
+data ports of ``ame_top`` are timed from ``io_clock``, and 1,696 net arcs got
+the wire margin.
 
 .. list-table::
    :header-rows: 1
@@ -396,24 +395,56 @@ ports of ``ame_top`` are timed from ``io_clock``.
      - WC
      - BC
    * - Worst setup slack
-     - +1,255.9 ps
-     - +1,444.5 ps
+     - +603.5 ps
+     - +717.0 ps
    * - Worst hold slack
-     - +16.9 ps
-     - -14.2 ps
+     - -228.2 ps
+     - -177.4 ps
    * - Worst setup path across units
-     - ``ame_level_pipeline`` to ``ame_level_leaf`` ``write_i``
-     - ``ame_level_leaf`` to ``ame_level_best`` ``leaf_rdata_i``
+     - ``ame_level_pipeline`` through ``ame_level_entry`` to
+       ``ame_level_pool`` ``rec_i``
+     - ``ame_level_pool`` to ``ame_level_pipeline`` ``pool_rec_i``
 
-The units were ``ame_level_best``, ``ame_level_leaf``,
-``ame_level_pipeline`` and ``ame_match_snapshot``, and 407 net arcs got the
-wire margin. The hold miss at the fast corner is the reset synchronizer,
-which launches from the clock root, against ``ame_level_leaf``'s
-``rst_ni``, whose hold check carries that unit's clock tree (73.1 ps
-required against 58.9 ps of arrival). Each unit's own layout assumed that
-its neighbours share its clock tree, so the top must place the
-synchronizer's flip-flops on the tree at the units' insertion delay, or pad
-the reset net.
+The units were ``ame_session``, ``ame_level_pool``, ``ame_level_best``,
+``ame_level_entry``, ``ame_level_pipeline``, ``ame_match_front``,
+``ame_match_unlink``, ``ame_match_cmd``, ``ame_match_replace``,
+``ame_match_rest`` and ``ame_match_snapshot``. Every path between them
+meets setup and hold, and every hold miss is the reset synchronizer, which
+launches from the clock root. The worst is ``rst_ni`` of ``ame_level_pool``,
+whose hold check carries that unit's clock tree of 365.0 to 629.5 ps at the
+slow corner (391.0 ps required against 162.9 ps of arrival, and 247.7 ps
+against 70.3 ps at the fast corner). At the fast corner ``ame_match_unlink``
+misses by 28.7 ps and ``ame_session`` by 5.7 ps in the same way. Each unit's
+own layout assumed that its neighbours share its clock tree, so the top must
+release the reset at least at the latest unit's insertion delay, by clocking
+the synchronizer from the tree there or by padding the reset net. Recovery
+has more than 1,800 ps to spare on every unit, so a late release costs
+nothing.
+
+The pool's tree also sits 230 to 510 ps later than those of its
+neighbours at the slow corner. With every unit's ``clk_i`` clocked at once, that skew helps
+the paths into the pool and costs the paths out of it, and both still meet
+setup with more than 600 ps to spare.
+
+With models from the synthesized netlists of ``ame_match_share``,
+``ame_match_uncross_fill`` and ``ame_match_uncross_heads`` (no wires and no
+clock tree) added to those layouts, two chains missed setup at the slow
+corner. Both start at the
+level pipeline's ``search_due_o``, which reaches the level channel's ready
+through ``ame_level_entry`` (``req_ready_o``) and the share (``lx_ready_o``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Chain
+     - Slack (WC)
+   * - Through the fill decision (``lx_ready_i`` to ``head_pop_o``) into the
+       registers of ``ame_match_uncross_heads`` (``pop_i``)
+     - -84.9 ps
+   * - Through ``ame_match_unlink`` (``lx_ready_i`` to ``lx_push_o``), the
+       share's grant, ``ame_match_front`` (``lx_grant_i`` to ``lx_push_o``)
+       and the share again to ``lx_push_i`` of ``ame_match_unlink``
+     - -39.1 ps
 
 In a trial run with models written from the synthesized netlists of the
 level stream, sweep, share, order store, register file and sequencer (no

@@ -459,12 +459,19 @@ have passed, and any other failure of them fails.
   path, which was changed and has not been laid out again. The other units
   of the list there have not been laid out since their RTL or constraints
   changed.
-- `make sta-top` fails, because six units have no layout. On
-  the four small units laid out for it, the fast corner misses hold by
-  14.2 ps from the top's reset synchronizer, which sits at the clock root, to
-  `rst_ni` of `ame_level_leaf`, whose check carries that unit's clock tree.
-  The synchronizer must be placed on the tree at the units' insertion delay,
-  or the reset net padded, in the top's own layout.
+- `make sta-top` fails until every unit has a layout. On the 11 units laid
+  out on this tree, every hold miss is from the top's reset synchronizer,
+  which sits at the clock root, to a unit's `rst_ni`, whose check carries
+  that unit's clock tree. The worst is `ame_level_pool`, whose tree runs
+  from 365.0 to 629.5 ps, at -228.2 ps (WC) and -177.4 ps (BC). The reset
+  must be released at the latest unit's insertion delay or later in the
+  top's own layout. With models from the synthesized netlists of the share
+  and both uncross units, the level channel's ready, which starts at
+  `search_due_o` of the level pipeline and passes `ame_level_entry` and the
+  share, missed setup at the slow corner by 84.9 ps through the fill
+  decision into the uncross heads, and by 39.1 ps through the unlink unit,
+  the share's grant and the front stage back into the unlink unit
+  (`doc/physical_design.rst`).
 - `ame_match_uncross_issue` misses its port budget alone from port to port,
   and is not a layout unit. Timed inside `ame_match_uncross_fill` it meets
   setup.
