@@ -192,7 +192,8 @@ pnr-report:
 # build's own results folder of the unit, so another clone's work folder is
 # only read. The flow's run target pipes OpenROAD through tee, which hides its
 # exit status, so the old models are removed first and the final ls fails if
-# no new ones were written.
+# no new ones were written. The database the models came from is written
+# beside them (source), which make sta-top compares with the layout it takes.
 PNR_WORK ?= $(BUILD)/orfs
 MODEL_HOME = $(abspath $(BUILD))/orfs/results/asap7/arberth_me
 STA_WIRE_MARGIN ?= 100
@@ -209,13 +210,15 @@ timing-model:
 	done); \
 	test -n "$$results" || { echo "timing-model: no layout of $(AME_UNIT) in $(PNR_WORK)"; exit 1; }; \
 	echo "timing-model $(AME_UNIT) from $$results"; \
-	rm -f $(MODEL_HOME)/$(AME_UNIT)/$(AME_UNIT)_WC.lib $(MODEL_HOME)/$(AME_UNIT)/$(AME_UNIT)_BC.lib; \
+	rm -f $(MODEL_HOME)/$(AME_UNIT)/$(AME_UNIT)_WC.lib $(MODEL_HOME)/$(AME_UNIT)/$(AME_UNIT)_BC.lib \
+	  $(MODEL_HOME)/$(AME_UNIT)/source; \
 	UNIT_ODB=$$results/6_final.odb UNIT_SDC=$$results/6_final.sdc UNIT_SPEF=$$results/6_final.spef \
 	MODEL_DIR=$(MODEL_HOME)/$(AME_UNIT) $(MAKE) -j1 -C $(FLOW_HOME) \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(BUILD))/orfs \
 	  FLOW_VARIANT=$(AME_UNIT) AME_UNIT=$(AME_UNIT) \
-	  RUN_SCRIPT=$(CURDIR)/syn/timing_model.tcl RUN_LOG_NAME_STEM=timing_model run
-	@ls $(MODEL_HOME)/$(AME_UNIT)/$(AME_UNIT)_WC.lib $(MODEL_HOME)/$(AME_UNIT)/$(AME_UNIT)_BC.lib
+	  RUN_SCRIPT=$(CURDIR)/syn/timing_model.tcl RUN_LOG_NAME_STEM=timing_model run; \
+	ls $(MODEL_HOME)/$(AME_UNIT)/$(AME_UNIT)_WC.lib $(MODEL_HOME)/$(AME_UNIT)/$(AME_UNIT)_BC.lib && \
+	  echo $$results/6_final.odb > $(MODEL_HOME)/$(AME_UNIT)/source
 
 sta-top: unit-params
 	$(MAKE) synth-glue AME_UNIT=ame_top

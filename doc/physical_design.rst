@@ -316,7 +316,10 @@ A unit laid out before the final step wrote models gets them with
 step. ``PNR_WORK`` lists the flow work folders to take layouts from (default
 ``$(BUILD)/orfs``), and the first that holds the unit is used. Models are
 always written to this build's own results folder of the unit, so a work
-folder of another clone is only read::
+folder of another clone is only read. The path of the database they were
+written from goes beside them (``source``), and ``make sta-top`` takes them
+only for that layout, because a unit laid out in two clones can have models
+from one that are newer than the other's database::
 
   make timing-model AME_UNIT=ame_order_map PNR_WORK=../layout/build/orfs
   make sta-top PNR_WORK="build/orfs ../layout/build/orfs"
@@ -367,10 +370,11 @@ port delays are read back from the SDC as OpenSTA writes it
 
 The target fails on negative slack at either corner, on a named path that
 could not be timed, on a unit without a layout, on a layout without models
-as new as its database, on a pin of the glue that a model lacks or a model
-input that the glue leaves open (both a layout of other RTL), on a report
-line it cannot read, and on the block's ports: a data port whose minimum or
-maximum delay is not from ``io_clock``, a unit on the ports without a model
+as new as its database and written from it, on a pin of the glue that a
+model lacks or a model input that the glue leaves open (both a layout of
+other RTL), on a report line it cannot read, and on the block's ports: a
+data port whose minimum or maximum delay is not from ``io_clock``, a unit
+on the ports without a model
 or clock tree to take the latency from, and hold from the block's inputs or
 to its outputs that could not be timed. A unit
 without a model is linked as a black box, whose pins OpenSTA cannot time, so

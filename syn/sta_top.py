@@ -24,9 +24,20 @@ def find_layout(works, unit):
 
 
 def find_models(folders, unit, layout):
-    """Return the unit's WC and BC models, if both exist and are newer than its layout."""
-    built = (layout / "6_final.odb").stat().st_mtime
+    """Return the unit's WC and BC models, if both exist, are newer than its layout and were
+    written from it.
+
+    The flow writes models into the layout's own folder. make timing-model
+    writes them elsewhere with the database it read in a file named source,
+    because a model as new as one clone's layout can come from another's.
+    """
+    database = layout / "6_final.odb"
+    built = database.stat().st_mtime
     for folder in folders:
+        if folder.resolve() != layout.resolve():
+            source = folder / "source"
+            if not source.exists() or source.read_text().strip() != str(database.resolve()):
+                continue
         models = [folder / f"{unit}_{corner}.lib" for corner in CORNERS]
         if all(model.exists() and model.stat().st_mtime >= built for model in models):
             return models
