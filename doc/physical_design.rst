@@ -374,12 +374,11 @@ as new as its database and written from it, on a pin of the glue that a
 model lacks or a model input that the glue leaves open (both a layout of
 other RTL), on a report line it cannot read, and on the block's ports: a
 data port whose minimum or maximum delay is not from ``io_clock``, a unit
-on the ports without a model
-or clock tree to take the latency from, and hold from the block's inputs or
-to its outputs that could not be timed. A unit
-without a model is linked as a black box, whose pins OpenSTA cannot time, so
-every path into or out of it is missing from the figures until its model
-exists.
+on the ports without a model or clock tree to take the latency from, and
+hold from the block's inputs or to its outputs that could not be timed. A
+unit without a model is linked as a black box, whose pins OpenSTA cannot
+time, so every path into or out of it is missing from the figures until its
+model exists.
 
 Status of sta-top
 ~~~~~~~~~~~~~~~~~
