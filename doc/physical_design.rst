@@ -425,29 +425,42 @@ has more than 1,800 ps to spare on every unit, so a late release costs
 nothing.
 
 The pool's tree also sits 230 to 510 ps later than those of its
-neighbours at the slow corner. With every unit's ``clk_i`` clocked at once, that skew helps
-the paths into the pool and costs the paths out of it, and both still meet
-setup with more than 600 ps to spare.
+neighbours at the slow corner. With every unit's ``clk_i`` clocked at once,
+that skew helps the paths into the pool and costs the paths out of it, and
+both still meet setup with more than 600 ps to spare.
 
 With models from the synthesized netlists of ``ame_match_share``,
+``ame_match_sweep``, ``ame_level_stream``, ``ame_order_store``,
 ``ame_match_uncross_fill`` and ``ame_match_uncross_heads`` (no wires and no
-clock tree) added to those layouts, two chains missed setup at the slow
-corner. Both start at the
-level pipeline's ``search_due_o``, which reaches the level channel's ready
-through ``ame_level_entry`` (``req_ready_o``) and the share (``lx_ready_o``).
+clock tree in those six) added to the layouts, three chains missed setup at
+the slow corner. All three pass the level channel's ready, which
+``ame_level_entry`` forms from the requests of the level stream
+(``stream_leaf_req_i``) and the level pipeline (``search_due_i``) and the
+share passes on as ``lx_ready_o``. The entry unit takes 307.5 to 410.8 ps
+from those inputs to ``req_ready_o``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Chain
+   * - Chain after the share's ``lx_ready_o``
      - Slack (WC)
-   * - Through the fill decision (``lx_ready_i`` to ``head_pop_o``) into the
-       registers of ``ame_match_uncross_heads`` (``pop_i``)
-     - -84.9 ps
-   * - Through ``ame_match_unlink`` (``lx_ready_i`` to ``lx_push_o``), the
-       share's grant, ``ame_match_front`` (``lx_grant_i`` to ``lx_push_o``)
-       and the share again to ``lx_push_i`` of ``ame_match_unlink``
-     - -39.1 ps
+   * - The fill decision (``lx_ready_i`` to ``head_pop_o``, 358.3 ps) into
+       the registers of ``ame_match_uncross_heads`` (``pop_i``, 856.4 ps of
+       setup)
+     - -95.5 ps
+   * - The sweep (``lx_ready_i`` to ``walk_ready_o``, 353.8 ps) and the share
+       back to ``walk_ready_i`` of the level stream, from the pipeline's
+       request (from the stream's own request, the named path
+       ``level_walk``, -62.9 ps)
+     - -64.8 ps
+   * - ``ame_match_unlink`` (``lx_ready_i`` to ``lx_push_o``), the share's
+       grant, ``ame_match_front`` (``lx_grant_i`` to ``lx_push_o``) and the
+       share again to ``lx_push_i`` of ``ame_match_unlink``
+     - -49.7 ps
+
+In the same run ``link_loop`` met setup with +683.3 ps (WC) and +741.7 ps
+(BC). The reset net's slack in that run means nothing, because a
+synthesized netlist has no buffer tree behind its ``rst_ni``.
 
 In a trial run with models written from the synthesized netlists of the
 level stream, sweep, share, order store, register file and sequencer (no

@@ -465,12 +465,13 @@ have passed, and any other failure of them fails.
   that unit's clock tree. The worst is `ame_level_pool`, whose tree runs
   from 365.0 to 629.5 ps, at -228.2 ps (WC) and -177.4 ps (BC). The reset
   must be released at the latest unit's insertion delay or later in the
-  top's own layout. With models from the synthesized netlists of the share
-  and both uncross units, the level channel's ready, which starts at
-  `search_due_o` of the level pipeline and passes `ame_level_entry` and the
-  share, missed setup at the slow corner by 84.9 ps through the fill
-  decision into the uncross heads, and by 39.1 ps through the unlink unit,
-  the share's grant and the front stage back into the unlink unit
+  top's own layout. With models from the synthesized netlists of six more
+  units, the level channel's ready, which `ame_level_entry` forms from the
+  level stream's and the level pipeline's requests, missed setup at the slow
+  corner by 95.5 ps through the fill decision into the uncross heads, by
+  64.8 ps through the sweep back to the level stream (`level_walk`) and by
+  49.7 ps through the unlink unit, the share's grant and the front stage
+  back into the unlink unit
   (`doc/physical_design.rst`).
 - `ame_match_uncross_issue` misses its port budget alone from port to port,
   and is not a layout unit. Timed inside `ame_match_uncross_fill` it meets
