@@ -384,8 +384,10 @@ Status of sta-top
 ~~~~~~~~~~~~~~~~~
 
 ``make sta-top`` still fails, because not every unit has a layout. The
-figures below are from the 11 units that had one on this tree, with their
-models, timed together with the glue. The other 20 units are black boxes, so
+figures below are from the 11 units that had one, with their models, timed
+together with the glue of the tree they were laid out on. That tree is this
+one except for ``ame_match_unlink``, whose store and level requests have
+since been taken from its state alone. The other 20 units are black boxes, so
 none of the named paths and none of the block's ports could be timed, because
 all five units on the ports are among them. On this tree's glue all 1,502
 data ports of ``ame_top`` are timed from ``io_clock``, and 1,696 net arcs got

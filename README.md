@@ -460,7 +460,8 @@ have passed, and any other failure of them fails.
   of the list there have not been laid out since their RTL or constraints
   changed.
 - `make sta-top` fails until every unit has a layout. On the 11 units laid
-  out on this tree, every hold miss is from the top's reset synchronizer,
+  out so far (`ame_match_unlink` before its requests were taken from its
+  state), every hold miss is from the top's reset synchronizer,
   which sits at the clock root, to a unit's `rst_ni`, whose check carries
   that unit's clock tree. The worst is `ame_level_pool`, whose tree runs
   from 365.0 to 629.5 ps, at -228.2 ps (WC) and -177.4 ps (BC). The reset
