@@ -316,7 +316,10 @@ A unit laid out before the final step wrote models gets them with
 step. ``PNR_WORK`` lists the flow work folders to take layouts from (default
 ``$(BUILD)/orfs``), and the first that holds the unit is used. Models are
 always written to this build's own results folder of the unit, so a work
-folder of another clone is only read::
+folder of another clone is only read. The path of the database they were
+written from goes beside them (``source``), and ``make sta-top`` takes them
+only for that layout, because a unit laid out in two clones can have models
+from one that are newer than the other's database::
 
   make timing-model AME_UNIT=ame_order_map PNR_WORK=../layout/build/orfs
   make sta-top PNR_WORK="build/orfs ../layout/build/orfs"
@@ -367,26 +370,28 @@ port delays are read back from the SDC as OpenSTA writes it
 
 The target fails on negative slack at either corner, on a named path that
 could not be timed, on a unit without a layout, on a layout without models
-as new as its database, on a pin of the glue that a model lacks (a layout
-of other RTL), on a report line it cannot read, and on the block's ports: a
-data port whose minimum or maximum delay is not from ``io_clock``, a unit on
-the ports without a model or clock tree to take the latency from, and hold
-from the block's inputs or to its outputs that could not be timed. A unit
-without a model is linked as a black box, whose pins OpenSTA cannot time, so
-every path into or out of it is missing from the figures until its model
-exists.
+as new as its database and written from it, on a pin of the glue that a
+model lacks or a model input that the glue leaves open (both a layout of
+other RTL), on a report line it cannot read, and on the block's ports: a
+data port whose minimum or maximum delay is not from ``io_clock``, a unit
+on the ports without a model or clock tree to take the latency from, and
+hold from the block's inputs or to its outputs that could not be timed. A
+unit without a model is linked as a black box, whose pins OpenSTA cannot
+time, so every path into or out of it is missing from the figures until its
+model exists.
 
 Status of sta-top
 ~~~~~~~~~~~~~~~~~
 
-``make sta-top`` was brought up on four small units laid out for it, whose
-boundaries with each other are timed. The other 27 units of
-``AME_PNR_UNITS`` had no layout with models, so the run fails on them and
-none of the named paths has been timed on layouts yet. Those four units do
-not include any of the five on the block's ports, so the ``io_clock``
-latency and the hold at the block's ports have not been timed on layouts
-either, and the run fails on that as well. On this tree's glue all 1,502 data
-ports of ``ame_top`` are timed from ``io_clock``.
+``make sta-top`` still fails, because not every unit has a layout. The
+figures below are from the 11 units that had one, with their models, timed
+together with the glue of the tree they were laid out on. That tree is this
+one except for ``ame_match_unlink``, whose store and level requests have
+since been taken from its state alone. The other 20 units are black boxes, so
+none of the named paths and none of the block's ports could be timed, because
+all five units on the ports are among them. On this tree's glue all 1,502
+data ports of ``ame_top`` are timed from ``io_clock``, and 1,696 net arcs got
+the wire margin.
 
 .. list-table::
    :header-rows: 1
@@ -395,24 +400,69 @@ ports of ``ame_top`` are timed from ``io_clock``.
      - WC
      - BC
    * - Worst setup slack
-     - +1,255.9 ps
-     - +1,444.5 ps
+     - +603.5 ps
+     - +717.0 ps
    * - Worst hold slack
-     - +16.9 ps
-     - -14.2 ps
+     - -228.2 ps
+     - -177.4 ps
    * - Worst setup path across units
-     - ``ame_level_pipeline`` to ``ame_level_leaf`` ``write_i``
-     - ``ame_level_leaf`` to ``ame_level_best`` ``leaf_rdata_i``
+     - ``ame_level_pipeline`` through ``ame_level_entry`` to
+       ``ame_level_pool`` ``rec_i``
+     - ``ame_level_pool`` to ``ame_level_pipeline`` ``pool_rec_i``
 
-The units were ``ame_level_best``, ``ame_level_leaf``,
-``ame_level_pipeline`` and ``ame_match_snapshot``, and 407 net arcs got the
-wire margin. The hold miss at the fast corner is the reset synchronizer,
-which launches from the clock root, against ``ame_level_leaf``'s
-``rst_ni``, whose hold check carries that unit's clock tree (73.1 ps
-required against 58.9 ps of arrival). Each unit's own layout assumed that
-its neighbours share its clock tree, so the top must place the
-synchronizer's flip-flops on the tree at the units' insertion delay, or pad
-the reset net.
+The units were ``ame_session``, ``ame_level_pool``, ``ame_level_best``,
+``ame_level_entry``, ``ame_level_pipeline``, ``ame_match_front``,
+``ame_match_unlink``, ``ame_match_cmd``, ``ame_match_replace``,
+``ame_match_rest`` and ``ame_match_snapshot``. Every path between them
+meets setup and hold, and every hold miss is the reset synchronizer, which
+launches from the clock root. The worst is ``rst_ni`` of ``ame_level_pool``,
+whose hold check carries that unit's clock tree of 365.0 to 629.5 ps at the
+slow corner (391.0 ps required against 162.9 ps of arrival, and 247.7 ps
+against 70.3 ps at the fast corner). At the fast corner ``ame_match_unlink``
+misses by 28.7 ps and ``ame_session`` by 5.7 ps in the same way. Each unit's
+own layout assumed that its neighbours share its clock tree, so the top must
+release the reset at least at the latest unit's insertion delay, by clocking
+the synchronizer from the tree there or by padding the reset net. Recovery
+has more than 1,800 ps to spare on every unit, so a late release costs
+nothing.
+
+The pool's tree also sits 230 to 510 ps later than those of its
+neighbours at the slow corner. With every unit's ``clk_i`` clocked at once,
+that skew helps the paths into the pool and costs the paths out of it, and
+both still meet setup with more than 600 ps to spare.
+
+With models from the synthesized netlists of ``ame_match_share``,
+``ame_match_sweep``, ``ame_level_stream``, ``ame_order_store``,
+``ame_match_uncross_fill`` and ``ame_match_uncross_heads`` (no wires and no
+clock tree in those six) added to the layouts, three chains missed setup at
+the slow corner. All three pass the level channel's ready, which
+``ame_level_entry`` forms from the requests of the level stream
+(``stream_leaf_req_i``) and the level pipeline (``search_due_i``) and the
+share passes on as ``lx_ready_o``. The entry unit takes 307.5 to 410.8 ps
+from those inputs to ``req_ready_o``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Chain after the share's ``lx_ready_o``
+     - Slack (WC)
+   * - The fill decision (``lx_ready_i`` to ``head_pop_o``, 358.3 ps) into
+       the registers of ``ame_match_uncross_heads`` (``pop_i``, 856.4 ps of
+       setup)
+     - -95.5 ps
+   * - The sweep (``lx_ready_i`` to ``walk_ready_o``, 353.8 ps) and the share
+       back to ``walk_ready_i`` of the level stream, from the pipeline's
+       request (from the stream's own request, the named path
+       ``level_walk``, -62.9 ps)
+     - -64.8 ps
+   * - ``ame_match_unlink`` (``lx_ready_i`` to ``lx_push_o``), the share's
+       grant, ``ame_match_front`` (``lx_grant_i`` to ``lx_push_o``) and the
+       share again to ``lx_push_i`` of ``ame_match_unlink``
+     - -49.7 ps
+
+In the same run ``link_loop`` met setup with +683.3 ps (WC) and +741.7 ps
+(BC). The reset net's slack in that run means nothing, because a
+synthesized netlist has no buffer tree behind its ``rst_ni``.
 
 In a trial run with models written from the synthesized netlists of the
 level stream, sweep, share, order store, register file and sequencer (no
