@@ -17,8 +17,9 @@ fixed seed (``AME_SEED``) that also draws the random power-up values
 (``+verilator+seed``). The top-level random tests (``RandomTest``,
 ``LongRandomTest``, ``CallRandomTest``, ``DeepUncrossRandomTest``,
 ``FeatureRandomTest``, ``SnapshotRandomTest``, ``OneInstrumentRandomTest``,
-``StateRandomTest`` and ``SessionMixRandomTest``) run on power-up seeds 2 and
-3 as well, in every build that has them.
+``StateRandomTest``, ``SessionMixRandomTest``, ``ShortLevelSweepTest`` and
+``ShortLevelCallTest``) run on power-up seeds 2 and 3 as well, in every build
+that has them.
 
 Every assertion and cover point of ``rtl/ame_assert.svh`` stays off until its
 clock has seen the unit's reset asserted, and so do the level-list checks in
@@ -822,6 +823,29 @@ Top-level book tests
      - icebergs with small peaks on one ask price refreshed by small buys
        while new orders, replaces, cancels and FOK orders arrive on that
        level
+   * - ``ShortLevelSweepTest``
+     - 3,000 messages a run on one instrument whose book has ten short levels
+       a side (one to three orders, icebergs of peak 1 or 2 at the heads and
+       behind plain orders), from seven sessions in three STP groups with
+       every action. Limit, IOC, FOK and market orders sweep two to eight
+       levels, and each is followed right behind by one to three cancels,
+       replaces or new orders on the three levels behind the touch it
+       started from. Small aggressors refresh icebergs, two sweeps of one
+       side come back to back, and every burst fills the thin levels again.
+       The input runs twice with a reset in between, first with random
+       backpressure on every output port (each ready on 30 % to 80 % of the
+       cycles), then with every output ready. The ready run takes each step
+       at the cycle of the backpressure run, so every input keeps its stamp
+       relative to the start of the run. Both runs are checked against the
+       model, and the two journals must be the same beat for beat once the
+       stamps are moved by the distance between the two starts (in both
+       builds)
+   * - ``ShortLevelCallTest``
+     - the same traffic with every third burst a call: a close and a
+       pre-open, 90 orders, cancels and replaces over a crossed range of
+       short levels with icebergs, then the open, whose uncross is followed
+       right behind by four sweeps, each with its cancels and replaces for
+       the levels ahead
 
 Trading states have their own testbench (``dv/top/tb_top_states.py``).
 

@@ -6,9 +6,9 @@ import random
 import pyuvm
 
 from model.codes import NUM_ORDERS, WIRE_NO_HANDLE, Ev, Msg, OrdType, Rsn, Rtype, Side, StateCmd, Tif
-from model.layouts import OrderMsg, SessionCfg
+from model.layouts import JournalRecord, OrderMsg, SessionCfg
 from tb_book import arg_bands, scale
-from tb_top import wait_sent
+from tb_top import pause_pattern, wait_sent
 from tb_top_hazard import PACER, QUIET, GatedTest
 
 BUY, SELL = Side.BUY, Side.SELL
@@ -447,3 +447,357 @@ class IcebergRefreshStressTest(StressTest):
         entry[0], entry[2] = clordid, price
         return port, OrderMsg(msg_type=Msg.REPLACE, instrument=self.INSTRUMENT, side=side, price=price,
                               quantity=quantity, orig_or_display=orig, clordid=clordid)
+
+
+class ShortLevelTraffic(LevelTraffic):
+    """Books of many short levels, one to three orders each with icebergs at the heads and behind plain orders,
+    met by aggressors that run through several levels while cancels, replaces and new orders for the levels
+    just ahead of them follow right behind."""
+
+    KINDS = {"refill": 24, "sweep": 30, "nibble": 12, "double": 8, "ahead": 10, "mass": 1}
+    SPAN = 10
+
+    def __init__(self, test, rng, instrument, bid=199, ask=201, kinds=None):
+        super().__init__(test, rng, instrument, {BUY: bid, SELL: ask}, depth=self.SPAN - 1, max_qty=3,
+                         kinds=kinds or self.KINDS)
+        self.levels = {BUY: {}, SELL: {}}
+        self.home = {BUY: bid, SELL: ask}
+
+    # Book as the generator believes it to be
+
+    def place(self, port, msg):
+        if msg.ord_type == OrdType.LIMIT and msg.tif == Tif.DAY and msg.price:
+            self.levels[msg.side].setdefault(msg.price, []).append([msg.clordid, msg.side, msg.price, port])
+        return port, msg
+
+    def prices(self, side):
+        return sorted(self.levels[side], reverse=side == BUY)
+
+    def best(self, side):
+        prices = [price for price in self.prices(side) if self.levels[side][price]]
+        return prices[0] if prices else self.home[side]
+
+    def taken(self, side, last):
+        """Forget the levels an aggressor priced at last may have emptied, and most of the orders at last."""
+        for price in list(self.levels[side]):
+            if behind(side, last, 0) == price:
+                self.levels[side][price] = [o for o in self.levels[side][price] if self.rng.random() < 0.5]
+            elif (price < last) if side == SELL else (price > last):
+                self.levels[side][price] = []
+
+    def drop(self, entry):
+        orders = self.levels[entry[1]].get(entry[2], [])
+        if entry in orders:
+            orders.remove(entry)
+
+    # Single messages
+
+    def order(self, port, side, price):
+        if self.rng.random() < 0.35:
+            display = self.rng.randint(1, 2)
+            quantity = self.rng.randint(display + 1, 6 * display)
+        else:
+            display, quantity = 0, self.rng.randint(1, 3)
+        return self.place(*self.new(port, side, price, quantity, display))
+
+    def refill(self, ports):
+        """Orders on every empty or thin level of one side, so the book is dense again."""
+        side = self.rng.choice((BUY, SELL))
+        run = []
+        for ticks in range(self.SPAN):
+            price = behind(side, self.home[side], ticks)
+            want = self.rng.choice((1, 1, 2, 3))
+            for _ in range(want - len(self.levels[side].get(price, []))):
+                run.append(self.order(self.rng.choice(self.ports), side, price))
+        return run or [self.order(ports[0], side, self.home[side])]
+
+    def aggressor_run(self, port, side, levels, quantity):
+        touch = self.best(side)
+        limit = behind(side, touch, levels - 1)
+        roll = self.rng.random()
+        if roll < 0.15:
+            quantity = quantity if self.rng.random() < 0.7 else 400
+            msg = self.new(port, other_side(side), 0, quantity, ord_type=OrdType.MARKET,
+                           tif=self.rng.choice((Tif.IOC, Tif.FOK)))[1]
+            limit = behind(side, touch, self.SPAN + 4)
+        else:
+            tif = Tif.DAY if roll < 0.45 else Tif.IOC if roll < 0.85 else Tif.FOK
+            msg = self.place(*self.new(port, other_side(side), limit, quantity, tif=tif))[1]
+        self.taken(side, limit)
+        return (port, msg), touch
+
+    def ahead(self, ports, side=None, touch=None):
+        """A cancel, replace or new order on one of the three levels behind the touch."""
+        side = self.rng.choice((BUY, SELL)) if side is None else side
+        touch = self.best(side) if touch is None else touch
+        price = behind(side, touch, self.rng.randint(1, 3))
+        orders = self.levels[side].get(price) or []
+        port = ports[0]
+        roll = self.rng.random()
+        if orders and roll < 0.75:
+            entry = self.rng.choice(orders)
+            port = entry[3]
+            if roll < 0.35:
+                self.drop(entry)
+                return port, OrderMsg(msg_type=Msg.CANCEL, instrument=self.instrument, side=side,
+                                      orig_or_display=entry[0], clordid=self.test.clordid(port))
+            keep = roll < 0.5
+            quantity = 1 if keep else self.rng.randint(3, 8)
+            new_price = price
+            if not keep and self.rng.random() < 0.4:
+                new_price = behind(side, touch, self.rng.randint(0, 5))
+            clordid = self.test.clordid(port)
+            self.drop(entry)
+            self.levels[side].setdefault(new_price, []).append([clordid, side, new_price, port])
+            return port, OrderMsg(msg_type=Msg.REPLACE, instrument=self.instrument, side=side, price=new_price,
+                                  quantity=quantity, orig_or_display=entry[0], clordid=clordid)
+        return self.order(port, side, price)
+
+    def sweep(self, ports, levels=None, quantity=None):
+        side = self.rng.choice((BUY, SELL))
+        levels = levels or self.rng.randint(2, 8)
+        quantity = quantity or self.rng.randint(2 * levels, 6 * levels)
+        first, touch = self.aggressor_run(ports[0], side, levels, quantity)
+        run = [first]
+        for _ in range(self.rng.randint(1, 3)):
+            run.append(self.ahead(ports[1:], side, touch))
+        return run
+
+    def nibble(self, ports):
+        """A small aggressor at the touch, which mostly refreshes an iceberg or empties a short level."""
+        return self.sweep(ports, levels=1, quantity=self.rng.randint(1, 3))
+
+    def double(self, ports):
+        """Two sweeps of one side back to back, the second starting where the first stops."""
+        run = self.sweep(ports)
+        side = SELL if run[0][1].side == BUY else BUY
+        second, _ = self.aggressor_run(ports[2], side, self.rng.randint(1, 5), self.rng.randint(2, 20))
+        return run[:1] + [second] + run[1:]
+
+    def mass_run(self, ports):
+        port, msg = self.mass(ports[0])
+        for side in (BUY, SELL):
+            for orders in self.levels[side].values():
+                orders[:] = [o for o in orders if o[3] != port or (msg.mc_side_filter and o[1] != msg.side)]
+        return [(port, msg), self.ahead(ports[1:])]
+
+    def crossed_call(self, ports, orders):
+        """Call-phase orders on both sides over a crossed range, with cancels and replaces among them."""
+        run = []
+        for _ in range(orders):
+            side = self.rng.choice((BUY, SELL))
+            price = behind(side, 200, self.rng.randint(-4, 3))
+            if self.rng.random() < 0.15:
+                run.append(self.ahead(ports, side, behind(side, 200, -4)))
+            else:
+                run.append(self.order(self.rng.choice(self.ports), side, price))
+        return run
+
+    def uncrossed(self):
+        """After the open, no bid can sit at or above an ask, so forget the crossed part of the call book."""
+        for side in (BUY, SELL):
+            for price in list(self.levels[side]):
+                if (price >= self.home[SELL]) if side == BUY else (price <= self.home[BUY]):
+                    self.levels[side][price] = [o for o in self.levels[side][price] if self.rng.random() < 0.2]
+
+    def next(self):
+        rng = self.rng
+        ports = [rng.choice(self.ports) for _ in range(4)]
+        kind = rng.choices(list(self.kinds), list(self.kinds.values()))[0]
+        self.counts[kind] = self.counts.get(kind, 0) + 1
+        if kind == "ahead":
+            return [self.ahead(ports)]
+        if kind == "mass":
+            return self.mass_run(ports)
+        return getattr(self, kind)(ports)
+
+
+class TwoRunStressTest(StressTest):
+    """Runs the same sequenced input twice, with a reset in between: first with random backpressure on every
+    output port, then with every output always ready. Both runs are checked against the model, and the two
+    journals must be the same record for record.
+
+    The ready run waits at each step for the cycle at which the backpressure run took it, so that every message,
+    port-up and command carries the same stamp relative to the start of its run. Only the stamps then differ, by
+    the distance between the two starts."""
+
+    CONFIGS = {1: SessionCfg(stp_group=3, stp_action=0), 2: SessionCfg(stp_group=3, stp_action=1),
+               4: SessionCfg(stp_group=6, stp_action=2), 5: SessionCfg(stp_group=6, stp_action=1),
+               6: SessionCfg(stp_group=3, stp_action=3)}
+    SLACK = 64
+    READY = {"rpt": (0.4, 0.8), "md": (0.3, 0.8), "jnl": (0.3, 0.8)}
+
+    async def body(self, env):
+        self.run_seed = super().seed(env).getrandbits(64)
+        self.pause_seed = self.rng.getrandbits(64)
+        self.offsets = []
+        self.journals = []
+        first_start = env.time.edge
+        for backpressure in (True, False):
+            if not backpressure:
+                await self.restart(env, first_start)
+            self.backpressure = backpressure
+            self.start = env.time.edge
+            self.steps = 0
+            self.lag = 0
+            await super().body(env)
+        self.runs_match(env, self.journals, env.time.at(self.start) - env.time.at(first_start))
+
+    async def restart(self, env, first_start):
+        env.dut.rst_ni.value = 0
+        await env.cycles(3)
+        env.dut.rst_ni.value = 1
+        env.clear()
+        await env.host.wait_init()
+        await self.check_identity()
+        while (env.time.edge - first_start) % 2:
+            await env.cycles(1)
+
+    def seed(self, env):
+        return random.Random(self.run_seed)
+
+    async def scenario(self, env):
+        if self.backpressure:
+            pauses = random.Random(self.pause_seed)
+            for port in env.outputs():
+                low, high = self.READY[port.prefix[:3]]
+                ready = pauses.uniform(low, high)
+                port.sink.set_pause_generator(pause_pattern(random.Random(pauses.random()), 1 - ready))
+        await super().scenario(env)
+        for port in env.outputs():
+            port.sink.clear_pause_generator()
+            port.sink.pause = False
+
+    async def keep_time(self, env):
+        """The backpressure run notes the cycle of each step, and the ready run waits for it."""
+        offset = env.time.edge - self.start
+        if self.backpressure:
+            await env.cycles(self.SLACK)
+            self.offsets.append(offset + self.SLACK)
+        else:
+            wanted = self.offsets[self.steps] if self.steps < len(self.offsets) else offset
+            if offset < wanted:
+                await env.cycles(wanted - offset)
+            self.lag = max(self.lag, offset - wanted)
+        self.steps += 1
+
+    async def stream(self, env, messages, step, note):
+        sent = 0
+        bursts = 0
+        while sent < messages:
+            await self.between(env, bursts)
+            await self.keep_time(env)
+            self.open_burst(env)
+            per_port = dict.fromkeys(self.SENDERS, 0)
+            count = 0
+            for port, msg in self.opening(bursts):
+                self.post(env, port, msg)
+                per_port[port] += 1
+                count += 1
+            while count < self.BURST and max(per_port.values()) < PORT_BURST:
+                for port, msg in step():
+                    self.post(env, port, msg)
+                    per_port[port] += 1
+                    count += 1
+            sent += count
+            bursts += 1
+            await self.gate(env, f"{note} {bursts}")
+        return sent
+
+    async def between(self, env, bursts):
+        pass
+
+    def opening(self, bursts):
+        return []
+
+    async def command(self, env, code, instrument=0, arg=0, session=0):
+        await self.keep_time(env)
+        await env.host.command(code, instrument=instrument, arg=arg, session=session)
+
+    def outcome_counts(self, journal):
+        counts = super().outcome_counts(journal)
+        for record in journal:
+            if not record.is_input and record.report.rtype == Rtype.JNL_TRADE and record.report.reason:
+                key = "CANCELLED." + Rsn(record.report.reason).name
+                counts[key] = counts.get(key, 0) + 1
+        return counts
+
+    def check(self, env):
+        super().check(env)
+        run = "backpressure" if self.backpressure else "ready"
+        self.errors.expect(not self.lag, f"{run} run: a step came {self.lag} cycles after its cycle in the "
+                                         f"backpressure run, so the stamps differ")
+        codes = [r.item.message().code for r in self.model.journal if r.is_input and r.item.is_event]
+        for code in (Ev.SLOW_CONSUMER, Ev.JOURNAL_STALL):
+            self.errors.expect(code not in codes, f"{run} run: a {code.name} event, so the runs cannot match")
+        self.journals.append([list(frame.beats) for frame in env.jnl.frames])
+
+    def runs_match(self, env, journals, shift):
+        first, second = journals
+        first = [beats[:2] + [beats[2] + shift] + beats[3:] if len(beats) == 6 else beats for beats in first]
+        env.log.info("%s: %d journal records in each run, stamps %d ns apart", type(self).__name__, len(first),
+                     shift)
+        if first == second:
+            return
+        index = next((i for i, (a, b) in enumerate(zip(first, second)) if a != b), min(len(first), len(second)))
+        shown = [f"{i}: {JournalRecord.from_beats(a)} | {JournalRecord.from_beats(b)}"
+                 for i, (a, b) in enumerate(zip(first, second)) if index - 3 <= i <= index + 3]
+        raise AssertionError(f"{type(self).__name__}: journals differ from record {index} of {len(first)} and "
+                             f"{len(second)} (with backpressure | ready)\n  " + "\n  ".join(shown))
+
+
+@pyuvm.test()
+class ShortLevelSweepTest(TwoRunStressTest):
+    """Sweeps over many short levels with icebergs at the heads and behind plain orders, from sessions of three
+    STP groups with every action, each sweep followed right behind by cancels, replaces and new orders on the
+    levels just ahead of its touch, and small aggressors that refresh icebergs. Each burst starts by filling the
+    thin levels of both sides again."""
+
+    INSTRUMENT = 12
+    INSTRUMENTS = (INSTRUMENT,)
+    WANTED = ("JNL_TRADE", "REPLACED", "CANCELLED.USER_CANCEL", "CANCELLED.IOC_REMAINDER",
+              "CANCELLED.MARKET_REMAINDER", "CANCELLED.FOK_KILL", "CANCELLED.STP", "REJECTED.UNKNOWN_ORDER")
+
+    async def cases(self, env):
+        self.traffic = ShortLevelTraffic(self, self.seed(env), self.INSTRUMENT)
+        await self.stream(env, scale("AME_STRESS_MESSAGES", 3000), self.traffic.next, "short levels")
+        env.log.info("runs of the generator: %s", sorted(self.traffic.counts.items()))
+
+    def opening(self, bursts):
+        return self.traffic.refill(self.SENDERS[:1]) + self.traffic.refill(self.SENDERS[:1])
+
+
+@pyuvm.test()
+class ShortLevelCallTest(ShortLevelSweepTest):
+    """The traffic of the short-level sweep test, with every third burst a call: a close and a pre-open, a
+    crossed call book of short levels with icebergs, cancels and replaces, then the open, whose uncross is
+    followed right behind by sweeps and by cancels and replaces for the levels ahead."""
+
+    INSTRUMENT = 13
+    INSTRUMENTS = (INSTRUMENT,)
+    WANTED = ShortLevelSweepTest.WANTED + ("JNL_STATE",)
+
+    async def between(self, env, bursts):
+        if bursts % 3 != 1:
+            return
+        await self.command(env, Ev.CMD_INSTR_STATE, self.INSTRUMENT, StateCmd.CLOSE)
+        await self.command(env, Ev.CMD_INSTR_STATE, self.INSTRUMENT, StateCmd.PREOPEN)
+        self.open_burst(env)
+        for port, msg in self.traffic.crossed_call(self.SENDERS, 90):
+            self.post(env, port, msg)
+        await self.gate(env, f"call {bursts}")
+        await self.command(env, Ev.CMD_INSTR_STATE, self.INSTRUMENT, StateCmd.OPEN)
+        self.traffic.uncrossed()
+
+    def opening(self, bursts):
+        if bursts % 3 == 1:
+            return [item for _ in range(4) for item in self.traffic.sweep(self.SENDERS)]
+        return super().opening(bursts)
+
+    def check(self, env):
+        super().check(env)
+        opens = [g for g in self.groups if g.item.is_event and g.msg.code == Ev.CMD_INSTR_STATE
+                 and g.msg.arg == StateCmd.OPEN and g.msg.instrument == self.INSTRUMENT]
+        fills = sum(len(g.of(Rtype.JNL_TRADE)) for g in opens)
+        env.log.info("%d opens with %d uncross fills", len(opens), fills)
+        self.errors.expect(fills >= 2 * len(opens), f"only {fills} uncross fills in {len(opens)} opens")

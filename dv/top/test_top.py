@@ -38,8 +38,8 @@ SUITES = {
     ("tb_top_streams", "reduced"): ["FeatureRandomTest", "SnapshotRandomTest", "BuildOptionTest"],
     ("tb_top_hazard", "default"): ["HazardTest", "OneInstrumentRandomTest"],
     ("tb_top_stress", "default"): ["OneSideStressTest", "FullStoreStressTest", "TwoInstrumentStressTest",
-                                   "IcebergRefreshStressTest"],
-    ("tb_top_stress", "reduced"): ["TwoInstrumentStressTest"],
+                                   "IcebergRefreshStressTest", "ShortLevelSweepTest", "ShortLevelCallTest"],
+    ("tb_top_stress", "reduced"): ["TwoInstrumentStressTest", "ShortLevelSweepTest"],
     ("tb_top_states", "default"): ["TieBreakTest", "WindowUncrossTest", "MoveToContinuousTest", "InterruptionRulesTest",
                                    "InterruptionStallTest", "KillPaceTest", "BandReferenceTest", "BandStpTest",
                                    "OverlapReferenceTest", "FollowerReferenceTest",
@@ -96,7 +96,8 @@ KNOWN_FAILING = {
 # power-up seed they run on two more, 2 and 3, whose power-up states stopped
 # the top-level runs before the assertions waited for the first reset.
 RANDOM_TESTS = ["RandomTest", "LongRandomTest", "CallRandomTest", "DeepUncrossRandomTest", "FeatureRandomTest",
-                "SnapshotRandomTest", "OneInstrumentRandomTest", "StateRandomTest", "SessionMixRandomTest"]
+                "SnapshotRandomTest", "OneInstrumentRandomTest", "StateRandomTest", "SessionMixRandomTest",
+                "ShortLevelSweepTest", "ShortLevelCallTest"]
 POWER_UP_SEEDS = [2, 3]
 
 
