@@ -833,8 +833,9 @@ Top-level book tests
        started from. Small aggressors refresh icebergs, two sweeps of one
        side come back to back, and every burst fills the thin levels again.
        The input runs twice with a reset in between, first with random
-       backpressure on every output port (each ready on 30 % to 80 % of the
-       cycles), then with every output ready. The ready run takes each step
+       backpressure on every output port (each report port ready on 40 % to
+       80 % of the cycles, the market data and journal ports on 30 % to
+       80 %), then with every output ready. The ready run takes each step
        at the cycle of the backpressure run, so every input keeps its stamp
        relative to the start of the run. Both runs are checked against the
        model, and the two journals must be the same beat for beat once the
