@@ -76,6 +76,19 @@ Its latency is that insertion delay, which is zero in a synthesis of the
 whole top with an ideal clock, and which ``make sta-top`` takes at each corner
 from the units' timing models.
 
+The reset synchronizer of ``ame_top`` sets a second integration requirement.
+Its last flip-flop drives ``rst_ni`` of every unit through one inverter of
+the glue, and each unit closed recovery and removal on ``rst_ni`` against
+its own reference flip-flop, as it did for its data ports. A synchronizer
+clocked at the root would release the reset before the clock edge reaches
+the flip-flops at the end of a unit's tree. Both flip-flops of the
+synchronizer must therefore be clocked at or after the latest clock
+insertion delay of any unit at each corner, either from the tree at that
+depth or from an earlier point with a delayed branch. A later clock only
+costs recovery, and the recovery slack that ``make sta-top`` gives at the
+latest insertion delay is how much later the synchronizer may still be
+clocked.
+
 .. list-table:: Port budgets in ``syn/constraint.sdc``
    :header-rows: 1
 
@@ -294,10 +307,19 @@ port to port, and the insertion delay of the unit's own clock tree in all of
 these. The top times its clock as propagated with no tree of its own, so
 every unit's ``clk_i`` sees the clock at the same time and each model keeps
 its own insertion delay. An ideal clock would not do, because OpenSTA then
-backs each model's insertion delay out of its arcs. The few flip-flops of
-the glue (the reset synchronizer among them) sit at the clock root, about
-one unit tree earlier than the units' flops, which is pessimistic for hold
-from them and optimistic for setup from them.
+backs each model's insertion delay out of its arcs.
+
+The glue's own flip-flops are leaves of the top-level tree, balanced with
+the units' flip-flops, so each of their clock pins gets a latency at each
+corner rather than the clock at the root. The two flip-flops of the reset
+synchronizer get the latest clock tree path of the units on its output,
+which is every unit, as the requirement above asks. Every other glue
+flip-flop (the early start of ``ame_match_orders`` is the only one) gets the
+middle of the clock tree paths of the units that drive it or that it
+drives, as ``io_clock`` does for the ports. The recovery and removal
+checks on every load of the synchronizer (each unit's ``rst_ni`` and the
+asynchronous reset of the glue flip-flop) are timed from that clock at both
+corners.
 
 The block's ports are timed from ``io_clock``, whose latency ``make sta-top``
 sets at each corner to the units' clock insertion delay, the integration
@@ -344,9 +366,12 @@ The sta-top report
 The run prints the layout that each unit was taken from, how many of the
 block's data ports are timed from ``io_clock``, the ``io_clock`` latency at
 each corner with the units it was taken from, the worst hold slack from the
-block's inputs and to its outputs at each corner, the worst setup and hold
-slack at each corner, three named paths and the ten worst setup paths that
-start or end in a unit, each with the units it passes. The report is written
+block's inputs and to its outputs at each corner, the synchronizer's clock
+latency with the worst recovery and removal slack of its loads and how many
+of them were timed, the clock latency of every other glue flip-flop, the
+worst setup and hold slack at each corner, three named paths and the ten
+worst setup paths that start or end in a unit, each with the units it
+passes. The report is written
 to ``$(BUILD)/sta_top/sta_top.rpt`` and the OpenSTA log beside it. The
 port delays are read back from the SDC as OpenSTA writes it
 (``$(BUILD)/sta_top/top_ports.sdc``).
@@ -375,7 +400,11 @@ model lacks or a model input that the glue leaves open (both a layout of
 other RTL), on a report line it cannot read, and on the block's ports: a
 data port whose minimum or maximum delay is not from ``io_clock``, a unit
 on the ports without a model or clock tree to take the latency from, and
-hold from the block's inputs or to its outputs that could not be timed. A
+hold from the block's inputs or to its outputs that could not be timed. It
+also fails when no synchronizer is found on ``rst_ni``, when a load of the
+synchronizer has no recovery or no removal check timed at either corner,
+and when a unit on the reset or next to another glue flip-flop has no model
+or clock tree to take the latency from. A
 unit without a model is linked as a black box, whose pins OpenSTA cannot
 time, so every path into or out of it is missing from the figures until its
 model exists.

@@ -77,7 +77,7 @@ def strip_parameters(source, target):
 
 def read_report(path):
     """Read the figures that syn/sta_top.tcl writes, failing on any line it cannot read."""
-    slacks, named, worst, arcs, ports = {}, {}, [], None, {}
+    slacks, named, worst, arcs, ports, reset = {}, {}, [], None, {}, {"glue": []}
     for line in path.read_text().splitlines():
         port_clock = re.fullmatch(r"port clock (\d+) wrong (\d+) ?(.*)", line)
         latency = re.fullmatch(r"io latency (WC|BC) (none|-?[0-9.]+) units (.*)", line)
@@ -87,6 +87,12 @@ def read_report(path):
         slack = re.fullmatch(r"(WC|BC) (setup|hold) (-?[0-9.]+)", line)
         path_line = re.fullmatch(r"path (\w+) (WC|BC) setup (none|-?[0-9.]+)(?: (.*))?", line)
         worst_line = re.fullmatch(r"worst (\d+) (WC|BC) (-?[0-9.]+) (.*)", line)
+        synchronizer = re.fullmatch(r"reset synchronizer (\d+) loads (\d+) units (\d+)", line)
+        reset_latency = re.fullmatch(r"reset latency (WC|BC) (none|-?[0-9.]+) missing (\d+) ?(.*)", line)
+        glue_latency = re.fullmatch(r"glue latency (WC|BC) (\S+) (none|-?[0-9.]+) missing (\d+) units ?(.*)",
+                                    line)
+        reset_check = re.fullmatch(r"reset (recovery|removal) (WC|BC) (none|-?[0-9.]+) timed (\d+) of (\d+)"
+                                   r" untimed (\S+) ?(.*)", line)
         if port_clock:
             ports["clock"] = (int(port_clock.group(1)), int(port_clock.group(2)), port_clock.group(3))
         elif latency:
@@ -109,6 +115,25 @@ def read_report(path):
                 None if value == "none" else float(value), path_line.group(4) or "")
         elif worst_line:
             worst.append((worst_line.group(2), float(worst_line.group(3)), worst_line.group(4)))
+        elif synchronizer:
+            reset["synchronizer"] = tuple(int(group) for group in synchronizer.groups())
+        elif reset_latency:
+            value = reset_latency.group(2)
+            reset[("latency", reset_latency.group(1))] = (
+                None if value == "none" else float(value), int(reset_latency.group(3)),
+                reset_latency.group(4).replace(",", ", "))
+        elif glue_latency:
+            value = glue_latency.group(3)
+            reset["glue"].append((glue_latency.group(1), glue_latency.group(2),
+                                  None if value == "none" else float(value), int(glue_latency.group(4)),
+                                  glue_latency.group(5).replace(",", ", ")))
+        elif reset_check:
+            value = reset_check.group(3)
+            untimed = reset_check.group(6)
+            reset[(reset_check.group(1), reset_check.group(2))] = (
+                None if value == "none" else float(value), int(reset_check.group(4)),
+                int(reset_check.group(5)), "" if untimed == "-" else untimed.replace(",", ", "),
+                reset_check.group(7))
         else:
             raise ValueError(f"{path.name}: cannot read '{line}'")
     missing = ["margin arcs"] if arcs is None else []
@@ -118,9 +143,12 @@ def read_report(path):
                 if (k, c) not in ports]
     missing += [f"{c} {k}" for c in CORNERS for k in ("setup", "hold") if (c, k) not in slacks]
     missing += [f"path {n} {c}" for n in NAMED_PATHS for c in CORNERS if (n, c) not in named]
+    missing += ["reset synchronizer"] if "synchronizer" not in reset else []
+    missing += [f"reset {k} {c}" for c in CORNERS for k in ("latency", "recovery", "removal")
+                if (k, c) not in reset]
     if missing:
         raise ValueError(f"{path.name} has no {', '.join(missing)}")
-    return slacks, named, worst, arcs, ports
+    return slacks, named, worst, arcs, ports, reset
 
 
 def main():
@@ -183,7 +211,7 @@ def main():
     for instance, port in re.findall(r"Warning 201: .*instance (\S+)\s+port (\S+) not found", log_text):
         faults.setdefault("glue pins missing from a model", []).append(f"{instance}/{port}")
     try:
-        slacks, named, worst, arcs, ports = read_report(report)
+        slacks, named, worst, arcs, ports, reset = read_report(report)
     except (OSError, ValueError) as error:
         sys.exit(f"sta-top: {error}")
 
@@ -218,6 +246,40 @@ def main():
                 faults.setdefault("block port paths not timed", []).append(f"{side} {corner}")
             elif slack < 0:
                 faults.setdefault("negative slack", []).append(f"block {side} {corner} hold")
+
+    # Reset synchronizer and the other glue flops
+    flops, loads, units = reset["synchronizer"]
+    print(f"\nReset synchronizer of {flops} flip-flops with {loads} loads in {units} units")
+    if not flops or not loads:
+        faults.setdefault("reset synchronizer or its loads not found", []).append(
+            f"{flops} flops, {loads} loads")
+    for corner in CORNERS:
+        latency, count, examples = reset[("latency", corner)]
+        if latency is None:
+            print(f"{corner} synchronizer clock latency not found")
+            faults.setdefault("reset synchronizer without a clock latency", []).append(corner)
+        else:
+            print(f"{corner} synchronizer clock latency {latency:.1f} ps, the latest clock tree of its units")
+        if count:
+            faults.setdefault("units on the reset without a clock tree", []).append(
+                f"{count} at {corner}" + (f", such as {examples}" if examples else ""))
+        for check in ("recovery", "removal"):
+            slack, timed, total, untimed, text = reset[(check, corner)]
+            shown = "not timed" if slack is None else f"{slack:+.1f}"
+            print(f"{corner} {check} {shown}, {timed} of {total} loads timed {text}".rstrip())
+            if slack is None or timed < total:
+                faults.setdefault("reset loads not timed", []).append(
+                    f"{check} {corner} {total - timed} of {total}"
+                    + (f", such as {untimed}" if untimed else ""))
+            if slack is not None and slack < 0:
+                faults.setdefault("negative slack", []).append(f"reset {check} {corner}")
+    for corner, name, latency, count, units in reset["glue"]:
+        shown = "not found" if latency is None else f"{latency:.1f} ps"
+        print(f"{corner} clock latency of {name} {shown}, "
+              f"the middle of the clock trees of {units or 'no unit'}")
+        if latency is None or count:
+            faults.setdefault("glue flops without a clock latency from every unit around them", []).append(
+                f"{name} {corner}")
 
     # Figures
     print(f"\nWire margin {args.margin:.0f} ps on {arcs} net arcs at unit pins, slack in ps")

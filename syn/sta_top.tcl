@@ -86,20 +86,163 @@ set trees [dict create]
 foreach {unit corner earliest latest} $env(STA_CLOCK_TREES) {
   dict set trees $unit $corner [list $earliest $latest]
 }
-proc io_latency {corner} {
-  global port_units trees
+
+# Earliest and latest clock tree path of a set of units at a corner, and the
+# units whose model gives no tree
+proc tree_bounds {units corner} {
+  global trees
   set bounds {}
-  foreach unit $port_units {
-    if {![dict exists $trees $unit $corner]} {
-      return none
+  set missing {}
+  foreach unit [lsort -unique $units] {
+    if {[dict exists $trees $unit $corner]} {
+      lappend bounds {*}[dict get $trees $unit $corner]
+    } else {
+      lappend missing $unit
     }
-    lappend bounds {*}[dict get $trees $unit $corner]
-  }
-  if {$bounds eq {}} {
-    return none
   }
   set bounds [lsort -real $bounds]
-  return [format %.1f [expr {([lindex $bounds 0] + [lindex $bounds end]) / 2.0}]]
+  return [list [lindex $bounds 0] [lindex $bounds end] $missing]
+}
+
+proc io_latency {corner} {
+  global port_units
+  lassign [tree_bounds $port_units $corner] earliest latest missing
+  if {$missing ne {} || $earliest eq {}} {
+    return none
+  }
+  return [format %.1f [expr {($earliest + $latest) / 2.0}]]
+}
+
+# Glue flip-flops
+# In a top-level clock tree the glue's flops are leaves balanced with the
+# units' flops, so they are clocked at the units' insertion delay, not at the
+# root. The reset synchronizer's flops are clocked at the latest tree of the
+# units on its output, because each unit's layout checked removal on rst_ni
+# against its own clock and needs the release no earlier than that (an
+# integration requirement, doc/physical_design.rst). Every other glue flop is
+# clocked at the middle of the trees of the units around it, as io_clock is.
+proc is_unit {cell} {
+  string match ame_* [get_property $cell ref_name]
+}
+
+set glue_flops [dict create]
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  set cell [get_cells -of_objects $pin]
+  if {![is_unit $cell]} {
+    dict set glue_flops [get_full_name $cell] $pin
+  }
+}
+
+# Pins of units and glue flops that a pin reaches through glue gates, forward
+# to the loads or back to the drivers. A unit without a model is a black box
+# whose pins have no direction, so those count on either side.
+proc glue_cone {start way} {
+  global glue_flops
+  set found {}
+  set seen [dict create]
+  set queue $start
+  while {$queue ne {}} {
+    set queue [lassign $queue pin]
+    set net [get_nets -quiet -of_objects $pin]
+    if {$net in {{} NULL}} {
+      continue
+    }
+    set near [expr {$way eq "forward" ? "output" : "input"}]
+    foreach next [get_pins -quiet -of_objects $net -filter "direction != $near"] {
+      set name [get_full_name $next]
+      if {[dict exists $seen $name]} {
+        continue
+      }
+      dict set seen $name 1
+      set cell [get_cells -of_objects $next]
+      if {[is_unit $cell] || [dict exists $glue_flops [get_full_name $cell]]} {
+        lappend found $next
+      } else {
+        lappend queue {*}[get_pins -quiet -of_objects $cell -filter "direction == $near"]
+      }
+    }
+  }
+  return $found
+}
+
+proc unit_names {pins} {
+  set units {}
+  foreach pin $pins {
+    set cell [get_cells -of_objects $pin]
+    if {[is_unit $cell]} {
+      lappend units [get_property $cell ref_name]
+    }
+  }
+  return [lsort -unique $units]
+}
+
+# The synchronizer is the glue flops on rst_ni, and its loads are the pins
+# they reach outside themselves.
+set synchronizer {}
+foreach pin [get_pins -quiet -of_objects [get_nets -quiet rst_ni]] {
+  set name [get_full_name [get_cells -of_objects $pin]]
+  if {[dict exists $glue_flops $name] && $name ni $synchronizer} {
+    lappend synchronizer $name
+  }
+}
+set synchronizer_cells [lmap name $synchronizer {get_cells -of_objects [dict get $glue_flops $name]}]
+set reset_loads {}
+foreach cell $synchronizer_cells {
+  foreach pin [glue_cone [get_pins -of_objects $cell -filter "direction == output"] forward] {
+    if {[get_full_name [get_cells -of_objects $pin]] ni $synchronizer} {
+      lappend reset_loads $pin
+    }
+  }
+}
+set reset_units [unit_names $reset_loads]
+puts $report "reset synchronizer [llength $synchronizer] loads [llength $reset_loads]\
+  units [llength $reset_units]"
+
+# Units around every other glue flop
+set flop_units [dict create]
+dict for {name clock_pin} $glue_flops {
+  if {$name in $synchronizer} {
+    continue
+  }
+  set cell [get_cells -of_objects $clock_pin]
+  set around {}
+  foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
+    if {[get_full_name $pin] ne [get_full_name $clock_pin]} {
+      lappend around {*}[glue_cone $pin back]
+    }
+  }
+  lappend around {*}[glue_cone [get_pins -of_objects $cell -filter "direction == output"] forward]
+  dict set flop_units $name [unit_names $around]
+}
+
+# Clock latency of every glue flop at a corner, one report line each. A
+# flop without a latency at this corner must not keep that of the last one.
+proc set_glue_latency {pin latency} {
+  if {$latency eq "none"} {
+    unset_clock_latency $pin
+  } else {
+    set_clock_latency $latency $pin
+  }
+}
+
+proc clock_glue_flops {corner} {
+  global glue_flops synchronizer reset_units flop_units report
+  lassign [tree_bounds $reset_units $corner] earliest latest missing
+  set latency [expr {$latest eq {} ? "none" : [format %.1f $latest]}]
+  foreach name $synchronizer {
+    set_glue_latency [dict get $glue_flops $name] $latency
+  }
+  puts $report "reset latency $corner $latency missing [llength $missing] [join [lrange $missing 0 2] ,]"
+  dict for {name units} $flop_units {
+    lassign [tree_bounds $units $corner] earliest latest missing
+    set latency none
+    if {$earliest ne {}} {
+      set latency [format %.1f [expr {($earliest + $latest) / 2.0}]]
+    }
+    set_glue_latency [dict get $glue_flops $name] $latency
+    puts $report "glue latency $corner $name $latency missing [llength $missing]\
+      units [join $units ,]"
+  }
 }
 
 # Wire margin
@@ -228,6 +371,7 @@ foreach corner {WC BC} {
     set_clock_latency $latency [get_clocks io_clock]
   }
   puts $report "io latency $corner $latency units [join $port_units ,]"
+  clock_glue_flops $corner
 
   # Worst slack
   set scene [sta::find_scene $corner]
@@ -243,6 +387,35 @@ foreach corner {WC BC} {
       set end [lindex $ends 0]
       puts $report "port hold $side $corner [ps [$end slack]] [describe $end]"
     }
+  }
+
+  # Recovery and removal of every load of the synchronizer
+  foreach {check delay} {recovery max removal min} {
+    set ends {}
+    if {$reset_loads ne {}} {
+      set ends [find_timing_paths -path_delay $delay -scenes $corner -from $synchronizer_cells \
+                  -to $reset_loads -group_path_count [llength $reset_loads] -endpoint_path_count 1 \
+                  -sort_by_slack]
+    }
+    set timed [lsort -unique [lmap end $ends {get_full_name [$end pin]}]]
+    set untimed {}
+    foreach pin $reset_loads {
+      if {[get_full_name $pin] ni $timed} {
+        lappend untimed [get_full_name $pin]
+      }
+    }
+    set line "reset $check $corner"
+    if {$ends eq {}} {
+      append line " none"
+    } else {
+      append line " [ps [[lindex $ends 0] slack]]"
+    }
+    append line " timed [llength $timed] of [llength $reset_loads]"
+    append line " untimed [expr {$untimed eq {} ? "-" : [join [lrange $untimed 0 2] ,]}]"
+    if {$ends ne {}} {
+      append line " [describe [lindex $ends 0]]"
+    }
+    puts $report $line
   }
 
   # Named paths

@@ -108,7 +108,7 @@ make lint elab test formal coverage mutants
 | `pnr` | the stock OpenROAD flow to layout, unit by unit (`AME_UNIT=` one unit), writing each unit's timing models at the end, outside CI |
 | `pnr-report` | one table of the laid-out units from the flow's reports (`syn/pnr_report.py`), failing on a missing report or unit |
 | `timing-model` | the timing models of a unit already laid out (`AME_UNIT=`, `PNR_WORK=` for the flow folder), outside CI |
-| `sta-top` | the whole block timed in OpenSTA from the glue netlist and every unit's timing model, at both corners with 100 ps per boundary wire and the block's ports timed from the units' clock insertion delay, failing on negative slack, a unit without a layout or a block port timed from another clock, outside CI |
+| `sta-top` | the whole block timed in OpenSTA from the glue netlist and every unit's timing model, at both corners with 100 ps per boundary wire, the block's ports timed from the units' clock insertion delay and the reset synchronizer clocked at the latest unit's, failing on negative slack, a unit without a layout or a block port timed from another clock, outside CI |
 | `netlist-reset` | the synthesized default netlist in Icarus from unknown values, checking that every control output is known through reset and initialisation, outside CI |
 | `netlist-test` | a short `RandomTest` on the synthesized default netlist with the cell models, outside CI |
 
