@@ -413,14 +413,16 @@ Status of sta-top
 ~~~~~~~~~~~~~~~~~
 
 ``make sta-top`` still fails, because not every unit has a layout. The
-figures below are from the 11 units that had one, with their models, timed
-together with the glue of the tree they were laid out on. That tree is this
-one except for ``ame_match_unlink``, whose store and level requests have
-since been taken from its state alone. The other 20 units are black boxes, so
-none of the named paths and none of the block's ports could be timed, because
-all five units on the ports are among them. On this tree's glue all 1,502
-data ports of ``ame_top`` are timed from ``io_clock``, and 1,696 net arcs got
-the wire margin.
+figures below are from the 14 units laid out on this tree, with their
+models: ``ame_regs``, ``ame_session``, ``ame_journal``, ``ame_level_pool``,
+``ame_level_summary``, ``ame_level_best``, ``ame_level_entry``,
+``ame_level_pipeline``, ``ame_match_front``, ``ame_match_cmd``,
+``ame_match_order``, ``ame_match_replace``, ``ame_match_rest`` and
+``ame_match_snapshot``. The other 17 units are black boxes, so none of the
+named paths could be timed. ``ame_match_unlink`` is among them, because its
+layout on this tree stopped in detailed routing. All 1,502 data ports of
+``ame_top`` are timed from ``io_clock``, and 2,887 net arcs got the wire
+margin.
 
 .. list-table::
    :header-rows: 1
@@ -429,31 +431,36 @@ the wire margin.
      - WC
      - BC
    * - Worst setup slack
-     - +603.5 ps
-     - +717.0 ps
+     - +345.4 ps
+     - +652.5 ps
    * - Worst hold slack
-     - -228.2 ps
-     - -177.4 ps
-   * - Worst setup path across units
-     - ``ame_level_pipeline`` through ``ame_level_entry`` to
-       ``ame_level_pool`` ``rec_i``
-     - ``ame_level_pool`` to ``ame_level_pipeline`` ``pool_rec_i``
+     - -108.1 ps
+     - -56.2 ps
+   * - Synchronizer clock latency (``ame_level_pool``)
+     - 629.5 ps
+     - 565.0 ps
+   * - Worst removal slack (``rst_ni`` of ``ame_level_pool``)
+     - +413.1 ps
+     - +392.4 ps
+   * - Worst recovery slack (``rst_ni`` of ``ame_regs``)
+     - +1,133.6 ps
+     - +1,543.0 ps
 
-The units were ``ame_session``, ``ame_level_pool``, ``ame_level_best``,
-``ame_level_entry``, ``ame_level_pipeline``, ``ame_match_front``,
-``ame_match_unlink``, ``ame_match_cmd``, ``ame_match_replace``,
-``ame_match_rest`` and ``ame_match_snapshot``. Every path between them
-meets setup and hold, and every hold miss is the reset synchronizer, which
-launches from the clock root. The worst is ``rst_ni`` of ``ame_level_pool``,
-whose hold check carries that unit's clock tree of 365.0 to 629.5 ps at the
-slow corner (391.0 ps required against 162.9 ps of arrival, and 247.7 ps
-against 70.3 ps at the fast corner). At the fast corner ``ame_match_unlink``
-misses by 28.7 ps and ``ame_session`` by 5.7 ps in the same way. Each unit's
-own layout assumed that its neighbours share its clock tree, so the top must
-release the reset at least at the latest unit's insertion delay, by clocking
-the synchronizer from the tree there or by padding the reset net. Recovery
-has more than 1,800 ps to spare on every unit, so a late release costs
-nothing.
+The worst setup path at both corners runs from ``ame_match_front`` through
+``ame_level_summary`` back to the front's ``tob_slot_i``. Every path between
+the 14 units meets setup and hold, and so does every load of the reset
+synchronizer that has a model, which leaves the synchronizer's clock about
+1,100 ps of room beyond the pool's latest flip-flop.
+
+Every hold miss is on a block input. Only two of the five units on the
+block's ports have layouts, so ``io_clock`` gets no latency and stays at the
+root, and ``pwdata_i``, ``psel_i``, ``penable_i``, ``pwrite_i`` and
+``paddr_i`` of ``ame_regs`` and the two ``tready`` inputs of ``ame_journal``
+miss hold against those units' trees (``pwdata_i[27]`` by 108.1 ps at WC and
+56.2 ps at BC). With the latency taken from those two units alone (181.0 ps
+at WC, 105.6 ps at BC) every path of the run meets setup and hold, the worst
+hold being +33.3 ps (WC) from ``ame_level_pipeline`` through
+``ame_level_entry`` to ``level_i`` of ``ame_level_pool``.
 
 The pool's tree also sits 230 to 510 ps later than those of its
 neighbours at the slow corner. With every unit's ``clk_i`` clocked at once,

@@ -459,14 +459,14 @@ have passed, and any other failure of them fails.
   path, which was changed and has not been laid out again. The other units
   of the list there have not been laid out since their RTL or constraints
   changed.
-- `make sta-top` fails until every unit has a layout. On the 11 units laid
-  out so far (`ame_match_unlink` before its requests were taken from its
-  state), every hold miss is from the top's reset synchronizer,
-  which sits at the clock root, to a unit's `rst_ni`, whose check carries
-  that unit's clock tree. The worst is `ame_level_pool`, whose tree runs
-  from 365.0 to 629.5 ps, at -228.2 ps (WC) and -177.4 ps (BC). The reset
-  must be released at the latest unit's insertion delay or later in the
-  top's own layout. With models from the synthesized netlists of six more
+- `make sta-top` fails until every unit has a layout. On the 14 units laid
+  out on this tree, every path between them and every reset load with a
+  model meets setup and hold at both corners, with the reset synchronizer
+  clocked at the latest unit's insertion delay (629.5 ps at WC, from
+  `ame_level_pool`). The only misses are hold on inputs of `ame_regs` and
+  `ame_journal`, by up to 108.1 ps (WC) and 56.2 ps (BC), because
+  `io_clock` stays at the root until all five units on the ports have
+  models. With models from the synthesized netlists of six more
   units, the level channel's ready, which `ame_level_entry` forms from the
   level stream's and the level pipeline's requests, missed setup at the slow
   corner by 95.5 ps through the fill decision into the uncross heads, by
