@@ -413,16 +413,16 @@ Status of sta-top
 ~~~~~~~~~~~~~~~~~
 
 ``make sta-top`` still fails, because not every unit has a layout. The
-figures below are from the 14 units laid out on this tree, with their
-models: ``ame_regs``, ``ame_session``, ``ame_journal``, ``ame_level_pool``,
-``ame_level_summary``, ``ame_level_best``, ``ame_level_entry``,
-``ame_level_pipeline``, ``ame_match_front``, ``ame_match_cmd``,
-``ame_match_order``, ``ame_match_replace``, ``ame_match_rest`` and
-``ame_match_snapshot``. The other 17 units are black boxes, so none of the
-named paths could be timed. ``ame_match_unlink`` is among them, because its
-layout on this tree stopped in detailed routing. All 1,502 data ports of
-``ame_top`` are timed from ``io_clock``, and 2,887 net arcs got the wire
-margin.
+figures below are from the 16 units laid out on this tree, with their
+models: ``ame_regs``, ``ame_ingress``, ``ame_session``, ``ame_journal``,
+``ame_level_pool``, ``ame_level_summary``, ``ame_level_best``,
+``ame_level_entry``, ``ame_level_pipeline``, ``ame_match_front``,
+``ame_match_cmd``, ``ame_match_ctrl``, ``ame_match_order``,
+``ame_match_replace``, ``ame_match_rest`` and ``ame_match_snapshot``. The
+other 15 units are black boxes, so none of the named paths could be timed.
+``ame_match_unlink`` is among them, because its layout on this tree stopped
+in detailed routing. All 1,502 data ports of ``ame_top`` are timed from
+``io_clock``, and 6,536 net arcs got the wire margin.
 
 .. list-table::
    :header-rows: 1
@@ -431,8 +431,8 @@ margin.
      - WC
      - BC
    * - Worst setup slack
-     - +345.4 ps
-     - +652.5 ps
+     - -379.5 ps
+     - +46.3 ps
    * - Worst hold slack
      - -108.1 ps
      - -56.2 ps
@@ -440,26 +440,65 @@ margin.
      - 629.5 ps
      - 565.0 ps
    * - Worst removal slack (``rst_ni`` of ``ame_level_pool``)
-     - +413.1 ps
-     - +392.4 ps
+     - +456.7 ps
+     - +410.3 ps
    * - Worst recovery slack (``rst_ni`` of ``ame_regs``)
-     - +1,133.6 ps
-     - +1,543.0 ps
+     - +1,089.9 ps
+     - +1,525.1 ps
 
-The worst setup path at both corners runs from ``ame_match_front`` through
-``ame_level_summary`` back to the front's ``tob_slot_i``. Every path between
-the 14 units meets setup and hold, and so does every load of the reset
-synchronizer that has a model, which leaves the synchronizer's clock about
-1,100 ps of room beyond the pool's latest flip-flop.
+Every load of the reset synchronizer that has a model (24 of its 46) meets
+recovery and removal, which leaves the synchronizer's clock about 1,000 ps
+of room beyond the pool's latest flip-flop.
 
-Every hold miss is on a block input. Only two of the five units on the
-block's ports have layouts, so ``io_clock`` gets no latency and stays at the
-root, and ``pwdata_i``, ``psel_i``, ``penable_i``, ``pwrite_i`` and
-``paddr_i`` of ``ame_regs`` and the two ``tready`` inputs of ``ame_journal``
-miss hold against those units' trees (``pwdata_i[27]`` by 108.1 ps at WC and
-56.2 ps at BC). With the latency taken from those two units alone (181.0 ps
-at WC, 105.6 ps at BC) every path of the run meets setup and hold, the worst
-hold being +33.3 ps (WC) from ``ame_level_pipeline`` through
+One chain misses setup. It runs from the front stage's ``done_o`` through
+the control unit's start of the order, the order unit, the replace unit and
+the order unit again to ``order_done_i`` of ``ame_match_ctrl``, which then
+needs 772.2 ps (WC) of its own logic before its flip-flops. It crosses four
+boundaries, so 400 ps of it are wire margin.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - WC
+     - BC
+   * - ``ame_match_front`` clock to ``done_o``
+     - 637.6 ps
+     - 723.1 ps
+   * - ``ame_match_ctrl`` ``front_done_i`` to ``order_start_o``
+     - 291.8 ps
+     - 222.6 ps
+   * - ``ame_match_order`` ``start_i`` to ``replace_start_o``
+     - 230.6 ps
+     - 258.1 ps
+   * - ``ame_match_replace`` ``start_i`` to ``released_o``
+     - 209.9 ps
+     - 217.9 ps
+   * - ``ame_match_order`` ``replace_released_i`` to ``done_o``
+     - 237.5 ps
+     - 187.1 ps
+   * - Wire margin, four boundaries
+     - 400.0 ps
+     - 400.0 ps
+   * - Setup of ``ame_match_ctrl`` at ``order_done_i``
+     - 772.2 ps
+     - 345.0 ps
+   * - Slack
+     - -379.5 ps
+     - +46.3 ps
+
+The same chain back to the front stage's ``last_valid_i`` meets setup with
++272.7 ps (WC), and the next worst path runs from ``ame_match_front``
+through ``ame_level_summary`` back to the front's ``tob_slot_i`` with
++345.4 ps (WC).
+
+Every hold miss is on a block input. Only three of the five units on the
+block's ports have layouts, so ``io_clock`` gets no latency and stays at
+the root, and inputs of ``ame_regs``, ``ame_ingress`` and ``ame_journal``
+miss hold against those units' trees (``pwdata_i[27]`` of ``ame_regs`` by
+108.1 ps at WC and 56.2 ps at BC). With the latency taken from those three
+units alone (176.4 ps at WC, 103.0 ps at BC) every path of the run meets
+hold, the worst being +33.3 ps (WC) from ``ame_level_pipeline`` through
 ``ame_level_entry`` to ``level_i`` of ``ame_level_pool``.
 
 The pool's tree also sits 230 to 510 ps later than those of its
