@@ -413,16 +413,17 @@ Status of sta-top
 ~~~~~~~~~~~~~~~~~
 
 ``make sta-top`` still fails, because not every unit has a layout. The
-figures below are from the 16 units laid out on this tree, with their
-models: ``ame_regs``, ``ame_ingress``, ``ame_session``, ``ame_journal``,
+figures below are from the 17 units laid out on this tree, with their
+models: ``ame_regs``, ``ame_ingress``, ``ame_session``, ``ame_egress``,
+``ame_journal``,
 ``ame_level_pool``, ``ame_level_summary``, ``ame_level_best``,
 ``ame_level_entry``, ``ame_level_pipeline``, ``ame_match_front``,
 ``ame_match_cmd``, ``ame_match_ctrl``, ``ame_match_order``,
 ``ame_match_replace``, ``ame_match_rest`` and ``ame_match_snapshot``. The
-other 15 units are black boxes, so none of the named paths could be timed.
+other 14 units are black boxes, so none of the named paths could be timed.
 ``ame_match_unlink`` is among them, because its layout on this tree stopped
 in detailed routing. All 1,502 data ports of ``ame_top`` are timed from
-``io_clock``, and 6,536 net arcs got the wire margin.
+``io_clock``, and 7,216 net arcs got the wire margin.
 
 .. list-table::
    :header-rows: 1
@@ -440,13 +441,13 @@ in detailed routing. All 1,502 data ports of ``ame_top`` are timed from
      - 629.5 ps
      - 565.0 ps
    * - Worst removal slack (``rst_ni`` of ``ame_level_pool``)
-     - +456.7 ps
-     - +410.3 ps
+     - +487.3 ps
+     - +422.8 ps
    * - Worst recovery slack (``rst_ni`` of ``ame_regs``)
-     - +1,089.9 ps
-     - +1,525.1 ps
+     - +1,059.4 ps
+     - +1,512.6 ps
 
-Every load of the reset synchronizer that has a model (24 of its 46) meets
+Every load of the reset synchronizer that has a model (32 of its 46) meets
 recovery and removal, which leaves the synchronizer's clock about 1,000 ps
 of room beyond the pool's latest flip-flop.
 
@@ -492,12 +493,13 @@ The same chain back to the front stage's ``last_valid_i`` meets setup with
 through ``ame_level_summary`` back to the front's ``tob_slot_i`` with
 +345.4 ps (WC).
 
-Every hold miss is on a block input. Only three of the five units on the
-block's ports have layouts, so ``io_clock`` gets no latency and stays at
-the root, and inputs of ``ame_regs``, ``ame_ingress`` and ``ame_journal``
-miss hold against those units' trees (``pwdata_i[27]`` of ``ame_regs`` by
-108.1 ps at WC and 56.2 ps at BC). With the latency taken from those three
-units alone (176.4 ps at WC, 103.0 ps at BC) every path of the run meets
+Every hold miss is on a block input. Only four of the five units on the
+block's ports have layouts (``ame_sequencer`` has none yet), so
+``io_clock`` gets no latency and stays at the root, and inputs of
+``ame_regs``, ``ame_ingress``, ``ame_egress`` and ``ame_journal`` miss hold
+against those units' trees (``pwdata_i[27]`` of ``ame_regs`` by 108.1 ps at
+WC and 56.2 ps at BC). With the latency taken from those four units alone
+(176.0 ps at WC, 103.0 ps at BC) every path of the run meets
 hold, the worst being +33.3 ps (WC) from ``ame_level_pipeline`` through
 ``ame_level_entry`` to ``level_i`` of ``ame_level_pool``.
 

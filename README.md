@@ -459,22 +459,22 @@ have passed, and any other failure of them fails.
   path, which was changed and has not been laid out again. The other units
   of the list there have not been laid out since their RTL or constraints
   changed.
-- `make sta-top` fails until every unit has a layout. On the 16 units laid
+- `make sta-top` fails until every unit has a layout. On the 17 units laid
   out on this tree, every reset load with a model meets recovery and
   removal at both corners, with the reset synchronizer clocked at the latest
   unit's insertion delay (629.5 ps at WC, from `ame_level_pool`). One chain
   misses slow-corner setup by 379.5 ps, from the front stage's `done_o`
   through `ame_match_ctrl`, `ame_match_order`, `ame_match_replace` and
   `ame_match_order` again to `order_done_i` of `ame_match_ctrl`. Block
-  inputs of `ame_regs`, `ame_ingress` and `ame_journal` miss hold by up to
-  108.1 ps (WC) and 56.2 ps (BC), because `io_clock` stays at the root
-  until all five units on the ports have models. With models from the
-  synthesized netlists of six more units, the level channel's ready, which
-  `ame_level_entry` forms from the level stream's and the level pipeline's
-  requests, missed setup at the slow corner by 95.5 ps through the fill
-  decision into the uncross heads, by 64.8 ps through the sweep back to the
-  level stream (`level_walk`) and by 49.7 ps through the unlink unit, the
-  share's grant and the front stage back into the unlink unit
+  inputs of `ame_regs`, `ame_ingress`, `ame_egress` and `ame_journal` miss
+  hold by up to 108.1 ps (WC) and 56.2 ps (BC), because `io_clock` stays at
+  the root until all five units on the ports have models. With models from
+  the synthesized netlists of six more units, the level channel's ready,
+  which `ame_level_entry` forms from the level stream's and the level
+  pipeline's requests, missed setup at the slow corner by 95.5 ps through
+  the fill decision into the uncross heads, by 64.8 ps through the sweep
+  back to the level stream (`level_walk`) and by 49.7 ps through the unlink
+  unit, the share's grant and the front stage back into the unlink unit
   (`doc/physical_design.rst`).
 - `ame_match_uncross_issue` misses its port budget alone from port to port,
   and is not a layout unit. Timed inside `ame_match_uncross_fill` it meets
