@@ -415,11 +415,11 @@ Status of sta-top
 ``make sta-top`` still fails, because not every unit has a layout. The
 figures below are from the 17 units laid out on this tree, with their
 models: ``ame_regs``, ``ame_ingress``, ``ame_session``, ``ame_egress``,
-``ame_journal``,
-``ame_level_pool``, ``ame_level_summary``, ``ame_level_best``,
-``ame_level_entry``, ``ame_level_pipeline``, ``ame_match_front``,
-``ame_match_cmd``, ``ame_match_ctrl``, ``ame_match_order``,
-``ame_match_replace``, ``ame_match_rest`` and ``ame_match_snapshot``. The
+``ame_journal``, ``ame_level_pool``, ``ame_level_summary``,
+``ame_level_best``, ``ame_level_entry``, ``ame_level_pipeline``,
+``ame_match_front``, ``ame_match_cmd``, ``ame_match_ctrl``,
+``ame_match_order``, ``ame_match_replace``, ``ame_match_rest`` and
+``ame_match_snapshot``. The
 other 14 units are black boxes, so none of the named paths could be timed.
 ``ame_match_unlink`` is among them, because its layout on this tree stopped
 in detailed routing. All 1,502 data ports of ``ame_top`` are timed from
