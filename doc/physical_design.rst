@@ -76,6 +76,19 @@ Its latency is that insertion delay, which is zero in a synthesis of the
 whole top with an ideal clock, and which ``make sta-top`` takes at each corner
 from the units' timing models.
 
+The reset synchronizer of ``ame_top`` sets a second integration requirement.
+Its last flip-flop drives ``rst_ni`` of every unit through one inverter of
+the glue, and each unit closed recovery and removal on ``rst_ni`` against
+its own reference flip-flop, as it did for its data ports. A synchronizer
+clocked at the root would release the reset before the clock edge reaches
+the flip-flops at the end of a unit's tree. Both flip-flops of the
+synchronizer must therefore be clocked at or after the latest clock
+insertion delay of any unit at each corner, either from the tree at that
+depth or from an earlier point with a delayed branch. A later clock only
+costs recovery, and the recovery slack that ``make sta-top`` gives at the
+latest insertion delay is how much later the synchronizer may still be
+clocked.
+
 .. list-table:: Port budgets in ``syn/constraint.sdc``
    :header-rows: 1
 
@@ -294,10 +307,19 @@ port to port, and the insertion delay of the unit's own clock tree in all of
 these. The top times its clock as propagated with no tree of its own, so
 every unit's ``clk_i`` sees the clock at the same time and each model keeps
 its own insertion delay. An ideal clock would not do, because OpenSTA then
-backs each model's insertion delay out of its arcs. The few flip-flops of
-the glue (the reset synchronizer among them) sit at the clock root, about
-one unit tree earlier than the units' flops, which is pessimistic for hold
-from them and optimistic for setup from them.
+backs each model's insertion delay out of its arcs.
+
+The glue's own flip-flops are leaves of the top-level tree, balanced with
+the units' flip-flops, so each of their clock pins gets a latency at each
+corner rather than the clock at the root. The two flip-flops of the reset
+synchronizer get the latest clock tree path of the units on its output,
+which is every unit, as the requirement above asks. Every other glue
+flip-flop (the early start of ``ame_match_orders`` is the only one) gets the
+middle of the clock tree paths of the units that drive it or that it
+drives, as ``io_clock`` does for the ports. The recovery and removal
+checks on every load of the synchronizer (each unit's ``rst_ni`` and the
+asynchronous reset of the glue flip-flop) are timed from that clock at both
+corners.
 
 The block's ports are timed from ``io_clock``, whose latency ``make sta-top``
 sets at each corner to the units' clock insertion delay, the integration
@@ -344,9 +366,12 @@ The sta-top report
 The run prints the layout that each unit was taken from, how many of the
 block's data ports are timed from ``io_clock``, the ``io_clock`` latency at
 each corner with the units it was taken from, the worst hold slack from the
-block's inputs and to its outputs at each corner, the worst setup and hold
-slack at each corner, three named paths and the ten worst setup paths that
-start or end in a unit, each with the units it passes. The report is written
+block's inputs and to its outputs at each corner, the synchronizer's clock
+latency with the worst recovery and removal slack of its loads and how many
+of them were timed, the clock latency of every other glue flip-flop, the
+worst setup and hold slack at each corner, three named paths and the ten
+worst setup paths that start or end in a unit, each with the units it
+passes. The report is written
 to ``$(BUILD)/sta_top/sta_top.rpt`` and the OpenSTA log beside it. The
 port delays are read back from the SDC as OpenSTA writes it
 (``$(BUILD)/sta_top/top_ports.sdc``).
@@ -375,7 +400,11 @@ model lacks or a model input that the glue leaves open (both a layout of
 other RTL), on a report line it cannot read, and on the block's ports: a
 data port whose minimum or maximum delay is not from ``io_clock``, a unit
 on the ports without a model or clock tree to take the latency from, and
-hold from the block's inputs or to its outputs that could not be timed. A
+hold from the block's inputs or to its outputs that could not be timed. It
+also fails when no synchronizer is found on ``rst_ni``, when a load of the
+synchronizer has no recovery or no removal check timed at either corner,
+and when a unit on the reset or next to another glue flip-flop has no model
+or clock tree to take the latency from. A
 unit without a model is linked as a black box, whose pins OpenSTA cannot
 time, so every path into or out of it is missing from the figures until its
 model exists.
@@ -384,14 +413,17 @@ Status of sta-top
 ~~~~~~~~~~~~~~~~~
 
 ``make sta-top`` still fails, because not every unit has a layout. The
-figures below are from the 11 units that had one, with their models, timed
-together with the glue of the tree they were laid out on. That tree is this
-one except for ``ame_match_unlink``, whose store and level requests have
-since been taken from its state alone. The other 20 units are black boxes, so
-none of the named paths and none of the block's ports could be timed, because
-all five units on the ports are among them. On this tree's glue all 1,502
-data ports of ``ame_top`` are timed from ``io_clock``, and 1,696 net arcs got
-the wire margin.
+figures below are from the 17 units laid out on this tree, with their
+models: ``ame_regs``, ``ame_ingress``, ``ame_session``, ``ame_egress``,
+``ame_journal``, ``ame_level_pool``, ``ame_level_summary``,
+``ame_level_best``, ``ame_level_entry``, ``ame_level_pipeline``,
+``ame_match_front``, ``ame_match_cmd``, ``ame_match_ctrl``,
+``ame_match_order``, ``ame_match_replace``, ``ame_match_rest`` and
+``ame_match_snapshot``. The
+other 14 units are black boxes, so none of the named paths could be timed.
+``ame_match_unlink`` is among them, because its layout on this tree stopped
+in detailed routing. All 1,502 data ports of ``ame_top`` are timed from
+``io_clock``, and 7,216 net arcs got the wire margin.
 
 .. list-table::
    :header-rows: 1
@@ -400,31 +432,76 @@ the wire margin.
      - WC
      - BC
    * - Worst setup slack
-     - +603.5 ps
-     - +717.0 ps
+     - -379.5 ps
+     - +46.3 ps
    * - Worst hold slack
-     - -228.2 ps
-     - -177.4 ps
-   * - Worst setup path across units
-     - ``ame_level_pipeline`` through ``ame_level_entry`` to
-       ``ame_level_pool`` ``rec_i``
-     - ``ame_level_pool`` to ``ame_level_pipeline`` ``pool_rec_i``
+     - -108.1 ps
+     - -56.2 ps
+   * - Synchronizer clock latency (``ame_level_pool``)
+     - 629.5 ps
+     - 565.0 ps
+   * - Worst removal slack (``rst_ni`` of ``ame_level_pool``)
+     - +487.3 ps
+     - +422.8 ps
+   * - Worst recovery slack (``rst_ni`` of ``ame_regs``)
+     - +1,059.4 ps
+     - +1,512.6 ps
 
-The units were ``ame_session``, ``ame_level_pool``, ``ame_level_best``,
-``ame_level_entry``, ``ame_level_pipeline``, ``ame_match_front``,
-``ame_match_unlink``, ``ame_match_cmd``, ``ame_match_replace``,
-``ame_match_rest`` and ``ame_match_snapshot``. Every path between them
-meets setup and hold, and every hold miss is the reset synchronizer, which
-launches from the clock root. The worst is ``rst_ni`` of ``ame_level_pool``,
-whose hold check carries that unit's clock tree of 365.0 to 629.5 ps at the
-slow corner (391.0 ps required against 162.9 ps of arrival, and 247.7 ps
-against 70.3 ps at the fast corner). At the fast corner ``ame_match_unlink``
-misses by 28.7 ps and ``ame_session`` by 5.7 ps in the same way. Each unit's
-own layout assumed that its neighbours share its clock tree, so the top must
-release the reset at least at the latest unit's insertion delay, by clocking
-the synchronizer from the tree there or by padding the reset net. Recovery
-has more than 1,800 ps to spare on every unit, so a late release costs
-nothing.
+Every load of the reset synchronizer that has a model (32 of its 46) meets
+recovery and removal, which leaves the synchronizer's clock about 1,000 ps
+of room beyond the pool's latest flip-flop.
+
+One chain misses setup. It runs from the front stage's ``done_o`` through
+the control unit's start of the order, the order unit, the replace unit and
+the order unit again to ``order_done_i`` of ``ame_match_ctrl``, which then
+needs 772.2 ps (WC) of its own logic before its flip-flops. It crosses four
+boundaries, so 400 ps of it are wire margin.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - WC
+     - BC
+   * - ``ame_match_front`` clock to ``done_o``
+     - 637.6 ps
+     - 723.1 ps
+   * - ``ame_match_ctrl`` ``front_done_i`` to ``order_start_o``
+     - 291.8 ps
+     - 222.6 ps
+   * - ``ame_match_order`` ``start_i`` to ``replace_start_o``
+     - 230.6 ps
+     - 258.1 ps
+   * - ``ame_match_replace`` ``start_i`` to ``released_o``
+     - 209.9 ps
+     - 217.9 ps
+   * - ``ame_match_order`` ``replace_released_i`` to ``done_o``
+     - 237.5 ps
+     - 187.1 ps
+   * - Wire margin, four boundaries
+     - 400.0 ps
+     - 400.0 ps
+   * - Setup of ``ame_match_ctrl`` at ``order_done_i``
+     - 772.2 ps
+     - 345.0 ps
+   * - Slack
+     - -379.5 ps
+     - +46.3 ps
+
+The same chain back to the front stage's ``last_valid_i`` meets setup with
++272.7 ps (WC), and the next worst path runs from ``ame_match_front``
+through ``ame_level_summary`` back to the front's ``tob_slot_i`` with
++345.4 ps (WC).
+
+Every hold miss is on a block input. Only four of the five units on the
+block's ports have layouts (``ame_sequencer`` has none yet), so
+``io_clock`` gets no latency and stays at the root, and inputs of
+``ame_regs``, ``ame_ingress``, ``ame_egress`` and ``ame_journal`` miss hold
+against those units' trees (``pwdata_i[27]`` of ``ame_regs`` by 108.1 ps at
+WC and 56.2 ps at BC). With the latency taken from those four units alone
+(176.0 ps at WC, 103.0 ps at BC) every path of the run meets
+hold, the worst being +33.3 ps (WC) from ``ame_level_pipeline`` through
+``ame_level_entry`` to ``level_i`` of ``ame_level_pool``.
 
 The pool's tree also sits 230 to 510 ps later than those of its
 neighbours at the slow corner. With every unit's ``clk_i`` clocked at once,

@@ -108,7 +108,7 @@ make lint elab test formal coverage mutants
 | `pnr` | the stock OpenROAD flow to layout, unit by unit (`AME_UNIT=` one unit), writing each unit's timing models at the end, outside CI |
 | `pnr-report` | one table of the laid-out units from the flow's reports (`syn/pnr_report.py`), failing on a missing report or unit |
 | `timing-model` | the timing models of a unit already laid out (`AME_UNIT=`, `PNR_WORK=` for the flow folder), outside CI |
-| `sta-top` | the whole block timed in OpenSTA from the glue netlist and every unit's timing model, at both corners with 100 ps per boundary wire and the block's ports timed from the units' clock insertion delay, failing on negative slack, a unit without a layout or a block port timed from another clock, outside CI |
+| `sta-top` | the whole block timed in OpenSTA from the glue netlist and every unit's timing model, at both corners with 100 ps per boundary wire, the block's ports timed from the units' clock insertion delay and the reset synchronizer clocked at the latest unit's, failing on negative slack, a unit without a layout or a block port timed from another clock, outside CI |
 | `netlist-reset` | the synthesized default netlist in Icarus from unknown values, checking that every control output is known through reset and initialisation, outside CI |
 | `netlist-test` | a short `RandomTest` on the synthesized default netlist with the cell models, outside CI |
 
@@ -459,20 +459,22 @@ have passed, and any other failure of them fails.
   path, which was changed and has not been laid out again. The other units
   of the list there have not been laid out since their RTL or constraints
   changed.
-- `make sta-top` fails until every unit has a layout. On the 11 units laid
-  out so far (`ame_match_unlink` before its requests were taken from its
-  state), every hold miss is from the top's reset synchronizer,
-  which sits at the clock root, to a unit's `rst_ni`, whose check carries
-  that unit's clock tree. The worst is `ame_level_pool`, whose tree runs
-  from 365.0 to 629.5 ps, at -228.2 ps (WC) and -177.4 ps (BC). The reset
-  must be released at the latest unit's insertion delay or later in the
-  top's own layout. With models from the synthesized netlists of six more
-  units, the level channel's ready, which `ame_level_entry` forms from the
-  level stream's and the level pipeline's requests, missed setup at the slow
-  corner by 95.5 ps through the fill decision into the uncross heads, by
-  64.8 ps through the sweep back to the level stream (`level_walk`) and by
-  49.7 ps through the unlink unit, the share's grant and the front stage
-  back into the unlink unit
+- `make sta-top` fails until every unit has a layout. On the 17 units laid
+  out on this tree, every reset load with a model meets recovery and
+  removal at both corners, with the reset synchronizer clocked at the latest
+  unit's insertion delay (629.5 ps at WC, from `ame_level_pool`). One chain
+  misses slow-corner setup by 379.5 ps, from the front stage's `done_o`
+  through `ame_match_ctrl`, `ame_match_order`, `ame_match_replace` and
+  `ame_match_order` again to `order_done_i` of `ame_match_ctrl`. Block
+  inputs of `ame_regs`, `ame_ingress`, `ame_egress` and `ame_journal` miss
+  hold by up to 108.1 ps (WC) and 56.2 ps (BC), because `io_clock` stays at
+  the root until all five units on the ports have models. With models from
+  the synthesized netlists of six more units, the level channel's ready,
+  which `ame_level_entry` forms from the level stream's and the level
+  pipeline's requests, missed setup at the slow corner by 95.5 ps through
+  the fill decision into the uncross heads, by 64.8 ps through the sweep
+  back to the level stream (`level_walk`) and by 49.7 ps through the unlink
+  unit, the share's grant and the front stage back into the unlink unit
   (`doc/physical_design.rst`).
 - `ame_match_uncross_issue` misses its port budget alone from port to port,
   and is not a layout unit. Timed inside `ame_match_uncross_fill` it meets
