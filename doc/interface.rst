@@ -2189,16 +2189,26 @@ the head of the next level as soon as the level stream gives that level and
 it passes the limit and band tests, and reads the first two orders of that
 level in the same way.
 
-Once the sweep has taken the last order of its level (a plain order whose
-handle is the working tail), the current level's unit has nothing left to
-read. We then pop the level after the next from the level stream, test it in
-the same way and start that unit on its head, so a level of one order no
-longer leaves the head two levels on unread until the move. A level move
-swaps the two roles, so the reads in flight carry on. When the old level's
-unit already holds the level after the next it keeps it, and otherwise it is
-cleared and starts on the level after the next at the move. For example,
-bids of one order each at 31 down to 20 are read two levels ahead, and the
-head of 20 is read while the sweep still fills at 22.
+Once the current level's unit has nothing left to read, we pop the level
+after the next from the level stream, test it in the same way and start
+that unit on its head. This is the case when the sweep has taken the last
+order of the level (a plain order whose handle is the working tail), and
+also as soon as the head read of a level of one order has gone out. Such a
+level cannot grow, because its only order refreshes in place if it is an
+iceberg, so the unit follows on to the later level while it still holds the
+order being filled. The orders of the later level sit behind it in the same
+unit and are shown to the sweep only from the move on. The next level's
+unit does the same for the level after that when its own level is a single
+order, so up to four levels are read at once. Before the first move there
+is no current level, and the idle unit takes the level after the first
+right away.
+
+A level move swaps the two roles, so the reads in flight carry on. When the
+old level's unit already holds the level after the next it keeps it, and
+otherwise it is cleared and starts on the level after the next at the move.
+For example, asks of one order each at 200, 201 and 202 have their three
+head reads out in the first three cycles after the first level is popped,
+so an iceberg at 202 is complete before the fill at 201.
 
 A store read takes 3 cycles from its push to the cycle in which its record
 can be used, and a chase unit pushes the read that a record names in the
@@ -2220,7 +2230,7 @@ The store has one request port, which is given in this order of priority:
 #. the fill engine's writes, frees and fill records,
 #. any other read of the current level's unit,
 #. the reads of the next level's unit,
-#. the reads of the level after the next.
+#. the reads of the current level's unit for a later level.
 
 A further fill that is ready less than 4 cycles after the fill before it can
 wait a cycle and still keep the pace, so every read of the lookahead goes
@@ -2356,7 +2366,10 @@ the next plain order in 6 cycles, and the extension read goes in the cycle
 after the main record's answer, so the two orders held ahead stay complete.
 A plain fill whose next order is still being read, or is an iceberg with
 nothing read behind it, waits until 4 cycles after the fill or STP cancel
-before it. An STP cancel's frees take the port from the reads behind it, and
+before it. A plain fill that empties its level waits in the same way while
+the next level's head is not complete, because an iceberg head is filled 3
+cycles after it is complete and a quick fill ahead of it would only widen
+the gap after. An STP cancel's frees take the port from the reads behind it, and
 this spreads the time those reads need over the fills instead of leaving one
 long gap.
 
@@ -2406,10 +2419,11 @@ which no chase unit holds, or is resolved as below.
      - cleared unless it holds the level after the next, reads in flight
        land and are dropped, and the forwarded link and the kept icebergs
        are cleared
-   * - the last order of the level taken
+   * - the last order of the level taken, or the head read of a level of
+       one order sent
      - the current level's unit
      - started on the level after the next, and takes no forwarded link or
-       kept iceberg from then on
+       kept iceberg once the last order is taken
    * - the fill that uses up the aggressor
      - both units
      - cleared when that order is taken, or in the level write-back cycle of
@@ -2464,12 +2478,13 @@ record goes out whole and the cancel writes none. A self-trade stop is
 marked the same way from the order that comes after the fill, either behind
 it in its level or at the head of the next level that it empties its own
 into. The fill then carries ``STP`` when the aggressor cancels itself, and
-is sent at once when a resting order's STP cancel comes next. For an
-aggressor with an STP group, a fill that empties its level waits for the
-next level's head to be read, but never past 4 cycles after the fill before
-it. With the level after the next read ahead, that order has been read in
-every shape we measure, including a level of one order followed by a group's
-order behind it or at the next head. A fill after which the sweep goes on,
+is sent at once when a resting order's STP cancel comes next. A fill that
+empties its level waits for the next level's head to be complete, but never
+past 4 cycles after the fill before it, so the fill also knows whether that
+head is of the aggressor's group. With the
+level after the next read ahead, that order has been read in every shape we
+measure, including a level of one order followed by a group's order behind
+it or at the next head. A fill after which the sweep goes on,
 or ends at an order that was still not read, is left open, and the report
 stage holds its record until the next outcome shows whether a cancel folds
 into it. The last fill's record therefore keeps the 4-cycle pace of further

@@ -3,13 +3,15 @@
 // We pop the next level from the walk while the sweep still fills in the current one and test it
 // against the limit and the dynamic band. Two chase units read orders ahead, one on each capture
 // slot of the store. One follows the current level behind the order being filled, and the other
-// starts at the next level's head. Once the sweep has taken the last order of the current level,
-// its unit has nothing left to read, so we pop the level after the next and start that unit on
-// it. A level move swaps the roles, so reads in flight carry on, and a unit that has not yet
-// started on the level after the next starts on it at the move. A read for the current
-// level goes ahead of the fill engine's requests while that unit holds no complete order, because
-// its link chain then paces the fills, unless a fill is due and the read is for an order further
-// back. Reads for the next level take cycles that both leave free.
+// starts at the next level's head. Once the current unit has nothing left to read, because the
+// sweep has taken the level's last order or because the level is a single order whose read is
+// out, we pop the level after the next and start that unit on it. The next level's unit does the
+// same for the level after that when its level is a single order. A level move swaps the roles,
+// so reads in flight carry on, and a unit that has not yet started on the level after the next
+// starts on it at the move. A read for the current level goes ahead of the fill engine's
+// requests while that unit holds no complete order, because its link chain then paces the fills,
+// unless a fill is due and the read is for an order further back. Reads for the next level take
+// cycles that both leave free, and reads for later levels take what is left.
 
 `include "ame_assert.svh"
 
@@ -104,8 +106,26 @@ module ame_match_lookahead
   logic breaches;
   logic seed;
   logic seed_unit;
+  logic follow;
+
+  // Level after that, once the next level's unit has followed on to it
+  logic third_q, third_d;
+  logic third_end_q;
+  logic third_pop;
+  level_id_t third_level_q;
+  level_rec_t third_rec_q;
+  price_t third_price_q;
+  sweep_end_e third_cause_q;
+  handle_t next_tail;
+
+  // Levels of one order, which a unit may leave behind once their head read is out
+  logic single_q;
+  logic next_single;
+  logic started_0, started_1;
 
   logic seed_0, seed_1;
+  logic follow_0, follow_1;
+  logic adopt_0, adopt_1;
   logic clear_0, clear_1;
   handle_t tail_0, tail_1;
   logic pop_0, pop_1;
@@ -130,6 +150,7 @@ module ame_match_lookahead
   logic second;
   logic push_0, push_1;
   logic current_urgent;
+  logic behind;
   handle_t handle_0, handle_1;
 
   // Price tests on the offered entry
@@ -148,41 +169,61 @@ module ame_match_lookahead
 
   assign walk_inside_o = !walk_i.last && crosses && !breaches;
 
-  // Pop the next level, also in the cycle of a move
+  assign next_single = rec_o.head == rec_o.tail;
+
+  // Pop the next level, also in the cycle of a move. Before the first move the current unit is
+  // idle, so it takes the level after the first at once. A unit whose level is a single order
+  // follows on to a later level as soon as that order's read is out, the current unit to the
+  // level after the next and the next level's unit to the level after that.
   always_comb begin
     state_d      = state_q;
     role_d       = role_q;
     done_d       = done_q || level_done_i;
     early_d      = early_q;
+    third_d      = third_q;
     walk_ready_o = 1'b0;
     seed         = 1'b0;
+    follow       = 1'b0;
     early_pop    = 1'b0;
+    third_pop    = 1'b0;
     if (start_i || clear_i || move_fire_i) begin
       state_d = LA_IDLE;
-      done_d  = 1'b0;
+      done_d  = start_i;
       early_d = 1'b0;
+      third_d = 1'b0;
     end
     if (move_fire_i && state_q == LA_LEVEL) begin
       role_d = !role_q;
     end
     if (move_fire_i && state_q == LA_LEVEL && early_q) begin
       state_d = early_end_q ? LA_END : LA_LEVEL;
+      early_d = third_q;
     end else if (active_i && walk_valid_i &&
                  (state_q == LA_IDLE || (move_fire_i && state_q != LA_END))) begin
       walk_ready_o = 1'b1;
       seed         = walk_inside_o;
       state_d      = walk_inside_o ? LA_LEVEL : LA_END;
-    end else if (active_i && walk_valid_i && done_q && !early_q && state_q == LA_LEVEL &&
-                 !start_i && !clear_i && !move_fire_i) begin
-      walk_ready_o = 1'b1;
-      seed         = walk_inside_o;
-      early_pop    = 1'b1;
-      early_d      = 1'b1;
+    end else if (active_i && walk_valid_i && state_q == LA_LEVEL && !start_i && !clear_i &&
+                 !move_fire_i) begin
+      if (!early_q && (done_q || (single_q && (role_q ? started_1 : started_0)))) begin
+        walk_ready_o = 1'b1;
+        seed         = walk_inside_o;
+        follow       = walk_inside_o && !done_q;
+        early_pop    = 1'b1;
+        early_d      = 1'b1;
+      end else if (early_q && !early_end_q && !third_q && next_single &&
+                   (role_q ? started_0 : started_1)) begin
+        walk_ready_o = 1'b1;
+        seed         = walk_inside_o;
+        follow       = walk_inside_o;
+        third_pop    = 1'b1;
+        third_d      = 1'b1;
+      end
     end
   end
 
   // The unit that holds the next level after this cycle, or the current unit for the level after
-  // the next
+  // the next, or the next level's unit for the level after that
   assign seed_unit = early_pop ? role_q : role_d ^ 1'b1;
 
   // A level move waits for the next level's head, or for the news that there is none. The head
@@ -197,16 +238,22 @@ module ame_match_lookahead
   assign end_o = state_q == LA_END;
 
   // One assign each, so that no signal here waits on the fill engine through a shared block
-  assign seed_0 = seed && seed_unit == 1'b0;
-  assign seed_1 = seed && seed_unit == 1'b1;
+  assign seed_0 = seed && !follow && seed_unit == 1'b0;
+  assign seed_1 = seed && !follow && seed_unit == 1'b1;
+  assign follow_0 = follow && seed_unit == 1'b0;
+  assign follow_1 = follow && seed_unit == 1'b1;
+  // The unit that carries the level after the next over a move takes it as its own
+  assign adopt_0 = move_fire_i && role_q == 1'b0;
+  assign adopt_1 = move_fire_i && role_q == 1'b1;
   // A unit that already holds the level after the next carries on at the move
   assign clear_0 = start_i || clear_i ||
       (move_fire_i && role_q == 1'b0 && !(early_q && !early_end_q));
   assign clear_1 = start_i || clear_i ||
       (move_fire_i && role_q == 1'b1 && !(early_q && !early_end_q));
   assign early_tail = early_q && !early_end_q ? early_rec_q.tail : tail_i;
-  assign tail_0 = role_q == 1'b0 ? early_tail : rec_o.tail;
-  assign tail_1 = role_q == 1'b1 ? early_tail : rec_o.tail;
+  assign next_tail = third_q && !third_end_q ? third_rec_q.tail : rec_o.tail;
+  assign tail_0 = role_q == 1'b0 ? early_tail : next_tail;
+  assign tail_1 = role_q == 1'b1 ? early_tail : next_tail;
   assign pop_0 = pop_i && role_q == 1'b0;
   assign pop_1 = pop_i && role_q == 1'b1;
   assign forward_0 = forward_valid_i && role_q == 1'b0 && !done_q;
@@ -221,13 +268,15 @@ module ame_match_lookahead
   assign yield_0 = fill_due_i && coming_0 && !extension_0 && !waiting_0;
   assign yield_1 = fill_due_i && coming_1 && !extension_1 && !waiting_1;
 
-  // Taken from the wants, which do not depend on any grant. Once the current level is done, the
-  // next level's reads go first and the level after the next takes what is left.
+  // Taken from the wants, which do not depend on any grant. Once the current unit is done or has
+  // started on the level after the next, the next level's reads go first and the current unit
+  // takes what is left.
+  assign behind = done_q || early_q;
   assign current_urgent = !done_q && (role_q ? urgent_1 && !yield_1 : urgent_0 && !yield_0);
   assign ready_0 = store_ready_i && ((role_q == 1'b0 && !done_q && urgent_0 && !yield_0) ||
-      (!fill_push_i && (role_q == done_q || !want_1)));
+      (!fill_push_i && (role_q == behind || !want_1)));
   assign ready_1 = store_ready_i && ((role_q == 1'b1 && !done_q && urgent_1 && !yield_1) ||
-      (!fill_push_i && (role_q != done_q || !want_0)));
+      (!fill_push_i && (role_q != behind || !want_0)));
 
   ame_match_sweep_chase #(
       .FeatIceberg(FeatIceberg)
@@ -235,6 +284,8 @@ module ame_match_lookahead
       .clk_i,
       .rst_ni,
       .seed_i            (seed_0),
+      .follow_i          (follow_0),
+      .adopt_i           (adopt_0),
       .seed_handle_i     (walk_i.rec.head),
       .clear_i           (clear_0),
       .tail_i            (tail_0),
@@ -256,6 +307,7 @@ module ame_match_lookahead
       .extension_wait_o  (waiting_0),
       .store_push_o      (push_0),
       .store_handle_o    (handle_0),
+      .started_o         (started_0),
       .head_main_coming_o(coming_0),
       .settled_o         (settled_0),
       .head_display_o    (display_0),
@@ -271,6 +323,8 @@ module ame_match_lookahead
       .clk_i,
       .rst_ni,
       .seed_i            (seed_1),
+      .follow_i          (follow_1),
+      .adopt_i           (adopt_1),
       .seed_handle_i     (walk_i.rec.head),
       .clear_i           (clear_1),
       .tail_i            (tail_1),
@@ -292,6 +346,7 @@ module ame_match_lookahead
       .extension_wait_o  (waiting_1),
       .store_push_o      (push_1),
       .store_handle_o    (handle_1),
+      .started_o         (started_1),
       .head_main_coming_o(coming_1),
       .settled_o         (settled_1),
       .head_display_o    (display_1),
@@ -323,28 +378,46 @@ module ame_match_lookahead
       role_q  <= 1'b0;
       done_q  <= 1'b0;
       early_q <= 1'b0;
+      third_q <= 1'b0;
     end else begin
       state_q <= state_d;
       role_q  <= role_d;
       done_q  <= done_d;
       early_q <= early_d;
+      third_q <= third_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    if (move_fire_i) begin
+      single_q <= next_single;
+    end
+    if (third_pop) begin
+      third_level_q <= walk_i.level;
+      third_rec_q   <= walk_i.rec;
+      third_price_q <= walk_i.price;
+      third_cause_q <= walk_i.last || !crosses ? SWEEP_NO_CROSS : SWEEP_BREACH;
+      third_end_q   <= !walk_inside_o;
+    end
     if (early_pop) begin
       early_level_q <= walk_i.level;
       early_rec_q   <= walk_i.rec;
       early_price_q <= walk_i.price;
       early_cause_q <= walk_i.last || !crosses ? SWEEP_NO_CROSS : SWEEP_BREACH;
       early_end_q   <= !walk_inside_o;
+    end else if (move_fire_i && state_q == LA_LEVEL && early_q) begin
+      early_level_q <= third_level_q;
+      early_rec_q   <= third_rec_q;
+      early_price_q <= third_price_q;
+      early_cause_q <= third_cause_q;
+      early_end_q   <= third_end_q;
     end
     if (move_fire_i && state_q == LA_LEVEL && early_q) begin
       level_o     <= early_level_q;
       rec_o       <= early_rec_q;
       price_o     <= early_price_q;
       end_cause_o <= early_cause_q;
-    end else if (walk_ready_o && !early_pop) begin
+    end else if (walk_ready_o && !early_pop && !third_pop) begin
       level_o     <= walk_i.level;
       rec_o       <= walk_i.rec;
       price_o     <= walk_i.price;
@@ -363,6 +436,7 @@ module ame_match_lookahead
   `AME_ASSERT(UrgentAlone_A, store_urgent_o |-> !fill_push_i, clk_i, rst_ni)
   `AME_ASSERT(CurrentPopOnly_A, pop_i |-> head_valid_o, clk_i, rst_ni)
   `AME_ASSERT(NoPopWhenDone_A, pop_i |-> !done_q, clk_i, rst_ni)
-  `AME_ASSERT(EarlyAfterDone_A, early_q |-> done_q && state_q == LA_LEVEL, clk_i, rst_ni)
+  `AME_ASSERT(EarlyAtLevel_A, early_q |-> state_q == LA_LEVEL, clk_i, rst_ni)
+  `AME_ASSERT(ThirdAfterEarly_A, third_q |-> early_q && !early_end_q, clk_i, rst_ni)
 
 endmodule

@@ -124,7 +124,7 @@ module ame_match_sweep
   logic              stp_stop;
   logic              head_iceberg;
   logic              stp_met;
-  logic              stp_wait;
+  logic              next_wait;
 
   // FOK pass
   logic              fok_start;
@@ -215,12 +215,14 @@ module ame_match_sweep
   // A plain fill waits up to 4 cycles after the fill before it while the order behind it is
   // still being read, or is an iceberg with nothing read behind it. The chain of reads then paces
   // the level, and the time it needs is spread over the fills instead of making one long gap.
-  assign hold = !iceberg_q && remaining_q != '0 && since_q < 3'd4 && (level_gone_q ? stp_wait :
+  assign hold = !iceberg_q && remaining_q != '0 && since_q < 3'd4 && (level_gone_q ? next_wait :
       !head_valid || (head_iceberg && !second_valid));
 
-  // An aggressor with an STP group also holds a plain fill that empties its level until the next
-  // level's head is read, so that the fill can say whether a self-trade stop folds into its record
-  assign stp_wait = FeatStp && req_q.stp_group != '0 && next_ready && !next_known;
+  // A plain fill that empties its level waits in the same way until the next level's head is
+  // complete. An iceberg head needs 3 cycles of sizing after its extension lands, so a quick fill
+  // here would only make the gap to the iceberg's fill longer. The wait also lets the fill say
+  // whether a self-trade stop at that head folds into its record.
+  assign next_wait = next_ready && !next_known;
 
   // A further fill past its hold, which the lookahead lets go ahead of an urgent read for an order
   // further back. The first fill has its own budget and leaves the reads first, so that an iceberg
@@ -232,8 +234,10 @@ module ame_match_sweep
 
   // A further fill less than 4 cycles after the one before can wait a cycle, so every read of the
   // lookahead goes first then. The head of the level after the next is read a cycle sooner this
-  // way, which the fill needs to know whether a self-trade stop follows it.
-  assign fill_early = state_q == SW_EMIT && filled_q && since_q < 3'd4;
+  // way, which the fill needs to know whether a self-trade stop follows it. The first fill lets
+  // the reads go first as well, because it is well inside its own budget and the orders read
+  // behind it pace every fill after it.
+  assign fill_early = state_q == SW_EMIT && (!filled_q || since_q < 3'd4);
 
   // Cancel aggressor, and the reserved action, stop at once
   assign stp_hit = FeatStp && req_q.stp_group != '0 &&

@@ -7,6 +7,11 @@
 // the level's working tail and go on when a refresh moves the tail. The link that a refresh
 // writes into the old tail is forwarded into every copy we hold, and a refreshed iceberg is taken
 // from the kept copies rather than read, because its writes may still be on their way.
+//
+// A level of one order cannot grow, because its only iceberg refreshes in place, so once its
+// head read is out we may follow on to the head of a later level while still holding the order.
+// Orders of that later level are held behind it but shown to the sweep only once we adopt the
+// level at the move.
 
 `include "ame_assert.svh"
 
@@ -19,6 +24,8 @@ module ame_match_sweep_chase
     input logic rst_ni,
 
     input logic    seed_i,
+    input logic    follow_i,
+    input logic    adopt_i,
     input handle_t seed_handle_i,
     input logic    clear_i,
     input handle_t tail_i,
@@ -44,6 +51,7 @@ module ame_match_sweep_chase
     output logic       store_push_o,
     output handle_t    store_handle_o,
 
+    output logic       started_o,
     output logic       head_main_coming_o,
     output logic       settled_o,
     output qty_t       head_display_o,
@@ -58,6 +66,7 @@ module ame_match_sweep_chase
 
   typedef struct packed {
     logic       valid;
+    logic       later;
     logic       main_ok;
     logic       ext_ok;
     logic       ext_sent;
@@ -65,21 +74,24 @@ module ame_match_sweep_chase
     store_rsp_t ext;
   } entry_t;
 
-  // A read out, in the order the store answers. A stale read was out when we restarted.
+  // A read out, in the order the store answers. A stale read was out when we restarted, and an
+  // earlier one was out when we followed on to a later level.
   typedef struct packed {
     logic stale;
+    logic earlier;
     logic ext;
     logic index;
   } read_t;
 
   entry_t entry_q[Depth], entry_d[Depth], entry_patched[Depth];
   entry_t entry_added[Depth+1];
-  logic [3:0] flags_q[Depth];
+  logic [4:0] flags_q[Depth];
   store_rsp_t main_q[Depth];
   store_rsp_t ext_q[Depth];
   read_t read_q[Reads], read_d[Reads];
   logic [$clog2(Reads+1)-1:0] reads_q, reads_d;
   logic active_q, active_d;
+  logic follow_q, follow_d;
   logic start_q, start_d;
   handle_t start_handle_q, start_handle_d;
   logic front_valid_q, front_valid_d;
@@ -90,6 +102,8 @@ module ame_match_sweep_chase
   logic arrive_main;
   logic arrive_ext;
   logic arrive_head;
+  logic arrive_chain;
+  logic own_0, own_1;
   store_rsp_t arrived;
   store_rsp_t front;
   logic front_valid;
@@ -132,7 +146,8 @@ module ame_match_sweep_chase
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
       entry_q[i] = '{
-          valid: flags_q[i][3],
+          valid: flags_q[i][4],
+          later: flags_q[i][3],
           main_ok: flags_q[i][2],
           ext_ok: flags_q[i][1],
           ext_sent: flags_q[i][0],
@@ -149,14 +164,15 @@ module ame_match_sweep_chase
   assign arrive = reads_q != '0 && store_got_i;
   assign arrive_main = arrive && !read_q[0].stale && !read_q[0].ext;
   assign arrive_ext = arrive && !read_q[0].stale && read_q[0].ext;
-  assign arrive_head = arrive_main && read_q[0].index == 1'b0;
+  assign arrive_head = arrive_main && read_q[0].index == 1'b0 && !entry_q[0].later;
+  assign arrive_chain = arrive_main && !read_q[0].earlier;
   assign arrived = patch(store_rsp_i, forward_valid_i, forward_handle_i, forward_next_i);
 
   // Last order record of the chain, whose next link names the next read
-  assign front = arrive_main ? arrived : patch(
+  assign front = arrive_chain ? arrived : patch(
       front_q, forward_valid_i, forward_handle_i, forward_next_i
   );
-  assign front_valid = arrive_main || front_valid_q;
+  assign front_valid = arrive_chain || front_valid_q;
 
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
@@ -210,8 +226,9 @@ module ame_match_sweep_chase
   assign cache_take_o = take_cache && !restart;
 
   // Only a read that the sweep is about to wait for goes ahead of its writes, which is any read
-  // while we hold no complete order
-  assign store_urgent_o = store_want_o && !head_valid_o;
+  // of our own level while we hold no complete order
+  assign store_urgent_o = store_want_o && !head_valid_o &&
+      (push_ext ? !entry_q[ext_index].later : !follow_q);
   assign store_extension_o = push_ext;
 
   // Iceberg at the head whose extension is still out
@@ -236,6 +253,7 @@ module ame_match_sweep_chase
     if (cache_take_o) begin
       entry_added[count] = '{
           valid: 1'b1,
+          later: follow_q,
           main_ok: 1'b1,
           ext_ok: 1'b1,
           ext_sent: 1'b1,
@@ -245,10 +263,16 @@ module ame_match_sweep_chase
     end else if (push && push_main) begin
       entry_added[count]       = '0;
       entry_added[count].valid = 1'b1;
+      entry_added[count].later = follow_q;
     end
 
     for (int i = 0; i < Depth; i++) begin
       entry_d[i] = pop_i ? entry_added[i+1] : entry_added[i];
+    end
+    if (adopt_i) begin
+      for (int i = 0; i < Depth; i++) begin
+        entry_d[i].later = 1'b0;
+      end
     end
     if (restart) begin
       for (int i = 0; i < Depth; i++) begin
@@ -260,6 +284,7 @@ module ame_match_sweep_chase
   // Reads out and the chain's last record
   always_comb begin
     active_d       = active_q;
+    follow_d       = follow_q && !adopt_i;
     start_d        = start_q;
     start_handle_d = start_handle_q;
     front_valid_d  = front_valid;
@@ -281,6 +306,7 @@ module ame_match_sweep_chase
     if (push) begin
       read_d[reads_d[0]] = '{
           stale: 1'b0,
+          earlier: 1'b0,
           ext: push_ext,
           index: 1'((push_ext ? {1'b0, ext_index} : count) - $bits(count)'(pop_i))
       };
@@ -295,35 +321,51 @@ module ame_match_sweep_chase
       front_d       = cache_main_i;
     end
 
+    // Reads of our own level still out when we follow on land in their entries but leave the
+    // chain alone
+    if (follow_i) begin
+      follow_d      = 1'b1;
+      start_d       = 1'b1;
+      front_valid_d = 1'b0;
+      for (int r = 0; r < Reads; r++) begin
+        read_d[r].earlier = 1'b1;
+      end
+    end
+
     // Reads still out when we restart are left to land and dropped
     if (restart) begin
       active_d      = seed_i;
+      follow_d      = 1'b0;
       start_d       = seed_i;
       front_valid_d = 1'b0;
       for (int r = 0; r < Reads; r++) begin
         read_d[r].stale = 1'b1;
       end
     end
-    if (seed_i) begin
+    if (seed_i || follow_i) begin
       start_handle_d = seed_handle_i;
     end
   end
 
-  assign head_main_valid = entry_q[0].valid && entry_q[0].main_ok;
+  assign own_0 = entry_q[0].valid && !entry_q[0].later;
+  assign own_1 = entry_q[1].valid && !entry_q[1].later;
+  assign head_main_valid = own_0 && entry_q[0].main_ok;
   assign head_main_coming_o = head_main_valid || arrive_head;
   assign head_valid_o = complete(
-      entry_q[0].valid, entry_q[0].main_ok, entry_q[0].ext_ok, entry_q[0].main.body.kind
+      own_0, entry_q[0].main_ok, entry_q[0].ext_ok, entry_q[0].main.body.kind
   );
   assign second_valid_o = complete(
-      entry_q[1].valid, entry_q[1].main_ok, entry_q[1].ext_ok, entry_q[1].main.body.kind
+      own_1, entry_q[1].main_ok, entry_q[1].ext_ok, entry_q[1].main.body.kind
   );
+  assign started_o = active_q && !start_q && !follow_q;
 
   // Both orders in, or the level ends before the second. A plain head that is the level's tail
-  // settles the level in the cycle it arrives, so a one-order level costs no extra cycle.
-  assign head_ends = arrive_head && !is_main(arrived.body.kind) && !entry_q[Depth-1].valid &&
-      arrived.handle == tail_i;
-  assign settled_o = head_ends || (head_valid_o && (entry_q[Depth-1].valid ? second_valid_o :
-      front_valid_q && front_q.handle == tail_i));
+  // settles the level in the cycle it arrives, so a one-order level costs no extra cycle. Once
+  // we have followed on, our own level is known to end at its head.
+  assign head_ends = arrive_head && !is_main(arrived.body.kind) &&
+      (follow_q || (!own_1 && arrived.handle == tail_i));
+  assign settled_o = head_ends || (head_valid_o && (own_1 ? second_valid_o :
+      follow_q || (front_valid_q && front_q.handle == tail_i)));
   assign head_display_o = head_main_valid ? entry_q[0].main.body.display_qty :
       store_rsp_i.body.display_qty;
   assign head_main_o = entry_patched[0].main;
@@ -332,6 +374,7 @@ module ame_match_sweep_chase
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q      <= 1'b0;
+      follow_q      <= 1'b0;
       start_q       <= 1'b0;
       reads_q       <= '0;
       front_valid_q <= 1'b0;
@@ -340,11 +383,14 @@ module ame_match_sweep_chase
       end
     end else begin
       active_q      <= active_d;
+      follow_q      <= follow_d;
       start_q       <= start_d;
       reads_q       <= reads_d;
       front_valid_q <= front_valid_d;
       for (int i = 0; i < Depth; i++) begin
-        flags_q[i] <= {entry_d[i].valid, entry_d[i].main_ok, entry_d[i].ext_ok, entry_d[i].ext_sent};
+        flags_q[i] <= {
+          entry_d[i].valid, entry_d[i].later, entry_d[i].main_ok, entry_d[i].ext_ok, entry_d[i].ext_sent
+        };
       end
     end
   end
@@ -365,8 +411,10 @@ module ame_match_sweep_chase
   `AME_ASSERT(SeedIdle_A, seed_i && !clear_i |-> !store_want_o, clk_i, rst_ni)
   `AME_ASSERT(ReadsBound_A, reads_q <= $bits(reads_q)'(Reads), clk_i, rst_ni)
   `AME_ASSERT(OneMainOut_A,
-              reads_q == 2'd2 |-> read_q[0].stale || read_q[0].ext || read_q[1].stale ||
-              read_q[1].ext, clk_i, rst_ni)
+              reads_q == 2'd2 |-> read_q[0].stale || read_q[0].earlier || read_q[0].ext ||
+              read_q[1].stale || read_q[1].ext, clk_i, rst_ni)
+  `AME_ASSERT(FollowOnce_A, follow_i |-> started_o && !seed_i, clk_i, rst_ni)
+  `AME_ASSERT(LaterBehind_A, own_1 |-> own_0, clk_i, rst_ni)
   `AME_ASSERT(ExtIntoEntry_A, arrive_ext |-> entry_q[read_q[0].index].main_ok, clk_i, rst_ni)
   `AME_ASSERT(ExtOfMain_A,
               arrive_ext |-> store_rsp_i.handle == body_extension(

@@ -101,31 +101,12 @@ KNOWN_FAILING = {
     ("default", "UncrossPartialEndTest"): "uncross fills that end one-lot icebergs on both sides ahead of a plain "
                                           "order filled in part come up to 9 cycles apart on the journal port, with "
                                           "the plain order on either side",
-    ("default", "SweepIcebergMoveTest"): "a sweep that leaves a level of one plain order for a level headed by an "
-                                         "iceberg takes 8 cycles at the book engine and on the journal port",
-    ("default", "StpIcebergStopTest"): "the last fill before a self-trade stop at an iceberg of the aggressor's group "
-                                       "comes 9 cycles after the fill before it on the journal port when the iceberg "
-                                       "heads the next level and 8 when it sits behind the last order filled, a move "
-                                       "from a plain level onto an iceberg level takes 9, and the last fill before a "
-                                       "stop behind a refreshed iceberg 5",
-    ("default", "StpDeepLevelStopTest"): "a sweep that leaves a bid level of one order for a level of three orders "
-                                         "with an order of the aggressor's STP group behind them gives the next fill 5 "
-                                         "cycles later on the journal port",
-    ("default", "StpAskStopTest"): "on the ask side the last fill before a self-trade stop at the head of the next "
-                                   "level comes 6 cycles after the fill before it on the journal port when the "
-                                   "aggressor cancels itself, 7 when it cancels both and 9 when the stopping order is "
-                                   "an iceberg",
-    ("default", "StpRestingMoveTest"): "fills of an iceberg that refreshes behind itself, after a level move or a "
-                                       "resting self-trade cancel, come 5 cycles apart on the journal port beyond the "
-                                       "allowance of the cancels between them",
-    ("default", "IcebergMoveTest"): "a sweep that leaves a level of two plain orders for a level headed by an iceberg "
-                                    "gives the next fill 8 cycles later at the book engine and on the journal port",
-    ("default", "RefreshedIcebergMoveTest"): "a sweep that leaves a level of two plain orders for a level headed by an "
-                                             "iceberg whose extension an earlier fill refreshed gives the next fill 8 "
-                                             "cycles later on the journal port",
-    ("default", "ShortLevelChainTest"): "in a chain of one-order levels alternating plain orders and icebergs the book "
-                                        "engine takes 9 cycles for each move from a plain order onto an iceberg, and "
-                                        "fills come up to 7 cycles apart on the journal port",
+    ("default", "StpIcebergStopTest"): "the last fill before a self-trade stop at an order of the aggressor's group "
+                                       "behind an iceberg that refreshes alone in its level, or at the head of the "
+                                       "level after it, comes 5 cycles after the fill before it on the journal port",
+    ("default", "StpRestingMoveTest"): "fills around resting self-trade cancels after a level move come up to 6 "
+                                       "cycles apart on the journal port beyond the allowance of the cancels between "
+                                       "them on the bid side and 5 on the ask side and between icebergs",
 }
 
 

@@ -16,7 +16,7 @@ TESTS = ["thin_window", "deep_levels", "spread_words", "iceberg_refresh", "alter
 
 # Tests that miss a cycle figure today. Only the FigureMiss that such a test
 # raises after all its functional checks have passed is expected.
-KNOWN_FAILING = {"iceberg_moves"}
+KNOWN_FAILING = set()
 
 
 def cases():
