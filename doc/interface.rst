@@ -2236,7 +2236,11 @@ A further fill that is ready less than 4 cycles after the fill before it can
 wait a cycle and still keep the pace, so every read of the lookahead goes
 ahead of it. This takes the head of the level after the next and the order
 behind the next head off the cycles of short fills, where they were a cycle
-late for the fill that needs them.
+late for the fill that needs them. Every read also goes ahead of the first
+fill of a message, which is well inside its own budget. For example, a sell
+that takes a bid of 1 at 210 and then an iceberg at 209 with a refreshed
+iceberg behind it reads the order behind the iceberg head before the fill at
+210, so that order is complete in time for the third fill.
 
 A further fill record that is ready 4 cycles or more after the fill before
 it goes ahead of the first kind of read when that read is for an order
