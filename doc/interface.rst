@@ -2481,7 +2481,9 @@ a fill whose remainder is cancelled carries that cancel's reason, so its
 record goes out whole and the cancel writes none. A self-trade stop is
 marked the same way from the order that comes after the fill, either behind
 it in its level or at the head of the next level that it empties its own
-into. The fill then carries ``STP`` when the aggressor cancels itself, and
+into. For an iceberg's fill that order is the one behind the iceberg when it
+refreshes to the tail or is filled whole, and none when it refreshes in
+place. The fill then carries ``STP`` when the aggressor cancels itself, and
 is sent at once when a resting order's STP cancel comes next. A fill that
 empties its level waits for the next level's head to be complete, but never
 past 4 cycles after the fill before it, so the fill also knows whether that

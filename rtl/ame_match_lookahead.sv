@@ -107,6 +107,8 @@ module ame_match_lookahead
   logic seed;
   logic seed_unit;
   logic follow;
+  logic pop;
+  logic pop_later;
 
   // Level after that, once the next level's unit has followed on to it
   logic third_q, third_d;
@@ -181,7 +183,7 @@ module ame_match_lookahead
     done_d       = done_q || level_done_i;
     early_d      = early_q;
     third_d      = third_q;
-    walk_ready_o = 1'b0;
+    pop          = 1'b0;
     seed         = 1'b0;
     follow       = 1'b0;
     early_pop    = 1'b0;
@@ -200,20 +202,20 @@ module ame_match_lookahead
       early_d = third_q;
     end else if (active_i && walk_valid_i &&
                  (state_q == LA_IDLE || (move_fire_i && state_q != LA_END))) begin
-      walk_ready_o = 1'b1;
+      pop          = 1'b1;
       seed         = walk_inside_o;
       state_d      = walk_inside_o ? LA_LEVEL : LA_END;
     end else if (active_i && walk_valid_i && state_q == LA_LEVEL && !start_i && !clear_i &&
                  !move_fire_i) begin
       if (!early_q && (done_q || (single_q && (role_q ? started_1 : started_0)))) begin
-        walk_ready_o = 1'b1;
+        pop          = 1'b1;
         seed         = walk_inside_o;
         follow       = walk_inside_o && !done_q;
         early_pop    = 1'b1;
         early_d      = 1'b1;
       end else if (early_q && !early_end_q && !third_q && next_single &&
                    (role_q ? started_0 : started_1)) begin
-        walk_ready_o = 1'b1;
+        pop          = 1'b1;
         seed         = walk_inside_o;
         follow       = walk_inside_o;
         third_pop    = 1'b1;
@@ -221,6 +223,13 @@ module ame_match_lookahead
       end
     end
   end
+
+  // The same pop with the move last, because the move waits on the store's ready
+  assign pop_later = state_q == LA_LEVEL && !start_i && !clear_i &&
+      ((!early_q && (done_q || (single_q && (role_q ? started_1 : started_0)))) ||
+       (early_q && !early_end_q && !third_q && next_single && (role_q ? started_0 : started_1)));
+  assign walk_ready_o = active_i && walk_valid_i &&
+      (move_fire_i ? state_q == LA_LEVEL && !early_q : state_q == LA_IDLE || pop_later);
 
   // The unit that holds the next level after this cycle, or the current unit for the level after
   // the next, or the next level's unit for the level after that
@@ -274,9 +283,9 @@ module ame_match_lookahead
   assign behind = done_q || early_q;
   assign current_urgent = !done_q && (role_q ? urgent_1 && !yield_1 : urgent_0 && !yield_0);
   assign ready_0 = store_ready_i && ((role_q == 1'b0 && !done_q && urgent_0 && !yield_0) ||
-      (!fill_push_i && (role_q == behind || !want_1)));
+      (!fill_push_i && !current_urgent && (role_q == behind || !want_1)));
   assign ready_1 = store_ready_i && ((role_q == 1'b1 && !done_q && urgent_1 && !yield_1) ||
-      (!fill_push_i && (role_q != behind || !want_0)));
+      (!fill_push_i && !current_urgent && (role_q != behind || !want_0)));
 
   ame_match_sweep_chase #(
       .FeatIceberg(FeatIceberg)
@@ -417,7 +426,7 @@ module ame_match_lookahead
       rec_o       <= early_rec_q;
       price_o     <= early_price_q;
       end_cause_o <= early_cause_q;
-    end else if (walk_ready_o && !early_pop && !third_pop) begin
+    end else if (pop && !early_pop && !third_pop) begin
       level_o     <= walk_i.level;
       rec_o       <= walk_i.rec;
       price_o     <= walk_i.price;
@@ -426,6 +435,7 @@ module ame_match_lookahead
   end
 
   `AME_ASSERT(PopOnValid_A, walk_ready_o |-> walk_valid_i, clk_i, rst_ni)
+  `AME_ASSERT(PopAsDecided_A, walk_ready_o == pop, clk_i, rst_ni)
   `AME_ASSERT(TakeCurrent_A, !(role_q ? take_0 : take_1), clk_i, rst_ni)
   `AME_ASSERT(OneUnitPush_A, !(push_0 && push_1), clk_i, rst_ni)
   `AME_ASSERT(NextYields_A, (role_q ? push_0 : push_1) |-> !fill_push_i, clk_i, rst_ni)

@@ -245,11 +245,13 @@ module ame_match_sweep
   assign stp_stop = req_q.stp_action inside {STP_CANCEL_AGGRESSOR, STP_RSVD};
   assign cancel_both = req_q.stp_action == STP_CANCEL_BOTH;
 
-  // The next order that the sweep meets after a plain fill is of the aggressor's group: the order
+  // The next order that the sweep meets after a fill is of the aggressor's group: the order
   // behind it in its level, or the next level's head when the fill empties its level. Either is
-  // known only once the lookahead has read it.
-  assign stp_met = FeatStp && req_q.stp_group != '0 && !iceberg_q && (level_gone_q ?
-      next_known && stp_group_i[next_owner] == req_q.stp_group : head_valid && stp_hit);
+  // known only once the lookahead has read it. An iceberg that refreshes in place is met again
+  // itself, and one that refreshes to the tail leaves the order behind it at the head.
+  assign stp_met = FeatStp && req_q.stp_group != '0 && (level_gone_q ?
+      next_known && stp_group_i[next_owner] == req_q.stp_group :
+      !(iceberg_q && refresh_q && !to_tail_q) && head_valid && stp_hit);
 
   assign head_iceberg = FeatIceberg && head_main.body.kind == KIND_ICEBERG_MAIN;
 
