@@ -101,9 +101,6 @@ KNOWN_FAILING = {
     ("default", "UncrossPartialEndTest"): "uncross fills that end one-lot icebergs on both sides ahead of a plain "
                                           "order filled in part come up to 9 cycles apart on the journal port, with "
                                           "the plain order on either side",
-    ("default", "StpIcebergStopTest"): "the last fill before a self-trade stop at an order of the aggressor's group "
-                                       "behind an iceberg that refreshes alone in its level, or at the head of the "
-                                       "level after it, comes 5 cycles after the fill before it on the journal port",
     ("default", "StpRestingMoveTest"): "fills around resting self-trade cancels after a level move come up to 6 "
                                        "cycles apart on the journal port beyond the allowance of the cancels between "
                                        "them on the bid side and 5 on the ask side and between icebergs",
