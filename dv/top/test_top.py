@@ -103,7 +103,7 @@ KNOWN_FAILING = {
                                           "the plain order on either side",
     ("default", "StpRestingMoveTest"): "fills around resting self-trade cancels after a level move come up to 6 "
                                        "cycles apart on the journal port beyond the allowance of the cancels between "
-                                       "them on the bid side and 5 on the ask side and between icebergs",
+                                       "them on the bid side and between icebergs",
 }
 
 
