@@ -224,8 +224,9 @@ module ame_match_lookahead
     end
   end
 
-  // The same pop with the move last, because the move waits on the store's ready
-  assign pop_later = state_q == LA_LEVEL && !start_i && !clear_i &&
+  // The same pop with the move last, because the move waits on the store's ready. A start or a
+  // clear already keeps active_i low.
+  assign pop_later = state_q == LA_LEVEL &&
       ((!early_q && (done_q || (single_q && (role_q ? started_1 : started_0)))) ||
        (early_q && !early_end_q && !third_q && next_single && (role_q ? started_0 : started_1)));
   assign walk_ready_o = active_i && walk_valid_i &&
