@@ -748,12 +748,13 @@ listed shape covered.
        needs its main record and then its extension. The fill onto it comes
        9 cycles after the one before.
      - serious
-     - Open. The head of the level after the next is read once the sweep
-       takes the last order of 200, and the gap is 8. The iceberg head still
-       needs its main record, its extension and 3 cycles of sizing after
-       the fill at 201. Listed as a known issue.
-     - ``top::SweepIcebergMoveTest`` and ``unit/book::iceberg_moves``, known
-       failing
+     - A chase unit whose level holds one order moves on to a later level
+       once that order's read is out, so up to four levels are read ahead,
+       and a plain fill that empties its level waits, up to 4 cycles after
+       the fill before it, for the next head. The gap is 4.
+     - ``top::SweepIcebergMoveTest``, ``unit/book::iceberg_moves``,
+       ``top::IcebergMoveTest``, ``top::RefreshedIcebergMoveTest``,
+       ``top::ShortLevelChainTest``
    * - A fill followed by a self-trade cancel of a resting order of the
        aggressor's group. The engine keeps 4 cycles, but the trade record
        waits for the cancel to show whether it folds, and reaches the journal
@@ -826,3 +827,92 @@ tests of a remainder that the book refuses after a fill.
        emptied.
      - ``top::MapRefusalTest``, ``top::DirectoryRefusalTest``,
        ``top::StoreRefusalTest``, ``top::FreedLevelTest``, mutant row 202
+
+Findings of the pace tests and of the whole-block timing
+--------------------------------------------------------
+
+These rows come from top-level tests of further fill shapes written from the
+specification, from two-run tests with and without output backpressure, and
+from the timing of the glue with the models of the units laid out so far.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Self-trade stops at an iceberg of the aggressor's group, on the ask
+       side, and after levels of two and three orders gave last fills 5 to 9
+       cycles after the fill before them on the journal port.
+     - serious
+     - The deeper read-ahead of short levels above, and the stop mark on an
+       iceberg's fill. The gaps are 4.
+     - ``top::StpIcebergStopTest``, ``top::StpAskStopTest``,
+       ``top::StpDeepLevelStopTest``
+   * - A cancel-resting self-trade stop right after a level move, then more
+       fills: 6 cycles beyond the cancel's allowance on the bid side and
+       between icebergs.
+     - moderate
+     - Open. Listed as a known issue.
+     - ``top::StpRestingMoveTest``, known failing
+   * - Uncross fills that end one-lot icebergs on one side, on both sides
+       over several levels, in turn on their last slices, among plain orders
+       and ahead of a plain order filled in part come 6 to 9 cycles apart.
+     - serious
+     - Open, the same cause as the uncross of ending icebergs above. Listed
+       as a known issue.
+     - ``top::UncrossOneSideEndsTest``, ``top::UncrossEndsLevelsTest``,
+       ``top::UncrossLastSliceTest``, ``top::UncrossMixedEndsTest``,
+       ``top::UncrossPartialEndTest``, known failing
+   * - A change to the order of freed handles would pass every test that
+       does not fill the store first, because until then allocation takes
+       never-used handles.
+     - moderate
+     - Tests that fill the store, free handles by an uncross of icebergs, by
+       sweeps and by a mass cancel, and check the handles of the next
+       orders.
+     - ``top::UncrossHandleOrderTest``, ``top::SweepHandleOrderTest``
+   * - A read-ahead copy that goes stale, or a journal that changes with
+       output backpressure, in books of many short levels with icebergs and
+       cancels right behind a running sweep.
+     - serious
+     - Two-run tests of the same sequenced input with random backpressure
+       and with every output ready, each checked against the model, with
+       the journals compared beat for beat.
+     - ``top::ShortLevelSweepTest``, ``top::ShortLevelCallTest``
+   * - ``ame_match_unlink`` missed slow-corner setup by 12.5 ps in its second
+       layout, from ``msg_i`` to ``tc_read_instr_o`` and from
+       ``store_ready_i`` to ``store_req_o`` and ``lx_req_o``.
+     - serious
+     - The requests are formed from the state alone, the free's request is
+       chosen by the state, and the mass cancel's filter verdict is held with
+       each slot. ``make synth-unit`` gives +74.6 ps.
+     - the bulk and book unit tests; ``make pnr`` not yet finished on the
+       new RTL
+   * - The glue's reset synchronizer, clocked at the root, released the
+       units' resets 228.2 ps too early for removal at the level pool's
+       flip-flops, whose clock tree ends 629.5 ps after the root.
+     - serious
+     - ``make sta-top`` clocks the synchronizer at the latest unit's
+       insertion delay, which is an integration requirement of the block,
+       and times recovery and removal on every reset load.
+     - ``make sta-top`` (on 17 units: removal +487.3 ps, recovery +1,059.4
+       ps at WC)
+   * - A chain from the front stage's ``done_o`` through the control, order,
+       replace and order units back into ``ame_match_ctrl`` misses
+       slow-corner setup by 379.5 ps with the units' models and 100 ps per
+       boundary wire.
+     - serious
+     - Open. It needs the order's done decided from registered state.
+       Listed as a known issue.
+     - ``make sta-top``, failing
+   * - The level channel's ready is formed in ``ame_level_entry`` from the
+       level stream's and the pipeline's requests and reaches the uncross
+       heads, the level stream and the unlink unit within one cycle, missing
+       setup by up to 95.5 ps with synthesized models.
+     - serious
+     - Open. A skid register in the level channel would give a ready from
+       flip-flops. Listed as a known issue.
+     - ``make sta-top``, failing

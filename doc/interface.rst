@@ -1128,7 +1128,10 @@ allocation takes from the FIFO's head. For example, after two orders rest
 and the first is cancelled, the next order gets handle 2, and handle 0 comes
 back only after handle 16,383. The handle order therefore depends only on the
 sequenced stream. An iceberg takes the next two handles for its main and
-extension records, and frees them main first. A cancel-replace that runs
+extension records, and frees them main first. An uncross fill that ends an
+order on each side frees the bid's handles before the ask's, a sweep frees
+the resting orders it ends in fill order, and a mass cancel frees in the
+order it cancels. A cancel-replace that runs
 again and does not rest frees its own handles after those of the orders it
 filled or cancelled for self-trade prevention.
 
