@@ -134,7 +134,9 @@ dict set path_arrival request [expr {max([dict get $path_arrival capture] + 1297
   [dict get $path_arrival walk] + 1101.1, 1503.8) + $wire_margin}]
 
 # Share path_store_push_i[0] to store_push_o 75.4 ps, which the bulk cancel's
-# response tracker in ame_match_unlink counts
+# response tracker in ame_match_unlink counts. The bulk cancel also takes the
+# order store's answer straight from the store, without the share's capture
+# select, so its store_rsp_raw_i has the store's own arrival.
 dict set path_arrival push [expr {[dict get $path_arrival request] + 75.4 + $wire_margin}]
 
 # Walked summary word to the leaf read
@@ -176,6 +178,8 @@ set path_ports {
   }
   ame_match_unlink {
     store_push_i {input push}
+    store_rsp_raw_i* {input response}
+    store_rsp_valid_i {input response_valid}
   }
   ame_level_stream {
     walk_o* {output walk}
