@@ -151,6 +151,12 @@ measured delays instead.
      - 89.1
      - 189.1
      - 2,310.9
+   * - ``ame_order_store`` ``rsp_o`` and ``rsp_valid_o`` to
+       ``ame_match_unlink`` ``store_rsp_raw_i`` and ``store_rsp_valid_i``,
+       which the bulk cancel engine takes without the capture select
+     - 103.7 and 89.1
+     - 203.7 and 189.1
+     - the store's, above
    * - share ``store_rsp_o`` to sweep ``store_rsp_i``
      - 278.7, from its capture valid flag
      - 378.7

@@ -157,12 +157,12 @@ engine's output and on the journal port, and the worse of the two is given.
 | The same at the book output, every last fill before a self-trade stop marked, also a level of three bids with a bid of the aggressor's group behind them, reached by a level move | at most 4 | 4 | yes | `make test` (`dv/unit/book` `stp_stop_marks`) |
 | The same on the journal port, self-trade stops at an iceberg of the aggressor's group, at the head of a level after levels of two and three orders, and on the ask side | at most 4 | 4 in each | yes | `make test` (`StpIcebergStopTest`, `StpDeepLevelStopTest`, `StpAskStopTest`) |
 | The same, cancel-resting self-trade stops right after a level move and more fills after them, on bids, on asks and between icebergs (4 cycles more for each cancel between two fills) | at most 4 | 6, 4 and 6 | no | `make test` (`StpRestingMoveTest`, known failing) |
-| The same, a long level mixing plain orders, icebergs and self-trade cancels | at most 4 | 5 (10 of 64 fills late) | no | `make test` (`MixedLevelRateTest`, known failing) |
+| The same, a long level mixing plain orders, icebergs and self-trade cancels | at most 4 | 5 (10 of 64 fills late at the book output, 1 on the journal port) | no | `make test` (`MixedLevelRateTest`, known failing) |
 | The same, a sweep that moves on after two fills of a short level of plain orders, bids and asks | at most 4 | 4 | yes | `make test` (`SweepLevelMoveTest`, `dv/unit/book` `level_moves`) |
 | The same, a sweep that leaves a level of one plain order for a level headed by an iceberg: market buy, limit buy, and with two plain orders before the iceberg | at most 4 | 4, 4 and 4 | yes | `make test` (`SweepIcebergMoveTest`, `dv/unit/book` `iceberg_moves`) |
 | The same on the journal port, moves onto an iceberg head after one, two and three plain orders on both sides, also onto an iceberg refreshed earlier, and chains of one-order levels alternating plain orders and icebergs | at most 4 | 4 in each | yes | `make test` (`IcebergMoveTest`, `RefreshedIcebergMoveTest`, `ShortLevelChainTest`) |
 | The same, limit sweeps whose last fill empties a level in front of empty price slots, and levels of one to three plain orders | at most 4 | 4 in each | yes | `make test` (`GapLastFillTest`, `PlainLevelMoveTest`) |
-| The same on the journal port, random books on three fixed seeds, swept by limit, market, IOC and FOK orders and uncrossed from pre-open, with icebergs and self-trade cancels (4 cycles more for each cancel between two fills) | at most 4 | 8 in sweeps (30 of 316 fills late) and 5 in uncrosses (2 of 151 late) | no | `make test` (`RandomShapeRateTest`, known failing) |
+| The same on the journal port, random books on three fixed seeds, swept by limit, market, IOC and FOK orders and uncrossed from pre-open, with icebergs and self-trade cancels (4 cycles more for each cancel between two fills) | at most 4 | 8 in sweeps (18 of 315 fills late) and 6 in uncrosses (3 of 152 late) | no | `make test` (`RandomShapeRateTest`, known failing) |
 | Cycles between uncross fills, by book shape (table below) | at most 4 | 2 to 5 | no, where one fill ends an iceberg on each side | `make test` (`dv/unit/book` `test_uncross_fill_rate`, `UncrossEmptyLevelsRateTest` and `WindowUncrossTest`, known failing, and `UncrossIcebergRateTest`, `UncrossSecondFillTest`, `UncrossKilledBookTest`) |
 | The same, every fill emptying a level on each side: 30 fills, and the whole window of 256 | at most 4 | 4 and 4 (1,024 cycles for 256 fills) | yes | `make test` (`UncrossEmptyLevelsRateTest`, `WindowUncrossTest`) |
 | The same on the journal port, fills that end one-lot icebergs: bid icebergs and ask icebergs against plain orders, on both sides over four levels, last slices in turn, mixed with plain orders, and ahead of a plain order filled in part | at most 4 | 7 and 6, 9, 8, 8, and 9 | no | `make test` (`UncrossOneSideEndsTest`, `UncrossEndsLevelsTest`, `UncrossLastSliceTest`, `UncrossMixedEndsTest`, `UncrossPartialEndTest`, known failing) |
@@ -178,7 +178,7 @@ engine's output and on the journal port, and the worse of the two is given.
 | Total storage at full size, every memory bit | at most 3 Mbit | 3,652,788 bits (3.484 Mbit) | no | `make synth` (its storage step, `syn/storage_report.py`) |
 | Of that, the state that sizes a partition | | 3,075,337 bits (2.933 Mbit) | | the same |
 | Of that, message buffers (ingress, egress, output FIFOs) | | 573,670 bits (0.547 Mbit) | | the same |
-| Line and branch coverage, cover points | at least 90 % | 99.6 % of lines (7,315 of 7,345), 97.9 % of branches (2,772 of 2,831), 76 of 76 cover points | yes | `make coverage` |
+| Line and branch coverage, cover points | at least 90 % | 99.6 % of lines (7,394 of 7,424), 98.0 % of branches (2,797 of 2,854), 76 of 76 cover points | yes | `make coverage` |
 | Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason, at most two waived | 85 of 85 killed | yes | `make mutants` |
 
 The reduced build holds 3,649,842 memory bits.
@@ -281,9 +281,10 @@ Layouts that did not pass, and what was changed after them:
 |---|---|---|
 | ame_match_unlink | WC setup -39.1 ps | `lx_ready_i` reached every outcome bit through the outcome select, 539 ps from port to port. The select now follows the busy register |
 | ame_match_unlink | WC setup -12.5 ps | `msg_i` reached `tc_read_instr_o` through the mass cancel's filter compare, and `store_ready_i` reached `store_req_o` and `lx_req_o`, because the single engine set its requests only when the channels were ready and chose the free's request by the free's push. The requests now come from the state alone, and the filter verdict is held with each bulk slot (`make synth-unit`: +74.6 ps, was +26.9) |
+| ame_match_unlink | WC setup -27.6 ps | The third layout, on the RTL above, missed from `store_rsp_raw_i` through the bulk engine's extension read on arrival to `store_req_o`. That port takes the order store's answer straight from the store's response register, so it now has the store's measured arrival, like the share's input. Its routed database timed again with that constraint gives +7.4 ps |
 
-The third layout of `ame_match_unlink` was killed twice in detailed routing
-when the build machine ran out of memory, and gave no result.
+A fourth layout of `ame_match_unlink`, on the new constraint, had not
+finished when this was written.
 
 Setup slack after `make synth-unit` of the units without a valid layout,
 against their port budgets, with no wires and no clock tree:
@@ -341,18 +342,13 @@ have passed, and any other failure of them fails.
   between those two records. That reading of the trace has not been checked
   cycle by cycle.
 - Random book shapes give further fills up to 8 cycles apart on the journal
-  port, 30 of 316 late in sweeps, and up to 5 with 2 of 151 late in uncrosses
+  port, 18 of 315 late in sweeps, and up to 6 with 3 of 152 late in uncrosses
   (`RandomShapeRateTest`, `make test`). Many late fills take the shapes above:
-  the last fill of a sweep with a remainder, an iceberg behind plain orders,
-  self-trade cancels of icebergs, and an uncross fill that moves onto an
-  iceberg head not yet read. Two shapes are new. In each, the trade record
-  of a fill waits for the outcome after it, so the journal shows a slow next
-  outcome one fill early.
-  - A sweep that leaves a level of one plain order for a level headed by an
-    iceberg takes 9 cycles at the engine (`SweepIcebergMoveTest` above).
-  - A fill followed by a self-trade cancel of a resting order reaches the
-    journal port 6 to 10 cycles after the fill before it while the engine
-    keeps 4 (10 when the cancelled order is an iceberg).
+  self-trade cancels of icebergs, a long level mixing icebergs and cancels,
+  and uncross fills that end icebergs. A fill followed by a self-trade cancel
+  of a resting order can also reach the journal port 6 to 10 cycles after
+  the fill before it while the engine keeps 4 (10 when the cancelled order is
+  an iceberg), because the trade record waits for the outcome after it.
 - Uncross fills that end an iceberg on both sides, with an unread iceberg
   behind each head, come up to 9 cycles apart, and the second 7 cycles after
   the first (`UncrossIcebergEndsTest`). Each such fill needs four frees (main
@@ -418,7 +414,9 @@ have passed, and any other failure of them fails.
 - `make pnr` has passed 26 of the 31 units on this tree or an unchanged
   earlier one (see Synthesis and layout). `ame_match_sweep` misses its port
   budget by 2.0 ps in `make synth-unit` and has not been laid out.
-  `ame_match_unlink`, `ame_report`, `ame_match_share` and
+  `ame_match_unlink` missed slow-corner setup in three layouts (-39.1,
+  -12.5 and -27.6 ps), each time on a different port-to-port path, and has
+  no valid layout. `ame_report`, `ame_match_share` and
   `ame_match_uncross_heads` have no finished layout. `ame_order_store`
   passes with 39.1 ps of slow-corner setup slack, nearly all of it on
   `rsp_o`, which moved by tens of picoseconds with the clock tree's
