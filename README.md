@@ -122,15 +122,15 @@ and `CallRandomTest` and `DeepUncrossRandomTest` of the default build on
 seeds 1 to 20, and longer runs of `RandomTest`, `SessionMixRandomTest` and
 `DeepUncrossRandomTest` on seeds 21 to 29. No design fault was found.
 
-On this tree `.ci/run` was run on a clean clone, with `JOBS=2` and
-`MUTANT_JOBS=2` beside layouts on this 8-core machine, at the last change to
-the RTL. `lint`, `elab`, `test` (459 passed and the 11 listed expected
-failures, 70 minutes), `formal`, `coverage` and `mutants` (85 of 85 killed)
-passed. The commits after it change the constraints and layout settings of
-units, the documents, and the helper that fills the level pool in
-`FullRemainderTest` and `FreedLevelTest`, and those two tests were run again
-and pass. On a quiet machine the whole of `.ci/run` took 26.7 minutes on an
-earlier tree.
+On this tree `.ci/run` was run once on a clean clone with an empty `HOME`,
+with `JOBS=2` and `MUTANT_JOBS=2` beside layouts on this 8-core machine, at
+the last change to the RTL. `lint`, `elab`, `test` (485 passed and the 12
+listed expected failures, 77 minutes), `formal` and `coverage` passed. The
+whole run took 110 minutes. `mutants` failed on one survivor (row 89, 83 of
+84 rows killed). That row now carries a written waiver, and `make mutants`
+was not run again after it. The commits after the run change that waiver, a
+port constraint of `ame_match_unlink` and the documents. On a quiet machine
+the whole of `.ci/run` took 26.7 minutes on an earlier tree.
 
 ## Measured results
 
@@ -179,7 +179,7 @@ engine's output and on the journal port, and the worse of the two is given.
 | Of that, the state that sizes a partition | | 3,075,337 bits (2.933 Mbit) | | the same |
 | Of that, message buffers (ingress, egress, output FIFOs) | | 573,670 bits (0.547 Mbit) | | the same |
 | Line and branch coverage, cover points | at least 90 % | 99.6 % of lines (7,394 of 7,424), 98.0 % of branches (2,797 of 2,854), 76 of 76 cover points | yes | `make coverage` |
-| Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason, at most two waived | 85 of 85 killed | yes | `make mutants` |
+| Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason, at most two waived | 83 of 84 killed, row 89 waived | yes | `make mutants` |
 
 The reduced build holds 3,649,842 memory bits.
 
@@ -374,6 +374,10 @@ have passed, and any other failure of them fails.
   word takes 2.40 cycles per skipped order, because every order needs a find.
   A session of icebergs only is cancelled at a mean of 5 cycles an iceberg
   with gaps up to 10, within the specification's 4 and 2 more per iceberg.
+- Mutant row 89 (the sweep's lookahead left uncleared in the cycle of the
+  take that uses up the aggressor) survives its test since the lookahead
+  reads the level after the next. It is waived with that reason and has not
+  been proved equivalent.
 - No test moves a directory entry by a cuckoo kick while a walk lookup is in
   flight or while a remove that carries the place a walk found waits in the
   queue. Two mutants aimed at that case survived and are not in the table.
