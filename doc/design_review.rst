@@ -889,8 +889,10 @@ from the timing of the glue with the models of the units laid out so far.
      - The requests are formed from the state alone, the free's request is
        chosen by the state, and the mass cancel's filter verdict is held with
        each slot. ``make synth-unit`` gives +74.6 ps.
-     - the bulk and book unit tests; ``make pnr`` not yet finished on the
-       new RTL
+     - the bulk and book unit tests; ``make pnr`` of ``ame_match_unlink``
+       (+10.6 ps, with the order store's measured arrival on
+       ``store_rsp_raw_i``, whose missing budget gave -27.6 ps in the third
+       layout)
    * - The glue's reset synchronizer, clocked at the root, released the
        units' resets 228.2 ps too early for removal at the level pool's
        flip-flops, whose clock tree ends 629.5 ps after the root.

@@ -233,7 +233,7 @@ clock insertion delay, from which the block's ports are timed.
 The table gives every unit with a finished layout whose RTL, constraints and
 flow settings have not changed since, from `make pnr-report` (slack in ps, WC
 the slow and BC the fast corner). Every such unit meets every check. The
-first nineteen rows were laid out on this tree as it stands, with the 30 ps
+first twenty-one rows were laid out on this tree as it stands, with the 30 ps
 hold margin of `syn/config.mk`. `ame_order_map`, `ame_level_leaf`,
 `ame_trading_ctrl`, `ame_order_store`, `ame_match_uncross_fill` and
 `ame_level_stream` were laid out earlier in this tree's history and
@@ -261,6 +261,8 @@ it, and their work folders are not kept.
 | ame_match_replace | 2,203 | 236 | 48 % | +15.3 | +44.1 | +281.0 | +30.8 | 0 | 0 |
 | ame_match_rest | 3,569 | 388 | 49 % | +110.5 | +39.6 | +315.1 | +30.1 | 0 | 0 |
 | ame_match_ctrl | 6,808 | 836 | 44 % | +94.7 | +50.0 | +316.5 | +32.9 | 0 | 0 |
+| ame_match_unlink | 31,853 | 4,418 | 41 % | +10.6 | +45.0 | +269.5 | +29.9 | 0 | 0 |
+| ame_report | 22,702 | 4,803 | 42 % | +463.4 | +50.0 | +1020.1 | +14.6 | 0 | 0 |
 | ame_order_map | 18,494 | 60,165 | 40 % | +87.1 | +82.8 | +863.4 | +28.9 | 0 | 0 |
 | ame_level_leaf | 3,102 | 3,261 | 41 % | +180.9 | +54.8 | +356.7 | +33.5 | 0 | 0 |
 | ame_trading_ctrl | 30,334 | 5,667 | 42 % | +91.6 | +36.2 | +805.8 | +19.2 | 0 | 0 |
@@ -269,9 +271,8 @@ it, and their work folders are not kept.
 | ame_level_stream | 27,416 | 3,655 | 41 % | +49.3 | +32.6 | +344.6 | +26.8 | 0 | 0 |
 | ame_sequencer | 39,696 | 5,138 | 44 % | +14.4 | +36.5 | +315.1 | +25.8 | 0 | 0 |
 
-So 26 of the 31 units have a valid layout. The other five have none:
-`ame_match_sweep`, `ame_match_unlink`, `ame_report`, `ame_match_share` and
-`ame_match_uncross_heads`. A unit takes 10 to 90 minutes on a quiet machine,
+So 28 of the 31 units have a valid layout. The other three have none:
+`ame_match_sweep`, `ame_match_share` and `ame_match_uncross_heads`. A unit takes 10 to 90 minutes on a quiet machine,
 and the largest need up to 12 GB while routing, so only two fit on a build
 machine at once, and none beside a full test run.
 
@@ -283,8 +284,8 @@ Layouts that did not pass, and what was changed after them:
 | ame_match_unlink | WC setup -12.5 ps | `msg_i` reached `tc_read_instr_o` through the mass cancel's filter compare, and `store_ready_i` reached `store_req_o` and `lx_req_o`, because the single engine set its requests only when the channels were ready and chose the free's request by the free's push. The requests now come from the state alone, and the filter verdict is held with each bulk slot (`make synth-unit`: +74.6 ps, was +26.9) |
 | ame_match_unlink | WC setup -27.6 ps | The third layout, on the RTL above, missed from `store_rsp_raw_i` through the bulk engine's extension read on arrival to `store_req_o`. That port takes the order store's answer straight from the store's response register, so it now has the store's measured arrival, like the share's input. Its routed database timed again with that constraint gives +7.4 ps |
 
-A fourth layout of `ame_match_unlink`, on the new constraint, had not
-finished when this was written.
+The fourth layout of `ame_match_unlink`, on the new constraint, passes
+(table above).
 
 Setup slack after `make synth-unit` of the units without a valid layout,
 against their port budgets, with no wires and no clock tree:
@@ -293,7 +294,6 @@ against their port budgets, with no wires and no clock tree:
 |---|---:|---:|
 | ame_match_sweep | 23,626 | -2.0 ps |
 | ame_match_uncross_heads | 36,601 | +191.7 ps |
-| ame_match_unlink | 32,444 | +74.6 ps |
 | ame_match_share | 15,386 | +35.8 ps |
 
 The sweep misses on the path from `store_ready_i` to `walk_ready_o`, which
@@ -415,13 +415,12 @@ have passed, and any other failure of them fails.
 - At the top level the order-ID map and the level directory are filled only
   in one corner, with keys chosen from their hashes. The full paths with
   ordinary keys are tested only in the book engine testbench.
-- `make pnr` has passed 26 of the 31 units on this tree or an unchanged
+- `make pnr` has passed 28 of the 31 units on this tree or an unchanged
   earlier one (see Synthesis and layout). `ame_match_sweep` misses its port
   budget by 2.0 ps in `make synth-unit` and has not been laid out.
-  `ame_match_unlink` missed slow-corner setup in three layouts (-39.1,
-  -12.5 and -27.6 ps), each time on a different port-to-port path, and has
-  no valid layout. `ame_report`, `ame_match_share` and
-  `ame_match_uncross_heads` have no finished layout. `ame_order_store`
+  `ame_match_share` and `ame_match_uncross_heads` have no finished layout.
+  `ame_match_unlink` passes with 10.6 ps of slow-corner setup slack, in its
+  fourth layout. `ame_order_store`
   passes with 39.1 ps of slow-corner setup slack, nearly all of it on
   `rsp_o`, which moved by tens of picoseconds with the clock tree's
   clustering settings.
