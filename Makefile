@@ -16,7 +16,7 @@ MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
 export TMPDIR := /tmp
 
 .PHONY: venv lint test coverage elab unit-params mutants synth synth-unit synth-glue pnr pnr-report \
-  timing-model sta-top netlist-reset netlist-test formal clean
+  timing-model model-commit sta-top netlist-reset netlist-test formal clean
 
 venv: $(VENV)/.installed
 
@@ -169,7 +169,9 @@ synth-glue:
 
 # Layout runs unit by unit, each unit in its own flow variant named after it.
 # AME_UNIT picks one unit, otherwise every unit listed in syn/config.mk runs
-# in turn, and the target fails at the end if any of them failed.
+# in turn, and the target fails at the end if any of them failed. The stamp
+# of the tree's inputs to the unit goes into its results folder first
+# (syn/model_stamp.py), for make model-commit.
 AME_UNIT ?=
 PNR_UNITS = $(or $(AME_UNIT),$(shell $(MAKE) -s --no-print-directory -f syn/config.mk \
   --eval 'pnr-units: ; @echo $$(AME_PNR_UNITS)' pnr-units))
@@ -177,6 +179,7 @@ PNR_UNITS = $(or $(AME_UNIT),$(shell $(MAKE) -s --no-print-directory -f syn/conf
 pnr: unit-params
 	@failed=""; for unit in $(PNR_UNITS); do \
 	  echo "pnr $$unit"; \
+	  $(PYTHON) syn/model_stamp.py --flow $(FLOW_HOME) --out $(SYNTH_RESULTS)/$$unit/stamp $$unit && \
 	  $(MAKE) -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	    WORK_HOME=$(CURDIR)/$(BUILD)/orfs FLOW_VARIANT=$$unit AME_UNIT=$$unit \
 	    || failed="$$failed $$unit"; \
@@ -220,13 +223,22 @@ timing-model:
 	ls $(MODEL_HOME)/$(AME_UNIT)/$(AME_UNIT)_WC.lib $(MODEL_HOME)/$(AME_UNIT)/$(AME_UNIT)_BC.lib && \
 	  echo $$results/6_final.odb > $(MODEL_HOME)/$(AME_UNIT)/source
 
+# The models of a signed-off layout, compressed, and the stamp recorded at
+# its start go into syn/models, from which make sta-top times a unit that has
+# no layout here. A layout made before make pnr recorded stamps is stamped
+# for the tree named by MODEL_TREE, which must be the one it was made from.
+model-commit:
+	@test -n "$(AME_UNIT)" || { echo "model-commit: name the unit with AME_UNIT="; exit 1; }
+	$(PYTHON) syn/model_stamp.py --flow $(FLOW_HOME) --commit syn/models --work $(PNR_WORK) \
+	  --models $(MODEL_HOME) $(if $(MODEL_TREE),--tree $(MODEL_TREE)) $(AME_UNIT)
+
 sta-top: unit-params
 	$(MAKE) synth-glue AME_UNIT=ame_top
 	@echo "sta-top with the flow's WC and BC libraries"
 	@STA_WC_LIBS="$(call flow_variable,WC_LIB_FILES)" STA_BC_LIBS="$(call flow_variable,BC_LIB_FILES)" \
 	  $(PYTHON) syn/sta_top.py --netlist $(SYNTH_RESULTS)/ame_top_glue/1_2_yosys.v \
-	  --sdc syn/constraint.sdc --work $(PNR_WORK) --models $(MODEL_HOME) \
-	  --margin $(STA_WIRE_MARGIN) --out $(BUILD)/sta_top $(ALL_PNR_UNITS)
+	  --sdc syn/constraint.sdc --work $(PNR_WORK) --models $(MODEL_HOME) --committed syn/models \
+	  --flow $(FLOW_HOME) --margin $(STA_WIRE_MARGIN) --out $(BUILD)/sta_top $(ALL_PNR_UNITS)
 
 # Gate-level checks of the default netlist from make synth, outside CI
 NETLIST ?= $(SYNTH_RESULTS)/base/1_2_yosys.v

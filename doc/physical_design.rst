@@ -347,10 +347,47 @@ always written to this build's own results folder of the unit, so a work
 folder of another clone is only read. The path of the database they were
 written from goes beside them (``source``), and ``make sta-top`` takes them
 only for that layout, because a unit laid out in two clones can have models
-from one that are newer than the other's database::
+from one that are newer than the other's database.
+
+A build machine keeps no work folder from one day to the next, and the 31
+layouts take more than a day, so the models of every signed-off layout are
+committed. ``make model-commit AME_UNIT=<unit>`` copies them from the layout
+in ``PNR_WORK``, compressed with a fixed header time, into ``syn/models`` as
+``<unit>_WC.lib.gz`` and ``<unit>_BC.lib.gz``, together with the stamp
+``<unit>.stamp``. OpenSTA reads the compressed models directly. The stamp
+names what the layout was made from. It is a SHA-256 over the hashes of
+these inputs, each of which it lists with its own hash:
+
+- every source and header that slang reads when it elaborates the unit alone
+  as the flow does, which takes in the package, the RAM wrapper and the
+  macro models,
+- the unit's parameters (``AME_PARAMS_<unit>``) and the flow's defines,
+- ``syn/config.mk``, ``syn/constraint.sdc`` and every script of ``syn/`` that
+  the flow's variables name for the unit or that those scripts source,
+- the flow's ``Makefile``, scripts and ASAP7 platform by content, and the
+  versions of OpenROAD and Yosys.
+
+``make pnr`` records the stamp of the tree in the unit's results folder
+before the flow starts (``syn/model_stamp.py``), and ``make model-commit``
+commits that one::
 
   make timing-model AME_UNIT=ame_order_map PNR_WORK=../layout/build/orfs
+  make model-commit AME_UNIT=ame_order_map PNR_WORK=../layout/build/orfs
   make sta-top PNR_WORK="build/orfs ../layout/build/orfs"
+
+A layout made before stamps were recorded has none, so ``MODEL_TREE`` must
+name the tree it was made from, and the stamp is computed for that tree.
+
+For each unit ``make sta-top`` takes, in this order, a layout in
+``PNR_WORK`` with models written from it whose recorded stamp is that of the
+tree, the committed models whose stamp is that of the tree, and a layout
+with models but without a recorded stamp, which may be of any tree and is
+marked as not stamped. A layout whose recorded stamp differs is never taken.
+A unit with none of these fails the run, which names the first input whose
+hash differs from the committed stamp, or from the layout's when none is
+committed. For example, a comment added to ``rtl/ame_level_best.sv`` gives::
+
+  ame_level_best           no layout, committed models of a tree that differs in rtl/ame_level_best.sv
 
 The glue netlist comes from ``make synth-glue AME_UNIT=ame_top``, which
 synthesizes ``ame_top`` with every unit of ``AME_PNR_UNITS`` as a black box.
@@ -369,7 +406,8 @@ with no wire beyond the margin.
 The sta-top report
 ~~~~~~~~~~~~~~~~~~
 
-The run prints the layout that each unit was taken from, how many of the
+The run prints the layout or the committed models that each unit was taken
+from, the units timed from committed models, how many of the
 block's data ports are timed from ``io_clock``, the ``io_clock`` latency at
 each corner with the units it was taken from, the worst hold slack from the
 block's inputs and to its outputs at each corner, the synchronizer's clock
@@ -400,10 +438,9 @@ port delays are read back from the SDC as OpenSTA writes it
        share's request register (``path_store_req_i``)
 
 The target fails on negative slack at either corner, on a named path that
-could not be timed, on a unit without a layout, on a layout without models
-as new as its database and written from it, on a pin of the glue that a
-model lacks or a model input that the glue leaves open (both a layout of
-other RTL), on a report line it cannot read, and on the block's ports: a
+could not be timed, on a unit without models taken as above, on a pin of
+the glue that a model lacks or a model input that the glue leaves open
+(both a layout of other RTL), on a report line it cannot read, and on the block's ports: a
 data port whose minimum or maximum delay is not from ``io_clock``, a unit
 on the ports without a model or clock tree to take the latency from, and
 hold from the block's inputs or to its outputs that could not be timed. It
@@ -418,7 +455,8 @@ model exists.
 Status of sta-top
 ~~~~~~~~~~~~~~~~~
 
-``make sta-top`` still fails, because not every unit has a layout. The
+``make sta-top`` still fails, because not every unit has a layout or
+committed models. The
 figures below come from its script run by hand, outside the target, on the
 17 units laid out on this tree, with their models: ``ame_regs``, ``ame_ingress``, ``ame_session``, ``ame_egress``,
 ``ame_journal``, ``ame_level_pool``, ``ame_level_summary``,

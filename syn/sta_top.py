@@ -2,46 +2,16 @@
 """Time the whole block from the glue of ame_top and the units' timing models."""
 
 import argparse
+import gzip
 import os
 import re
 import subprocess
 import sys
 from pathlib import Path
 
-PLATFORM = "asap7"
-NICKNAME = "arberth_me"
-CORNERS = ("WC", "BC")
+from model_stamp import CORNERS, FLOW_HOME, find_layout, find_models, first_change, stamp, tool_entries
+
 NAMED_PATHS = ("level_walk", "port_enabled", "link_loop")
-
-
-def find_layout(works, unit):
-    """Return the results folder of the first work folder holding the unit's layout."""
-    for work in works:
-        results = work / "results" / PLATFORM / NICKNAME / unit
-        if (results / "6_final.odb").exists():
-            return results
-    return None
-
-
-def find_models(folders, unit, layout):
-    """Return the unit's WC and BC models, if both exist, are newer than its layout and were
-    written from it.
-
-    The flow writes models into the layout's own folder. make timing-model
-    writes them elsewhere with the database it read in a file named source,
-    because a model as new as one clone's layout can come from another's.
-    """
-    database = layout / "6_final.odb"
-    built = database.stat().st_mtime
-    for folder in folders:
-        if folder.resolve() != layout.resolve():
-            source = folder / "source"
-            if not source.exists() or source.read_text().strip() != str(database.resolve()):
-                continue
-        models = [folder / f"{unit}_{corner}.lib" for corner in CORNERS]
-        if all(model.exists() and model.stat().st_mtime >= built for model in models):
-            return models
-    return None
 
 
 def clock_tree(model):
@@ -50,7 +20,7 @@ def clock_tree(model):
     write_timing_model gives them as min_clock_tree_path and
     max_clock_tree_path arcs on the clock pin.
     """
-    text = model.read_text()
+    text = gzip.open(model, "rt").read() if model.suffix == ".gz" else model.read_text()
     unit = re.search(r'time_unit\s*:\s*"1(ps|ns)"', text)
     pin = re.search(r'pin\("?clk_i"?\)\s*\{(.*?)\n    \}', text, re.S)
     if unit is None or pin is None:
@@ -158,34 +128,75 @@ def main():
     parser.add_argument("--work", type=Path, nargs="+", required=True, help="flow work folders")
     parser.add_argument("--models", type=Path, required=True,
                         help="results folder of this build, where make timing-model writes")
+    parser.add_argument("--committed", type=Path, required=True, help="committed models and stamps")
+    parser.add_argument("--root", type=Path, default=Path(__file__).resolve().parent.parent,
+                        help="tree the committed stamps are compared with")
+    parser.add_argument("--flow", type=Path, default=FLOW_HOME)
     parser.add_argument("--margin", type=float, default=100.0, help="wire margin in ps")
     parser.add_argument("--out", type=Path, required=True)
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
     # Layouts and models
+    # A layout of this machine is taken with the models written from it when
+    # the stamp recorded at its start is that of this tree, and otherwise the
+    # committed models when theirs is. A layout from before stamps were
+    # recorded comes last, because it may be of any tree.
     faults = {}
     models = []
     trees = []
-    print(f"{'Unit':<22} Layout")
+    committed = []
+    tools = None
+    print(f"{'Unit':<24} Models")
     for unit in args.units:
         layout = find_layout(args.work, unit)
         found = layout and find_models([args.models / unit, layout], unit, layout)
-        if layout is None:
-            state = "none"
-            faults.setdefault("units without a layout", []).append(unit)
-        elif not found:
-            state = f"{layout}, no timing model as new as it"
-            faults.setdefault("units without a timing model", []).append(unit)
-        else:
+        recorded = layout / "stamp" if layout else None
+        packed = [args.committed / f"{unit}_{corner}.lib.gz" for corner in CORNERS]
+        stamped = args.committed / f"{unit}.stamp"
+        current = None
+        if (found and recorded.exists()) or stamped.exists():
+            try:
+                tools = tools or tool_entries(args.flow)
+                current = stamp(args.root, unit, args.flow, tools)
+            except (OSError, ValueError, subprocess.CalledProcessError) as error:
+                sys.exit(f"sta-top: cannot stamp {unit}: {error}")
+        change = found and recorded.exists() and first_change(recorded.read_text(), current)
+        complete = stamped.exists() and all(map(Path.exists, packed))
+        if found and recorded.exists() and not change:
             state = str(layout)
+        elif complete and first_change(stamped.read_text(), current) is None:
+            found = packed
+            state = f"committed in {args.committed}"
+            committed.append(unit)
+        elif found and not change:
+            state = f"{layout}, not stamped"
+        else:
+            if layout is None:
+                state = "no layout"
+            elif not found:
+                state = f"{layout} has no timing model as new as it"
+            else:
+                state = f"{layout} is of a tree that differs in {change}"
+            if not stamped.exists():
+                state += ", none committed"
+            elif not complete:
+                state += ", a committed stamp without both models"
+            else:
+                differs = first_change(stamped.read_text(), current)
+                state += f", committed models of a tree that differs in {differs}"
+            faults.setdefault("units without a layout or committed models of this tree", []).append(
+                f"{unit} ({state})")
+            found = None
+        if found:
             models += [unit, *map(str, found)]
             try:
                 for corner, model in zip(CORNERS, found):
                     trees += [unit, corner, *(f"{delay:.1f}" for delay in clock_tree(model))]
             except (OSError, ValueError) as error:
                 faults.setdefault("models without a clock tree", []).append(f"{unit} ({error})")
-        print(f"{unit:<22} {state}")
+        print(f"{unit:<24} {state}")
+    print(f"\nTimed from committed models: {', '.join(committed) or 'none'}")
 
     # OpenSTA run
     args.out.mkdir(parents=True, exist_ok=True)

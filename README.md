@@ -105,10 +105,11 @@ make lint elab test formal coverage mutants
 | `synth` | synthesis of both builds in the OpenROAD flow on ASAP7 (`syn/config.mk`), their cells and storage, and setup timing of the default netlist, outside CI |
 | `synth-unit` | the flow's synthesis step on one layout unit (`AME_UNIT=`), its cells and its setup timing at the unit's ports, outside CI |
 | `synth-glue` | the synthesis of the logic outside the layout units, with the units as black boxes, outside CI |
-| `pnr` | the stock OpenROAD flow to layout, unit by unit (`AME_UNIT=` one unit), writing each unit's timing models at the end, outside CI |
+| `pnr` | the stock OpenROAD flow to layout, unit by unit (`AME_UNIT=` one unit), recording the stamp of each unit's inputs at the start and writing its timing models at the end, outside CI |
 | `pnr-report` | one table of the laid-out units from the flow's reports (`syn/pnr_report.py`), failing on a missing report or unit |
 | `timing-model` | the timing models of a unit already laid out (`AME_UNIT=`, `PNR_WORK=` for the flow folder), outside CI |
-| `sta-top` | the whole block timed in OpenSTA from the glue netlist and every unit's timing model, at both corners with 100 ps per boundary wire, the block's ports timed from the units' clock insertion delay and the reset synchronizer clocked at the latest unit's, failing on negative slack, a unit without a layout or a block port timed from another clock, outside CI |
+| `model-commit` | the timing models of a signed-off layout (`AME_UNIT=`, `PNR_WORK=`), compressed, and the stamp of its inputs into `syn/models` (`syn/model_stamp.py`), outside CI |
+| `sta-top` | the whole block timed in OpenSTA from the glue netlist and every unit's timing model, from a layout on this machine or else from the models in `syn/models` whose stamp is that of the tree, at both corners with 100 ps per boundary wire, the block's ports timed from the units' clock insertion delay and the reset synchronizer clocked at the latest unit's, failing on negative slack, a unit with neither (naming the first input that changed) or a block port timed from another clock, outside CI |
 | `netlist-reset` | the synthesized default netlist in Icarus from unknown values, checking that every control output is known through reset and initialisation, outside CI |
 | `netlist-test` | a short `RandomTest` on the synthesized default netlist with the cell models, outside CI |
 
@@ -229,6 +230,18 @@ store answer path and the walked summary word, with the neighbour's clock-to-out
 default build gives it, which `make unit-params` checks. The flip-flops that
 drive the block's inputs and take its outputs must be clocked at the units'
 clock insertion delay, from which the block's ports are timed.
+
+A build machine keeps no work folder from one day to the next, and all 31
+layouts take more than a day, so the timing models of every signed-off
+layout are committed in `syn/models` (`make model-commit AME_UNIT=<unit>`).
+Each unit's models carry a stamp of what its layout was made from, a
+SHA-256 over every RTL file that elaborating the unit alone reads, its
+parameters and defines, `syn/config.mk`, `syn/constraint.sdc`, the scripts of
+`syn/` that its layout runs and the flow's scripts, platform and tool
+versions (`syn/model_stamp.py`). The stamp lists each input with its own
+hash. `make sta-top` takes the committed models of a unit without a layout
+on the machine only while their stamp is that of the tree, so a change to
+any of these inputs calls for a new layout of every unit that reads it.
 
 The table gives every unit with a finished layout whose RTL, constraints and
 flow settings have not changed since, from `make pnr-report` (slack in ps, WC
@@ -424,7 +437,7 @@ have passed, and any other failure of them fails.
   passes with 39.1 ps of slow-corner setup slack, nearly all of it on
   `rsp_o`, which moved by tens of picoseconds with the clock tree's
   clustering settings.
-- `make sta-top` fails until every unit has a layout. Its script, run by
+- `make sta-top` fails until every unit has a layout or committed models. Its script, run by
   hand on the 17 units laid out on this tree, gives the rest of this line.
   Every reset load with a model meets recovery and
   removal at both corners, with the reset synchronizer clocked at the latest
