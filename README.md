@@ -242,6 +242,8 @@ versions (`syn/model_stamp.py`). The stamp lists each input with its own
 hash. `make sta-top` takes the committed models of a unit without a layout
 on the machine only while their stamp is that of the tree, so a change to
 any of these inputs calls for a new layout of every unit that reads it.
+The models of `ame_level_best`, `ame_level_leaf` and `ame_match_snapshot`
+are committed so far, from layouts of this tree.
 
 The table gives every unit with a finished layout whose RTL, constraints and
 flow settings have not changed since, from `make pnr-report` (slack in ps, WC
@@ -437,8 +439,9 @@ have passed, and any other failure of them fails.
   passes with 39.1 ps of slow-corner setup slack, nearly all of it on
   `rsp_o`, which moved by tens of picoseconds with the clock tree's
   clustering settings.
-- `make sta-top` fails until every unit has a layout or committed models. Its script, run by
-  hand on the 17 units laid out on this tree, gives the rest of this line.
+- `make sta-top` fails until every unit has a layout or committed models.
+  Its script, run by hand on the 17 units laid out on this tree, gives the
+  rest of this line.
   Every reset load with a model meets recovery and
   removal at both corners, with the reset synchronizer clocked at the latest
   unit's insertion delay (629.5 ps at WC, from `ame_level_pool`). One chain
