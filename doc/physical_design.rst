@@ -362,8 +362,12 @@ these inputs, each of which it lists with its own hash:
   as the flow does, which takes in the package, the RAM wrapper and the
   macro models,
 - the unit's parameters (``AME_PARAMS_<unit>``) and the flow's defines,
-- ``syn/config.mk``, ``syn/constraint.sdc`` and every script of ``syn/`` that
-  the flow's variables name for the unit or that those scripts source,
+- ``syn/config.mk``, every script of ``syn/`` that the flow's variables name
+  for the unit or that those scripts source, and ``syn/constraint.sdc`` as
+  it reaches the unit, which is the file without its comments and with each
+  table keyed by unit name (``registered_inputs``, ``path_ports``) cut down
+  to the unit's own entry, so that a port constraint of one unit leaves the
+  other units' stamps alone,
 - the flow's ``Makefile``, scripts and ASAP7 platform by content, and the
   versions of OpenROAD and Yosys.
 
@@ -380,9 +384,9 @@ name the tree it was made from, and the stamp is computed for that tree.
 
 For each unit ``make sta-top`` takes, in this order, a layout in
 ``PNR_WORK`` with models written from it whose recorded stamp is that of the
-tree, the committed models whose stamp is that of the tree, and a layout
-with models but without a recorded stamp, which may be of any tree and is
-marked as not stamped. A layout whose recorded stamp differs is never taken.
+tree, and the committed models whose stamp is that of the tree. A layout
+whose recorded stamp differs, or that has none, is never taken, because it
+may be of another tree.
 A unit with none of these fails the run, which names the first input whose
 hash differs from the committed stamp, or from the layout's when none is
 committed. For example, a comment added to ``rtl/ame_level_best.sv`` gives::

@@ -56,6 +56,48 @@ def flow_scripts(root, settings):
     return sorted(found)
 
 
+def tcl_words(body):
+    """The top-level words of a Tcl list, with braced words kept whole."""
+    words, depth, start = [], 0, None
+    for index, char in enumerate(body):
+        if char == "{":
+            depth += 1
+        elif char == "}":
+            depth -= 1
+        if start is None and not char.isspace():
+            start = index
+        elif start is not None and depth == 0 and char.isspace():
+            words.append(body[start:index])
+            start = None
+    if start is not None:
+        words.append(body[start:])
+    return words
+
+
+def unit_constraints(text, unit):
+    """The SDC as it reaches one unit: without comments, and with each table keyed by unit name
+    cut down to that unit's entry, so that a change for another unit leaves this stamp alone."""
+    text = "\n".join(line for line in text.splitlines() if not line.lstrip().startswith("#"))
+    pieces, position = [], 0
+    for match in re.finditer(r"set (\w+) \{", text):
+        if match.start() < position:
+            continue
+        depth, end = 0, match.end() - 1
+        for end in range(match.end() - 1, len(text)):
+            depth += {"{": 1, "}": -1}.get(text[end], 0)
+            if depth == 0:
+                break
+        words = tcl_words(text[match.end():end])
+        keys = words[::2]
+        if len(words) % 2 == 0 and keys and all(re.fullmatch(r"ame_\w+", key) for key in keys):
+            entries = dict(zip(keys, words[1::2]))
+            kept = f"{unit} {entries[unit]}" if unit in entries else ""
+            pieces += [text[position:match.end()], kept]
+            position = end
+    pieces.append(text[position:])
+    return "".join(pieces)
+
+
 def rtl_sources(root, unit, settings):
     """Every source and header that elaborating the unit alone reads, as the flow elaborates it."""
     command = ["slang", "-q", *settings["VERILOG_DEFINES"].split(),
@@ -100,7 +142,10 @@ def stamp(root, unit, flow=FLOW_HOME, tools=None):
             name = path.relative_to(root)
         except ValueError:
             raise ValueError(f"{unit} reads {path}, outside {root}") from None
-        entries.append((sha256(path.read_bytes()), str(name), ""))
+        if name == Path("syn/constraint.sdc"):
+            entries.append((sha256(unit_constraints(path.read_text(), unit).encode()), str(name), "unit part"))
+        else:
+            entries.append((sha256(path.read_bytes()), str(name), ""))
     entries += tools if tools is not None else tool_entries(flow)
     body = "".join(f"{digest} {name}\n" for digest, name, _ in entries)
     lines = [f"{sha256(body.encode())} {unit}"]

@@ -140,8 +140,8 @@ def main():
     # Layouts and models
     # A layout of this machine is taken with the models written from it when
     # the stamp recorded at its start is that of this tree, and otherwise the
-    # committed models when theirs is. A layout from before stamps were
-    # recorded comes last, because it may be of any tree.
+    # committed models when theirs is. A layout without a recorded stamp may
+    # be of any tree, so it is never taken.
     faults = {}
     models = []
     trees = []
@@ -169,13 +169,13 @@ def main():
             found = packed
             state = f"committed in {args.committed}"
             committed.append(unit)
-        elif found and not change:
-            state = f"{layout}, not stamped"
         else:
             if layout is None:
                 state = "no layout"
             elif not found:
                 state = f"{layout} has no timing model as new as it"
+            elif not recorded.exists():
+                state = f"{layout} has no recorded stamp"
             else:
                 state = f"{layout} is of a tree that differs in {change}"
             if not stamped.exists():
