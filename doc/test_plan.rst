@@ -17,9 +17,9 @@ fixed seed (``AME_SEED``) that also draws the random power-up values
 (``+verilator+seed``). The top-level random tests (``RandomTest``,
 ``LongRandomTest``, ``CallRandomTest``, ``DeepUncrossRandomTest``,
 ``FeatureRandomTest``, ``SnapshotRandomTest``, ``OneInstrumentRandomTest``,
-``StateRandomTest``, ``SessionMixRandomTest``, ``ShortLevelSweepTest`` and
-``ShortLevelCallTest``) run on power-up seeds 2 and 3 as well, in every build
-that has them.
+``StateRandomTest``, ``SessionMixRandomTest``, ``ShortLevelSweepTest``,
+``ShortLevelCallTest`` and ``ShortBookPaceRandomTest``) run on power-up seeds
+2 and 3 as well, in every build that has them.
 
 Every assertion and cover point of ``rtl/ame_assert.svh`` stays off until its
 clock has seen the unit's reset asserted, and so do the level-list checks in
@@ -1342,6 +1342,13 @@ it.
        the other right after a level move. Also the book of
        ``StpRestingMoveTest`` with a bid of the group and an iceberg of the
        group at the heads of two levels, sold by a market order of 40
+   * - ``ShortBookPaceRandomTest``
+     - 48 random books of two to six levels of one to three orders that mix
+       plain orders and icebergs of up to three slices, half of them with
+       orders of the aggressors' STP group, swept by market day, market IOC
+       and limit IOC orders from sessions with no group and with each of the
+       three actions. The books are drawn from the run seed, and each book
+       with a late fill is logged with its orders and its aggressor
 
 Every test of ``dv/top/tb_top_pace.py`` rests each book on an instrument of
 its own and checks the sweep's trade records and self-trade cancels, then

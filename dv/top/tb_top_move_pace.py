@@ -2,6 +2,7 @@
 
 import pyuvm
 
+from common.ame_tb import rng as seeded
 from model.codes import Oc, OrdType, Rsn, Rtype, Side, Stp, Tif
 from model.layouts import SessionCfg
 from tb_top import BUILD
@@ -290,3 +291,74 @@ class RestingCancelMoveTest(MovePaceTest):
               CANCEL_RESTING_PORT, 0, 40, MARKET, 5, cancels=2),
     )
 
+
+# Random short books
+
+
+def draw_sweep(rng, number):
+    """A book of two to six short levels mixing plain orders and icebergs, from sessions outside any group and,
+    in half the books, from the group's session, swept by a market, market IOC or limit IOC order from a session
+    with no group or with one of the three actions."""
+    side = rng.choice((BUY, SELL))
+    step = -1 if side == BUY else 1
+    with_group = rng.random() < 0.5
+    price = MIRROR + rng.randint(-10, 10)
+    book = []
+    for _ in range(rng.randint(2, 6)):
+        for _ in range(rng.choice((1, 1, 2, 2, 3))):
+            session = GROUP_PORT if with_group and rng.random() < 0.3 else rng.choice(OTHER_PORTS)
+            if rng.random() < 0.4:
+                display = rng.randint(1, 3)
+                book.append((price, rng.randint(display + 1, 3 * display), display, session))
+            else:
+                book.append((price, rng.randint(1, 3), 0, session))
+        price += step * rng.choice((1, 1, 1, 2, 5))
+
+    aggressor = rng.choice((PLAIN_PORT, PLAIN_PORT, CANCEL_RESTING_PORT, CANCEL_AGGRESSOR_PORT, CANCEL_BOTH_PORT))
+    total = sum(quantity for _, quantity, _, _ in book)
+    quantity = total + rng.randint(0, 3) if rng.random() < 0.6 else rng.randint(1, total)
+    kind = rng.choice(("market", "market_ioc", "ioc"))
+    fields = {"market": MARKET, "market_ioc": MARKET_IOC, "ioc": IOC}[kind]
+    limit = 0
+    if kind == "ioc":
+        prices = sorted({price for price, *_ in book}, reverse=side == BUY)
+        limit = rng.choice(prices + [prices[-1] + step * 3])
+    return shape(f"short_book_{number}", side, book, aggressor, limit, quantity, fields, None)
+
+
+@pyuvm.test()
+class ShortBookPaceRandomTest(MovePaceTest):
+    """48 random books of two to six short levels mixing plain orders and icebergs, half of them with orders of
+    the aggressors' STP group, swept by market and limit IOC orders from sessions with no group and with each
+    of the three actions. Every further fill of every book is held to the same allowance, and each late one is
+    logged with its book."""
+
+    BOOKS = 48
+
+    def draw_sweeps(self):
+        rng = seeded(type(self).__name__)
+        return [draw_sweep(rng, number) for number in range(self.BOOKS)]
+
+    async def body(self, env):
+        self.journal_excess = []
+        self.book_excess = []
+        await super().body(env)
+
+    def note(self, env, sweep, where, found, excess):
+        if where == "book":
+            self.book_excess += excess
+            return
+        self.journal_excess += excess
+        if max(excess) > FILL_BUDGET:
+            self.late.append(sweep["name"])
+            env.log.info("%s late on the journal, gaps %s, cancels between %s: %s", sweep["name"],
+                         [gap for gap, _ in found], [cancelled for _, cancelled in found], describe(sweep))
+
+    def summary(self, env):
+        env.log.info("books with a late fill: %s", self.late)
+        self.figure("short_books", len(self.sweeps))
+        self.figure("short_books_further_fills", len(self.journal_excess))
+        self.figure("short_books_with_late_fills", len(self.late))
+        self.figure("short_books_late_fills", sum(excess > FILL_BUDGET for excess in self.journal_excess))
+        self.figure("short_books_book_cycles_per_fill_worst", max(self.book_excess, default=0))
+        self.figure("short_books_journal_cycles_per_fill_worst", max(self.journal_excess, default=0), FILL_BUDGET)

@@ -70,7 +70,7 @@ SUITES = {
                                  "GapLastFillTest", "PlainLevelMoveTest"],
     ("tb_top_pace", "reduced"): ["GapLastFillTest", "PlainLevelMoveTest"],
     ("tb_top_move_pace", "default"): ["IcebergAfterShortLevelTest", "FillBeforeRestingCancelTest",
-                                      "RestingCancelMoveTest"],
+                                      "RestingCancelMoveTest", "ShortBookPaceRandomTest"],
 }
 
 # Tests that miss a cycle figure today. Each is a known issue of the README,
@@ -113,6 +113,9 @@ KNOWN_FAILING = {
     ("default", "RestingCancelMoveTest"): "resting self-trade cancels met at the head of a new level or right after "
                                           "another such cancel take 5 to 6 cycles, so further fills come up to 10 "
                                           "cycles beyond the allowance of the cancels between them",
+    ("default", "ShortBookPaceRandomTest"): "random books of short levels mixing plain orders and icebergs give "
+                                            "further fills up to 8 cycles apart on the journal port, in 5 of 48 books "
+                                            "on the suite's seed",
     ("default", "StpRestingMoveTest"): "fills around resting self-trade cancels after a level move come up to 6 "
                                        "cycles apart on the journal port beyond the allowance of the cancels between "
                                        "them on the bid side and between icebergs",
@@ -124,7 +127,7 @@ KNOWN_FAILING = {
 # the top-level runs before the assertions waited for the first reset.
 RANDOM_TESTS = ["RandomTest", "LongRandomTest", "CallRandomTest", "DeepUncrossRandomTest", "FeatureRandomTest",
                 "SnapshotRandomTest", "OneInstrumentRandomTest", "StateRandomTest", "SessionMixRandomTest",
-                "ShortLevelSweepTest", "ShortLevelCallTest"]
+                "ShortLevelSweepTest", "ShortLevelCallTest", "ShortBookPaceRandomTest"]
 POWER_UP_SEEDS = [2, 3]
 
 

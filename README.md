@@ -364,6 +364,9 @@ have passed, and any other failure of them fails.
   comes 18 cycles after the fill before them where 12 are allowed, and the
   book of `StpRestingMoveTest` gives 10 across one cancel
   (`RestingCancelMoveTest`, both sides).
+  Random books of two to six short levels, with and without orders of the
+  aggressor's group, give such gaps of up to 8 cycles in 5 of 48 books on the
+  suite's seed, 7 of 283 further fills late (`ShortBookPaceRandomTest`).
 - Uncross fills that end an iceberg on both sides, with an unread iceberg
   behind each head, come up to 9 cycles apart, and the second 7 cycles after
   the first (`UncrossIcebergEndsTest`). Each such fill needs four frees (main
