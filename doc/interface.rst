@@ -2311,9 +2311,19 @@ free for the chase units.
 
 The pair write (``STORE_WRITE_PAIR``) writes the extension's body and the
 old tail's next link, two handles in two RAMs, in one request. An STP cancel
-takes 5 cycles: sizing, two cycles without a request, the free of the main
-record, and the cancel record with the free of the extension. An iceberg
-kept from its refresh needs no read when the chase meets it again.
+of a resting order takes 3 cycles, as below. The first takes the order and
+the second settles the level record and frees the main record. The cancel
+record then goes out in the third, with the free of an iceberg's extension.
+When the store or the map is busy in the second cycle, the main record is
+freed with the cancel record in the cycle after, as a plain fill's is, and
+an iceberg's extension is then freed in a cycle of its own before the next
+order is taken. A cancel that ends the sweep (cancel both, or the last level
+emptied) frees both records before its record instead, because the order
+engine takes the store once the sweep is done. For example, a bid of 2 at
+210 followed by two bids of the aggressor's group at 209 gives the first
+cancel 4 cycles after the fill at 210 and the second 3 cycles after the
+first. An iceberg kept from its
+refresh needs no read when the chase meets it again.
 
 The table counts the requests of each sweep shape on the port and on each
 RAM, with the reads of the chase units, which read all three RAMs. A free
@@ -2363,7 +2373,7 @@ shape holds 4 cycles between fills.
    * - STP cancel of a refreshed slice, kept or read
      - 0 or 2
      - 2 (frees)
-     - 2 or 4 in 5 cycles
+     - 2 or 4 in 3 cycles
      - 2 or 4
      - 0 or 2
      - 0 or 2
@@ -2493,12 +2503,25 @@ past 4 cycles after the fill before it, so the fill also knows whether that
 head is of the aggressor's group. With the
 level after the next read ahead, that order has been read in every shape we
 measure, including a level of one order followed by a group's order behind
-it or at the next head. A fill after which the sweep goes on,
-or ends at an order that was still not read, is left open, and the report
-stage holds its record until the next outcome shows whether a cancel folds
-into it. The last fill's record therefore keeps the 4-cycle pace of further
-fills on the journal port whether the remainder rests or is cancelled, and
-also before a self-trade stop.
+it or at the next head.
+
+Only the aggressor's own stop needs that order. A fill that stays in its
+level, or empties it while the level stream has already given the next
+crossing level, can only be followed by another fill or by a resting order's
+STP cancel, unless the aggressor cancels itself on a self-trade (cancel
+aggressor and action 3) and the order it meets next has not been read. Such
+a fill is sent at once, so an aggressor without an STP group, or one that
+cancels resting orders or both, never leaves a fill open while the sweep
+goes on. Any other fill is left open, and the report stage holds its record
+until the next outcome shows whether a cancel folds into it. These are a
+fill that empties its level before the level stream has answered, and a fill
+of an aggressor that cancels itself whose next order is still being read.
+The last fill's record therefore keeps the 4-cycle pace of further fills on
+the journal port whether the remainder rests or is cancelled, and also
+before a self-trade stop. For example, a market IOC buy of a session that
+cancels resting orders, over asks of 1 at 190 and 2 at 191 and a group's
+iceberg heading 192, sends the fill at 191 at once, although the iceberg
+has not been read by then.
 
 Uncross execution
 ~~~~~~~~~~~~~~~~~

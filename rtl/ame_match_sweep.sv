@@ -125,6 +125,9 @@ module ame_match_sweep
   logic              head_iceberg;
   logic              stp_met;
   logic              next_wait;
+  logic              stop_armed;
+  logic              met_known;
+  logic              goes_on;
 
   // FOK pass
   logic              fok_start;
@@ -174,6 +177,10 @@ module ame_match_sweep
   logic              free_start;
   logic              free_push;
   store_req_t        free_req;
+  logic              free_busy;
+  logic              free_go;
+  logic              head_take;
+  logic              cancel_late;
   logic              fill_push;
 
   logic              store_free;
@@ -254,6 +261,15 @@ module ame_match_sweep
       !(iceberg_q && refresh_q && !to_tail_q) && head_valid && stp_hit);
 
   assign head_iceberg = FeatIceberg && head_main.body.kind == KIND_ICEBERG_MAIN;
+
+  // Only a fill or a resting order's STP cancel can follow a fill that stays in its level or
+  // empties it into a level known to cross, unless the aggressor cancels itself on a self-trade
+  // and the order it meets next has not been read. Such a fill needs no later outcome to end its
+  // trade record.
+  assign stop_armed = FeatStp && req_q.stp_group != '0 && stp_stop;
+  assign met_known = level_gone_q ? next_known :
+      (iceberg_q && refresh_q && !to_tail_q) || head_valid;
+  assign goes_on = (!level_gone_q || next_ready) && (!stop_armed || met_known);
 
   // A plain order at the working tail is the last of its level, whether it is filled or cancelled
   assign level_done = ahead_pop && !head_iceberg && head_main.handle == level_rec_q.tail;
@@ -373,9 +389,11 @@ module ame_match_sweep
       .back_size_i        (state_q == SW_ICE_SIZE),
       .back_level_i       (state_q == SW_ICE_LEVEL),
       .back_free_i        (state_q == SW_ICE_FREE),
-      .cancel_i           (state_q == SW_STP_EMIT),
+      .cancel_i           (state_q inside {SW_STP_EMIT, SW_ICE_FREE}),
       .emit_i             (emit_o),
       .free_start_i       (free_start),
+      .free_go_i          (free_go),
+      .free_busy_o        (free_busy),
       .move_i             (move_fire && !next_end),
       .head_main_i        (head_main),
       .head_ext_i         (head_ext),
@@ -465,9 +483,9 @@ module ame_match_sweep
 
       // Next order, sized in the datapath
       SW_ORDER: begin
-        if (head_valid && stp_hit && stp_stop) begin
+        if (head_take && stp_hit && stp_stop) begin
           state_d = SW_STP_STOP;
-        end else if (head_valid) begin
+        end else if (head_take) begin
           ahead_pop = 1'b1;
           if (stp_hit) begin
             state_d = SW_ICE_SIZE;
@@ -501,28 +519,49 @@ module ame_match_sweep
         end
       end
 
-      SW_MOVE: move_fire = move;
+      SW_MOVE: move_fire = move && !free_busy;
 
       // Iceberg alone in its level, refreshed in place from the datapath's registers
       SW_ICE_AGAIN: ice_sizing = 1'b1;
 
       // Iceberg and STP write-back
-      SW_ICE_SIZE, SW_ICE_LEVEL, SW_ICE_FREE: begin
+      SW_ICE_SIZE, SW_ICE_LEVEL: begin
         fill_store_push = back_push;
         fill_req        = back_req;
         free_start      = back_free;
         if (back_advance && state_q == SW_ICE_SIZE) begin
-          state_d = SW_ICE_LEVEL;
-        end else if (back_advance && state_q == SW_ICE_LEVEL) begin
-          state_d = stp_cancel_q ? SW_ICE_FREE : SW_EMIT;
+          state_d = !stp_cancel_q ? SW_ICE_LEVEL : back_free ? SW_STP_EMIT : SW_ICE_FREE;
         end else if (back_advance) begin
-          state_d = stp_cancel_q ? SW_STP_EMIT : SW_EMIT;
+          state_d = SW_EMIT;
+        end
+      end
+
+      // STP cancel whose main record found the store or the map busy. Its record goes out with
+      // that free, as a plain fill's does, and an iceberg's extension is freed before the next
+      // order is taken. A cancel that ends the sweep frees both records first instead, because the
+      // order engine takes the store once we are done.
+      SW_ICE_FREE: begin
+        if (cancel_late && cancel_go && store_free && map_ready_i) begin
+          emit_o     = 1'b1;
+          free_start = 1'b1;
+          lx_push_o  = record_lx_push;
+          if (level_gone_q) begin
+            state_d   = SW_MOVE;
+            move_fire = move;
+          end else begin
+            state_d = SW_ORDER;
+          end
+        end else if (!cancel_late) begin
+          free_start = back_free;
+          if (back_advance) begin
+            state_d = SW_STP_EMIT;
+          end
         end
       end
 
       // Resting order cancelled whole, then go on or stop
       SW_STP_EMIT: begin
-        if (out_free_i && store_free && lx_ready_i) begin
+        if (cancel_go) begin
           emit_o          = 1'b1;
           fill_store_push = record_store_push;
           fill_req        = record_store_req;
@@ -560,8 +599,8 @@ module ame_match_sweep
     // A fill tells the report stage how its trade record ends, from the same registers that end
     // the sweep: a fill that uses the aggressor up or leaves a remainder to rest sends its record
     // at once, the last fill of a remainder that is cancelled carries the cancel's reason, and a
-    // fill with more of the sweep to come leaves it open. A fill followed by a self-trade stop of
-    // the aggressor carries STP, and one followed by a resting order's STP cancel is sent.
+    // fill followed by a self-trade stop of the aggressor carries STP. A fill that can only be
+    // followed by another fill or a resting order's STP cancel is sent, and any other is left open.
     if (state_q == SW_EMIT) begin
       emit_oc_o.fill_end = FILL_END_OPEN;
       emit_oc_o.reason   = RSN_NONE;
@@ -573,7 +612,7 @@ module ame_match_sweep
       end else if (stp_met && stp_stop) begin
         emit_oc_o.reason   = RSN_STP;
         emit_oc_o.fill_end = FILL_END_FOLD;
-      end else if (stp_met) begin
+      end else if (stp_met || goes_on) begin
         emit_oc_o.fill_end = FILL_END_SEND;
       end
     end
@@ -599,6 +638,13 @@ module ame_match_sweep
     end
   end
 
+  // Extension of an STP cancel sent with its main record's free. It goes in a cycle of its own
+  // before the next order is taken or the sweep ends, because the lookahead's urgent read, which
+  // it must let go first, depends on that take.
+  assign free_go = free_busy && store_free && state_q inside {SW_ORDER, SW_MOVE};
+  assign head_take = head_valid && !free_busy;
+  assign cancel_late = !(cancel_both || level_end);
+
   // Forwarded link and kept icebergs belong to one level
   assign keep_clear = move_fire || done_o || (state_q == SW_IDLE && start_i);
 
@@ -623,7 +669,7 @@ module ame_match_sweep
   // quantity, the level emptied by that record and the lookahead's news that no level follows.
   // Only the go of the last record is of this cycle.
   assign emit_go = out_free_i && map_ready_i && store_free && lx_ready_i;
-  assign cancel_go = out_free_i && store_free && lx_ready_i;
+  assign cancel_go = out_free_i && (store_free || !iceberg_q) && lx_ready_i;
   assign level_end = level_gone_q && next_end;
 
   // We clear the lookahead once the order that fills the aggressor is taken, or once an iceberg's
@@ -631,7 +677,7 @@ module ame_match_sweep
   // urgent read when the last fill goes out, so done_filled_o waits on the channels alone and
   // never on the store's answer. The other ends still wait on that answer through the urgent
   // read, and only the order unit's registers take them.
-  assign last_take = state_q == SW_ORDER && head_valid && !stp_hit && !head_iceberg &&
+  assign last_take = state_q == SW_ORDER && head_take && !stp_hit && !head_iceberg &&
       head_main.body.display_qty >= remaining_q;
   assign finishing = remaining_q == '0 &&
       (state_q == SW_EMIT || (state_q == SW_ICE_LEVEL && !stp_cancel_q));
@@ -643,7 +689,7 @@ module ame_match_sweep
     unique case (state_q)
       SW_EMIT: done_other = remaining_q != '0 && emit_go && level_end;
       SW_STP_EMIT: done_other = cancel_go && (cancel_both || level_end);
-      SW_MOVE: done_other = next_end;
+      SW_MOVE: done_other = next_end && !free_busy;
       SW_STP_STOP: done_other = lx_ready_i;
       SW_FOK: done_other = fok_done && !fok_enough;
       default: done_other = 1'b0;

@@ -30,6 +30,7 @@ module ame_match_sweep_fill
     input logic cancel_i,
     input logic emit_i,
     input logic free_start_i,
+    input logic free_go_i,
     input logic move_i,
 
     // Head of the level and the next level, from the lookahead
@@ -78,6 +79,7 @@ module ame_match_sweep_fill
     // Free of the passive order
     output logic       free_push_o,
     output store_req_t free_req_o,
+    output logic       free_busy_o,
     output logic       map_push_o,
     output map_req_t   map_req_o,
 
@@ -327,14 +329,14 @@ module ame_match_sweep_fill
       .clk_i,
       .rst_ni,
       .start_i     (free_start_i),
-      .go_i        (free_start_i || emit_i),
+      .go_i        (free_start_i || emit_i || free_go_i),
       .keep_i      (1'b0),
       .map_i       (1'b1),
       .handle_i    (order_q),
       .session_i   (order_rsp_q.body.session),
       .iceberg_i   (iceberg_q),
       .extension_i (body_extension(order_rsp_q.body)),
-      .busy_o      (),
+      .busy_o      (free_busy_o),
       .last_o      (),
       .store_push_o(free_push_o),
       .store_req_o (free_req_o),

@@ -1,11 +1,13 @@
-// Write-back of an iceberg fill and of an order that STP takes off whole, in the three cycles
-// between sizing and the record.
+// Write-back of an iceberg fill and of an order that STP takes off whole, in the cycles between
+// sizing and the record.
 //
 // In the first cycle we settle the quantities. In the second the extension gets its new hidden
 // quantity, or the main record of an iceberg filled whole is freed. A refresh to the tail links
 // the old tail to the main record in the same request, moves the working tail to the main record,
-// forwards the link and keeps the iceberg for the lookahead. An STP cancel frees the main record
-// in the third.
+// forwards the link and keeps the iceberg for the lookahead. An STP cancel settles its level
+// record and frees the main record in its first cycle. When the store or the map is busy then,
+// the main record goes later, with the cancel record or, for a cancel that ends the sweep, in a
+// cycle of its own before it.
 // The sweep owns the registers and its state, and takes our values while it is in these states.
 // A free is started on the sweep's free unit, which sends the requests.
 
@@ -93,11 +95,14 @@ module ame_match_sweep_writeback
       advance_o               = 1'b1;
       passive_left_o          = order_rsp_i.body.display_qty + slice_hidden_i;
       level_rec_o.display_qty = level_rec_i.display_qty - order_rsp_i.body.display_qty;
+      level_rec_o.total_qty   = level_rec_i.total_qty - order_rsp_i.body.display_qty -
+          slice_hidden_i;
       level_gone_o            = alone_i;
       passive_done_o          = 1'b1;
       refresh_o               = 1'b0;
       to_tail_o               = 1'b0;
       level_rec_o.head        = order_rsp_i.next;
+      free_o                  = store_free_i && map_ready_i;
     end else if (size_i) begin
       advance_o = 1'b1;
       remaining_o = remaining_i - fill_i;
@@ -117,10 +122,7 @@ module ame_match_sweep_writeback
     // The extension's new hidden quantity, or the main record of a passive order taken off. The
     // new tail, the forwarded link and the kept iceberg all show from the next cycle, so the
     // lookahead never sees the tail move without the link that follows it.
-    if (level_i && stp_cancel_i) begin
-      advance_o             = 1'b1;
-      level_rec_o.total_qty = level_rec_i.total_qty - passive_left_i;
-    end else if (level_i && passive_done_i) begin
+    if (level_i && passive_done_i) begin
       if (store_free_i && map_ready_i) begin
         advance_o      = 1'b1;
         passive_left_o = '0;
@@ -145,7 +147,8 @@ module ame_match_sweep_writeback
       end
     end
 
-    // Main record of an STP cancel first, the extension goes with the cancel record
+    // Main record of an STP cancel that ends the sweep and found the store or the map busy, the
+    // extension goes with the cancel record
     if (free_i && store_free_i && map_ready_i) begin
       advance_o = 1'b1;
       free_o    = 1'b1;

@@ -270,3 +270,59 @@ async def iceberg_moves(dut):
                    s.new(3, instrument, SELL, 202, 6, orig=2)]
         await sweep(env, resting, s.new(0, instrument, BUY, 202, quantity), fills)
     env.figures.check("iceberg_moves")
+
+
+@cocotb.test()
+async def stp_resting_pace(dut):
+    """Sweeps by port 4, which cancels resting orders of its group on a self-trade, over books that put orders of
+    port 5, in the same group, at the head of a new level or right behind another such order, plain and iceberg.
+    Every resting cancel must follow the fill or cancel before it within 4 cycles, and every further fill the fill
+    before it within 4 and 4 more for each cancel between them. No fill may be left open, because only a fill or a
+    resting cancel can follow any fill but the last."""
+    from book_env import FILL_END_OPEN
+    from book_model import ORD_MARKET, TIF_IOC
+    env = await setup(dut, "stp_resting_pace", tuple(range(24, 29)))
+    s = env.stream
+    await env.run([s.event(CMD_SET_LIMITS, instrument=i, arg=3 << 32) for i in range(24, 29)])
+    await env.run([s.event(EV_PORT_UP, port=port, cfg=5 | STP_CANCEL_RESTING << 8) for port in (4, 5)])
+    market_ioc = dict(ord_type=ORD_MARKET, tif=TIF_IOC)
+
+    # (instrument, side of the book, book as (port, price, quantity, display), aggressor price, fields, fills)
+    shapes = (
+        (24, SELL, [(0, 190, 1, 0), (1, 191, 2, 0), (5, 192, 6, 4), (2, 192, 1, 0)], 0, market_ioc, 3),
+        (25, BUY, [(0, 210, 2, 0), (5, 209, 2, 0), (5, 209, 2, 0), (1, 209, 3, 1)], 209, dict(tif=TIF_IOC), 4),
+        (26, BUY, [(0, 210, 2, 0), (5, 209, 2, 0), (1, 209, 2, 0), (2, 209, 2, 0), (5, 208, 6, 2), (3, 208, 2, 0),
+                   (0, 207, 2, 0)], 0, dict(ord_type=ORD_MARKET), 5),
+        (27, BUY, [(0, 210, 2, 0), (5, 209, 4, 2), (5, 209, 6, 2), (1, 209, 2, 0), (2, 208, 2, 0)], 0,
+         market_ioc, 3),
+        (28, SELL, [(0, 190, 1, 0), (5, 191, 1, 0), (5, 192, 4, 1), (1, 192, 1, 0), (5, 193, 2, 0),
+                    (2, 193, 3, 1)], 0, market_ioc, 5),
+    )
+    for instrument, side, book, price, fields, fills in shapes:
+        await env.run([s.new(port, instrument, side, at, quantity, orig=display)
+                       for port, at, quantity, display in book])
+        opened = env.fill_ends[FILL_END_OPEN]
+        _, outs = await env.run([s.new(4, instrument, BUY if side == SELL else SELL, price, 60, **fields)])
+        env.assert_clean()
+        taken = [(cycle, kind) for cycle, kind, _ in outs if kind in (OC_FILL, OC_CANCELLED)]
+        first = next(index for index, (_, kind) in enumerate(taken) if kind == OC_FILL)
+        last = max(index for index, (_, kind) in enumerate(taken) if kind == OC_FILL)
+        paced = taken[first:last + 1]
+        steps = [b[0] - a[0] for a, b in zip(paced, paced[1:])]
+        count = sum(kind == OC_FILL for _, kind in paced)
+        assert count == fills, f"instrument {instrument}: {count} fills, expected {fills}"
+        dut._log.info("instrument %d: cycles from each fill or resting cancel to the next %s, %d fills left open",
+                      instrument, " ".join(map(str, steps)), env.fill_ends[FILL_END_OPEN] - opened)
+        env.figures.expect(env.fill_ends[FILL_END_OPEN] == opened, f"instrument {instrument}: a fill left open")
+        since, cancels = paced[0][0], 0
+        for (cycle, kind), step in zip(paced[1:], steps):
+            if kind == OC_CANCELLED:
+                cancels += 1
+                env.figures.expect(step <= FILL_TARGET, f"instrument {instrument}: resting cancel {step} cycles "
+                                   "after the outcome before it")
+            else:
+                allowed = FILL_TARGET * (1 + cancels)
+                env.figures.expect(cycle - since <= allowed, f"instrument {instrument}: fill {cycle - since} cycles "
+                                   f"after the fill before it across {cancels} cancels, {allowed} allowed")
+                since, cancels = cycle, 0
+    env.figures.check("stp_resting_pace")
