@@ -2510,12 +2510,16 @@ level, or empties it while the level stream has already given the next
 crossing level, can only be followed by another fill or by a resting order's
 STP cancel, unless the aggressor cancels itself on a self-trade (cancel
 aggressor and action 3) and the order it meets next has not been read. Such
-a fill is sent at once, so an aggressor without an STP group, or one that
-cancels resting orders or both, never leaves a fill open while the sweep
-goes on. Any other fill is left open, and the report stage holds its record
-until the next outcome shows whether a cancel folds into it. These are a
-fill that empties its level before the level stream has answered, and a fill
-of an aggressor that cancels itself whose next order is still being read.
+a fill is sent at once when it is a further fill, so an aggressor without
+an STP group, or one that cancels resting orders or both, leaves no further
+fill open while the sweep goes on. Any other fill is left open, and the
+report stage holds its record until the next outcome shows whether a cancel
+folds into it. These are the first fill of a message, a fill that empties
+its level before the level stream has answered, and a fill of an aggressor
+that cancels itself whose next order is still being read. Holding the first
+fill costs no pace, because no fill comes before it, and it keeps 4 cycles
+between the first two trade records on the journal port when the second
+fill comes later than that in the engine.
 The last fill's record therefore keeps the 4-cycle pace of further fills on
 the journal port whether the remainder rests or is cancelled, and also
 before a self-trade stop. For example, a market IOC buy of a session that

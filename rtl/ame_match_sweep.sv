@@ -264,8 +264,10 @@ module ame_match_sweep
 
   // Only a fill or a resting order's STP cancel can follow a fill that stays in its level or
   // empties it into a level known to cross, unless the aggressor cancels itself on a self-trade
-  // and the order it meets next has not been read. Such a fill needs no later outcome to end its
-  // trade record.
+  // and the order it meets next has not been read. Such a further fill needs no later outcome to
+  // end its trade record. The first fill is still left open, because no fill before it sets its
+  // pace and the fill after it may come more than 4 cycles later, so holding it keeps the journal
+  // port's pace between the two.
   assign stop_armed = FeatStp && req_q.stp_group != '0 && stp_stop;
   assign met_known = level_gone_q ? next_known :
       (iceberg_q && refresh_q && !to_tail_q) || head_valid;
@@ -599,8 +601,9 @@ module ame_match_sweep
     // A fill tells the report stage how its trade record ends, from the same registers that end
     // the sweep: a fill that uses the aggressor up or leaves a remainder to rest sends its record
     // at once, the last fill of a remainder that is cancelled carries the cancel's reason, and a
-    // fill followed by a self-trade stop of the aggressor carries STP. A fill that can only be
-    // followed by another fill or a resting order's STP cancel is sent, and any other is left open.
+    // fill followed by a self-trade stop of the aggressor carries STP. A further fill that can only
+    // be followed by another fill or a resting order's STP cancel is sent, and any other is left
+    // open.
     if (state_q == SW_EMIT) begin
       emit_oc_o.fill_end = FILL_END_OPEN;
       emit_oc_o.reason   = RSN_NONE;
@@ -612,7 +615,7 @@ module ame_match_sweep
       end else if (stp_met && stp_stop) begin
         emit_oc_o.reason   = RSN_STP;
         emit_oc_o.fill_end = FILL_END_FOLD;
-      end else if (stp_met || goes_on) begin
+      end else if (stp_met || (goes_on && filled_q)) begin
         emit_oc_o.fill_end = FILL_END_SEND;
       end
     end

@@ -76,8 +76,7 @@ SUITES = {
 # that a test raises after all its functional checks have passed is expected;
 # any other failure of these tests fails.
 MIXED_LEVEL = ("a level mixing plain orders, refreshing icebergs and orders of the aggressor's STP group has further "
-               "fills 5 cycles apart where a plain order is followed by an iceberg and where a fill follows an STP "
-               "cancel")
+               "fills 5 cycles apart at the book output where a plain order is followed by an iceberg")
 RANDOM_SHAPES = ("random book shapes give further fills up to 8 cycles apart on the journal port in continuous "
                  "trading and up to 5 in the uncross, in the shapes of the other known failures, where a sweep leaves "
                  "a level of one plain order for a level headed by an iceberg, and where a fill is followed by a "
@@ -101,9 +100,6 @@ KNOWN_FAILING = {
     ("default", "UncrossPartialEndTest"): "uncross fills that end one-lot icebergs on both sides ahead of a plain "
                                           "order filled in part come up to 9 cycles apart on the journal port, with "
                                           "the plain order on either side",
-    ("default", "StpRestingMoveTest"): "fills around resting self-trade cancels after a level move come up to 6 "
-                                       "cycles apart on the journal port beyond the allowance of the cancels between "
-                                       "them on the bid side and between icebergs",
 }
 
 

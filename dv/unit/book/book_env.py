@@ -181,6 +181,7 @@ class BookEnv:
         self.outcomes = []
         self.fill_ends = {FILL_END_OPEN: 0, FILL_END_SEND: 0, FILL_END_FOLD: 0}
         self.last_fills = []
+        self.fill_marks = []
 
     async def start(self):
         dut = self.dut
@@ -240,6 +241,7 @@ class BookEnv:
                 self.errors.append(f"gseq {req.gseq} outcome {index}: fill carries reason {fill['reason']}")
         if fills:
             self.last_fills.append((req.gseq, fills[-1][1]["fill_end"], fills[-1][1]["reason"]))
+            self.fill_marks.append((req.gseq, [fill["fill_end"] for _, fill in fills]))
 
     async def run(self, reqs, in_prob=1.0, out_prob=1.0, idle_limit=400):
         """Drive requests, check every outcome against the model, return per-request cycles."""

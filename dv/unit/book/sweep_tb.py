@@ -277,8 +277,8 @@ async def stp_resting_pace(dut):
     """Sweeps by port 4, which cancels resting orders of its group on a self-trade, over books that put orders of
     port 5, in the same group, at the head of a new level or right behind another such order, plain and iceberg.
     Every resting cancel must follow the fill or cancel before it within 4 cycles, and every further fill the fill
-    before it within 4 and 4 more for each cancel between them. No fill may be left open, because only a fill or a
-    resting cancel can follow any fill but the last."""
+    before it within 4 and 4 more for each cancel between them. No further fill may be left open, because only a fill
+    or a resting cancel can follow any of them but the last."""
     from book_env import FILL_END_OPEN
     from book_model import ORD_MARKET, TIF_IOC
     env = await setup(dut, "stp_resting_pace", tuple(range(24, 29)))
@@ -301,7 +301,6 @@ async def stp_resting_pace(dut):
     for instrument, side, book, price, fields, fills in shapes:
         await env.run([s.new(port, instrument, side, at, quantity, orig=display)
                        for port, at, quantity, display in book])
-        opened = env.fill_ends[FILL_END_OPEN]
         _, outs = await env.run([s.new(4, instrument, BUY if side == SELL else SELL, price, 60, **fields)])
         env.assert_clean()
         taken = [(cycle, kind) for cycle, kind, _ in outs if kind in (OC_FILL, OC_CANCELLED)]
@@ -311,9 +310,10 @@ async def stp_resting_pace(dut):
         steps = [b[0] - a[0] for a, b in zip(paced, paced[1:])]
         count = sum(kind == OC_FILL for _, kind in paced)
         assert count == fills, f"instrument {instrument}: {count} fills, expected {fills}"
-        dut._log.info("instrument %d: cycles from each fill or resting cancel to the next %s, %d fills left open",
-                      instrument, " ".join(map(str, steps)), env.fill_ends[FILL_END_OPEN] - opened)
-        env.figures.expect(env.fill_ends[FILL_END_OPEN] == opened, f"instrument {instrument}: a fill left open")
+        opened = env.fill_marks[-1][1][1:].count(FILL_END_OPEN)
+        dut._log.info("instrument %d: cycles from each fill or resting cancel to the next %s, %d further fills left "
+                      "open", instrument, " ".join(map(str, steps)), opened)
+        env.figures.expect(opened == 0, f"instrument {instrument}: a further fill left open")
         since, cancels = paced[0][0], 0
         for (cycle, kind), step in zip(paced[1:], steps):
             if kind == OC_CANCELLED:

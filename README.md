@@ -155,9 +155,10 @@ engine's output and on the journal port, and the worse of the two is given.
 | The same, the last fill of a sweep that leaves a remainder: market IOC, limit day that rests, limit IOC and limit day stopped at their limit, over 32 levels, seven spread levels and two levels | at most 4 | 4 in each | yes | `make test` (`RemainderSweepRateTest`, `SweepLastFillTest`) |
 | The same, the last fill before a self-trade stop, the stopping order behind it in its level and at the next level's head: cancel aggressor, cancel both | at most 4 | 4 in each | yes | `make test` (`SweepStpStopTest`) |
 | The same at the book output, every last fill before a self-trade stop marked, also a level of three bids with a bid of the aggressor's group behind them, reached by a level move | at most 4 | 4 | yes | `make test` (`dv/unit/book` `stp_stop_marks`) |
+| The same at the book output, cancel-resting self-trade cancels of plain orders and icebergs at the head of a new level and right after another such cancel, in five books (4 cycles more for each cancel between two fills, and at most 4 from the outcome before each cancel), and no fill left open | at most 4 | 4 for each cancel, fills within their allowance, none open | yes | `make test` (`dv/unit/book` `stp_resting_pace`) |
 | The same on the journal port, self-trade stops at an iceberg of the aggressor's group, at the head of a level after levels of two and three orders, and on the ask side | at most 4 | 4 in each | yes | `make test` (`StpIcebergStopTest`, `StpDeepLevelStopTest`, `StpAskStopTest`) |
-| The same, cancel-resting self-trade stops right after a level move and more fills after them, on bids, on asks and between icebergs (4 cycles more for each cancel between two fills) | at most 4 | 6, 4 and 6 | no | `make test` (`StpRestingMoveTest`, known failing) |
-| The same, a long level mixing plain orders, icebergs and self-trade cancels | at most 4 | 5 (10 of 64 fills late at the book output, 1 on the journal port) | no | `make test` (`MixedLevelRateTest`, known failing) |
+| The same, cancel-resting self-trade stops right after a level move and more fills after them, on bids, on asks and between icebergs (4 cycles more for each cancel between two fills) | at most 4 | 4, 4 and 4 | yes | `make test` (`StpRestingMoveTest`) |
+| The same, a long level mixing plain orders, icebergs and self-trade cancels | at most 4 | 5 (2 of 63 further fills late at the book output, none on the journal port) | no | `make test` (`MixedLevelRateTest`, known failing) |
 | The same, a sweep that moves on after two fills of a short level of plain orders, bids and asks | at most 4 | 4 | yes | `make test` (`SweepLevelMoveTest`, `dv/unit/book` `level_moves`) |
 | The same, a sweep that leaves a level of one plain order for a level headed by an iceberg: market buy, limit buy, and with two plain orders before the iceberg | at most 4 | 4, 4 and 4 | yes | `make test` (`SweepIcebergMoveTest`, `dv/unit/book` `iceberg_moves`) |
 | The same on the journal port, moves onto an iceberg head after one, two and three plain orders on both sides, also onto an iceberg refreshed earlier, and chains of one-order levels alternating plain orders and icebergs | at most 4 | 4 in each | yes | `make test` (`IcebergMoveTest`, `RefreshedIcebergMoveTest`, `ShortLevelChainTest`) |
@@ -292,13 +293,14 @@ against their port budgets, with no wires and no clock tree:
 
 | Unit | Cells | Worst setup slack |
 |---|---:|---:|
-| ame_match_sweep | 23,626 | -2.0 ps |
+| ame_match_sweep | 24,485 | +82.4 ps |
 | ame_match_uncross_heads | 36,601 | +191.7 ps |
 | ame_match_share | 15,386 | +35.8 ps |
 
-The sweep misses on the path from `store_ready_i` to `walk_ready_o`, which
-its read-ahead of short levels' heads lengthened, so it has not been laid
-out on this tree. `make synth` was not run on this tree, so the cells, area
+The sweep's worst path runs from `store_ready_i` to `walk_ready_o`, which
+its read-ahead of short levels' heads lengthened. It missed by 2.0 ps on the
+same path before the last change to its self-trade cancels, and it has not
+been laid out on this tree. `make synth` was not run on this tree, so the cells, area
 and setup slack of the whole top are not given here.
 
 ## Known issues
@@ -317,12 +319,12 @@ have passed, and any other failure of them fails.
   whole keys, 964,608 bits) or level pool, or reports queued in fewer bits,
   and none of these has been designed.
 - Further fills of a long level that mixes plain orders, icebergs and
-  self-trade cancels come up to 5 cycles apart (10 of 64 fills late,
-  `MixedLevelRateTest`), after two designs. A self-trade cancel of an iceberg
-  takes 5 cycles, and a chase unit holds two orders ahead, so an iceberg
-  behind two plain orders is read a cycle late. A 4-cycle cancel and a
-  deeper chase were tried and not landed, because the second broke a level
-  list in a random uncross test and the sweep's timing.
+  self-trade cancels come up to 5 cycles apart at the book output (2 of 63
+  further fills late, `MixedLevelRateTest`), and 4 on the journal port. Both
+  late fills are of an iceberg right behind a plain order. A chase unit
+  holds two orders ahead, so such an iceberg is read a cycle late. A deeper
+  chase was tried and not landed, because it broke a level list in a random
+  uncross test and the sweep's timing.
 - Random call books give single uncross gaps of 5 to 7 cycles. A run of 160
   books on the book engine testbench with every output ready (8 to 48 orders
   over 9 ticks, half of them icebergs, about 7,000 fills), made by hand
@@ -333,14 +335,6 @@ have passed, and any other failure of them fails.
   read for the fill after, the next fill comes 5 cycles later
   (`icebergs_done`, known failing). Deferring the extension frees to the end
   of the uncross could avoid this and has not been designed.
-- Fills around a cancel-resting self-trade stop right after a level move
-  come up to 6 cycles apart on the journal port beyond the 4 cycles allowed
-  for each cancel between two fills, on the bid side and between icebergs
-  (`StpRestingMoveTest`). The fill before the cancel is sent at once, because
-  the next head has already been read, and the fill after it is held open by
-  the report stage until the outcome after it, so the cancel's cycles show
-  between those two records. That reading of the trace has not been checked
-  cycle by cycle.
 - Random book shapes give further fills up to 8 cycles apart on the journal
   port, 18 of 315 late in sweeps, and up to 6 with 3 of 152 late in uncrosses
   (`RandomShapeRateTest`, `make test`). Many late fills take the shapes above:
