@@ -760,8 +760,23 @@ listed shape covered.
        waits for the cancel to show whether it folds, and reaches the journal
        port 6 to 10 cycles after the one before.
      - moderate
-     - Open. Listed as a known issue.
-     - ``top::RandomShapeRateTest``, known failing
+     - A further fill that only another fill or a resting cancel can follow
+       is sent at once, whether or not the next order has been read, so the
+       report stage no longer holds it. Such a fill is one that stays in its
+       level or empties it into a level known to cross, for every aggressor
+       but one that cancels itself on a self-trade.
+     - ``unit/book::stp_resting_pace``, ``top::StpRestingMoveTest``
+   * - A resting order's STP cancel met at the head of a new level, or right
+       after another such cancel, comes 5 to 6 cycles after the outcome
+       before it, more than the 4 of a fill.
+     - moderate
+     - The cancel settles its level record and frees the main record in the
+       cycle after the take, and its record follows in the next, 3 cycles in
+       all. When the store or the map is busy there, the record goes with the
+       main record's free and an iceberg's extension is freed before the next
+       order is taken. Each such cancel now comes at most 4 cycles after the
+       outcome before it.
+     - ``unit/book::stp_resting_pace``, ``top::StpRestingMoveTest``
 
 Findings of the unit layouts and of the refusal tests
 -----------------------------------------------------

@@ -484,7 +484,7 @@ Features and rules
        ``top::UncrossIcebergRateTest``, ``top::RemainderSweepRateTest``,
        ``top::RandomShapeRateTest``,
        ``unit/report::last_fill_pace``, ``unit/book::test_last_fill_marks``,
-       ``unit/book::stp_stop_marks``,
+       ``unit/book::stp_stop_marks``, ``unit/book::stp_resting_pace``,
        ``top::FokPassTimeTest``, ``top::SnapshotTimeTest``,
        ``top::ReportLatencyTest``, ``top::BulkCancelPaceTest``,
        ``top::SweepLastFillTest``, ``top::SweepStpStopTest``,

@@ -77,10 +77,8 @@ SUITES = {
 # any other failure of these tests fails.
 MIXED_LEVEL = ("a level mixing plain orders, refreshing icebergs and orders of the aggressor's STP group has further "
                "fills 5 cycles apart at the book output where a plain order is followed by an iceberg")
-RANDOM_SHAPES = ("random book shapes give further fills up to 8 cycles apart on the journal port in continuous "
-                 "trading and up to 5 in the uncross, in the shapes of the other known failures, where a sweep leaves "
-                 "a level of one plain order for a level headed by an iceberg, and where a fill is followed by a "
-                 "self-trade cancel")
+RANDOM_SHAPES = ("random book shapes give further fills up to 6 cycles apart on the journal port in continuous "
+                 "trading and in the uncross, in the shapes of the other known failures")
 KNOWN_FAILING = {
     ("default", "MixedLevelRateTest"): MIXED_LEVEL,
     ("default", "RandomShapeRateTest"): RANDOM_SHAPES,

@@ -158,12 +158,12 @@ engine's output and on the journal port, and the worse of the two is given.
 | The same at the book output, cancel-resting self-trade cancels of plain orders and icebergs at the head of a new level and right after another such cancel, in five books (4 cycles more for each cancel between two fills, and at most 4 from the outcome before each cancel), and no fill left open | at most 4 | 4 for each cancel, fills within their allowance, none open | yes | `make test` (`dv/unit/book` `stp_resting_pace`) |
 | The same on the journal port, self-trade stops at an iceberg of the aggressor's group, at the head of a level after levels of two and three orders, and on the ask side | at most 4 | 4 in each | yes | `make test` (`StpIcebergStopTest`, `StpDeepLevelStopTest`, `StpAskStopTest`) |
 | The same, cancel-resting self-trade stops right after a level move and more fills after them, on bids, on asks and between icebergs (4 cycles more for each cancel between two fills) | at most 4 | 4, 4 and 4 | yes | `make test` (`StpRestingMoveTest`) |
-| The same, a long level mixing plain orders, icebergs and self-trade cancels | at most 4 | 5 (2 of 63 further fills late at the book output, none on the journal port) | no | `make test` (`MixedLevelRateTest`, known failing) |
+| The same, a long level mixing plain orders, icebergs and self-trade cancels | at most 4 | 5 (1 of 63 further fills late at the book output, none on the journal port) | no | `make test` (`MixedLevelRateTest`, known failing) |
 | The same, a sweep that moves on after two fills of a short level of plain orders, bids and asks | at most 4 | 4 | yes | `make test` (`SweepLevelMoveTest`, `dv/unit/book` `level_moves`) |
 | The same, a sweep that leaves a level of one plain order for a level headed by an iceberg: market buy, limit buy, and with two plain orders before the iceberg | at most 4 | 4, 4 and 4 | yes | `make test` (`SweepIcebergMoveTest`, `dv/unit/book` `iceberg_moves`) |
 | The same on the journal port, moves onto an iceberg head after one, two and three plain orders on both sides, also onto an iceberg refreshed earlier, and chains of one-order levels alternating plain orders and icebergs | at most 4 | 4 in each | yes | `make test` (`IcebergMoveTest`, `RefreshedIcebergMoveTest`, `ShortLevelChainTest`) |
 | The same, limit sweeps whose last fill empties a level in front of empty price slots, and levels of one to three plain orders | at most 4 | 4 in each | yes | `make test` (`GapLastFillTest`, `PlainLevelMoveTest`) |
-| The same on the journal port, random books on three fixed seeds, swept by limit, market, IOC and FOK orders and uncrossed from pre-open, with icebergs and self-trade cancels (4 cycles more for each cancel between two fills) | at most 4 | 8 in sweeps (18 of 315 fills late) and 6 in uncrosses (3 of 152 late) | no | `make test` (`RandomShapeRateTest`, known failing) |
+| The same on the journal port, random books on three fixed seeds, swept by limit, market, IOC and FOK orders and uncrossed from pre-open, with icebergs and self-trade cancels (4 cycles more for each cancel between two fills) | at most 4 | 6 in sweeps (3 of 316 fills late) and 6 in uncrosses (3 of 148 late) | no | `make test` (`RandomShapeRateTest`, known failing) |
 | Cycles between uncross fills, by book shape (table below) | at most 4 | 2 to 5 | no, where one fill ends an iceberg on each side | `make test` (`dv/unit/book` `test_uncross_fill_rate`, `UncrossEmptyLevelsRateTest` and `WindowUncrossTest`, known failing, and `UncrossIcebergRateTest`, `UncrossSecondFillTest`, `UncrossKilledBookTest`) |
 | The same, every fill emptying a level on each side: 30 fills, and the whole window of 256 | at most 4 | 4 and 4 (1,024 cycles for 256 fills) | yes | `make test` (`UncrossEmptyLevelsRateTest`, `WindowUncrossTest`) |
 | The same on the journal port, fills that end one-lot icebergs: bid icebergs and ask icebergs against plain orders, on both sides over four levels, last slices in turn, mixed with plain orders, and ahead of a plain order filled in part | at most 4 | 7 and 6, 9, 8, 8, and 9 | no | `make test` (`UncrossOneSideEndsTest`, `UncrossEndsLevelsTest`, `UncrossLastSliceTest`, `UncrossMixedEndsTest`, `UncrossPartialEndTest`, known failing) |
@@ -319,9 +319,9 @@ have passed, and any other failure of them fails.
   whole keys, 964,608 bits) or level pool, or reports queued in fewer bits,
   and none of these has been designed.
 - Further fills of a long level that mixes plain orders, icebergs and
-  self-trade cancels come up to 5 cycles apart at the book output (2 of 63
-  further fills late, `MixedLevelRateTest`), and 4 on the journal port. Both
-  late fills are of an iceberg right behind a plain order. A chase unit
+  self-trade cancels come up to 5 cycles apart at the book output (1 of 63
+  further fills late, `MixedLevelRateTest`), and 4 on the journal port. The
+  late fill is of an iceberg right behind a plain order. A chase unit
   holds two orders ahead, so such an iceberg is read a cycle late. A deeper
   chase was tried and not landed, because it broke a level list in a random
   uncross test and the sweep's timing.
@@ -335,14 +335,11 @@ have passed, and any other failure of them fails.
   read for the fill after, the next fill comes 5 cycles later
   (`icebergs_done`, known failing). Deferring the extension frees to the end
   of the uncross could avoid this and has not been designed.
-- Random book shapes give further fills up to 8 cycles apart on the journal
-  port, 18 of 315 late in sweeps, and up to 6 with 3 of 152 late in uncrosses
-  (`RandomShapeRateTest`, `make test`). Many late fills take the shapes above:
-  self-trade cancels of icebergs, a long level mixing icebergs and cancels,
-  and uncross fills that end icebergs. A fill followed by a self-trade cancel
-  of a resting order can also reach the journal port 6 to 10 cycles after
-  the fill before it while the engine keeps 4 (10 when the cancelled order is
-  an iceberg), because the trade record waits for the outcome after it.
+- Random book shapes give further fills up to 6 cycles apart on the journal
+  port, 3 of 316 late in sweeps, and up to 6 with 3 of 148 late in uncrosses
+  (`RandomShapeRateTest`, with `COVERAGE=0`). Many late fills take the shapes
+  above: a long level mixing icebergs and cancels, and uncross fills that end
+  icebergs.
 - Uncross fills that end an iceberg on both sides, with an unread iceberg
   behind each head, come up to 9 cycles apart, and the second 7 cycles after
   the first (`UncrossIcebergEndsTest`). Each such fill needs four frees (main
