@@ -78,12 +78,9 @@ SUITES = {
 # that a test raises after all its functional checks have passed is expected;
 # any other failure of these tests fails.
 MIXED_LEVEL = ("a level mixing plain orders, refreshing icebergs and orders of the aggressor's STP group has further "
-               "fills 5 cycles apart where a plain order is followed by an iceberg and where a fill follows an STP "
-               "cancel")
-RANDOM_SHAPES = ("random book shapes give further fills up to 8 cycles apart on the journal port in continuous "
-                 "trading and up to 5 in the uncross, in the shapes of the other known failures, where a sweep leaves "
-                 "a level of one plain order for a level headed by an iceberg, and where a fill is followed by a "
-                 "self-trade cancel")
+               "fills 5 cycles apart at the book output where a plain order is followed by an iceberg")
+RANDOM_SHAPES = ("random book shapes give further fills up to 6 cycles apart on the journal port in continuous "
+                 "trading and in the uncross, in the shapes of the other known failures")
 KNOWN_FAILING = {
     ("default", "MixedLevelRateTest"): MIXED_LEVEL,
     ("default", "RandomShapeRateTest"): RANDOM_SHAPES,
@@ -116,9 +113,6 @@ KNOWN_FAILING = {
     ("default", "ShortBookPaceRandomTest"): "random books of short levels mixing plain orders and icebergs give "
                                             "further fills up to 8 cycles apart on the journal port, in 5 of 48 books "
                                             "on the suite's seed",
-    ("default", "StpRestingMoveTest"): "fills around resting self-trade cancels after a level move come up to 6 "
-                                       "cycles apart on the journal port beyond the allowance of the cancels between "
-                                       "them on the bid side and between icebergs",
 }
 
 
