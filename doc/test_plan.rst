@@ -1319,6 +1319,29 @@ it.
      - plain one-lot levels of one, two and three orders in changing order,
        dense and spread over the window, swept by limit and market orders on
        both sides. Also in the reduced build
+   * - ``IcebergAfterShortLevelTest``
+     - sweeps from a session outside any STP group that reach an iceberg
+       head right after a level of one plain order, where the level before
+       ends with a plain order read but not yet taken (asks of 1 and 1 at
+       200, 2 at 201 and an iceberg of 6 showing 3 at 202, bought by a
+       market order of 10) or with an iceberg's last slice (an iceberg of 2
+       showing 1 and a plain ask of 1 at 200, 1 at 201 and an iceberg of 5
+       showing 1 at 202, bought for 9), and a book of bids of 1 and 2 at
+       210, 1 at 209, then 1, an iceberg of 3 showing 2 and 1 at 208, sold
+       by a market IOC of 9
+   * - ``FillBeforeRestingCancelTest``
+     - asks of 1 at 190 and 2 at 191, then at 192 an iceberg of 6 showing 4
+       of the aggressor's group and a plain ask of 1, bought by a market IOC
+       of 60 that cancels resting orders of its group. The fill at 191
+       empties its level ahead of the iceberg, which is cancelled before the
+       fill at 192
+   * - ``RestingCancelMoveTest``
+     - bids of 2 at 210, then at 209 two bids of 2 of the aggressor's group
+       and an iceberg of 3 showing 1, sold by a limit IOC of 60 at 209 that
+       cancels resting orders of its group, so two cancels come one after
+       the other right after a level move. Also the book of
+       ``StpRestingMoveTest`` with a bid of the group and an iceberg of the
+       group at the heads of two levels, sold by a market order of 40
 
 Every test of ``dv/top/tb_top_pace.py`` rests each book on an instrument of
 its own and checks the sweep's trade records and self-trade cancels, then
@@ -1327,6 +1350,18 @@ the fill before it, plus 4 for each resting self-trade cancel between the
 two. The gaps at the book output are written beside them without a target.
 The figures go to ``build/PerfTest/pace_1111.txt``, and those of the reduced
 build to ``pace_0000.txt``.
+
+Every test of ``dv/top/tb_top_move_pace.py`` rests each book on an instrument
+of its own, one order after another so that time order is the order given,
+and sweeps it with one aggressor. The trades and the resting self-trade
+cancels of the sweep, and the end of its remainder, must match our own
+working of the book from the matching rules, besides the model comparison.
+Every further trade record must reach the journal port at most 4 cycles
+after the one before, plus 4 for each resting self-trade cancel between the
+two, with every output ready. The directed tests also sweep each book on the
+other side, with prices mirrored about 200. The gaps at the book output are
+written beside them without a target, and the figures go to
+``build/PerfTest/move_pace.txt``.
 
 Three scenario files in ``dv/tests/cases`` hold the uncross example of the
 specification, an FOK over two levels and a replace that keeps priority, and

@@ -69,6 +69,8 @@ SUITES = {
                                  "IcebergMoveTest", "RefreshedIcebergMoveTest", "ShortLevelChainTest",
                                  "GapLastFillTest", "PlainLevelMoveTest"],
     ("tb_top_pace", "reduced"): ["GapLastFillTest", "PlainLevelMoveTest"],
+    ("tb_top_move_pace", "default"): ["IcebergAfterShortLevelTest", "FillBeforeRestingCancelTest",
+                                      "RestingCancelMoveTest"],
 }
 
 # Tests that miss a cycle figure today. Each is a known issue of the README,
@@ -101,6 +103,16 @@ KNOWN_FAILING = {
     ("default", "UncrossPartialEndTest"): "uncross fills that end one-lot icebergs on both sides ahead of a plain "
                                           "order filled in part come up to 9 cycles apart on the journal port, with "
                                           "the plain order on either side",
+    ("default", "IcebergAfterShortLevelTest"): "a sweep that moves from a level of one plain order onto an iceberg "
+                                               "head, after a level whose tail was read but not taken or that ends "
+                                               "with an iceberg's last slice, gives further fills 6 to 8 cycles apart",
+    ("default", "FillBeforeRestingCancelTest"): "a fill that empties an ask level ahead of an unread iceberg of the "
+                                                "aggressor's group goes out open, and the report stage holds its trade "
+                                                "record until the iceberg's self-trade cancel, 6 cycles after the fill "
+                                                "before it",
+    ("default", "RestingCancelMoveTest"): "resting self-trade cancels met at the head of a new level or right after "
+                                          "another such cancel take 5 to 6 cycles, so further fills come up to 10 "
+                                          "cycles beyond the allowance of the cancels between them",
     ("default", "StpRestingMoveTest"): "fills around resting self-trade cancels after a level move come up to 6 "
                                        "cycles apart on the journal port beyond the allowance of the cancels between "
                                        "them on the bid side and between icebergs",

@@ -349,6 +349,21 @@ have passed, and any other failure of them fails.
   of a resting order can also reach the journal port 6 to 10 cycles after
   the fill before it while the engine keeps 4 (10 when the cancelled order is
   an iceberg), because the trade record waits for the outcome after it.
+- Sweeps that move from a level of one plain order onto an iceberg head
+  give further fills up to 8 cycles apart on the journal port and at the book
+  output, when the level before ends with a plain order read but not yet
+  taken or with an iceberg's last slice (`IcebergAfterShortLevelTest`, 8, 8
+  and 6 on both sides). The sweep starts the read of the level after the next
+  too late there, so the iceberg is not complete in time. A fill that empties
+  an ask level ahead of an unread iceberg of the aggressor's group, which is
+  then cancelled by self-trade prevention, reaches the journal port 6 cycles
+  after the fill before it while the engine keeps 4
+  (`FillBeforeRestingCancelTest`). The mirrored bid book gives 4. Resting
+  self-trade cancels met at a new level's head or right after another such
+  cancel take 5 to 6 cycles at the book output, so a fill after two of them
+  comes 18 cycles after the fill before them where 12 are allowed, and the
+  book of `StpRestingMoveTest` gives 10 across one cancel
+  (`RestingCancelMoveTest`, both sides).
 - Uncross fills that end an iceberg on both sides, with an unread iceberg
   behind each head, come up to 9 cycles apart, and the second 7 cycles after
   the first (`UncrossIcebergEndsTest`). Each such fill needs four frees (main
