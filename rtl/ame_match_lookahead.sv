@@ -4,11 +4,11 @@
 // against the limit and the dynamic band. Two chase units read orders ahead, one on each capture
 // slot of the store. One follows the current level behind the order being filled, and the other
 // starts at the next level's head. Once the current unit has nothing left to read, because the
-// sweep has taken the level's last order or because the level is a single order whose read is
-// out, we pop the level after the next and start that unit on it. The next level's unit does the
-// same for the level after that when its level is a single order. A level move swaps the roles,
-// so reads in flight carry on, and a unit that has not yet started on the level after the next
-// starts on it at the move. A read for the current level goes ahead of the fill engine's
+// sweep has taken the level's last order or because the unit has drained its level, we pop the
+// level after the next and start that unit on it. The next level's unit does the same for the
+// level after that once it has drained its own level. A level move swaps the roles, so reads in
+// flight carry on, and a unit that has not yet started on the level after the next starts on it
+// at the move or in the cycle after. A read for the current level goes ahead of the fill engine's
 // requests while that unit holds no complete order, because its link chain then paces the fills,
 // unless a fill is due and the read is for an order further back. Reads for the next level take
 // cycles that both leave free, and reads for later levels take what is left.
@@ -108,7 +108,10 @@ module ame_match_lookahead
   logic seed_unit;
   logic follow;
   logic pop;
-  logic pop_later;
+  logic early_want;
+  logic third_want;
+  logic to_next;
+  logic shift;
 
   // Level after that, once the next level's unit has followed on to it
   logic third_q, third_d;
@@ -120,10 +123,8 @@ module ame_match_lookahead
   sweep_end_e third_cause_q;
   handle_t next_tail;
 
-  // Levels of one order, which a unit may leave behind once their head read is out
-  logic single_q;
-  logic next_single;
-  logic started_0, started_1;
+  // Levels that a unit may leave behind, because they cannot grow and their reads are out
+  logic drained_0, drained_1;
 
   logic seed_0, seed_1;
   logic follow_0, follow_1;
@@ -142,6 +143,7 @@ module ame_match_lookahead
   // Kept apart so that the second unit's grant is not a loop through one vector
   logic ready_0, ready_1;
   logic want_0, want_1;
+  logic own_0, own_1;
   logic urgent_0, urgent_1;
   logic extension_0, extension_1;
   logic waiting_0, waiting_1;
@@ -171,23 +173,31 @@ module ame_match_lookahead
 
   assign walk_inside_o = !walk_i.last && crosses && !breaches;
 
-  assign next_single = rec_o.head == rec_o.tail;
-
   // Pop the next level, also in the cycle of a move. Before the first move the current unit is
-  // idle, so it takes the level after the first at once. A unit whose level is a single order
-  // follows on to a later level as soon as that order's read is out, the current unit to the
-  // level after the next and the next level's unit to the level after that.
+  // idle, so it takes the level after the first at once. A unit that has drained its level
+  // follows on to a later level, the current unit to the level after the next and the next
+  // level's unit to the level after that. The pop is decided from registers alone, so the walk's
+  // ready never waits on the move, which waits on the store's ready. A move that finds no pop
+  // decided leaves the level after the next to the cycle after it.
+  assign early_want = !early_q && (done_q || (role_q ? drained_1 : drained_0));
+  assign third_want = early_q && !early_end_q && !third_q && (role_q ? drained_0 : drained_1);
+  assign pop = active_i && walk_valid_i &&
+      (state_q == LA_IDLE || (state_q == LA_LEVEL && (early_want || third_want)));
+  assign walk_ready_o = pop;
+
+  // At a move the level after the next becomes the next, and a pop of this cycle goes one level
+  // further than it would without the move
+  assign shift = move_fire_i && state_q == LA_LEVEL && early_q;
+  assign to_next = pop && (state_q == LA_IDLE || (move_fire_i && !early_q));
+  assign early_pop = pop && !to_next && (shift || !early_q);
+  assign third_pop = pop && !to_next && !shift && early_q;
+
   always_comb begin
-    state_d      = state_q;
-    role_d       = role_q;
-    done_d       = done_q || level_done_i;
-    early_d      = early_q;
-    third_d      = third_q;
-    pop          = 1'b0;
-    seed         = 1'b0;
-    follow       = 1'b0;
-    early_pop    = 1'b0;
-    third_pop    = 1'b0;
+    state_d = state_q;
+    role_d  = role_q;
+    done_d  = done_q || level_done_i;
+    early_d = early_q;
+    third_d = third_q;
     if (start_i || clear_i || move_fire_i) begin
       state_d = LA_IDLE;
       done_d  = start_i;
@@ -197,44 +207,24 @@ module ame_match_lookahead
     if (move_fire_i && state_q == LA_LEVEL) begin
       role_d = !role_q;
     end
-    if (move_fire_i && state_q == LA_LEVEL && early_q) begin
+    if (shift) begin
       state_d = early_end_q ? LA_END : LA_LEVEL;
-      early_d = third_q;
-    end else if (active_i && walk_valid_i &&
-                 (state_q == LA_IDLE || (move_fire_i && state_q != LA_END))) begin
-      pop          = 1'b1;
-      seed         = walk_inside_o;
-      state_d      = walk_inside_o ? LA_LEVEL : LA_END;
-    end else if (active_i && walk_valid_i && state_q == LA_LEVEL && !start_i && !clear_i &&
-                 !move_fire_i) begin
-      if (!early_q && (done_q || (single_q && (role_q ? started_1 : started_0)))) begin
-        pop          = 1'b1;
-        seed         = walk_inside_o;
-        follow       = walk_inside_o && !done_q;
-        early_pop    = 1'b1;
-        early_d      = 1'b1;
-      end else if (early_q && !early_end_q && !third_q && next_single &&
-                   (role_q ? started_0 : started_1)) begin
-        pop          = 1'b1;
-        seed         = walk_inside_o;
-        follow       = walk_inside_o;
-        third_pop    = 1'b1;
-        third_d      = 1'b1;
-      end
+      early_d = third_q || early_pop;
+    end else if (to_next) begin
+      state_d = walk_inside_o ? LA_LEVEL : LA_END;
+    end else if (early_pop) begin
+      early_d = 1'b1;
+    end else if (third_pop) begin
+      third_d = 1'b1;
     end
   end
 
-  // The same pop with the move last, because the move waits on the store's ready. A start or a
-  // clear already keeps active_i low.
-  assign pop_later = state_q == LA_LEVEL &&
-      ((!early_q && (done_q || (single_q && (role_q ? started_1 : started_0)))) ||
-       (early_q && !early_end_q && !third_q && next_single && (role_q ? started_0 : started_1)));
-  assign walk_ready_o = active_i && walk_valid_i &&
-      (move_fire_i ? state_q == LA_LEVEL && !early_q : state_q == LA_IDLE || pop_later);
+  assign seed = pop && walk_inside_o;
+  assign follow = seed && ((early_pop && !shift && !done_q) || third_pop || (early_pop && shift));
 
-  // The unit that holds the next level after this cycle, or the current unit for the level after
-  // the next, or the next level's unit for the level after that
-  assign seed_unit = early_pop ? role_q : role_d ^ 1'b1;
+  // The idle unit for the first level, the old current unit for the next level at a move and for
+  // the level after the next, and the next level's unit for the level after that
+  assign seed_unit = state_q == LA_IDLE || (early_pop && shift) || third_pop ? !role_q : role_q;
 
   // A level move waits for the next level's head, or for the news that there is none. The head
   // may move in the cycle its record arrives. Before the first fill, when the head cannot fill
@@ -281,7 +271,7 @@ module ame_match_lookahead
   // Taken from the wants, which do not depend on any grant. Once the current unit is done or has
   // started on the level after the next, the next level's reads go first and the current unit
   // takes what is left.
-  assign behind = done_q || early_q;
+  assign behind = done_q || (early_q && !(role_q ? own_1 : own_0));
   assign current_urgent = !done_q && (role_q ? urgent_1 && !yield_1 : urgent_0 && !yield_0);
   assign ready_0 = store_ready_i && ((role_q == 1'b0 && !done_q && urgent_0 && !yield_0) ||
       (!fill_push_i && !current_urgent && (role_q == behind || !want_1)));
@@ -312,12 +302,13 @@ module ame_match_lookahead
       .store_got_i       (store_got_i[0]),
       .store_rsp_i       (store_rsp_i[0]),
       .store_want_o      (want_0),
+      .store_own_o       (own_0),
       .store_urgent_o    (urgent_0),
       .store_extension_o (extension_0),
       .extension_wait_o  (waiting_0),
       .store_push_o      (push_0),
       .store_handle_o    (handle_0),
-      .started_o         (started_0),
+      .drained_o         (drained_0),
       .head_main_coming_o(coming_0),
       .settled_o         (settled_0),
       .head_display_o    (display_0),
@@ -351,12 +342,13 @@ module ame_match_lookahead
       .store_got_i       (store_got_i[1]),
       .store_rsp_i       (store_rsp_i[1]),
       .store_want_o      (want_1),
+      .store_own_o       (own_1),
       .store_urgent_o    (urgent_1),
       .store_extension_o (extension_1),
       .extension_wait_o  (waiting_1),
       .store_push_o      (push_1),
       .store_handle_o    (handle_1),
-      .started_o         (started_1),
+      .drained_o         (drained_1),
       .head_main_coming_o(coming_1),
       .settled_o         (settled_1),
       .head_display_o    (display_1),
@@ -399,9 +391,6 @@ module ame_match_lookahead
   end
 
   always_ff @(posedge clk_i) begin
-    if (move_fire_i) begin
-      single_q <= next_single;
-    end
     if (third_pop) begin
       third_level_q <= walk_i.level;
       third_rec_q   <= walk_i.rec;
@@ -415,19 +404,19 @@ module ame_match_lookahead
       early_price_q <= walk_i.price;
       early_cause_q <= walk_i.last || !crosses ? SWEEP_NO_CROSS : SWEEP_BREACH;
       early_end_q   <= !walk_inside_o;
-    end else if (move_fire_i && state_q == LA_LEVEL && early_q) begin
+    end else if (shift) begin
       early_level_q <= third_level_q;
       early_rec_q   <= third_rec_q;
       early_price_q <= third_price_q;
       early_cause_q <= third_cause_q;
       early_end_q   <= third_end_q;
     end
-    if (move_fire_i && state_q == LA_LEVEL && early_q) begin
+    if (shift) begin
       level_o     <= early_level_q;
       rec_o       <= early_rec_q;
       price_o     <= early_price_q;
       end_cause_o <= early_cause_q;
-    end else if (pop && !early_pop && !third_pop) begin
+    end else if (to_next) begin
       level_o     <= walk_i.level;
       rec_o       <= walk_i.rec;
       price_o     <= walk_i.price;
@@ -436,7 +425,7 @@ module ame_match_lookahead
   end
 
   `AME_ASSERT(PopOnValid_A, walk_ready_o |-> walk_valid_i, clk_i, rst_ni)
-  `AME_ASSERT(PopAsDecided_A, walk_ready_o == pop, clk_i, rst_ni)
+  `AME_ASSERT(PopNotCleared_A, pop |-> !start_i && !clear_i, clk_i, rst_ni)
   `AME_ASSERT(TakeCurrent_A, !(role_q ? take_0 : take_1), clk_i, rst_ni)
   `AME_ASSERT(OneUnitPush_A, !(push_0 && push_1), clk_i, rst_ni)
   `AME_ASSERT(NextYields_A, (role_q ? push_0 : push_1) |-> !fill_push_i, clk_i, rst_ni)

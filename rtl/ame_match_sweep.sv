@@ -155,6 +155,7 @@ module ame_match_sweep
   handle_t           ahead_handle;
   logic              ahead_pop;
   logic              level_done;
+  logic              walk_active;
 
   // Write-back
   logic              back_advance;
@@ -309,7 +310,7 @@ module ame_match_sweep
       .req_i           (req_q),
       .band_low_i      (band_low_q),
       .band_high_i     (band_high_q),
-      .active_i        (!(state_q inside {SW_IDLE, SW_FOK}) && !ahead_stop),
+      .active_i        (walk_active),
       .clear_i         (ahead_stop),
       .move_fire_i     (move_fire),
       .level_done_i    (level_done),
@@ -636,6 +637,11 @@ module ame_match_sweep
   assign finishing = remaining_q == '0 &&
       (state_q == SW_EMIT || (state_q == SW_ICE_LEVEL && !stp_cancel_q));
   assign ahead_stop = done_other || last_take || finishing;
+
+  // The walk's pop leaves out the ends that wait on the channels' ready, either because the
+  // lookahead pops nothing in them or because they end the sweep in their own state
+  assign walk_active = !(state_q inside {SW_IDLE, SW_FOK, SW_STP_STOP}) &&
+      !(state_q == SW_STP_EMIT && cancel_both) && !last_take && !finishing;
   assign filled_go = out_free_i && map_ready_i && store_ready_i && lx_ready_i;
   assign done_filled_o = state_q == SW_EMIT && remaining_q == '0 && filled_go;
 
@@ -711,6 +717,7 @@ module ame_match_sweep
   `AME_ASSERT(StartWhenIdle_A, start_i |-> state_q == SW_IDLE, clk_i, rst_ni)
   `AME_ASSERT(OneStorePush_A, $onehot0({fill_store_push, free_push, ahead_push}), clk_i, rst_ni)
   `AME_ASSERT(PopOnValid_A, walk_pop |-> walk_valid_i[0], clk_i, rst_ni)
+  `AME_ASSERT(PopNotStopped_A, walk_pop |-> !ahead_stop, clk_i, rst_ni)
   `AME_ASSERT(NextLevelWorse_A,
               next_ready && state_q inside {SW_ORDER, SW_EMIT} |-> (req_q.side == SIDE_BUY ? $signed
               (next_price) > $signed(level_price_q) : $signed(next_price) < $signed(level_price_q)),

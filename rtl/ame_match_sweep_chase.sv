@@ -8,10 +8,11 @@
 // writes into the old tail is forwarded into every copy we hold, and a refreshed iceberg is taken
 // from the kept copies rather than read, because its writes may still be on their way.
 //
-// A level of one order cannot grow, because its only iceberg refreshes in place, so once its
-// head read is out we may follow on to the head of a later level while still holding the order.
-// Orders of that later level are held behind it but shown to the sweep only once we adopt the
-// level at the move.
+// Once the read of the level's tail is out and no order ahead of the tail is an iceberg that can
+// still refresh, the level cannot grow, because the tail refreshes in place when it is alone. We
+// then say the level is drained and may follow on to the head of a later level while still
+// holding its orders. Orders of that later level are held behind them but shown to the sweep
+// only once we adopt the level at the move.
 
 `include "ame_assert.svh"
 
@@ -45,13 +46,14 @@ module ame_match_sweep_chase
     input  logic       store_got_i,
     input  store_rsp_t store_rsp_i,
     output logic       store_want_o,
+    output logic       store_own_o,
     output logic       store_urgent_o,
     output logic       store_extension_o,
     output logic       extension_wait_o,
     output logic       store_push_o,
     output handle_t    store_handle_o,
 
-    output logic       started_o,
+    output logic       drained_o,
     output logic       head_main_coming_o,
     output logic       settled_o,
     output qty_t       head_display_o,
@@ -96,6 +98,8 @@ module ame_match_sweep_chase
   handle_t start_handle_q, start_handle_d;
   logic front_valid_q, front_valid_d;
   store_rsp_t front_q, front_d;
+  handle_t last_q, last_d;
+  logic taken_grows_q, taken_grows_d;
 
   logic restart;
   logic arrive;
@@ -122,6 +126,11 @@ module ame_match_sweep_chase
   logic push_main;
   logic head_main_valid;
   logic head_ends;
+  logic [Depth-1:0] grows;
+  // Only the hidden quantity of an extension held is read here
+  // verilator lint_off UNUSEDSIGNAL
+  iceberg_ext_t held_ext[Depth];
+  // verilator lint_on UNUSEDSIGNAL
 
   // The link a refresh wrote into the old tail
   function automatic store_rsp_t patch(store_rsp_t record, logic valid, handle_t handle,
@@ -141,6 +150,12 @@ module ame_match_sweep_chase
   // Main record in, and the extension as well for an iceberg
   function automatic logic complete(logic valid, logic main_ok, logic ext_ok, order_kind_e kind);
     return valid && main_ok && (!is_main(kind) || ext_ok);
+  endfunction
+
+  // An iceberg ahead of the tail that may refresh to it, also while its extension is out
+  function automatic logic may_grow(logic own, logic main_ok, logic ext_ok, order_kind_e kind,
+                                    logic at_tail, qty_t hidden_qty);
+    return own && main_ok && is_main(kind) && !at_tail && (!ext_ok || hidden_qty != '0);
   endfunction
 
   always_comb begin
@@ -219,6 +234,7 @@ module ame_match_sweep_chase
   assign push_ext = active_q && want_ext;
   assign push_main = want_main && !take_cache && !push_ext;
   assign store_want_o = (push_ext || push_main) && slot_free;
+  assign store_own_o = store_want_o && (push_ext ? !entry_q[ext_index].later : !follow_q);
   // A seed without a clear only meets a unit that wants no read, so only the clear gates the push
   assign store_push_o = store_want_o && store_ready_i && !clear_i;
   assign store_handle_o = push_ext ? ext_handle : main_handle;
@@ -227,8 +243,7 @@ module ame_match_sweep_chase
 
   // Only a read that the sweep is about to wait for goes ahead of its writes, which is any read
   // of our own level while we hold no complete order
-  assign store_urgent_o = store_want_o && !head_valid_o &&
-      (push_ext ? !entry_q[ext_index].later : !follow_q);
+  assign store_urgent_o = store_own_o && !head_valid_o;
   assign store_extension_o = push_ext;
 
   // Iceberg at the head whose extension is still out
@@ -289,6 +304,8 @@ module ame_match_sweep_chase
     start_handle_d = start_handle_q;
     front_valid_d  = front_valid;
     front_d        = front;
+    last_d         = last_q;
+    taken_grows_d  = pop_i ? grows[0] : taken_grows_q;
     read_d         = read_q;
     reads_d        = reads_q;
 
@@ -315,10 +332,12 @@ module ame_match_sweep_chase
     if (push && push_main) begin
       start_d       = 1'b0;
       front_valid_d = 1'b0;
+      last_d        = main_handle;
     end
     if (cache_take_o) begin
       front_valid_d = 1'b1;
       front_d       = cache_main_i;
+      last_d        = cache_main_i.handle;
     end
 
     // Reads of our own level still out when we follow on land in their entries but leave the
@@ -333,6 +352,9 @@ module ame_match_sweep_chase
     end
 
     // Reads still out when we restart are left to land and dropped
+    if (restart || adopt_i) begin
+      taken_grows_d = 1'b0;
+    end
     if (restart) begin
       active_d      = seed_i;
       follow_d      = 1'b0;
@@ -357,7 +379,20 @@ module ame_match_sweep_chase
   assign second_valid_o = complete(
       own_1, entry_q[1].main_ok, entry_q[1].ext_ok, entry_q[1].main.body.kind
   );
-  assign started_o = active_q && !start_q && !follow_q;
+
+  // Drained once the chain has sent the tail's read and neither the order last taken nor one we
+  // hold ahead of the tail can refresh to the tail behind it
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      held_ext[i] = iceberg_ext_t'(ext_q[i].body);
+      grows[i] = may_grow(entry_q[i].valid && !entry_q[i].later, entry_q[i].main_ok,
+                          entry_q[i].ext_ok, main_q[i].body.kind, main_q[i].handle == tail_i,
+                          held_ext[i].hidden_qty);
+    end
+  end
+
+  assign drained_o = active_q && !start_q && !follow_q && last_q == tail_i && !taken_grows_q &&
+      grows == '0;
 
   // Both orders in, or the level ends before the second. A plain head that is the level's tail
   // settles the level in the cycle it arrives, so a one-order level costs no extra cycle. Once
@@ -378,6 +413,7 @@ module ame_match_sweep_chase
       start_q       <= 1'b0;
       reads_q       <= '0;
       front_valid_q <= 1'b0;
+      taken_grows_q <= 1'b0;
       for (int i = 0; i < Depth; i++) begin
         flags_q[i] <= '0;
       end
@@ -387,6 +423,7 @@ module ame_match_sweep_chase
       start_q       <= start_d;
       reads_q       <= reads_d;
       front_valid_q <= front_valid_d;
+      taken_grows_q <= taken_grows_d;
       for (int i = 0; i < Depth; i++) begin
         flags_q[i] <= {
           entry_d[i].valid, entry_d[i].later, entry_d[i].main_ok, entry_d[i].ext_ok, entry_d[i].ext_sent
@@ -398,6 +435,7 @@ module ame_match_sweep_chase
   always_ff @(posedge clk_i) begin
     start_handle_q <= start_handle_d;
     front_q        <= front_d;
+    last_q         <= last_d;
     for (int r = 0; r < Reads; r++) begin
       read_q[r] <= read_d[r];
     end
@@ -413,7 +451,7 @@ module ame_match_sweep_chase
   `AME_ASSERT(OneMainOut_A,
               reads_q == 2'd2 |-> read_q[0].stale || read_q[0].earlier || read_q[0].ext ||
               read_q[1].stale || read_q[1].ext, clk_i, rst_ni)
-  `AME_ASSERT(FollowOnce_A, follow_i |-> started_o && !seed_i, clk_i, rst_ni)
+  `AME_ASSERT(FollowOnce_A, follow_i |-> drained_o && !seed_i, clk_i, rst_ni)
   `AME_ASSERT(LaterBehind_A, own_1 |-> own_0, clk_i, rst_ni)
   `AME_ASSERT(ExtIntoEntry_A, arrive_ext |-> entry_q[read_q[0].index].main_ok, clk_i, rst_ni)
   `AME_ASSERT(ExtOfMain_A,

@@ -270,3 +270,65 @@ async def iceberg_moves(dut):
                    s.new(3, instrument, SELL, 202, 6, orig=2)]
         await sweep(env, resting, s.new(0, instrument, BUY, 202, quantity), fills)
     env.figures.check("iceberg_moves")
+
+
+@cocotb.test()
+async def short_level_moves(dut):
+    """Market sweeps over short levels that end before a level headed by an iceberg. Asks of 1 and 1
+    at 200, 2 at 201 and an iceberg showing 3 of 6 at 202, bought by 10. An iceberg showing 1 of 2
+    and 1 at 200, 1 at 201 and an iceberg showing 1 of 5 at 202, bought by 9, where the first level
+    ends with the iceberg's last slice. Bids of 1 and 2 at 210, 1 at 209, then 1, an iceberg showing
+    2 of 3 and 1 at 208, sold by 9."""
+    from book_model import ORD_MARKET, TIF_IOC
+    env = await setup(dut, "short_level_moves", (24, 25, 26))
+    s = env.stream
+    await env.run([s.event(CMD_SET_LIMITS, instrument=i, arg=3 << 32) for i in (24, 25, 26)])
+    market = dict(ord_type=ORD_MARKET, tif=TIF_IOC)
+    await sweep(env, [s.new(0, 24, SELL, 200, 1), s.new(1, 24, SELL, 200, 1), s.new(2, 24, SELL, 201, 2),
+                      s.new(0, 24, SELL, 202, 6, orig=3)],
+                s.new(3, 24, BUY, 0, 10, **market), 5)
+    await sweep(env, [s.new(0, 25, SELL, 200, 2, orig=1), s.new(1, 25, SELL, 200, 1), s.new(2, 25, SELL, 201, 1),
+                      s.new(0, 25, SELL, 202, 5, orig=1)],
+                s.new(3, 25, BUY, 0, 9, **market), 9)
+    await sweep(env, [s.new(0, 26, BUY, 210, 1), s.new(1, 26, BUY, 210, 2), s.new(2, 26, BUY, 209, 1),
+                      s.new(0, 26, BUY, 208, 1), s.new(1, 26, BUY, 208, 3, orig=2), s.new(2, 26, BUY, 208, 1)],
+                s.new(3, 26, SELL, 0, 9, **market), 7)
+    env.figures.check("short_level_moves")
+
+
+@cocotb.test()
+async def short_level_books(dut):
+    """Random books of two to six levels of one to three orders, plain orders and icebergs mixed,
+    with no STP group, each swept whole by a market order, on both sides."""
+    from book_model import ORD_MARKET, TIF_IOC
+    env = await setup(dut, "short_level_books", (27,))
+    s = env.stream
+    r = env.rng
+    await env.run([s.event(CMD_SET_LIMITS, instrument=27, arg=3 << 32)])
+    worst, late, total = 0, 0, 0
+    for book in range(64):
+        side = SELL if book % 2 == 0 else BUY
+        step = 1 if side == SELL else -1
+        resting, shape, quantity = [], [], 0
+        for level in range(r.randrange(2, 7)):
+            shape.append([])
+            for _ in range(r.randrange(1, 4)):
+                port = r.randrange(4)
+                display = r.randrange(1, 4) if r.random() < 0.4 else 0
+                size = display * r.randrange(2, 5) - r.randrange(display) if display else r.randrange(1, 4)
+                resting.append(s.new(port, 27, side, 300 + step * level, size, orig=display))
+                shape[-1].append(f"{size}/{display}" if display else str(size))
+                quantity += size
+        aggressor = s.new(4 + r.randrange(4), 27, BUY if side == SELL else SELL, 0, quantity,
+                          ord_type=ORD_MARKET, tif=TIF_IOC)
+        gaps = await sweep(env, resting, aggressor, check=False)
+        if gaps and max(gaps) > FILL_TARGET:
+            dut._log.info("book %d (%s): gaps %s", book, " | ".join(" ".join(level) for level in shape),
+                          " ".join(map(str, gaps)))
+        worst = max([worst] + gaps)
+        late += sum(gap > FILL_TARGET for gap in gaps)
+        total += len(gaps)
+    env.assert_clean()
+    dut._log.info("%d further fills, %d late, worst %d cycles", total, late, worst)
+    env.figures.expect(worst <= FILL_TARGET, f"{worst} cycles between two fills of one message, {late} of {total} late")
+    env.figures.check("short_level_books")

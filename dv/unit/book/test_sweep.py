@@ -12,7 +12,7 @@ OTHERS = ("ame_top", "ame_ingress", "ame_seq", "ame_session", "ame_report", "ame
           "ame_journal", "ame_regs", "ame_reset_sync")
 TESTS = ["thin_window", "deep_levels", "spread_words", "iceberg_refresh", "alternating_refresh",
          "alternating_stp", "iceberg_level", "head_fills_whole", "stops", "stp_stop_marks", "level_moves",
-         "iceberg_moves"]
+         "iceberg_moves", "short_level_moves", "short_level_books"]
 
 # Tests that miss a cycle figure today. Only the FigureMiss that such a test
 # raises after all its functional checks have passed is expected.
