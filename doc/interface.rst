@@ -2196,22 +2196,37 @@ Once the current level's unit has nothing left to read, we pop the level
 after the next from the level stream, test it in the same way and start
 that unit on its head. This is the case when the sweep has taken the last
 order of the level (a plain order whose handle is the working tail), and
-also as soon as the head read of a level of one order has gone out. Such a
-level cannot grow, because its only order refreshes in place if it is an
-iceberg, so the unit follows on to the later level while it still holds the
-order being filled. The orders of the later level sit behind it in the same
-unit and are shown to the sweep only from the move on. The next level's
-unit does the same for the level after that when its own level is a single
-order, so up to four levels are read at once. Before the first move there
-is no current level, and the idle unit takes the level after the first
-right away.
+also as soon as the unit has drained its level. A level is drained once the
+read of its working tail has gone out and no order ahead of the tail, neither
+the order being filled nor one held, is an iceberg that can still refresh (an
+iceberg whose extension is not yet in counts as one that can). Such a level
+cannot grow, because its tail refreshes in place once it is alone, so the
+unit follows on to the later level while it still holds the level's orders.
+This covers a level of one order once its head read is out, a level of two
+or more orders whose tail has been read but not yet taken, and a level that
+ends with an iceberg's last slice. The orders of the later level sit behind
+the held ones in the same unit and are shown to the sweep only from the move
+on, and a unit that holds two orders of its own reads the later level's head
+once the first is taken. The next level's unit does the same for the level
+after that once it has drained its own level, so up to four levels are read
+at once. Before the first move there is no current level, and the idle unit
+takes the level after the first right away.
+
+The pop is decided from the lookahead's registers alone, so the walk's ready
+never waits on the level move, which waits on the store's ready. A pop in the
+cycle of a move goes one level further than it would without the move.
 
 A level move swaps the two roles, so the reads in flight carry on. When the
 old level's unit already holds the level after the next it keeps it, and
-otherwise it is cleared and starts on the level after the next at the move.
+otherwise it is cleared and starts on the level after the next at the move,
+or in the cycle after it when the old level was neither drained nor done.
 For example, asks of one order each at 200, 201 and 202 have their three
 head reads out in the first three cycles after the first level is popped,
-so an iceberg at 202 is complete before the fill at 201.
+so an iceberg at 202 is complete before the fill at 201. Asks of 1 and 1 at
+200, 2 at 201 and an iceberg showing 3 of 6 at 202, swept by a market buy of
+10, drain the level at 200 as soon as the read of its second ask is out, so
+the iceberg is read while the asks at 200 are filled and its first fill
+comes 4 cycles after the fill at 201.
 
 A store read takes 3 cycles from its push to the cycle in which its record
 can be used, and a chase unit pushes the read that a record names in the
@@ -2426,8 +2441,7 @@ which no chase unit holds, or is resolved as below.
      - cleared unless it holds the level after the next, reads in flight
        land and are dropped, and the forwarded link and the kept icebergs
        are cleared
-   * - the last order of the level taken, or the head read of a level of
-       one order sent
+   * - the last order of the level taken, or the level drained
      - the current level's unit
      - started on the level after the next, and takes no forwarded link or
        kept iceberg once the last order is taken

@@ -103,9 +103,6 @@ KNOWN_FAILING = {
     ("default", "UncrossPartialEndTest"): "uncross fills that end one-lot icebergs on both sides ahead of a plain "
                                           "order filled in part come up to 9 cycles apart on the journal port, with "
                                           "the plain order on either side",
-    ("default", "IcebergAfterShortLevelTest"): "a sweep that moves from a level of one plain order onto an iceberg "
-                                               "head, after a level whose tail was read but not taken or that ends "
-                                               "with an iceberg's last slice, gives further fills 6 to 8 cycles apart",
     ("default", "FillBeforeRestingCancelTest"): "a fill that empties an ask level ahead of an unread iceberg of the "
                                                 "aggressor's group goes out open, and the report stage holds its trade "
                                                 "record until the iceberg's self-trade cancel, 6 cycles after the fill "

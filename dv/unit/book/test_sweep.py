@@ -16,7 +16,9 @@ TESTS = ["thin_window", "deep_levels", "spread_words", "iceberg_refresh", "alter
 
 # Tests that miss a cycle figure today. Only the FigureMiss that such a test
 # raises after all its functional checks have passed is expected.
-KNOWN_FAILING = set()
+# short_level_books: further fills 5 cycles apart where a first level of one plain order is
+# followed by an iceberg head, and where an iceberg is the third order of a level.
+KNOWN_FAILING = {"short_level_books"}
 
 
 def cases():

@@ -160,6 +160,8 @@ engine's output and on the journal port, and the worse of the two is given.
 | The same, a long level mixing plain orders, icebergs and self-trade cancels | at most 4 | 5 (10 of 64 fills late at the book output, 1 on the journal port) | no | `make test` (`MixedLevelRateTest`, known failing) |
 | The same, a sweep that moves on after two fills of a short level of plain orders, bids and asks | at most 4 | 4 | yes | `make test` (`SweepLevelMoveTest`, `dv/unit/book` `level_moves`) |
 | The same, a sweep that leaves a level of one plain order for a level headed by an iceberg: market buy, limit buy, and with two plain orders before the iceberg | at most 4 | 4, 4 and 4 | yes | `make test` (`SweepIcebergMoveTest`, `dv/unit/book` `iceberg_moves`) |
+| The same, a sweep that moves from a level of one plain order onto an iceberg head after a level of two plain orders, after a level that ends with an iceberg's last slice, and a bid book of 1 and 2, 1, then 1, an iceberg and 1 | at most 4 | 4, 4 and 4, also on the journal port on both sides | yes | `make test` (`IcebergAfterShortLevelTest`, `dv/unit/book` `short_level_moves`) |
+| The same at the book output, 64 random books of two to six levels of one to three plain orders and icebergs, no STP group, each swept whole by a market order | at most 4 | 5 (25 of 948 further fills late) | no | `make test` (`dv/unit/book` `short_level_books`, known failing) |
 | The same on the journal port, moves onto an iceberg head after one, two and three plain orders on both sides, also onto an iceberg refreshed earlier, and chains of one-order levels alternating plain orders and icebergs | at most 4 | 4 in each | yes | `make test` (`IcebergMoveTest`, `RefreshedIcebergMoveTest`, `ShortLevelChainTest`) |
 | The same, limit sweeps whose last fill empties a level in front of empty price slots, and levels of one to three plain orders | at most 4 | 4 in each | yes | `make test` (`GapLastFillTest`, `PlainLevelMoveTest`) |
 | The same on the journal port, random books on three fixed seeds, swept by limit, market, IOC and FOK orders and uncrossed from pre-open, with icebergs and self-trade cancels (4 cycles more for each cancel between two fills) | at most 4 | 8 in sweeps (18 of 315 fills late) and 6 in uncrosses (3 of 152 late) | no | `make test` (`RandomShapeRateTest`, known failing) |
@@ -292,14 +294,15 @@ against their port budgets, with no wires and no clock tree:
 
 | Unit | Cells | Worst setup slack |
 |---|---:|---:|
-| ame_match_sweep | 23,626 | -2.0 ps |
+| ame_match_sweep | 23,932 | +42.7 ps |
 | ame_match_uncross_heads | 36,601 | +191.7 ps |
 | ame_match_share | 15,386 | +35.8 ps |
 
-The sweep misses on the path from `store_ready_i` to `walk_ready_o`, which
-its read-ahead of short levels' heads lengthened, so it has not been laid
-out on this tree. `make synth` was not run on this tree, so the cells, area
-and setup slack of the whole top are not given here.
+The sweep's worst path runs from `store_got_i` to `map_push_o`. Its walk's
+ready used to wait on `store_ready_i` through the level move and missed by
+2.0 ps, and it is now decided from the lookahead's registers. The sweep has
+not been laid out on this tree. `make synth` was not run on this tree, so the
+cells, area and setup slack of the whole top are not given here.
 
 ## Known issues
 
@@ -323,6 +326,13 @@ have passed, and any other failure of them fails.
   behind two plain orders is read a cycle late. A 4-cycle cancel and a
   deeper chase were tried and not landed, because the second broke a level
   list in a random uncross test and the sweep's timing.
+- Random books of short levels with no STP group give further fills up to 5
+  cycles apart at the book output, 25 of 948 late (`short_level_books` in
+  `dv/unit/book`). The late books take two shapes. A first level of one plain
+  order is filled at once, and the iceberg heading the next level is filled
+  5 cycles later, because the first fill does not wait for that head. An
+  iceberg that is the third order of a level is read a cycle late, because a
+  chase unit holds two orders ahead, as in `MixedLevelRateTest`.
 - Random call books give single uncross gaps of 5 to 7 cycles. A run of 160
   books on the book engine testbench with every output ready (8 to 48 orders
   over 9 ticks, half of them icebergs, about 7,000 fills), made by hand
@@ -349,15 +359,10 @@ have passed, and any other failure of them fails.
   of a resting order can also reach the journal port 6 to 10 cycles after
   the fill before it while the engine keeps 4 (10 when the cancelled order is
   an iceberg), because the trade record waits for the outcome after it.
-- Sweeps that move from a level of one plain order onto an iceberg head
-  give further fills up to 8 cycles apart on the journal port and at the book
-  output, when the level before ends with a plain order read but not yet
-  taken or with an iceberg's last slice (`IcebergAfterShortLevelTest`, 8, 8
-  and 6 on both sides). The sweep starts the read of the level after the next
-  too late there, so the iceberg is not complete in time. A fill that empties
-  an ask level ahead of an unread iceberg of the aggressor's group, which is
-  then cancelled by self-trade prevention, reaches the journal port 6 cycles
-  after the fill before it while the engine keeps 4
+- A fill that empties an ask level ahead of an unread iceberg of the
+  aggressor's group, which is then cancelled by self-trade prevention,
+  reaches the journal port 6 cycles after the fill before it while the engine
+  keeps 4
   (`FillBeforeRestingCancelTest`). The mirrored bid book gives 4. Resting
   self-trade cancels met at a new level's head or right after another such
   cancel take 5 to 6 cycles at the book output, so a fill after two of them
@@ -431,8 +436,8 @@ have passed, and any other failure of them fails.
   in one corner, with keys chosen from their hashes. The full paths with
   ordinary keys are tested only in the book engine testbench.
 - `make pnr` has passed 28 of the 31 units on this tree or an unchanged
-  earlier one (see Synthesis and layout). `ame_match_sweep` misses its port
-  budget by 2.0 ps in `make synth-unit` and has not been laid out.
+  earlier one (see Synthesis and layout). `ame_match_sweep` meets its port
+  budgets in `make synth-unit` by 42.7 ps and has not been laid out.
   `ame_match_share` and `ame_match_uncross_heads` have no finished layout.
   `ame_match_unlink` passes with 10.6 ps of slow-corner setup slack, in its
   fourth layout. `ame_order_store`
