@@ -2218,8 +2218,9 @@ cycle of a move goes one level further than it would without the move.
 
 A level move swaps the two roles, so the reads in flight carry on. When the
 old level's unit already holds the level after the next it keeps it, and
-otherwise it is cleared and starts on the level after the next at the move,
-or in the cycle after it when the old level was neither drained nor done.
+otherwise it is cleared and starts on the level after the next at the move.
+When the old level was neither drained nor done at the move, the level is
+popped in the cycle after it.
 For example, asks of one order each at 200, 201 and 202 have their three
 head reads out in the first three cycles after the first level is popped,
 so an iceberg at 202 is complete before the fill at 201. Asks of 1 and 1 at
