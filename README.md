@@ -164,7 +164,7 @@ engine's output and on the journal port, and the worse of the two is given.
 | The same at the book output, 64 random books of two to six levels of one to three plain orders and icebergs, no STP group, each swept whole by a market order | at most 4 | 5 (25 of 948 further fills late) | no | `make test` (`dv/unit/book` `short_level_books`, known failing) |
 | The same on the journal port, moves onto an iceberg head after one, two and three plain orders on both sides, also onto an iceberg refreshed earlier, and chains of one-order levels alternating plain orders and icebergs | at most 4 | 4 in each | yes | `make test` (`IcebergMoveTest`, `RefreshedIcebergMoveTest`, `ShortLevelChainTest`) |
 | The same, limit sweeps whose last fill empties a level in front of empty price slots, and levels of one to three plain orders | at most 4 | 4 in each | yes | `make test` (`GapLastFillTest`, `PlainLevelMoveTest`) |
-| The same on the journal port, random books on three fixed seeds, swept by limit, market, IOC and FOK orders and uncrossed from pre-open, with icebergs and self-trade cancels (4 cycles more for each cancel between two fills) | at most 4 | 8 in sweeps (18 of 315 fills late) and 6 in uncrosses (3 of 152 late) | no | `make test` (`RandomShapeRateTest`, known failing) |
+| The same on the journal port, random books on three fixed seeds, swept by limit, market, IOC and FOK orders and uncrossed from pre-open, with icebergs and self-trade cancels (4 cycles more for each cancel between two fills) | at most 4 | 8 in sweeps (13 of 316 fills late) and 6 in uncrosses (3 of 151 late) | no | `make test` (`RandomShapeRateTest`, known failing) |
 | Cycles between uncross fills, by book shape (table below) | at most 4 | 2 to 5 | no, where one fill ends an iceberg on each side | `make test` (`dv/unit/book` `test_uncross_fill_rate`, `UncrossEmptyLevelsRateTest` and `WindowUncrossTest`, known failing, and `UncrossIcebergRateTest`, `UncrossSecondFillTest`, `UncrossKilledBookTest`) |
 | The same, every fill emptying a level on each side: 30 fills, and the whole window of 256 | at most 4 | 4 and 4 (1,024 cycles for 256 fills) | yes | `make test` (`UncrossEmptyLevelsRateTest`, `WindowUncrossTest`) |
 | The same on the journal port, fills that end one-lot icebergs: bid icebergs and ask icebergs against plain orders, on both sides over four levels, last slices in turn, mixed with plain orders, and ahead of a plain order filled in part | at most 4 | 7 and 6, 9, 8, 8, and 9 | no | `make test` (`UncrossOneSideEndsTest`, `UncrossEndsLevelsTest`, `UncrossLastSliceTest`, `UncrossMixedEndsTest`, `UncrossPartialEndTest`, known failing) |
@@ -352,7 +352,7 @@ have passed, and any other failure of them fails.
   between those two records. That reading of the trace has not been checked
   cycle by cycle.
 - Random book shapes give further fills up to 8 cycles apart on the journal
-  port, 18 of 315 late in sweeps, and up to 6 with 3 of 152 late in uncrosses
+  port, 13 of 316 late in sweeps, and up to 6 with 3 of 151 late in uncrosses
   (`RandomShapeRateTest`, `make test`). Many late fills take the shapes above:
   self-trade cancels of icebergs, a long level mixing icebergs and cancels,
   and uncross fills that end icebergs. A fill followed by a self-trade cancel
