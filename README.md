@@ -162,6 +162,8 @@ engine's output and on the journal port, and the worse of the two is given.
 | The same, a long level mixing plain orders, icebergs and self-trade cancels | at most 4 | 5 (1 of 63 further fills late at the book output, none on the journal port) | no | `make test` (`MixedLevelRateTest`, known failing) |
 | The same, a sweep that moves on after two fills of a short level of plain orders, bids and asks | at most 4 | 4 | yes | `make test` (`SweepLevelMoveTest`, `dv/unit/book` `level_moves`) |
 | The same, a sweep that leaves a level of one plain order for a level headed by an iceberg: market buy, limit buy, and with two plain orders before the iceberg | at most 4 | 4, 4 and 4 | yes | `make test` (`SweepIcebergMoveTest`, `dv/unit/book` `iceberg_moves`) |
+| The same, a sweep that moves from a level of one plain order onto an iceberg head after a level of two plain orders, after a level that ends with an iceberg's last slice, and a bid book of 1 and 2, 1, then 1, an iceberg and 1 | at most 4 | 4, 4 and 4, also on the journal port on both sides | yes | `make test` (`IcebergAfterShortLevelTest`, `dv/unit/book` `short_level_moves`) |
+| The same at the book output, 64 random books of two to six levels of one to three plain orders and icebergs, no STP group, each swept whole by a market order | at most 4 | 5 (25 of 948 further fills late) | no | `make test` (`dv/unit/book` `short_level_books`, known failing) |
 | The same on the journal port, moves onto an iceberg head after one, two and three plain orders on both sides, also onto an iceberg refreshed earlier, and chains of one-order levels alternating plain orders and icebergs | at most 4 | 4 in each | yes | `make test` (`IcebergMoveTest`, `RefreshedIcebergMoveTest`, `ShortLevelChainTest`) |
 | The same, limit sweeps whose last fill empties a level in front of empty price slots, and levels of one to three plain orders | at most 4 | 4 in each | yes | `make test` (`GapLastFillTest`, `PlainLevelMoveTest`) |
 | The same on the journal port, random books on three fixed seeds, swept by limit, market, IOC and FOK orders and uncrossed from pre-open, with icebergs and self-trade cancels (4 cycles more for each cancel between two fills) | at most 4 | 6 in sweeps (3 of 316 fills late) and 6 in uncrosses (3 of 148 late) | no | `make test` (`RandomShapeRateTest`, known failing) |
@@ -308,15 +310,15 @@ against their port budgets, with no wires and no clock tree:
 
 | Unit | Cells | Worst setup slack |
 |---|---:|---:|
-| ame_match_sweep | 24,485 | +82.4 ps |
+| ame_match_sweep | 23,932 | +42.7 ps |
 | ame_match_uncross_heads | 36,601 | +191.7 ps |
 | ame_match_share | 15,386 | +35.8 ps |
 
-The sweep's worst path runs from `store_ready_i` to `walk_ready_o`, which
-its read-ahead of short levels' heads lengthened. It missed by 2.0 ps on the
-same path before the last change to its self-trade cancels, and it has not
-been laid out on this tree. `make synth` was not run on this tree, so the cells, area
-and setup slack of the whole top are not given here.
+The sweep's worst path runs from `store_got_i` to `map_push_o`. Its walk's
+ready used to wait on `store_ready_i` through the level move and missed by
+2.0 ps, and it is now decided from the lookahead's registers. The sweep has
+not been laid out on this tree. `make synth` was not run on this tree, so the
+cells, area and setup slack of the whole top are not given here.
 
 ## Known issues
 
@@ -340,6 +342,19 @@ have passed, and any other failure of them fails.
   holds two orders ahead, so such an iceberg is read a cycle late. A deeper
   chase was tried and not landed, because it broke a level list in a random
   uncross test and the sweep's timing.
+  self-trade cancels come up to 5 cycles apart (10 of 64 fills late,
+  `MixedLevelRateTest`), after two designs. A self-trade cancel of an iceberg
+  takes 5 cycles, and a chase unit holds two orders ahead, so an iceberg
+  behind two plain orders is read a cycle late. A 4-cycle cancel and a
+  deeper chase were tried and not landed, because the second broke a level
+  list in a random uncross test and the sweep's timing.
+- Random books of short levels with no STP group give further fills up to 5
+  cycles apart at the book output, 25 of 948 late (`short_level_books` in
+  `dv/unit/book`). The late books take two shapes. A first level of one plain
+  order is filled at once, and the iceberg heading the next level is filled
+  5 cycles later, because the first fill does not wait for that head. An
+  iceberg that is the third order of a level is read a cycle late, because a
+  chase unit holds two orders ahead, as in `MixedLevelRateTest`.
 - Random call books give single uncross gaps of 5 to 7 cycles. A run of 160
   books on the book engine testbench with every output ready (8 to 48 orders
   over 9 ticks, half of them icebergs, about 7,000 fills), made by hand
@@ -440,8 +455,8 @@ have passed, and any other failure of them fails.
   in one corner, with keys chosen from their hashes. The full paths with
   ordinary keys are tested only in the book engine testbench.
 - `make pnr` has passed 28 of the 31 units on this tree or an unchanged
-  earlier one (see Synthesis and layout). `ame_match_sweep` misses its port
-  budget by 2.0 ps in `make synth-unit` and has not been laid out.
+  earlier one (see Synthesis and layout). `ame_match_sweep` meets its port
+  budgets in `make synth-unit` by 42.7 ps and has not been laid out.
   `ame_match_share` and `ame_match_uncross_heads` have no finished layout.
   `ame_match_unlink` passes with 10.6 ps of slow-corner setup slack, in its
   fourth layout. `ame_order_store`
