@@ -561,11 +561,13 @@ module ame_match_order
       default: state_d = S_IDLE;
     endcase
 
-    // The request control sends the MAP_KICK, and the last price goes out with the end
+    // The request control sends the MAP_KICK, and the last price goes out with the end. The
+    // filled flag is read past the start's clear, because no order ends in the cycle it starts,
+    // and that keeps start_i off tc_last_valid_o.
     if (finish) begin
       done_o          = 1'b1;
       kick_o          = 1'b1;
-      tc_last_valid_o = filled_d;
+      tc_last_valid_o = state_q == S_SWEEP ? sweep_rsp_i.filled : filled_q;
       state_d         = S_IDLE;
     end
   end

@@ -223,7 +223,6 @@ module ame_match_replace
     finish_o         = 1'b0;
     run_o            = 1'b0;
     released_o       = 1'b0;
-    free_start       = 1'b0;
 
     map_push_o       = 1'b0;
     map_capture_o    = 1'b0;
@@ -251,8 +250,7 @@ module ame_match_replace
           unlink_replace_o = 1'b1;
           state_d          = R_CHECK1;
         end else if (release_i) begin
-          free_start = 1'b1;
-          state_d    = R_FREE;
+          state_d = R_FREE;
         end
       end
 
@@ -441,6 +439,11 @@ module ame_match_replace
       state_d = R_IDLE;
     end
   end
+
+  // The order path never starts us and asks for the release in one cycle (ReleaseWhenIdle), so
+  // the free starts without looking at start_i. That keeps start_i off released_o, which would
+  // otherwise close a path from the order path's start through us back to its done.
+  assign free_start = state_q == R_IDLE && release_i;
 
   // The map entry went with the replace's own delete
   /* verilator lint_off PINCONNECTEMPTY */
