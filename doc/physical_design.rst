@@ -293,6 +293,130 @@ registered state, and the cycle that a register costs is won back so that
 every cycle target still holds. The link-following loop above is the one chain
 that takes no register.
 
+The order path's start
+~~~~~~~~~~~~~~~~~~~~~~
+
+The request control starts the order path in the cycle in which the front
+stage is done, and the order path starts the replace engine in that same
+cycle for a replace. Neither engine ends anything in its start cycle, but
+their netlists had paths from the starts to the ends all the same. The
+replace engine started a release only when it was not started, so its
+``start_i`` reached ``released_o``, and the order path's last-price flag read
+the filled flag that its start clears. Together they made one chain from the
+front stage's ``done_o`` through ``ame_match_ctrl``, ``ame_match_order``,
+``ame_match_replace`` and ``ame_match_order`` again into ``order_done_i`` of
+``ame_match_ctrl``, which missed setup by 379.5 ps on the layouts (see the
+status of sta-top below).
+
+The replace engine now starts a release on ``release_i`` alone, because the
+order path never raises it together with a start (``ReleaseWhenIdle``), and
+the order path's last-price flag at an end reads the sweep's answer or the
+registered flag. Neither start reaches an end any more, and no cycle changed.
+The chain now stops at the replace engine's map request, which ends in the
+share's map channel register.
+
+.. list-table:: The chain from the front stage's ``done_o``, netlists of
+   ``make synth-unit`` at WC with 100 ps per boundary
+   :header-rows: 1
+
+   * - Step
+     - Before (ps)
+     - After (ps)
+   * - ``ame_match_front`` clock to ``done_o``
+     - 445.3
+     - 424.9
+   * - ``ame_match_ctrl`` ``front_done_i`` to ``order_start_o``
+     - 192.1
+     - 192.1
+   * - ``ame_match_order`` ``start_i`` to ``replace_start_o``
+     - 176.1
+     - 208.9
+   * - ``ame_match_replace`` ``start_i`` to ``released_o``, now to ``map_req_o``
+     - 126.6
+     - 197.8
+   * - ``ame_match_order`` ``replace_released_i`` to ``done_o``
+     - 154.6
+     - no path
+   * - Setup at the end (``order_done_i`` of ``ame_match_ctrl``, now the
+       share's map channel register)
+     - 307.3
+     - 158.3
+   * - Wire margin
+     - 500.0
+     - 400.0
+   * - Total
+     - 1,902.0
+     - 1,582.0
+
+In the layouts the control unit took 772.2 ps from ``order_done_i`` to its
+flip-flops, against 307.3 ps in its netlist, so the netlist sums above leave
+more room than the layouts will.
+
+The level channel's skid register
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ame_level_entry`` takes a request only in a cycle in which neither the level
+stream nor the level pipeline wants the leaf RAM, so its ``req_ready_o`` comes
+late (212.2 ps from ``stream_leaf_req_i`` and 307.9 ps from ``search_due_i``
+in its netlist). The share passed it on as ``lx_ready_o``, and from there it
+reached the push decision of every engine. Three such chains missed setup in
+the run of sta-top with netlist models described below.
+
+The level channel of the share (``u_lx_chan``) now has a skid register behind
+its request register. A push that finds the request register waiting goes to
+the skid register, and the request register is loaded from it when the entry
+takes its request, so requests still reach the level index in push order. The
+channel is ready unless the skid register is full or the responses
+outstanding would reach the channel's depth, both from flip-flops, so
+``lx_ready_o`` leaves the share 318.0 ps after the clock and depends on no
+input. A stall of the entry now shows to the engines one cycle later.
+
+A ready channel no longer means that every earlier request has reached the
+level index. The level stream holds a walk only for the level writes that the
+entry has taken, so a walk must not be popped while a write it could miss is
+still in the channel. ``lx_flushed_o`` gives the old meaning: the skid
+register is empty, and the request register is empty or taken in this cycle.
+The order path accepts an order, and the replace engine runs a replaced order
+again, only with the channel flushed. The command engine starts an instrument
+kill's walks and an uncross's price search only once the channel is idle, as
+it already did for a snapshot. The front stage looks at a pushed request in
+the skid register if that is full and in the request register otherwise, and
+counts a create or remove of its opposite side in either register as held
+when it reads the top of book.
+
+.. list-table:: Chains through the level channel's ready, slow corner
+   :header-rows: 1
+
+   * - Chain after the share's ``lx_ready_o``
+     - Before
+     - After
+   * - The uncross fill decision into ``pop_i`` of
+       ``ame_match_uncross_heads``
+     - -95.5 ps
+     - at least +169.8 ps
+   * - The sweep back to ``walk_ready_i`` of the level stream
+     - -64.8 ps
+     - at least +200.5 ps
+   * - ``ame_match_unlink``, the share's grant and the front stage back to
+       ``lx_push_i`` of ``ame_match_unlink``
+     - -49.7 ps
+     - at least +215.6 ps
+
+The figures before are from that run. Each chain now starts at the share's
+flip-flops, so it loses the driver's clock-to-output, two wires of 100 ps, the
+entry's 307.5 ps or more and the share's pass of 75.8 ps, and gains the
+share's 318.0 ps, at least 265.3 ps in all. The units after the share were not
+synthesized again, because their RTL did not change.
+
+The flushed flag still comes from the entry's ready, but it only reaches the
+order path's start of the sweep and the rest, its accepted report and the
+replace engine's run. The longest of these measured ends in the share's
+output register: 307.9 ps in the entry, 119.4 ps in the share, 201.7 ps in
+the order path to ``emit_o`` and 406.5 ps in the share to its register, with
+three wires, 1,335.5 ps after the entry's input. The sweep's start from the
+order path (142.4 ps) and from the replace engine's run (66.7 ps, then
+129.9 ps in the order path) was not followed into the sweep.
+
 Top-level timing from the units' models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -457,11 +581,15 @@ Every load of the reset synchronizer that has a model (32 of its 46) meets
 recovery and removal, which leaves the synchronizer's clock about 1,000 ps
 of room beyond the pool's latest flip-flop.
 
-One chain misses setup. It runs from the front stage's ``done_o`` through
-the control unit's start of the order, the order unit, the replace unit and
-the order unit again to ``order_done_i`` of ``ame_match_ctrl``, which then
-needs 772.2 ps (WC) of its own logic before its flip-flops. It crosses four
-boundaries, so 400 ps of it are wire margin.
+One chain missed setup in that run. It ran from the front stage's ``done_o``
+through the control unit's start of the order, the order unit, the replace
+unit and the order unit again to ``order_done_i`` of ``ame_match_ctrl``, which
+then needs 772.2 ps (WC) of its own logic before its flip-flops. That path no
+longer exists (see the order path's start above). The layouts of
+``ame_match_front``, ``ame_match_order``, ``ame_match_replace`` and
+``ame_match_cmd`` in the run are of their RTL before that change and the
+level channel's skid register, so the figures of this section are of the
+earlier RTL.
 
 .. list-table::
    :header-rows: 1
@@ -543,8 +671,9 @@ from those inputs to ``req_ready_o``.
        share again to ``lx_push_i`` of ``ame_match_unlink``
      - -49.7 ps
 
-In the same run ``link_loop`` met setup with +683.3 ps (WC) and +741.7 ps
-(BC). The reset net's slack in that run means nothing, because a
+The share's skid register has since taken the entry's ready out of all three
+(see the level channel's skid register above). In the same run ``link_loop``
+met setup with +683.3 ps (WC) and +741.7 ps (BC). The reset net's slack in that run means nothing, because a
 synthesized netlist has no buffer tree behind its ``rst_ni``.
 
 In a trial run with models written from the synthesized netlists of the

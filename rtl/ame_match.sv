@@ -115,7 +115,12 @@ module ame_match
   logic store_ready, store_idle, store_push, free_quiet;
   logic [1:0] store_pending, store_got;
   store_rsp_t store_rsp[2];
-  logic lx_ready, lx_idle, lx_push, back_lx_push;
+  logic lx_ready, lx_flushed, lx_idle, lx_push, back_lx_push;
+  logic lx_skid_valid;
+  // The front stage watches only the op and key of the skid register
+  // verilator lint_off UNUSEDSIGNAL
+  lx_req_t lx_skid_req;
+  // verilator lint_on UNUSEDSIGNAL
   logic [1:0] lx_got;
   lx_rsp_t lx_rsp[2];
 
@@ -290,6 +295,9 @@ module ame_match
       .lx_held_i      (lx_req_valid_o),
       .lx_held_op_i   (lx_req_o.op),
       .lx_held_key_i  (lx_req_o.key),
+      .lx_skid_i      (lx_skid_valid),
+      .lx_skid_op_i   (lx_skid_req.op),
+      .lx_skid_key_i  (lx_skid_req.key),
       .lx_taken_i     (lx_req_valid_o && lx_req_ready_i),
       .lx_answer_i    (lx_rsp_valid_i),
       .lx_seen_i      (back_lx_push),
@@ -377,6 +385,7 @@ module ame_match
       .path_store_capture_o  (path_store_capture),
       .path_store_req_o      (path_store_req),
       .lx_ready_i            (lx_ready),
+      .lx_flushed_i          (lx_flushed),
       .lx_push_i             (lx_push),
       .lx_rsp_valid_i,
       .lx_rsp_raw_i          (lx_rsp_i),
@@ -535,7 +544,10 @@ module ame_match
       .front_lx_grant_o      (front_lx_grant),
       .back_lx_push_o        (back_lx_push),
       .lx_ready_o            (lx_ready),
+      .lx_flushed_o          (lx_flushed),
       .lx_idle_o             (lx_idle),
+      .lx_skid_valid_o       (lx_skid_valid),
+      .lx_skid_req_o         (lx_skid_req),
       .lx_push_o             (lx_push),
       .lx_got_o              (lx_got),
       .lx_rsp_o              (lx_rsp),

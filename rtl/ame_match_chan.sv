@@ -6,7 +6,10 @@
 // held after that, so the next request for the same slot may go out in that cycle. A slot may
 // have up to InFlight requests out, and a response is only held once the last of them has come,
 // so each earlier one shows for its own cycle alone. idle_o says that every issued request has
-// been answered.
+// been answered. With Skid a second register takes a push while the first waits, so that
+// push_ready_o comes from flip-flops and not from req_ready_i. flushed_o then says that nothing
+// pushed before this cycle is left once the cycle ends, which is what the plain channel's ready
+// said, and the skid register is shown so that a watcher can find the last request pushed.
 
 `include "ame_assert.svh"
 
@@ -15,7 +18,8 @@ module ame_match_chan #(
     parameter type         rsp_t    = logic,
     parameter int unsigned Depth    = 8,
     parameter int unsigned Captures = 1,
-    parameter int unsigned InFlight = 1
+    parameter int unsigned InFlight = 1,
+    parameter bit          Skid     = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -25,6 +29,9 @@ module ame_match_chan #(
     input  logic [Captures-1:0] push_capture_i,
     output logic                push_ready_o,
     output logic                idle_o,
+    output logic                flushed_o,
+    output logic                skid_valid_o,
+    output req_t                skid_req_o,
     output logic [Captures-1:0] capture_pending_o,
     output logic [Captures-1:0] capture_valid_o,
     output rsp_t                capture_o        [Captures],
@@ -55,32 +62,77 @@ module ame_match_chan #(
   logic                   fire;
   logic                   push;
 
-  assign fire         = valid_q && req_ready_i;
-  assign push         = push_i && push_ready_o;
-  assign push_ready_o = (!valid_q || req_ready_i) && count_q < (PtrW + 1)'(Depth - 1);
-  assign idle_o       = !valid_q && count_q == '0;
-  assign req_valid_o  = valid_q;
-  assign req_o        = req_q;
-  assign arriving     = rsp_valid_i ? marks_q[read_ptr_q] : '0;
+  logic  skid_valid_q;
+  req_t  skid_req_q;
+  mark_t skid_capture_q;
+  logic  to_skid;
 
-  // Request register
+  assign fire        = valid_q && req_ready_i;
+  assign push        = push_i && push_ready_o;
+  assign idle_o      = !valid_q && !skid_valid_q && count_q == '0;
+  assign flushed_o   = !skid_valid_q && (!valid_q || req_ready_i);
+  assign req_valid_o = valid_q;
+  assign req_o       = req_q;
+  assign arriving    = rsp_valid_i ? marks_q[read_ptr_q] : '0;
+
+  // The skid register counts against the responses that may be outstanding, so the bound is the
+  // plain channel's
+  if (Skid) begin : g_skid_ready
+    assign push_ready_o = !skid_valid_q && count_q + (PtrW + 1)'(valid_q) < (PtrW + 1)'(Depth);
+  end else begin : g_plain_ready
+    assign push_ready_o = (!valid_q || req_ready_i) && count_q < (PtrW + 1)'(Depth - 1);
+  end
+  assign to_skid = Skid && valid_q && !req_ready_i;
+
+  // Request register, loaded from the skid register once that holds the next request
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q   <= 1'b0;
       capture_q <= '0;
-    end else if (push) begin
+    end else if (push && !to_skid) begin
       valid_q   <= 1'b1;
       capture_q <= push_capture_i;
     end else if (fire) begin
-      valid_q <= 1'b0;
+      valid_q   <= skid_valid_q;
+      capture_q <= skid_capture_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (push) begin
+    if (push && !to_skid) begin
       req_q <= push_req_i;
+    end else if (fire && skid_valid_q) begin
+      req_q <= skid_req_q;
     end
   end
+
+  // Skid register
+  if (Skid) begin : g_skid
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        skid_valid_q   <= 1'b0;
+        skid_capture_q <= '0;
+      end else if (push && to_skid) begin
+        skid_valid_q   <= 1'b1;
+        skid_capture_q <= push_capture_i;
+      end else if (fire) begin
+        skid_valid_q <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (push && to_skid) begin
+        skid_req_q <= push_req_i;
+      end
+    end
+  end else begin : g_no_skid
+    assign skid_valid_q   = 1'b0;
+    assign skid_req_q     = '0;
+    assign skid_capture_q = '0;
+  end
+
+  assign skid_valid_o = skid_valid_q;
+  assign skid_req_o   = skid_req_q;
 
   // Outstanding responses
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -140,5 +192,6 @@ module ame_match_chan #(
   `AME_ASSERT(NoStrayResponse, rsp_valid_i |-> count_q != '0, clk_i, rst_ni)
   `AME_ASSERT(OneSlotPerRequest, $onehot0(push_capture_i), clk_i, rst_ni)
   `AME_ASSERT(PushAccepted, push_i |-> push_ready_o, clk_i, rst_ni)
+  `AME_ASSERT(SkidBehindRequest, skid_valid_q |-> valid_q, clk_i, rst_ni)
 
 endmodule

@@ -119,6 +119,7 @@ module ame_match_cmd
     CM_SNAP_READ,
     CM_SNAP_START,
     CM_SNAP_WAIT,
+    CM_KILL_START,
     CM_KILL_POP,
     CM_KILL_WAIT,
     CM_UNX_START,
@@ -356,13 +357,21 @@ module ame_match_cmd
             uncrossed_d = 1'b0;
             state_d     = CM_UNX_START;
           end else if (event_i.code == CMD_KILL_INSTR) begin
-            walk_start_o = '1;
-            kill_o       = 1'b1;
-            kill_side_d  = 1'b0;
-            state_d      = CM_KILL_POP;
+            state_d = CM_KILL_START;
           end else begin
             state_d = CM_COMMIT;
           end
+        end
+      end
+
+      // The walks start only once the level writes of the request before have landed, because a
+      // write still held in the level channel is not yet seen by the stream's hold
+      CM_KILL_START: begin
+        if (lx_idle_i) begin
+          walk_start_o = '1;
+          kill_o       = 1'b1;
+          kill_side_d  = 1'b0;
+          state_d      = CM_KILL_POP;
         end
       end
 
@@ -429,8 +438,10 @@ module ame_match_cmd
 
       // Uncross price search
       CM_UNX_START: begin
-        auction_start_o = 1'b1;
-        state_d         = CM_UNX_SEARCH;
+        if (lx_idle_i) begin
+          auction_start_o = 1'b1;
+          state_d         = CM_UNX_SEARCH;
+        end
       end
 
       CM_UNX_SEARCH: begin

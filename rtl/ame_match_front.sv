@@ -58,6 +58,9 @@ module ame_match_front
     input logic       lx_held_i,
     input lx_op_e     lx_held_op_i,
     input level_key_t lx_held_key_i,
+    input logic       lx_skid_i,
+    input lx_op_e     lx_skid_op_i,
+    input level_key_t lx_skid_key_i,
     input logic       lx_taken_i,
     input logic       lx_answer_i,
     input logic       lx_seen_i,
@@ -118,10 +121,14 @@ module ame_match_front
   instr_t change_instr_q, change_instr_d;
   side_e change_side_q, change_side_d;
   logic held_change;
+  logic skid_change;
   logic cache_quiet;
 
-  // A request the back end pushed in the last cycle, now in the channel register
+  // A request the back end pushed in the last cycle, now in the channel register or, when that
+  // one waited, in the skid register behind it
   logic seen_q;
+  lx_op_e seen_op;
+  level_key_t seen_key;
 
   // Results
   instr_rec_t rec_q, rec_d;
@@ -230,20 +237,24 @@ module ame_match_front
     end
   end
 
+  assign seen_op = lx_skid_i ? lx_skid_op_i : lx_held_op_i;
+  assign seen_key = lx_skid_i ? lx_skid_key_i : lx_held_key_i;
   assign watching = state_q inside {F_LOOK, F_RELOOK, F_CHECK1, F_CHECK2, F_WAIT, F_DONE};
-  assign level_change = seen_q && lx_held_op_i inside {LX_CREATE, LX_REMOVE};
-  assign own_hit = level_change && lx_held_key_i == own_key;
-  assign own_drop = own_hit && lx_held_op_i == LX_REMOVE && own_valid_q && !find_wait_q;
-  assign other_hit = watching && level_change && lx_held_key_i.instrument == instr &&
-      lx_held_key_i.side == other_side;
+  assign level_change = seen_q && seen_op inside {LX_CREATE, LX_REMOVE};
+  assign own_hit = level_change && seen_key == own_key;
+  assign own_drop = own_hit && seen_op == LX_REMOVE && own_valid_q && !find_wait_q;
+  assign other_hit = watching && level_change && seen_key.instrument == instr &&
+      seen_key.side == other_side;
   assign last_hit = watching && last_valid_i && last_instr_i == instr;
   assign vi_hit = watching && vi_enter_i && last_instr_i == instr;
 
   // The level index shows a create or a remove in the cache by the cycle its response arrives, so
   // the cache of our opposite side is exact once no change of that side is held or in flight
   assign held_change = lx_held_i && lx_held_op_i inside {LX_CREATE, LX_REMOVE};
+  assign skid_change = lx_skid_i && lx_skid_op_i inside {LX_CREATE, LX_REMOVE} &&
+      lx_skid_key_i.instrument == instr && lx_skid_key_i.side == other_side;
   assign change_after = change_left_q - 4'(lx_answer_i && change_left_q != '0);
-  assign cache_quiet = !(held_change && lx_held_key_i.instrument == instr &&
+  assign cache_quiet = !skid_change && !(held_change && lx_held_key_i.instrument == instr &&
       lx_held_key_i.side == other_side) && (change_after == '0 ||
       (!change_mixed_q && !(change_instr_q == instr && change_side_q == other_side)));
 

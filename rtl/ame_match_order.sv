@@ -59,6 +59,7 @@ module ame_match_order
     output map_req_t          map_req_o,
     input  logic              free_quiet_i,
     input  logic              lx_ready_i,
+    input  logic              lx_flushed_i,
     output logic              lx_push_o,
     output logic        [1:0] lx_capture_o,
     output lx_req_t           lx_req_o,
@@ -241,9 +242,11 @@ module ame_match_order
   assign own_key_o = own_key;
   assign order_oc_o = order_oc;
   assign remaining_o = remaining_q;
-  // The rest that starts in S_ACCEPT must use the handle promised in that cycle, so the engines
-  // get the next-state value.
-  assign handle_o = handle_d;
+  // The rest that starts in S_ACCEPT must use the handle promised in that cycle, and a replace
+  // that runs again hands over its own. Both are shown whether or not the step goes out, because
+  // the rest is idle in both states and the late channel flags would otherwise reach every bit.
+  assign handle_o = state_q == S_ACCEPT ? free_head_i :
+      state_q == S_REPLACE ? replace_handle_i : handle_q;
   assign own_found_o = own_found_q;
   assign own_level_o = own_level_q;
   assign base_o = irec_q.base;
@@ -411,15 +414,17 @@ module ame_match_order
         end
       end
 
-      // The handle promised here is the free-list head, which is what the rest will allocate
+      // The handle promised here is the free-list head, which is what the rest will allocate. The
+      // sweep's walk may only be popped once the level index has every level write of the order
+      // ahead, so the level channel must be flushed, not only ready.
       S_ACCEPT: begin
-        if (out_free_i && free_quiet_i && map_ready_i && lx_ready_i) begin
+        emit_oc_o.kind         = OC_ACCEPTED;
+        emit_oc_o.handle_valid = handle_free;
+        emit_oc_o.handle       = handle_free ? free_head_i : '0;
+        emit_oc_o.leaves       = msg.quantity;
+        if (out_free_i && free_quiet_i && map_ready_i && lx_ready_i && lx_flushed_i) begin
           emit_o                 = 1'b1;
-          emit_oc_o.kind         = OC_ACCEPTED;
-          emit_oc_o.handle_valid = handle_free;
-          emit_oc_o.handle       = emit_oc_o.handle_valid ? free_head_i : '0;
-          emit_oc_o.leaves       = msg.quantity;
-          handle_valid_d         = emit_oc_o.handle_valid;
+          handle_valid_d         = handle_free;
           handle_d               = free_head_i;
           if (match_q) begin
             sweep_start_o = 1'b1;

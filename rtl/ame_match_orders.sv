@@ -97,6 +97,7 @@ module ame_match_orders
 
     // Level index, capture slot 0
     input  logic                           lx_ready_i,
+    input  logic                           lx_flushed_i,
     input  logic                           lx_push_i,
     input  logic                           lx_rsp_valid_i,
     input  lx_rsp_t                        lx_rsp_raw_i,
@@ -211,6 +212,7 @@ module ame_match_orders
       .map_req_o        (path_map_req_o[PathOrder]),
       .free_quiet_i,
       .lx_ready_i,
+      .lx_flushed_i,
       .lx_push_o        (path_lx_push_o[PathOrder]),
       .lx_capture_o     (path_lx_capture_o[PathOrder]),
       .lx_req_o         (path_lx_req_o[PathOrder]),
@@ -377,6 +379,7 @@ module ame_match_orders
       .store_push_o       (path_store_push_o[PathReplace]),
       .store_req_o        (path_store_req_o[PathReplace]),
       .lx_ready_i,
+      .lx_flushed_i,
       .lx_got_i,
       .lx_ok_i            (lx_rsp_i.ok),
       .lx_level_i         (lx_rsp_i.level),

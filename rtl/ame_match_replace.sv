@@ -63,6 +63,7 @@ module ame_match_replace
     output store_req_t store_req_o,
 
     input  logic            lx_ready_i,
+    input  logic            lx_flushed_i,
     input  logic            lx_got_i,
     input  logic            lx_ok_i,
     input  level_id_t       lx_level_i,
@@ -416,8 +417,9 @@ module ame_match_replace
         end
       end
 
+      // The aggressor may sweep at once, so the level writes of its unlink must have been taken
       R_RUN: begin
-        if (store_idle_i && map_ready_i && lx_ready_i) begin
+        if (store_idle_i && map_ready_i && lx_ready_i && lx_flushed_i) begin
           run_o = 1'b1;
         end
       end

@@ -60,7 +60,10 @@ module ame_match_share
     output logic                           front_lx_grant_o,
     output logic                           back_lx_push_o,
     output logic                           lx_ready_o,
+    output logic                           lx_flushed_o,
     output logic                           lx_idle_o,
+    output logic                           lx_skid_valid_o,
+    output lx_req_t                        lx_skid_req_o,
     output logic                           lx_push_o,
     output logic    [            1:0]      lx_got_o,
     output lx_rsp_t                        lx_rsp_o         [2],
@@ -164,6 +167,7 @@ module ame_match_share
   logic out_valid_q, out_valid_d;
   outcome_t out_q, out_d;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   ame_match_chan #(
       .req_t   (map_req_t),
       .rsp_t   (map_rsp_t),
@@ -176,6 +180,9 @@ module ame_match_share
       .push_capture_i   (map_capture),
       .push_ready_o     (map_ready_o),
       .idle_o           (map_idle),
+      .flushed_o        (),
+      .skid_valid_o     (),
+      .skid_req_o       (),
       .capture_pending_o(map_pending),
       .capture_valid_o  (map_got_o),
       .capture_o        (map_rsp_o),
@@ -185,7 +192,9 @@ module ame_match_share
       .rsp_valid_i      (map_rsp_valid_i),
       .rsp_i            (map_rsp_i)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
+  /* verilator lint_off PINCONNECTEMPTY */
   ame_match_chan #(
       .req_t   (store_req_t),
       .rsp_t   (store_rsp_t),
@@ -200,6 +209,9 @@ module ame_match_share
       .push_capture_i   (store_capture),
       .push_ready_o     (store_ready_o),
       .idle_o           (store_idle_o),
+      .flushed_o        (),
+      .skid_valid_o     (),
+      .skid_req_o       (),
       .capture_pending_o(store_pending_o),
       .capture_valid_o  (store_got_o),
       .capture_o        (store_rsp_o),
@@ -209,12 +221,16 @@ module ame_match_share
       .rsp_valid_i      (store_rsp_valid_i),
       .rsp_i            (store_rsp_i)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
+  // The level index's ready comes late in the cycle from the level stream's and the level
+  // pipeline's requests, so the skid register keeps it off every engine's push decision
   ame_match_chan #(
       .req_t   (lx_req_t),
       .rsp_t   (lx_rsp_t),
       .Depth   (LxChanDepth),
-      .Captures(2)
+      .Captures(2),
+      .Skid    (1'b1)
   ) u_lx_chan (
       .clk_i,
       .rst_ni,
@@ -223,6 +239,9 @@ module ame_match_share
       .push_capture_i   (lx_capture),
       .push_ready_o     (lx_ready_o),
       .idle_o           (lx_idle_o),
+      .flushed_o        (lx_flushed_o),
+      .skid_valid_o     (lx_skid_valid_o),
+      .skid_req_o       (lx_skid_req_o),
       .capture_pending_o(lx_pending),
       .capture_valid_o  (lx_got_o),
       .capture_o        (lx_rsp_o),

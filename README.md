@@ -233,7 +233,7 @@ clock insertion delay, from which the block's ports are timed.
 The table gives every unit with a finished layout whose RTL, constraints and
 flow settings have not changed since, from `make pnr-report` (slack in ps, WC
 the slow and BC the fast corner). Every such unit meets every check. The
-first twenty-one rows were laid out on this tree as it stands, with the 30 ps
+first seventeen rows were laid out on this tree as it stands, with the 30 ps
 hold margin of `syn/config.mk`. `ame_order_map`, `ame_level_leaf`,
 `ame_trading_ctrl`, `ame_order_store`, `ame_match_uncross_fill` and
 `ame_level_stream` were laid out earlier in this tree's history and
@@ -254,11 +254,7 @@ it, and their work folders are not kept.
 | ame_level_best | 1,417 | 202 | 45 % | +1098.0 | +49.6 | +1320.4 | +31.0 | 0 | 0 |
 | ame_level_entry | 4,536 | 553 | 47 % | +53.2 | +54.5 | +295.7 | +33.8 | 0 | 0 |
 | ame_level_pipeline | 7,417 | 1,037 | 46 % | +152.2 | +41.3 | +341.3 | +30.3 | 0 | 0 |
-| ame_match_front | 5,152 | 683 | 45 % | +29.9 | +37.5 | +284.7 | +28.9 | 0 | 0 |
 | ame_match_snapshot | 1,646 | 152 | 44 % | +214.9 | +46.9 | +368.7 | +31.6 | 0 | 0 |
-| ame_match_order | 7,224 | 789 | 44 % | +25.7 | +57.3 | +253.7 | +34.2 | 0 | 0 |
-| ame_match_cmd | 6,782 | 705 | 57 % | +113.1 | +40.6 | +327.8 | +27.8 | 0 | 0 |
-| ame_match_replace | 2,203 | 236 | 48 % | +15.3 | +44.1 | +281.0 | +30.8 | 0 | 0 |
 | ame_match_rest | 3,569 | 388 | 49 % | +110.5 | +39.6 | +315.1 | +30.1 | 0 | 0 |
 | ame_match_ctrl | 6,808 | 836 | 44 % | +94.7 | +50.0 | +316.5 | +32.9 | 0 | 0 |
 | ame_match_unlink | 31,853 | 4,418 | 41 % | +10.6 | +45.0 | +269.5 | +29.9 | 0 | 0 |
@@ -271,8 +267,11 @@ it, and their work folders are not kept.
 | ame_level_stream | 27,416 | 3,655 | 41 % | +49.3 | +32.6 | +344.6 | +26.8 | 0 | 0 |
 | ame_sequencer | 39,696 | 5,138 | 44 % | +14.4 | +36.5 | +315.1 | +25.8 | 0 | 0 |
 
-So 28 of the 31 units have a valid layout. The other three have none:
-`ame_match_sweep`, `ame_match_share` and `ame_match_uncross_heads`. A unit takes 10 to 90 minutes on a quiet machine,
+So 24 of the 31 units have a valid layout. The other seven have none:
+`ame_match_sweep`, `ame_match_share` and `ame_match_uncross_heads`, and
+`ame_match_front`, `ame_match_order`, `ame_match_replace` and `ame_match_cmd`,
+whose RTL changed after their layouts on this tree (the order path's start and
+the level channel's skid register in `doc/physical_design.rst`). A unit takes 10 to 90 minutes on a quiet machine,
 and the largest need up to 12 GB while routing, so only two fit on a build
 machine at once, and none beside a full test run.
 
@@ -294,7 +293,11 @@ against their port budgets, with no wires and no clock tree:
 |---|---:|---:|
 | ame_match_sweep | 23,626 | -2.0 ps |
 | ame_match_uncross_heads | 36,601 | +191.7 ps |
-| ame_match_share | 15,386 | +35.8 ps |
+| ame_match_share | 16,156 | +33.5 ps |
+| ame_match_front | 4,501 | +165.7 ps |
+| ame_match_order | 6,463 | +39.0 ps |
+| ame_match_replace | 1,794 | +97.9 ps |
+| ame_match_cmd | 4,135 | +262.1 ps |
 
 The sweep misses on the path from `store_ready_i` to `walk_ready_o`, which
 its read-ahead of short levels' heads lengthened, so it has not been laid
@@ -415,32 +418,32 @@ have passed, and any other failure of them fails.
 - At the top level the order-ID map and the level directory are filled only
   in one corner, with keys chosen from their hashes. The full paths with
   ordinary keys are tested only in the book engine testbench.
-- `make pnr` has passed 28 of the 31 units on this tree or an unchanged
+- `make pnr` has passed 24 of the 31 units on this tree or an unchanged
   earlier one (see Synthesis and layout). `ame_match_sweep` misses its port
   budget by 2.0 ps in `make synth-unit` and has not been laid out.
-  `ame_match_share` and `ame_match_uncross_heads` have no finished layout.
+  `ame_match_share` and `ame_match_uncross_heads` have no finished layout,
+  and `ame_match_front`, `ame_match_order`, `ame_match_replace` and
+  `ame_match_cmd` have none of their current RTL.
   `ame_match_unlink` passes with 10.6 ps of slow-corner setup slack, in its
   fourth layout. `ame_order_store`
   passes with 39.1 ps of slow-corner setup slack, nearly all of it on
   `rsp_o`, which moved by tens of picoseconds with the clock tree's
   clustering settings.
-- `make sta-top` fails until every unit has a layout. Its script, run by
-  hand on the 17 units laid out on this tree, gives the rest of this line.
+- `make sta-top` fails until every unit has a layout. Its script was last
+  run by hand on 17 units laid out on this tree, four of them
+  (`ame_match_front`, `ame_match_order`, `ame_match_replace` and
+  `ame_match_cmd`) before their RTL changed, and gives the rest of this line.
   Every reset load with a model meets recovery and
   removal at both corners, with the reset synchronizer clocked at the latest
-  unit's insertion delay (629.5 ps at WC, from `ame_level_pool`). One chain
-  misses slow-corner setup by 379.5 ps, from the front stage's `done_o`
-  through `ame_match_ctrl`, `ame_match_order`, `ame_match_replace` and
-  `ame_match_order` again to `order_done_i` of `ame_match_ctrl`. Block
+  unit's insertion delay (629.5 ps at WC, from `ame_level_pool`). Block
   inputs of `ame_regs`, `ame_ingress`, `ame_egress` and `ame_journal` miss
   hold by up to 108.1 ps (WC) and 56.2 ps (BC), because `io_clock` stays at
-  the root until all five units on the ports have models. With models from
-  the synthesized netlists of six more units, the level channel's ready,
-  which `ame_level_entry` forms from the level stream's and the level
-  pipeline's requests, missed setup at the slow corner by 95.5 ps through
-  the fill decision into the uncross heads, by 64.8 ps through the sweep
-  back to the level stream (`level_walk`) and by 49.7 ps through the unlink
-  unit, the share's grant and the front stage back into the unlink unit
+  the root until all five units on the ports have models. The two chains
+  that missed setup in that run, from the front stage's `done_o` through the
+  order and replace units into `ame_match_ctrl` (by 379.5 ps) and through the
+  level channel's ready (by up to 95.5 ps, with netlist models of six more
+  units), are gone from the RTL by the sums of the `make synth-unit`
+  netlists with 100 ps per boundary. The script has not been run since
   (`doc/physical_design.rst`).
 - `ame_match_uncross_issue` misses its port budget alone from port to port,
   and is not a layout unit. Timed inside `ame_match_uncross_fill` it meets
