@@ -63,6 +63,7 @@ module ame_match_replace
     output store_req_t store_req_o,
 
     input  logic            lx_ready_i,
+    input  logic            lx_flushed_i,
     input  logic            lx_got_i,
     input  logic            lx_ok_i,
     input  level_id_t       lx_level_i,
@@ -223,7 +224,6 @@ module ame_match_replace
     finish_o         = 1'b0;
     run_o            = 1'b0;
     released_o       = 1'b0;
-    free_start       = 1'b0;
 
     map_push_o       = 1'b0;
     map_capture_o    = 1'b0;
@@ -251,8 +251,7 @@ module ame_match_replace
           unlink_replace_o = 1'b1;
           state_d          = R_CHECK1;
         end else if (release_i) begin
-          free_start = 1'b1;
-          state_d    = R_FREE;
+          state_d = R_FREE;
         end
       end
 
@@ -418,8 +417,9 @@ module ame_match_replace
         end
       end
 
+      // The aggressor may sweep at once, so the level writes of its unlink must have been taken
       R_RUN: begin
-        if (store_idle_i && map_ready_i && lx_ready_i) begin
+        if (store_idle_i && map_ready_i && lx_ready_i && lx_flushed_i) begin
           run_o = 1'b1;
         end
       end
@@ -441,6 +441,11 @@ module ame_match_replace
       state_d = R_IDLE;
     end
   end
+
+  // The order path never starts us and asks for the release in one cycle (ReleaseWhenIdle), so
+  // the free starts without looking at start_i. That keeps start_i off released_o, which would
+  // otherwise close a path from the order path's start through us back to its done.
+  assign free_start = state_q == R_IDLE && release_i;
 
   // The map entry went with the replace's own delete
   /* verilator lint_off PINCONNECTEMPTY */
