@@ -326,6 +326,9 @@ async def stp_resting_pace(dut):
                                    f"after the fill before it across {cancels} cancels, {allowed} allowed")
                 since, cancels = cycle, 0
     env.figures.check("stp_resting_pace")
+
+
+@cocotb.test()
 async def short_level_moves(dut):
     """Market sweeps over short levels that end before a level headed by an iceberg. Asks of 1 and 1
     at 200, 2 at 201 and an iceberg showing 3 of 6 at 202, bought by 10. An iceberg showing 1 of 2
