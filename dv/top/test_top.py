@@ -79,8 +79,8 @@ SUITES = {
 # any other failure of these tests fails.
 MIXED_LEVEL = ("a level mixing plain orders, refreshing icebergs and orders of the aggressor's STP group has further "
                "fills 5 cycles apart at the book output where a plain order is followed by an iceberg")
-RANDOM_SHAPES = ("random book shapes give further fills up to 6 cycles apart on the journal port in continuous "
-                 "trading and in the uncross, in the shapes of the other known failures")
+RANDOM_SHAPES = ("random book shapes give further fills up to 5 cycles apart on the journal port in continuous "
+                 "trading and up to 6 in the uncross, in the shapes of the other known failures")
 KNOWN_FAILING = {
     ("default", "MixedLevelRateTest"): MIXED_LEVEL,
     ("default", "RandomShapeRateTest"): RANDOM_SHAPES,
@@ -100,16 +100,6 @@ KNOWN_FAILING = {
     ("default", "UncrossPartialEndTest"): "uncross fills that end one-lot icebergs on both sides ahead of a plain "
                                           "order filled in part come up to 9 cycles apart on the journal port, with "
                                           "the plain order on either side",
-    ("default", "FillBeforeRestingCancelTest"): "a fill that empties an ask level ahead of an unread iceberg of the "
-                                                "aggressor's group goes out open, and the report stage holds its trade "
-                                                "record until the iceberg's self-trade cancel, 6 cycles after the fill "
-                                                "before it",
-    ("default", "RestingCancelMoveTest"): "resting self-trade cancels met at the head of a new level or right after "
-                                          "another such cancel take 5 to 6 cycles, so further fills come up to 10 "
-                                          "cycles beyond the allowance of the cancels between them",
-    ("default", "ShortBookPaceRandomTest"): "random books of short levels mixing plain orders and icebergs give "
-                                            "further fills up to 8 cycles apart on the journal port, in 5 of 48 books "
-                                            "on the suite's seed",
 }
 
 
