@@ -400,7 +400,7 @@ have passed, and any other failure of them fails.
   5, 5 and 5, 5, 4 and 7, 6, and 5 and 5 in the order below, with one gap of
   5 left where the last pair free of a fill goes out in the next decision
   cycle. It has not been taken into this tree, because the free-list proof
-  with the pair free in its harness did not get past step 28 of 40 in 20
+  with the pair free in its harness did not get past step 28 of 40 in 42
   minutes with bitwuzla, nor past step 25 in 6 minutes with yices, and the
   random uncross tests were not run on it. The same cause gives
   further shapes. One-lot icebergs ending on one side against plain orders on
