@@ -870,8 +870,9 @@ from the timing of the glue with the models of the units laid out so far.
        fills: 6 cycles beyond the cancel's allowance on the bid side and
        between icebergs.
      - moderate
-     - Open. Listed as a known issue.
-     - ``top::StpRestingMoveTest``, known failing
+     - The resting cancel in 3 cycles and the early send of further fills,
+       in the rows before. The gaps are 4.
+     - ``top::StpRestingMoveTest``
    * - Uncross fills that end one-lot icebergs on one side, on both sides
        over several levels, in turn on their last slices, among plain orders
        and ahead of a plain order filled in part come 6 to 9 cycles apart.
@@ -922,14 +923,44 @@ from the timing of the glue with the models of the units laid out so far.
        slow-corner setup by 379.5 ps with the units' models and 100 ps per
        boundary wire.
      - serious
-     - Open. It needs the order's done decided from registered state.
-       Listed as a known issue.
-     - ``make sta-top``, failing
+     - Neither engine ends anything in the cycle it starts, so the replace
+       unit starts a release on its release request alone and the order unit
+       reads its filled flag from registers at the end. No path runs from
+       the start to the done any more (``doc/physical_design.rst``).
+     - the sums of the ``make synth-unit`` netlists; ``make sta-top`` after
+       the changed units are laid out
    * - The level channel's ready is formed in ``ame_level_entry`` from the
        level stream's and the pipeline's requests and reaches the uncross
        heads, the level stream and the unlink unit within one cycle, missing
        setup by up to 95.5 ps with synthesized models.
      - serious
-     - Open. A skid register in the level channel would give a ready from
-       flip-flops. Listed as a known issue.
-     - ``make sta-top``, failing
+     - A skid register in the share's level channel gives the engines a
+       ready from flip-flops, and a separate flushed signal tells the order
+       unit that nothing is left in the channel. The instrument kill's walks
+       and the uncross price search start only once the channel is idle.
+     - the sums of the ``make synth-unit`` netlists, the book and rate
+       tests; ``make sta-top`` after the changed units are laid out
+   * - A sweep that moves from a level of one plain order onto an iceberg
+       head, after a level whose tail was read but not taken or that ends
+       with an iceberg's last slice, gave further fills 6 to 8 cycles apart.
+     - serious
+     - The level after the next is started as soon as the current level's
+       chase unit has nothing further to read, for levels of any length, and
+       the walk's pop is decided from registers.
+     - ``top::IcebergAfterShortLevelTest``, ``unit/book::short_level_moves``,
+       ``top::ShortBookPaceRandomTest``
+   * - The second fill of a sweep comes up to 8 cycles after the first at the
+       book output where the first levels hold one order each, hidden on the
+       journal port because the first fill is held open.
+     - moderate
+     - Open. Listed as a known issue.
+     - ``top::ShortLevelChainTest``, ``top::IcebergMoveTest``,
+       ``unit/book::short_level_books``, known failing
+   * - Committed timing models could be taken for a unit whose inputs have
+       changed since its layout, and a layout whose tree is unknown could be
+       timed.
+     - serious
+     - Every committed model carries a stamp of the unit's inputs, and
+       ``make sta-top`` takes a layout or committed models only when their
+       stamp is that of the tree, naming the first input that differs.
+     - ``make sta-top`` runs on a changed tree
