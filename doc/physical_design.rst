@@ -584,9 +584,10 @@ Status of sta-top
 ~~~~~~~~~~~~~~~~~
 
 ``make sta-top`` still fails, because not every unit has a layout or
-committed models. The
-figures below come from its script run by hand, outside the target, on the
-17 units laid out on this tree, with their models: ``ame_regs``, ``ame_ingress``, ``ame_session``, ``ame_egress``,
+committed models of this tree. The figures below come from its script run by
+hand, outside the target, on the tree before the order path's start and the
+level channel's skid register above, on the 17 units laid out on that tree,
+with their models: ``ame_regs``, ``ame_ingress``, ``ame_session``, ``ame_egress``,
 ``ame_journal``, ``ame_level_pool``, ``ame_level_summary``,
 ``ame_level_best``, ``ame_level_entry``, ``ame_level_pipeline``,
 ``ame_match_front``, ``ame_match_cmd``, ``ame_match_ctrl``,
