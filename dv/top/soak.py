@@ -14,7 +14,7 @@ from cocotb_tools.runner import get_runner
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from common import ame_sim  # noqa: E402
-from common.ame_tb import CLOCK_PERIOD_PS  # noqa: E402
+from common.ame_tb import CLOCK_PERIOD_PS, FigureMiss  # noqa: E402
 from test_top import BUILDS, LIST_CHECKS, RANDOM_TESTS, SUITES  # noqa: E402
 
 
@@ -91,8 +91,9 @@ def run_one(build, name, test, settings, common, seed, sim_seed, max_cycles, log
                               extra_env={"AME_FEATURES": features, "AME_BUILD": str(ame_sim.BUILD),
                                          "AME_SENT_LIMIT": str(max_cycles), **common, **settings})
         verdict, cycles = "pass", cycles_of(results)
-    except AssertionError as error:
-        verdict, cycles = f"FAIL ({str(error).splitlines()[0]})", -1
+    except (AssertionError, FigureMiss) as error:
+        kind = "FIGURE" if isinstance(error, FigureMiss) else "FAIL"
+        verdict, cycles = f"{kind} ({str(error).splitlines()[0]})", -1
         if (run_dir / "results.xml").is_file():
             cycles = cycles_of(run_dir / "results.xml")
         if (run_dir / "sim.log").is_file():

@@ -370,6 +370,9 @@ have passed, and any other failure of them fails.
   its trade record until the second fill, and the journal port keeps 4 in all
   of these. Sending the first fill at once would show these gaps on the
   journal port. These tests set their target on the journal port alone.
+- `ShortBookPaceRandomTest` keeps 4 on the journal port on the suite's
+  seeds, but `dv/top/soak.py` on run seeds 1 to 5 gave 5 on seed 5 (single
+  books with gaps of 5 and 6). The late books were not traced.
 - Random book shapes give further fills up to 5 cycles apart on the journal
   port, 1 of 316 late in sweeps, and up to 6 with 2 of 148 late in uncrosses
   (`RandomShapeRateTest`, with `COVERAGE=0`). The late fills take the shapes
