@@ -122,12 +122,12 @@ lookahead reads first), all 326 runs passed: `RandomTest`, `SessionMixRandomTest
 and `CallRandomTest` and `DeepUncrossRandomTest` of the default build on
 seeds 1 to 20, and longer runs of `RandomTest`, `SessionMixRandomTest` and
 `DeepUncrossRandomTest` on seeds 21 to 29. No design fault was found.
-On this tree 46 runs passed: `RandomTest`, `SessionMixRandomTest`,
+Of 46 runs on this tree, 45 passed: `RandomTest`, `SessionMixRandomTest`,
 `FeatureRandomTest`, `ShortLevelSweepTest` and `ShortBookPaceRandomTest` of
 the default build on seeds 1 to 5, `CallRandomTest`, `DeepUncrossRandomTest`,
 `ShortLevelCallTest`, `StateRandomTest` and `SnapshotRandomTest` of the
 default build on seeds 1 to 3, and `RandomTest` and `SessionMixRandomTest`
-of the reduced build on seeds 1 to 3, but for seed 5 of
+of the reduced build on seeds 1 to 3. Seed 5 of
 `ShortBookPaceRandomTest`, which passed its functional checks and missed
 its figure (known issues).
 
