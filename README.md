@@ -128,8 +128,8 @@ the default build on seeds 1 to 5, `CallRandomTest`, `DeepUncrossRandomTest`,
 `ShortLevelCallTest`, `StateRandomTest` and `SnapshotRandomTest` of the
 default build on seeds 1 to 3, and `RandomTest` and `SessionMixRandomTest`
 of the reduced build on seeds 1 to 3. Seed 5 of
-`ShortBookPaceRandomTest`, which passed its functional checks and missed
-its figure (known issues).
+`ShortBookPaceRandomTest` passed its functional checks and missed its
+figure (known issues).
 
 On this tree `.ci/run` was run once on a clean clone with an empty `HOME`,
 with `JOBS=2` and `MUTANT_JOBS=2` beside layouts on this 8-core machine, at
