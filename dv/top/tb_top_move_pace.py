@@ -7,11 +7,9 @@ from model.codes import Oc, OrdType, Rsn, Rtype, Side, Stp, Tif
 from model.layouts import SessionCfg
 from tb_top import BUILD
 from tb_top_bounds import FILL_BUDGET, BoundTest, item_outcomes, item_records
-from tb_top_pace import paced_gaps
+from tb_top_pace import BUY, IOC, LIMIT, MARKET, MARKET_IOC, SELL, STP_GROUP, paced_gaps
 
-BUY, SELL = Side.BUY, Side.SELL
 PACE_FILE = BUILD / "PerfTest" / "move_pace.txt"
-STP_GROUP = 5
 
 # Sessions 0 to 3 have no STP group. Session 5 rests the group's orders, and 4, 6 and 7 sweep with each action.
 OTHER_PORTS = (0, 1, 2)
@@ -24,11 +22,6 @@ CONFIGS = {CANCEL_RESTING_PORT: SessionCfg(stp_group=STP_GROUP, stp_action=Stp.C
            GROUP_PORT: SessionCfg(stp_group=STP_GROUP, stp_action=Stp.CANCEL_RESTING),
            CANCEL_AGGRESSOR_PORT: SessionCfg(stp_group=STP_GROUP, stp_action=Stp.CANCEL_AGGRESSOR),
            CANCEL_BOTH_PORT: SessionCfg(stp_group=STP_GROUP, stp_action=Stp.CANCEL_BOTH)}
-
-LIMIT = {}
-IOC = dict(tif=Tif.IOC)
-MARKET = dict(ord_type=OrdType.MARKET)
-MARKET_IOC = dict(ord_type=OrdType.MARKET, tif=Tif.IOC)
 
 # Mirrored prices are reflected about this price, so asks from 190 become bids from 210
 MIRROR = 200
