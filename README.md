@@ -260,8 +260,8 @@ hash. `make sta-top` takes the committed models of a unit without a layout
 on the machine only while their stamp is that of the tree, so a change to
 any of these inputs calls for a new layout of every unit that reads it.
 The models of `ame_level_best`, `ame_level_leaf`, `ame_match_snapshot`,
-`ame_auction`, `ame_match_rest`, `ame_egress` and `ame_sequencer` are
-committed so far, from layouts of this tree. The other
+`ame_auction`, `ame_match_rest`, `ame_egress`, `ame_ingress` and
+`ame_sequencer` are committed so far, from layouts of this tree. The other
 units in the table below were laid out before models were committed, and
 their work folders are gone, so they need a layout again before
 `make sta-top` can time them.
