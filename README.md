@@ -131,15 +131,12 @@ of the reduced build on seeds 1 to 3. Seed 5 of
 `ShortBookPaceRandomTest` passed its functional checks and missed its
 figure (known issues).
 
-On this tree `.ci/run` was run once on a clean clone with an empty `HOME`,
-with `JOBS=2` and `MUTANT_JOBS=2` beside layouts on this 8-core machine, at
-the last change to the RTL. `lint`, `elab`, `test` (485 passed and the 12
-listed expected failures, 77 minutes), `formal` and `coverage` passed. The
-whole run took 110 minutes. `mutants` failed on one survivor (row 89, 83 of
-84 rows killed). That row now carries a written waiver, and `make mutants`
-was not run again after it. The commits after the run change that waiver, a
-port constraint of `ame_match_unlink` and the documents. On a quiet machine
-the whole of `.ci/run` took 26.7 minutes on an earlier tree.
+On this tree `.ci/run` was run once on a clean clone with an empty `HOME`
+on this 8-core machine, with nothing else running, and passed in 80 minutes:
+`lint`, `elab`, `test` (494 passed and the 12 listed expected failures, 50
+minutes), `formal`, `coverage` and `mutants` (84 of 84 rows killed). The
+commits after the run drop the waiver of mutant row 89, which that run
+killed, and change the documents.
 
 ## Measured results
 
@@ -196,8 +193,8 @@ above 4 cycles are listed in the known issues.
 | Total storage at full size, every memory bit | at most 3 Mbit | 3,652,788 bits (3.484 Mbit) | no | `make synth` (its storage step, `syn/storage_report.py`) |
 | Of that, the state that sizes a partition | | 3,075,337 bits (2.933 Mbit) | | the same |
 | Of that, message buffers (ingress, egress, output FIFOs) | | 573,670 bits (0.547 Mbit) | | the same |
-| Line and branch coverage, cover points | at least 90 % | 99.6 % of lines (7,394 of 7,424), 98.0 % of branches (2,797 of 2,854), 76 of 76 cover points | yes | `make coverage` |
-| Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason, at most two waived | 83 of 84 killed, row 89 waived | yes | `make mutants` |
+| Line and branch coverage, cover points | at least 90 % | 99.6 % of lines (7,422 of 7,455), 97.9 % of branches (2,823 of 2,884), 76 of 76 cover points | yes | `make coverage` |
+| Planted mutants, every row of `dv/mutants/mutants.tsv` | every row killed or waived with a reason, at most two waived | 84 of 84 killed | yes | `make mutants` |
 
 The reduced build holds 3,649,842 memory bits.
 
@@ -427,10 +424,6 @@ have passed, and any other failure of them fails.
   word takes 2.40 cycles per skipped order, because every order needs a find.
   A session of icebergs only is cancelled at a mean of 5 cycles an iceberg
   with gaps up to 10, within the specification's 4 and 2 more per iceberg.
-- Mutant row 89 (the sweep's lookahead left uncleared in the cycle of the
-  take that uses up the aggressor) survives its test since the lookahead
-  reads the level after the next. It is waived with that reason and has not
-  been proved equivalent.
 - No test moves a directory entry by a cuckoo kick while a walk lookup is in
   flight or while a remove that carries the place a walk found waits in the
   queue. Two mutants aimed at that case survived and are not in the table.
